@@ -1,0 +1,18 @@
++incdir+${CPT_ROOT}/rtl/include
+${CPT_ROOT}/rtl/common/cpt_rst_sync.v
+${CPT_ROOT}/rtl/common/cpt_ram_1r1w.v
+${CPT_ROOT}/rtl/common/cpt_ram_sp.v
+${CPT_ROOT}/rtl/common/cpt_fifo.v
+${CPT_ROOT}/rtl/common/cpt_fifo_ram.v
+${CPT_ROOT}/rtl/cpt_req.v
+${CPT_ROOT}/rtl/cpt_desc.v
+${CPT_ROOT}/rtl/cpt_aniso.v
+${CPT_ROOT}/rtl/cpt_probe.v
+${CPT_ROOT}/rtl/cpt_addr.v
+${CPT_ROOT}/rtl/cpt_tag.v
+${CPT_ROOT}/rtl/cpt_data.v
+${CPT_ROOT}/rtl/cpt_fmt.v
+${CPT_ROOT}/rtl/cpt_filt.v
+${CPT_ROOT}/rtl/cpt_ret.v
+${CPT_ROOT}/rtl/cpt_axi.v
+${CPT_ROOT}/rtl/cpt_top.v

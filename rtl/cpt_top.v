@@ -1,0 +1,374 @@
+module cpt_top (
+    input clk,
+    input rst_n,
+    // request
+    input req_valid,
+    output req_ready,
+    input [127:0] req_u,
+    input [127:0] req_v,
+    input [127:0] req_r,
+    input req_deriv_explicit,
+    input [127:0] req_dudx,
+    input [127:0] req_dvdx,
+    input [127:0] req_drdx,
+    input [127:0] req_dudy,
+    input [127:0] req_dvdy,
+    input [127:0] req_drdy,
+    input req_lod_explicit,
+    input [15:0] req_lod,
+    input [7:0] req_tex,
+    input [7:0] req_smp,
+    input [127:0] req_ref,
+    input [11:0] req_tag,
+    // response
+    output resp_valid,
+    input resp_ready,
+    output [255:0] resp_data,
+    output [11:0] resp_tag,
+    output resp_error,
+    // axi4 read master
+    output [6:0] m_axi_arid,
+    output [39:0] m_axi_araddr,
+    output [7:0] m_axi_arlen,
+    output [2:0] m_axi_arsize,
+    output [1:0] m_axi_arburst,
+    output m_axi_arlock,
+    output [3:0] m_axi_arcache,
+    output [2:0] m_axi_arprot,
+    output m_axi_arvalid,
+    input m_axi_arready,
+    input [6:0] m_axi_rid,
+    input [255:0] m_axi_rdata,
+    input [1:0] m_axi_rresp,
+    input m_axi_rlast,
+    input m_axi_rvalid,
+    output m_axi_rready,
+    // apb4 slave
+    input s_apb_psel,
+    input s_apb_penable,
+    input s_apb_pwrite,
+    input [11:0] s_apb_paddr,
+    input [31:0] s_apb_pwdata,
+    input [3:0] s_apb_pstrb,
+    input [2:0] s_apb_pprot,
+    output [31:0] s_apb_prdata,
+    output s_apb_pready,
+    output s_apb_pslverr
+);
+
+  `include "cpt_defs.vh"
+  `include "cpt_rec.vh"
+
+  wire rst_sync_n;
+
+  wire rq_valid;
+  wire [QR_W-1:0] rq_data;
+  wire rq_credit;
+  wire [7:0] tag_rd_slot;
+  wire [11:0] tag_rd_data;
+  wire slot_free;
+  wire [7:0] slot_head;
+  wire [7:0] slots_used;
+  wire qd_valid;
+  wire [QD_W-1:0] qd_data;
+  wire qq_credit;
+  wire dr_valid;
+  wire dr_ready;
+  wire [39:0] dr_addr;
+  wire dr_kind;
+  wire dd_valid;
+  wire dd_kind;
+  wire [255:0] dd_data;
+  wire dd_last;
+  wire dd_err;
+  wire [31:0] reg_tex_base;
+  wire [31:0] reg_smp_base;
+  wire inv_tex;
+  wire inv_smp;
+  wire err_tex_read;
+  wire err_smp_read;
+  wire err_tex_bad;
+  wire err_smp_bad;
+  wire [127:0] reg_param;
+  wire qa_valid;
+  wire [QA_W-1:0] qa_data;
+  wire pc_valid;
+  wire [PC_W-1:0] pc_data;
+  wire pq_credit;
+  wire ps_valid;
+  wire [PS_W-1:0] ps_data;
+  wire ps_ready;
+  wire pd_valid;
+  wire [PD_W-1:0] pd_data;
+  wire pd_credit;
+  wire [511:0] line_pend;
+  wire [511:0] line_err;
+  wire [31:0] rel_valid;
+  wire [191:0] rel_setway;
+  wire fr_valid;
+  wire fr_ready;
+  wire [6:0] fr_id;
+  wire [33:0] fr_line;
+  wire fb_valid;
+  wire [6:0] fb_id;
+  wire [255:0] fb_data;
+  wire fb_err;
+  wire fb_last;
+  wire fw_valid;
+  wire fw_group;
+  wire fw_half;
+  wire [7:0] fw_row;
+  wire [255:0] fw_data;
+  wire inv_texel;
+  wire err_fill;
+  wire tx_valid;
+  wire [TX_W-1:0] tx_data;
+  wire ret_credit;
+  wire fi_valid;
+  wire [FI_W-1:0] fi_data;
+  wire rs_valid;
+  wire [RS_W-1:0] rs_data;
+  cpt_rst_sync u_rst_sync (
+      .clk(clk),
+      .rst_n(rst_n),
+      .rst_sync_n(rst_sync_n)
+  );
+
+  cpt_req u_req (
+      .clk(clk),
+      .rst_n(rst_sync_n),
+      .req_valid(req_valid),
+      .req_ready(req_ready),
+      .req_u(req_u),
+      .req_v(req_v),
+      .req_r(req_r),
+      .req_deriv_explicit(req_deriv_explicit),
+      .req_dudx(req_dudx),
+      .req_dvdx(req_dvdx),
+      .req_drdx(req_drdx),
+      .req_dudy(req_dudy),
+      .req_dvdy(req_dvdy),
+      .req_drdy(req_drdy),
+      .req_lod_explicit(req_lod_explicit),
+      .req_lod(req_lod),
+      .req_tex(req_tex),
+      .req_smp(req_smp),
+      .req_ref(req_ref),
+      .req_tag(req_tag),
+      .rq_valid(rq_valid),
+      .rq_data(rq_data),
+      .rq_credit(rq_credit),
+      .tag_rd_slot(tag_rd_slot),
+      .tag_rd_data(tag_rd_data),
+      .slot_free(slot_free),
+      .slot_head(slot_head),
+      .slots_used(slots_used)
+  );
+
+  cpt_desc u_desc (
+      .clk(clk),
+      .rst_n(rst_sync_n),
+      .rq_valid(rq_valid),
+      .rq_data(rq_data),
+      .rq_credit(rq_credit),
+      .qd_valid(qd_valid),
+      .qd_data(qd_data),
+      .qq_credit(qq_credit),
+      .dr_valid(dr_valid),
+      .dr_ready(dr_ready),
+      .dr_addr(dr_addr),
+      .dr_kind(dr_kind),
+      .dd_valid(dd_valid),
+      .dd_kind(dd_kind),
+      .dd_data(dd_data),
+      .dd_last(dd_last),
+      .dd_err(dd_err),
+      .reg_tex_base(reg_tex_base),
+      .reg_smp_base(reg_smp_base),
+      .inv_tex(inv_tex),
+      .inv_smp(inv_smp),
+      .err_tex_read(err_tex_read),
+      .err_smp_read(err_smp_read),
+      .err_tex_bad(err_tex_bad),
+      .err_smp_bad(err_smp_bad)
+  );
+
+  cpt_aniso u_aniso (
+      .clk(clk),
+      .rst_n(rst_sync_n),
+      .qd_valid(qd_valid),
+      .qd_data(qd_data),
+      .reg_param(reg_param),
+      .qa_valid(qa_valid),
+      .qa_data(qa_data)
+  );
+
+  cpt_probe u_probe (
+      .clk(clk),
+      .rst_n(rst_sync_n),
+      .qa_valid(qa_valid),
+      .qa_data(qa_data),
+      .qq_credit(qq_credit),
+      .pc_valid(pc_valid),
+      .pc_data(pc_data),
+      .pq_credit(pq_credit)
+  );
+
+  cpt_addr u_addr (
+      .clk(clk),
+      .rst_n(rst_sync_n),
+      .pc_valid(pc_valid),
+      .pc_data(pc_data),
+      .pq_credit(pq_credit),
+      .ps_valid(ps_valid),
+      .ps_data(ps_data),
+      .ps_ready(ps_ready)
+  );
+
+  cpt_tag u_tag (
+      .clk(clk),
+      .rst_n(rst_sync_n),
+      .ps_valid(ps_valid),
+      .ps_data(ps_data),
+      .ps_ready(ps_ready),
+      .pd_valid(pd_valid),
+      .pd_data(pd_data),
+      .pd_credit(pd_credit),
+      .line_pend(line_pend),
+      .line_err(line_err),
+      .rel_valid(rel_valid),
+      .rel_setway(rel_setway),
+      .fr_valid(fr_valid),
+      .fr_ready(fr_ready),
+      .fr_id(fr_id),
+      .fr_line(fr_line),
+      .fb_valid(fb_valid),
+      .fb_id(fb_id),
+      .fb_data(fb_data),
+      .fb_err(fb_err),
+      .fb_last(fb_last),
+      .fw_valid(fw_valid),
+      .fw_group(fw_group),
+      .fw_half(fw_half),
+      .fw_row(fw_row),
+      .fw_data(fw_data),
+      .inv_texel(inv_texel),
+      .err_fill(err_fill)
+  );
+
+  cpt_data u_data (
+      .clk(clk),
+      .rst_n(rst_sync_n),
+      .pd_valid(pd_valid),
+      .pd_data(pd_data),
+      .pd_credit(pd_credit),
+      .line_pend(line_pend),
+      .line_err(line_err),
+      .rel_valid(rel_valid),
+      .rel_setway(rel_setway),
+      .fw_valid(fw_valid),
+      .fw_group(fw_group),
+      .fw_half(fw_half),
+      .fw_row(fw_row),
+      .fw_data(fw_data),
+      .tx_valid(tx_valid),
+      .tx_data(tx_data),
+      .ret_credit(ret_credit)
+  );
+
+  cpt_fmt u_fmt (
+      .clk(clk),
+      .rst_n(rst_sync_n),
+      .tx_valid(tx_valid),
+      .tx_data(tx_data),
+      .fi_valid(fi_valid),
+      .fi_data(fi_data)
+  );
+
+  cpt_filt u_filt (
+      .clk(clk),
+      .rst_n(rst_sync_n),
+      .fi_valid(fi_valid),
+      .fi_data(fi_data),
+      .rs_valid(rs_valid),
+      .rs_data(rs_data)
+  );
+
+  cpt_ret u_ret (
+      .clk(clk),
+      .rst_n(rst_sync_n),
+      .rs_valid(rs_valid),
+      .rs_data(rs_data),
+      .ret_credit(ret_credit),
+      .resp_valid(resp_valid),
+      .resp_ready(resp_ready),
+      .resp_data(resp_data),
+      .resp_tag(resp_tag),
+      .resp_error(resp_error),
+      .tag_rd_slot(tag_rd_slot),
+      .tag_rd_data(tag_rd_data),
+      .slot_free(slot_free),
+      .slot_head(slot_head)
+  );
+
+  cpt_axi u_axi (
+      .clk(clk),
+      .rst_n(rst_sync_n),
+      .m_axi_arid(m_axi_arid),
+      .m_axi_araddr(m_axi_araddr),
+      .m_axi_arlen(m_axi_arlen),
+      .m_axi_arsize(m_axi_arsize),
+      .m_axi_arburst(m_axi_arburst),
+      .m_axi_arlock(m_axi_arlock),
+      .m_axi_arcache(m_axi_arcache),
+      .m_axi_arprot(m_axi_arprot),
+      .m_axi_arvalid(m_axi_arvalid),
+      .m_axi_arready(m_axi_arready),
+      .m_axi_rid(m_axi_rid),
+      .m_axi_rdata(m_axi_rdata),
+      .m_axi_rresp(m_axi_rresp),
+      .m_axi_rlast(m_axi_rlast),
+      .m_axi_rvalid(m_axi_rvalid),
+      .m_axi_rready(m_axi_rready),
+      .dr_valid(dr_valid),
+      .dr_ready(dr_ready),
+      .dr_addr(dr_addr),
+      .dr_kind(dr_kind),
+      .dd_valid(dd_valid),
+      .dd_kind(dd_kind),
+      .dd_data(dd_data),
+      .dd_last(dd_last),
+      .dd_err(dd_err),
+      .fr_valid(fr_valid),
+      .fr_ready(fr_ready),
+      .fr_id(fr_id),
+      .fr_line(fr_line),
+      .fb_valid(fb_valid),
+      .fb_id(fb_id),
+      .fb_data(fb_data),
+      .fb_err(fb_err),
+      .fb_last(fb_last),
+      .s_apb_psel(s_apb_psel),
+      .s_apb_penable(s_apb_penable),
+      .s_apb_pwrite(s_apb_pwrite),
+      .s_apb_paddr(s_apb_paddr),
+      .s_apb_pwdata(s_apb_pwdata),
+      .s_apb_pstrb(s_apb_pstrb),
+      .s_apb_pprot(s_apb_pprot),
+      .s_apb_prdata(s_apb_prdata),
+      .s_apb_pready(s_apb_pready),
+      .s_apb_pslverr(s_apb_pslverr),
+      .reg_tex_base(reg_tex_base),
+      .reg_smp_base(reg_smp_base),
+      .inv_tex(inv_tex),
+      .inv_smp(inv_smp),
+      .inv_texel(inv_texel),
+      .reg_param(reg_param),
+      .slots_used(slots_used),
+      .err_tex_read(err_tex_read),
+      .err_smp_read(err_smp_read),
+      .err_tex_bad(err_tex_bad),
+      .err_smp_bad(err_smp_bad),
+      .err_fill(err_fill)
+  );
+endmodule
