@@ -22,12 +22,23 @@ module cpt_ram_1r1w #(
   localparam PAD_W = COLS * MACRO_WIDTH;
 
   wire [PAD_W-1:0] wr_data_pad = {{(PAD_W - WIDTH) {1'b0}}, wr_data};
-  wire [MACRO_AW-1:0] rd_addr_low = rd_addr[MACRO_AW-1:0];
-  wire [MACRO_AW-1:0] wr_addr_low = wr_addr[MACRO_AW-1:0];
+  wire [MACRO_AW-1:0] rd_addr_low;
+  wire [MACRO_AW-1:0] wr_addr_low;
   wire [ROW_W-1:0] rd_row;
   wire [ROW_W-1:0] wr_row;
   reg [ROW_W-1:0] rd_row_q;
   wire [ROWS*PAD_W-1:0] row_data;
+
+  // shallow arrays leave the upper macro rows unused
+  generate
+    if (ADDR_W < MACRO_AW) begin : g_addr_pad
+      assign rd_addr_low = {{(MACRO_AW - ADDR_W) {1'b0}}, rd_addr};
+      assign wr_addr_low = {{(MACRO_AW - ADDR_W) {1'b0}}, wr_addr};
+    end else begin : g_addr_cut
+      assign rd_addr_low = rd_addr[MACRO_AW-1:0];
+      assign wr_addr_low = wr_addr[MACRO_AW-1:0];
+    end
+  endgenerate
 
   generate
     if (ROWS > 1) begin : g_rows

@@ -1,0 +1,307 @@
+Capraia-TMU interface specification
+===================================
+
+Capraia-TMU samples textures for a shader cluster. A request carries one 2x2 pixel quad, the block filters each of its four lanes and returns one response per request, in request order. Texels, texture descriptors and sampler descriptors are read from memory through an AXI4 read master, and software programs the block through an APB4 register slave. This document is the reference for everything visible at those ports. Every rule that a reference model needs is given here once.
+
+The block has one clock and one reset. All ports are synchronous to the rising edge of ``clk`` (400 MHz).
+
+Ports
+-----
+
+Clock, reset, request and response
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Per-lane fields are packed with lane ``l`` at bits ``[32l +: 32]`` (fp32) or ``[64l +: 64]`` (results). Lane 0 is the top-left pixel of the quad, lane 1 top right, lane 2 bottom left and lane 3 bottom right.
+
+==================== ===== ========= ==============================================================
+Port                 Width Direction Meaning
+==================== ===== ========= ==============================================================
+clk                  1     in        clock
+rst_n                1     in        reset, active low, asynchronous assertion
+req_valid            1     in        request valid
+req_ready            1     out       request ready
+req_u, req_v         128   in        texture coordinates per lane, fp32, normalised (1.0 spans the texture)
+req_r                128   in        array layer per lane, fp32 (z of the direction for cube maps)
+req_deriv_explicit   1     in        use the explicit derivatives below instead of the quad differences
+req_dudx, req_dvdx,  128   in        explicit d/dx per lane, fp32, normalised units
+req_drdx
+req_dudy, req_dvdy,  128   in        explicit d/dy per lane, fp32
+req_drdy
+req_lod_explicit     1     in        ``req_lod`` is the LOD itself rather than a bias
+req_lod              16    in        LOD bias or explicit LOD, fp16
+req_tex              8     in        texture descriptor index
+req_smp              8     in        sampler descriptor index
+req_ref              128   in        shadow reference per lane, fp32 (depth compare)
+req_tag              12    in        tag returned with the response
+resp_valid           1     out       response valid
+resp_ready           1     in        response ready
+resp_data            256   out       four RGBA results, lane ``l`` at ``[64l +: 64]``
+resp_tag             12    out       tag of the request
+resp_error           1     out       the request failed, ``resp_data`` is zero
+==================== ===== ========= ==============================================================
+
+Both channels use a valid and ready handshake. A transfer happens at a rising edge at which valid and ready are both high. ``req_valid`` may be raised at any time and the request fields must be held until the transfer. ``resp_valid`` and the response fields stay stable until the transfer. The block accepts one request per cycle when it has room. A result lane holds four fp16 channels, R in bits 15:0, G in 31:16, B in 47:32 and A in 63:48.
+
+AXI4 read master
+~~~~~~~~~~~~~~~~
+
+============== ===== ========= ========================================================
+Port           Width Direction Meaning
+============== ===== ========= ========================================================
+m_axi_arid     7     out       read ID
+m_axi_araddr   40    out       byte address
+m_axi_arlen    8     out       beats minus one (1 for a line or a texture descriptor, 0 for a sampler descriptor)
+m_axi_arsize   3     out       always 5 (32 bytes)
+m_axi_arburst  2     out       always INCR
+m_axi_arlock   1     out       always 0
+m_axi_arcache  4     out       always 4'b0010
+m_axi_arprot   3     out       always 3'b000
+m_axi_arvalid  1     out       address valid
+m_axi_arready  1     in        address ready
+m_axi_rid      7     in        read ID
+m_axi_rdata    256   in        read data
+m_axi_rresp    2     in        response, SLVERR and DECERR are errors
+m_axi_rlast    1     in        last beat
+m_axi_rvalid   1     in        read data valid
+m_axi_rready   1     out       read data ready, always high out of reset
+============== ===== ========= ========================================================
+
+IDs 0 to 95 carry texel line fills (64 bytes, two beats), ID 96 texture descriptor reads (64 bytes, two beats) and ID 97 sampler descriptor reads (32 bytes, one beat). At most one read is outstanding per ID. Reads with different IDs may complete in any order and their beats may interleave. The first beat of a burst carries the lower 32 bytes. ``m_axi_rresp`` values OKAY and EXOKAY are treated alike.
+
+APB4 slave
+~~~~~~~~~~
+
+============== ===== ========= ========================================
+Port           Width Direction Meaning
+============== ===== ========= ========================================
+s_apb_psel     1     in        select
+s_apb_penable  1     in        enable (access phase)
+s_apb_pwrite   1     in        write
+s_apb_paddr    12    in        byte address
+s_apb_pwdata   32    in        write data
+s_apb_pstrb    4     in        write strobes
+s_apb_pprot    3     in        protection, ignored
+s_apb_prdata   32    out       read data
+s_apb_pready   1     out       ready, always high out of reset
+s_apb_pslverr  1     out       the access was refused
+============== ===== ========= ========================================
+
+Every access completes in its first access cycle. A refused access has no effect and reads as zero.
+
+Registers
+---------
+
+================ ====== ========= ============ ===============================================================
+Offset           Name   Access    Reset        Fields
+================ ====== ========= ============ ===============================================================
+0x000            ID     RO        0x43505401   identification
+0x004            TEX_BASE RW      0x00000000   address bits 39:8 of the texture descriptor table
+0x008            SMP_BASE RW      0x00000000   address bits 39:8 of the sampler descriptor table
+0x00C            INVALIDATE WO    (reads 0)    bit 0 texture descriptors, bit 1 sampler descriptors, bit 2 texels
+0x010            STATUS RO        0x00000000   [7:0] quad slots in use, [8] busy (slots in use not zero)
+0x014            ERROR  W1C       0x00000000   sticky: [0] texture descriptor read error, [1] sampler descriptor read error, [2] texture descriptor invalid, [3] sampler descriptor invalid, [4] texel fill error
+0x020 + 4k       PARAMk RW        see below    parameter set k (k = 0 to 3)
+================ ====== ========= ============ ===============================================================
+
+Each parameter set is one register: lengthFactor in bits 9:0, blurFactor in bits 19:10 and aliasFactor in bits 29:20, each unsigned with 8 fraction bits, and the probe-count rule in bit 31 (0 rounds to nearest with widening as in Section 3.1 of "Feline: Fast Elliptical Lines for Anisotropic Texture Mapping", 1 is the ceiling form of Section 3.3). Bit 30 is reserved and reads as zero. PARAM0 resets to the high-quality preset of that paper (0x9264A4F8: 248, 297, 294, ceiling rule), PARAM1 to its high-efficiency preset (0x95C534F8: 248, 333, 348, ceiling rule), and PARAM2 and PARAM3 to 0x10040100 (all factors 1.0, round-to-nearest rule).
+
+An access is refused with PSLVERR when its address is unmapped, when it writes a read-only register, when a write has strobes other than 4'b1111, or when a PARAM write has a zero lengthFactor, blurFactor or aliasFactor. Bits of INVALIDATE above bit 2 are ignored. An error event in the same cycle as a write-one-to-clear of its ERROR bit leaves the bit set.
+
+Each table base and each parameter set is a single 32-bit register, so the block never uses a half-written base or set. A table base must be 256-byte aligned. Changing a base does not invalidate the descriptor caches: software writes the base and then invalidates.
+
+Descriptors
+-----------
+
+Descriptors are little-endian bit images in memory. A texture descriptor is 64 bytes at ``TEX_BASE * 256 + req_tex * 64``. A sampler descriptor is 32 bytes at ``SMP_BASE * 256 + req_smp * 32``.
+
+Texture descriptor
+~~~~~~~~~~~~~~~~~~
+
+========= ==================================================================================
+Bits      Field
+========= ==================================================================================
+31:0      base address bits 39:8 (level 0 of layer 0)
+45:32     width minus one
+61:48     height minus one
+63        valid
+68:64     format: 0 RGBA8 unorm, 1 RGBA8 snorm, 2 RGBA8 sRGB, 3 RGB10A2, 4 RG16, 5 RGBA16F, 6 R32F, 7 BC1, 8 BC3, 9 BC4, 10 BC5
+73:72     type: 0 2D, 1 2D array, 2 cube map
+79:76     level count (1 to 15)
+90:80     layer count minus one
+127:96    layer stride in 256-byte units
+151:128   byte offset of level 1 from the base, in 256-byte units
+...       level k (k = 1 to 14) at bits 128 + 24(k - 1) and up, 24 bits each
+511:464   reserved
+========= ==================================================================================
+
+Sampler descriptor
+~~~~~~~~~~~~~~~~~~
+
+========= ==================================================================================
+Bits      Field
+========= ==================================================================================
+2:0       filter: 0 point, 1 bilinear, 2 trilinear, 3 anisotropic
+4:3       probe filter: 0 bilinear, 1 Gaussian
+11:8      maxProbes minus one
+13:12     parameter set
+18:16     wrap u: 0 repeat, 1 mirror, 2 clamp to edge, 3 clamp to border
+22:20     wrap v, coded as wrap u
+24        depth compare enable
+27:25     compare function
+31        valid
+44:32     LOD bias, signed with 8 fraction bits
+59:48     minimum LOD, unsigned with 8 fraction bits
+75:64     maximum LOD, unsigned with 8 fraction bits
+255:128   border colour, four fp32 (R from bit 128, then G, B, A)
+========= ==================================================================================
+
+Other bits are reserved and must be zero. Point and bilinear filtering read the nearest mip level, trilinear blends two levels, and anisotropic filtering places up to maxProbes trilinear probes along the major axis.
+
+Descriptor checks
+~~~~~~~~~~~~~~~~~
+
+A quad becomes an error quad when its texture descriptor has the valid bit clear, a format code above 10, type 3, a level count of 0 or above floor(log2(max(width, height))) + 1, or is a cube map whose width differs from its height or whose layer count is not 6. It also becomes an error quad when its sampler descriptor has the valid bit clear, a filter code above 3, a probe filter code above 1, or a wrap code above 3. The checks run on every use, including uses that hit in the descriptor caches.
+
+Texture memory layout
+---------------------
+
+Each level of each layer is stored in 4x4 tiles of elements. An element is a texel, or a 4x4 block for the BC formats. Its size E is 4 bytes for the RGBA8 formats, RGB10A2, RG16 and R32F, 8 bytes for RGBA16F, BC1 and BC4, and 16 bytes for BC3 and BC5.
+
+Level L of layer ``layer`` starts at byte ``base * 256 + offset[L] * 256 + layer * stride * 256``, where ``offset[0]`` is zero. Its size is ``W_L = max(1, width >> L)`` by ``H_L = max(1, height >> L)`` texels. For texel (x, y) the element coordinates are ex = x and ey = y, or ex = x >> 2 and ey = y >> 2 for BC formats, and the level is EW_L = W_L (or ceil(W_L / 4)) elements wide. Tiles are stored row by row, ceil(EW_L / 4) tiles per row, each 16E bytes. The element's byte address is the level start plus ``((ey >> 2) * ceil(EW_L / 4) + (ex >> 2)) * 16E`` plus its offset in the tile:
+
+=== ===========================================================
+E   Offset in the tile
+=== ===========================================================
+4   (ey & 3) * 16 + (ex & 3) * 4
+8   (ey & 3) * 32 + (ex & 3) * 8
+16  (ey[1] * 2 + ex[1]) * 64 + (ey[0] * 2 + ex[0]) * 16
+=== ===========================================================
+
+Addresses wrap modulo 2^40. Channels are little endian: RGBA8 holds R in bits 7:0 up to A in bits 31:24, RGB10A2 holds R in bits 9:0, G in 19:10, B in 29:20 and A in 31:30, RG16 holds R in bits 15:0 and G in 31:16, and RGBA16F holds R, G, B, A as fp16 from bit 0.
+
+Sampling
+--------
+
+The block computes each result exactly as below. Fixed-point values are written as integers with 8 fraction bits (s.8, two's complement) unless stated otherwise. fp32 inputs that are subnormal are read as zero of the same sign.
+
+Derivatives
+~~~~~~~~~~~
+
+Without ``req_deriv_explicit`` the derivatives are the fine differences within the quad. For each coordinate c in u, v and r, d/dx of lanes 0 and 1 is c1 - c0 and of lanes 2 and 3 is c3 - c2, and d/dy of lanes 0 and 2 is c2 - c0 and of lanes 1 and 3 is c3 - c1. The subtraction is binary32 with round to nearest even, a subnormal result is flushed to zero of the sign of the exact result, and every NaN result is 0x7FC00000. With ``req_deriv_explicit`` the explicit derivatives are used as given.
+
+Level of detail
+~~~~~~~~~~~~~~~
+
+For point, bilinear and trilinear filtering the LOD is the log2 of the longer derivative vector in texels. With ``W`` and ``H`` the level 0 size:
+
+1. The texel-space magnitudes are ax = \|du/dx\| * W, bx = \|dv/dx\| * H for the x vector and ay = \|du/dy\| * W, by = \|dv/dy\| * H for the y vector, each the exact product.
+2. Each magnitude s is reduced to setup precision (e, m). It is zero when the fp32 input is zero, subnormal or NaN. It is (63, 255) when the input is infinite or s >= 2^64. Otherwise e = floor(log2 s) and m = floor(s * 2^(7 - e)), so 128 <= m <= 255.
+3. For a vector with parts P and Q the length is zero when both are zero. Otherwise A is the larger part (by e, then m) and B the smaller, b = mB >> (eA - eB) when B is not zero and eA - eB < 8 and b = 0 otherwise, and L = 128 mA + 20 b when 8b < 3 mA, else L = 109 mA + 70 b. The length is L * 2^(eA - 14). This is the two-part linear approximation of Section 3.2 of "Feline: Fast Elliptical Lines for Anisotropic Texture Mapping" (a + 5b/32 below b = 3a/8, else 109a/128 + 35b/64), within 1.2% of the true length.
+4. The log2 of a non-zero length is (eA - 14 + p) * 256 + LOG2[f] in s.8, where p = 15 when L >= 2^15 and 14 otherwise, f = (L >> (p - 8)) & 255, and LOG2[i] = floor(256 * log2(1 + i / 256) + 0.5).
+5. lod_raw is the larger log2 of the two vectors. A zero vector counts as minus infinity, and lod_raw is -8192 when both are zero. lod_raw is saturated to [-8192, 8191].
+6. ``req_lod`` is converted to s.8 by truncation toward zero and saturated to [-8192, 8191]. NaN converts to 0 and infinities saturate. The sampler bias is sign-extended.
+7. lod is req_lod + bias with ``req_lod_explicit``, and lod_raw + req_lod + bias without, saturated to [-8192, 8191].
+8. lod_c = min(max(lod, min LOD), min(max LOD, (levels - 1) * 256)).
+9. Point and bilinear filtering use level (lod_c + 128) >> 8 with blend fraction 0. Trilinear filtering uses level lod_c >> 8 and blend fraction lod_c & 255.
+
+Anisotropic filtering follows the Feline algorithm of the same paper and is specified in its own section when it is built. Until then a sampler in anisotropic mode filters as trilinear with one probe.
+
+Layer
+~~~~~
+
+A 2D texture uses layer 0. A 2D array uses layer floor(r + 0.5), computed exactly and clamped to [0, layer count - 1]. NaN selects layer 0 and infinities clamp.
+
+Cube maps
+~~~~~~~~~
+
+Cube maps are not built yet. Two rules are fixed already. The face-space derivatives are formed by the quotient rule with its products and differences evaluated in fp32, and only the resulting texel-space derivatives are reduced to setup precision, so a derivative parallel to the direction gives zero. A probe or texel that leaves its face is folded once onto the adjacent face through the cube edge table and then clamped to that face, so no probe reaches past the adjacent face and no texel is read outside the addressed level.
+
+Texel coordinates
+~~~~~~~~~~~~~~~~~
+
+Each lane is filtered in its level L and, when the blend fraction is not zero, also in level L + 1. For level L_j (j = 0 or 1) the size is W_j = max(1, W >> L_j) by H_j = max(1, H >> L_j). For the u axis:
+
+1. U = floor(u * 2^32), an exact integer. NaN gives U = 0. Infinities give U = 0 for repeat and mirror, and for clamp to edge +inf gives m = 2^32 and -inf gives m = 0.
+2. The wrapped coordinate m (32 fraction bits) is U mod 2^32 for repeat. For mirror, with f = U mod 2^32 and odd = floor(U / 2^32) mod 2, m is 2^32 - f when odd is set and f otherwise. For clamp to edge m is 0 when U < 0, 2^32 when U >= 2^32, and U otherwise.
+3. t = floor(m * W_j / 2^24) is the position in texels with 8 fraction bits.
+4. Bilinear and trilinear filtering take t' = t - 128, x0 = floor(t' / 256), fx = t' & 255 and x1 = x0 + 1. Point filtering takes x0 = t >> 8 and fx = 0.
+5. A texel index of -1 becomes W_j - 1 under repeat and 0 under mirror and clamp to edge. An index of W_j becomes 0 under repeat and W_j - 1 under mirror and clamp to edge.
+
+The v axis gives y0, y1 and fy in the same way with H_j. Clamp to border is reserved for the border colour and, until it is built, behaves as clamp to edge.
+
+Weights
+~~~~~~~
+
+A lane's probe reads up to eight texels. Texel k (0 to 7) lies in level j = k[2] at row y of index k[1] and column x of index k[0]. Its weight is the exact product wx * wy * wl * wp, where wx is fx_j when k[0] is set and 256 - fx_j otherwise, wy likewise with fy_j and k[1], wl is the blend fraction when k[2] is set and 256 minus it otherwise, and wp is the probe weight (256 for a single probe). The weights of a probe sum to exactly 2^32. A texel whose weight is zero is not read, so it causes no memory access and no error.
+
+Decode
+~~~~~~
+
+Every texel is decoded to four fp16 channels, rounding to nearest even:
+
+============= =====================================================================================
+Format        Channels
+============= =====================================================================================
+RGBA8 unorm   c / 255
+RGBA8 snorm   max(c / 127, -1) with c signed
+RGBA8 sRGB    R, G and B through the sRGB curve (c/255/12.92 up to 0.04045, else ((c/255 + 0.055)/1.055)^2.4), A as unorm
+RGB10A2       R, G, B over 1023, A over 3
+RG16          R, G over 65535, B = 0, A = 1.0
+RGBA16F       as stored
+R32F          one fp32 channel, filtered and returned in fp32
+BC1 to BC5    standard block decode
+============= =====================================================================================
+
+Filter
+~~~~~~
+
+For each lane and channel the block forms the exact sum S of weight times texel over every texel of every probe of the quad and returns S / 2^32 rounded once to fp16 with round to nearest even. Subnormal results are kept. A constant texture therefore returns its exact colour in every mode. When a texel with a non-zero weight holds a NaN, or both infinities occur, the channel is 0x7E00. Otherwise an infinity returns that infinity. R32F results are rounded once to fp32, a subnormal result is flushed to zero, and the lane returns the value in bits 31:0 with bits 63:32 zero.
+
+Ordering
+--------
+
+Responses leave in the order the requests were accepted, always. Wherever two operations meet on one resource the outcome is as follows.
+
+=============================================== =========================================================================
+Case                                            Outcome
+=============================================== =========================================================================
+Descriptor invalidate while quads are in flight The caches are cleared at the edge after the APB write completes. Quads accepted from that edge on see only descriptors read after it. Quads accepted earlier may see the old or the new descriptor. A read in flight completes for its waiting quad and is not kept.
+Texel invalidate while quads and fills are in    Every line becomes unmatchable at the edge after the APB write completes. Quads accepted from that edge on read only texels fetched after it. Quads accepted earlier may see either. Fills in flight complete for the quads holding their lines.
+flight
+Parameter set write while quads are in flight   A quad uses one whole set. Quads accepted after the write completes use the new value, quads accepted earlier may use either.
+Table base write while quads are in flight      A descriptor read uses one whole base. Cached descriptors are kept until an invalidate.
+Two descriptors aliasing one buffer             Both read the same bytes. Texels are cached by address, so no stale copy arises.
+Fills returning in any order                    No visible effect except timing.
+Memory written by another agent                 Seen only after a texel or descriptor invalidate, as above.
+Reads of one line by many quads                 Each quad reads the data of the fill its lookup found. A quad that looks up a line after its fill failed refetches it.
+=============================================== =========================================================================
+
+Errors
+------
+
+Every accepted request gets exactly one response. An error never removes a request from the pipeline or changes the order.
+
+======================================================= =======================================================
+Cause                                                   Response
+======================================================= =======================================================
+Descriptor read returns SLVERR or DECERR on any beat    error, data zero, entry not cached, ERROR bit 0 or 1
+Descriptor fails a check                                error, data zero, ERROR bit 2 or 3
+Texel fill returns SLVERR or DECERR on either beat      error and data zero for every quad that reads a texel with non-zero weight from that fill, ERROR bit 4
+APB access refused                                      PSLVERR, no effect
+======================================================= =======================================================
+
+Reset
+-----
+
+``rst_n`` clears the block at once. While it is low, and until the internal reset is released, ``req_ready``, ``resp_valid``, ``m_axi_arvalid``, ``m_axi_rready`` and ``s_apb_pready`` are low. Each is driven from a flop cleared by the internal reset, so no port accepts a transfer before the logic behind it has left reset. Counting the first rising edge of ``clk`` at which ``rst_n`` is high as edge 1, the internal reset is released at edge 2 and ``req_ready``, ``m_axi_rready`` and ``s_apb_pready`` rise at edge 3, so the first transfer on each port can complete at edge 4.
+
+A reset abandons every request in flight without a response and clears the descriptor caches, the texel cache state and all registers. RAM contents are not cleared and are never read before they are written. The block has one clock domain and one reset. The AXI interconnect and memory must be reset together with the block, because a read beat issued before the reset could otherwise complete a new read with the same ID.
+
+Performance
+-----------
+
+A quad that hits in the descriptor and texel caches returns its response 32 + (Nmax - 1) cycles after its request, where Nmax is the largest probe count of its lanes. The count runs from the edge at which the request transfers to the edge at which ``resp_valid`` is first high. Quads issue back to back at one per Nmax cycles. Every point, bilinear and trilinear quad has Nmax = 1.
+
+A probe cycle needs one cache pass unless a wrap seam puts two of one lane's texels on different lines in one cache bank. This happens on repeat and mirror seams of a texture whose size in cache lines is odd or not a whole number of tiles. Each extra pass adds one cycle to the quad's latency and to its issue interval. The testbench reports pass counts next to every timing figure.
+
+For streaming 1:1 trilinear RGBA8 texturing against a memory with a fixed 160-cycle latency the block sustains at least 0.9 quads per cycle.
