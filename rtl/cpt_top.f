@@ -4,6 +4,7 @@ ${CPT_ROOT}/rtl/common/cpt_ram_1r1w.v
 ${CPT_ROOT}/rtl/common/cpt_ram_sp.v
 ${CPT_ROOT}/rtl/common/cpt_fifo.v
 ${CPT_ROOT}/rtl/common/cpt_fifo_ram.v
+${CPT_ROOT}/rtl/cpt_fp32_sub.v
 ${CPT_ROOT}/rtl/cpt_req.v
 ${CPT_ROOT}/rtl/cpt_desc.v
 ${CPT_ROOT}/rtl/cpt_aniso.v
@@ -14,5 +15,6 @@ ${CPT_ROOT}/rtl/cpt_data.v
 ${CPT_ROOT}/rtl/cpt_fmt.v
 ${CPT_ROOT}/rtl/cpt_filt.v
 ${CPT_ROOT}/rtl/cpt_ret.v
+${CPT_ROOT}/rtl/cpt_apb_regs.v
 ${CPT_ROOT}/rtl/cpt_axi.v
 ${CPT_ROOT}/rtl/cpt_top.v

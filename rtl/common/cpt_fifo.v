@@ -15,6 +15,7 @@ module cpt_fifo #(
 
   localparam PTR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1;
   localparam CNT_W = $clog2(DEPTH + 1);
+  localparam [PTR_W-1:0] LAST = DEPTH - 1;
 
   reg [WIDTH-1:0] mem[0:DEPTH-1];
   reg [PTR_W-1:0] wr_ptr_q;
@@ -36,10 +37,10 @@ module cpt_fifo #(
       count_q <= {CNT_W{1'b0}};
     end else begin
       if (push) begin
-        wr_ptr_q <= (wr_ptr_q == DEPTH - 1) ? {PTR_W{1'b0}} : wr_ptr_q + 1'b1;
+        wr_ptr_q <= (wr_ptr_q == LAST) ? {PTR_W{1'b0}} : wr_ptr_q + 1'b1;
       end
       if (do_pop) begin
-        rd_ptr_q <= (rd_ptr_q == DEPTH - 1) ? {PTR_W{1'b0}} : rd_ptr_q + 1'b1;
+        rd_ptr_q <= (rd_ptr_q == LAST) ? {PTR_W{1'b0}} : rd_ptr_q + 1'b1;
       end
       count_q <= count_q + push - do_pop;
     end

@@ -15,6 +15,7 @@ module cpt_fifo_ram #(
 
   localparam PTR_W = $clog2(DEPTH);
   localparam CNT_W = $clog2(DEPTH + 3);
+  localparam [PTR_W-1:0] LAST = DEPTH - 1;
 
   // ram body
   reg [PTR_W-1:0] wr_ptr_q;
@@ -67,10 +68,10 @@ module cpt_fifo_ram #(
       head_count_q <= 2'd0;
     end else begin
       if (ram_push) begin
-        wr_ptr_q <= (wr_ptr_q == DEPTH - 1) ? {PTR_W{1'b0}} : wr_ptr_q + 1'b1;
+        wr_ptr_q <= (wr_ptr_q == LAST) ? {PTR_W{1'b0}} : wr_ptr_q + 1'b1;
       end
       if (ram_read) begin
-        rd_ptr_q <= (rd_ptr_q == DEPTH - 1) ? {PTR_W{1'b0}} : rd_ptr_q + 1'b1;
+        rd_ptr_q <= (rd_ptr_q == LAST) ? {PTR_W{1'b0}} : rd_ptr_q + 1'b1;
       end
       ram_count_q <= ram_count_q + ram_push - ram_read;
       rd_pending_q <= ram_read;
@@ -86,7 +87,7 @@ module cpt_fifo_ram #(
 
   assign out_valid = (head_count_q != 2'd0);
   assign out_data = head_q[head_rd_q];
-  assign count = ram_count_q + rd_pending_q + head_count_q;
+  assign count = ram_count_q + {{(CNT_W - 1) {1'b0}}, rd_pending_q} + {{(CNT_W - 2) {1'b0}}, head_count_q};
   assign full = (count >= DEPTH);
 
 endmodule
