@@ -19,21 +19,57 @@ Capraia-TMU is an in-order texture pipeline with a non-blocking texel cache. Qua
 Units
 -----
 
-========== ============================================================================================= ================ ========
-Unit       Job                                                                                           Rate             Budget
-========== ============================================================================================= ================ ========
-cpt_req    request intake, quad slot table (192 entries, in order), fine implicit derivatives           1 quad/clk       2
-cpt_desc   request queue, 64-entry texture and sampler descriptor caches, blocking miss, checks          1 quad/clk (hit) 2
-cpt_aniso  per lane texture-space derivatives, LOD, layer, and later the Feline setup                    1 quad/clk       9
-cpt_probe  quad queue, probe sequencing with per-lane counts, probe positions and weights                1 probe cycle/clk 2
-cpt_addr   texel coordinates and wrapping per level, tiled line addresses, banks, pass split, pass queue  1 probe cycle/clk 5
-cpt_tag    8 tag banks of 16 sets by 4 ways, lookup and update per pass, reference counts, fill trackers 1 pass/clk       2
-cpt_data   pending queue, 16 data banks with one read copy per lane, fill writes, texel assembly         1 pass/clk       2
-cpt_fmt    32 texel decoders, combined weight per texel                                                  1 probe cycle/clk 2
-cpt_filt   exact per-lane accumulation over all probes, one final rounding                               1 probe cycle/clk 5
-cpt_ret    return queue, in-order response, slot release                                                 1 quad/clk       1
-cpt_axi    AR arbitration (descriptor reads first), R routing by ID, APB register block                  1 AR, 1 R/clk    off path
-========== ============================================================================================= ================ ========
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Job
+     - Rate
+     - Budget
+   * - cpt_req
+     - request intake, quad slot table (192 entries, in order), fine implicit derivatives
+     - 1 quad/clk
+     - 2
+   * - cpt_desc
+     - request queue, 64-entry texture and sampler descriptor caches, blocking miss, checks
+     - 1 quad/clk (hit)
+     - 2
+   * - cpt_aniso
+     - per lane texture-space derivatives, LOD, layer, and later the Feline setup
+     - 1 quad/clk
+     - 9
+   * - cpt_probe
+     - quad queue, probe sequencing with per-lane counts, probe positions and weights
+     - 1 probe cycle/clk
+     - 2
+   * - cpt_addr
+     - texel coordinates and wrapping per level, tiled line addresses, banks, pass split, pass queue
+     - 1 probe cycle/clk
+     - 5
+   * - cpt_tag
+     - 8 tag banks of 16 sets by 4 ways, lookup and update per pass, reference counts, fill trackers
+     - 1 pass/clk
+     - 2
+   * - cpt_data
+     - pending queue, 16 data banks with one read copy per lane, fill writes, texel assembly
+     - 1 pass/clk
+     - 2
+   * - cpt_fmt
+     - 32 texel decoders, combined weight per texel
+     - 1 probe cycle/clk
+     - 2
+   * - cpt_filt
+     - exact per-lane accumulation over all probes, one final rounding
+     - 1 probe cycle/clk
+     - 5
+   * - cpt_ret
+     - return queue, in-order response, slot release
+     - 1 quad/clk
+     - 1
+   * - cpt_axi
+     - AR arbitration (descriptor reads first), R routing by ID, APB register block
+     - 1 AR, 1 R/clk
+     - off path
 
 The budgets sum to 32 cycles, the latency of a quad that hits everywhere, measured from the request handshake to ``resp_valid``. A unit's count runs from the edge at which its input record arrives to the edge at which its output is sampled by the next unit. Every queue is bypassed when empty, so a queue adds no cycle on the hit path.
 
@@ -49,16 +85,37 @@ Flow control
 
 No pipeline stalls as a whole. Each unit runs a fixed-latency pipeline and issues downstream only while it holds a credit for the queue at the next stall point.
 
-=============== ================================ ======= ================================================
-Queue           Where                            Depth   Credit holder
-=============== ================================ ======= ================================================
-Slot table      cpt_req                          192     the request port (``req_ready``)
-Request queue   cpt_desc input                   8       cpt_req (``req_ready`` needs a credit)
-Quad queue      cpt_probe input                  16      cpt_desc
-Pass queue      cpt_addr output                  8       cpt_probe (one credit per probe cycle)
-Pending queue   cpt_data input                   192     cpt_tag
-Return queue    cpt_ret                          16      cpt_data (taken when a quad's first pass issues)
-=============== ================================ ======= ================================================
+.. list-table::
+   :header-rows: 1
+
+   * - Queue
+     - Where
+     - Depth
+     - Credit holder
+   * - Slot table
+     - cpt_req
+     - 192
+     - the request port (``req_ready``)
+   * - Request queue
+     - cpt_desc input
+     - 8
+     - cpt_req (``req_ready`` needs a credit)
+   * - Quad queue
+     - cpt_probe input
+     - 16
+     - cpt_desc
+   * - Pass queue
+     - cpt_addr output
+     - 8
+     - cpt_probe (one credit per probe cycle)
+   * - Pending queue
+     - cpt_data input
+     - 192
+     - cpt_tag
+   * - Return queue
+     - cpt_ret
+     - 16
+     - cpt_data (taken when a quad's first pass issues)
 
 The back end never stalls, because ``cpt_data`` issues a pass only when all its lines are present and a return credit is held. Queues wider than the 4,096-bit flop limit are RAM-backed with a two-entry flop head (``cpt_fifo_ram``).
 
@@ -86,15 +143,29 @@ The AR channel has one registered output stage. Descriptor reads take priority o
 Storage
 -------
 
-====================================== ==================== =========================================
-Structure                              Size                 Implementation
-====================================== ==================== =========================================
-Data banks                             16 x 256 x 64, x4    128 ``fakeregfile_128x64``
-Pending queue                          192 passes           ``fakeregfile_128x64`` behind ``cpt_ram_1r1w``
-Request, quad, pass and return queues  8 to 16 entries      ``fakeregfile`` macros behind ``cpt_ram_1r1w`` with a flop head
-Texture descriptor cache               64 x 512             2 ``fakeram7_64x256``
-Sampler descriptor cache               64 x 256             1 ``fakeram7_64x256``
-Tags, line state, trackers, slots      under 4,096 bits each flops
-====================================== ==================== =========================================
+.. list-table::
+   :header-rows: 1
+
+   * - Structure
+     - Size
+     - Implementation
+   * - Data banks
+     - 16 x 256 x 64, x4
+     - 128 ``fakeregfile_128x64``
+   * - Pending queue
+     - 192 passes
+     - ``fakeregfile_128x64`` behind ``cpt_ram_1r1w``
+   * - Request, quad, pass and return queues
+     - 8 to 16 entries
+     - ``fakeregfile`` macros behind ``cpt_ram_1r1w`` with a flop head
+   * - Texture descriptor cache
+     - 64 x 512
+     - 2 ``fakeram7_64x256``
+   * - Sampler descriptor cache
+     - 64 x 256
+     - 1 ``fakeram7_64x256``
+   * - Tags, line state, trackers, slots
+     - under 4,096 bits each
+     - flops
 
 .. include:: cache_protocol.rst

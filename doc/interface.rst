@@ -13,95 +13,272 @@ Clock, reset, request and response
 
 Per-lane fields are packed with lane ``l`` at bits ``[32l +: 32]`` (fp32) or ``[64l +: 64]`` (results). Lane 0 is the top-left pixel of the quad, lane 1 top right, lane 2 bottom left and lane 3 bottom right.
 
-==================== ===== ========= ==============================================================
-Port                 Width Direction Meaning
-==================== ===== ========= ==============================================================
-clk                  1     in        clock
-rst_n                1     in        reset, active low, asynchronous assertion
-req_valid            1     in        request valid
-req_ready            1     out       request ready
-req_u, req_v         128   in        texture coordinates per lane, fp32, normalised (1.0 spans the texture)
-req_r                128   in        array layer per lane, fp32 (z of the direction for cube maps)
-req_deriv_explicit   1     in        use the explicit derivatives below instead of the quad differences
-req_dudx, req_dvdx,  128   in        explicit d/dx per lane, fp32, normalised units
-req_drdx
-req_dudy, req_dvdy,  128   in        explicit d/dy per lane, fp32
-req_drdy
-req_lod_explicit     1     in        ``req_lod`` is the LOD itself rather than a bias
-req_lod              16    in        LOD bias or explicit LOD, fp16
-req_tex              8     in        texture descriptor index
-req_smp              8     in        sampler descriptor index
-req_ref              128   in        shadow reference per lane, fp32 (depth compare)
-req_tag              12    in        tag returned with the response
-resp_valid           1     out       response valid
-resp_ready           1     in        response ready
-resp_data            256   out       four RGBA results, lane ``l`` at ``[64l +: 64]``
-resp_tag             12    out       tag of the request
-resp_error           1     out       the request failed, ``resp_data`` is zero
-==================== ===== ========= ==============================================================
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Width
+     - Direction
+     - Meaning
+   * - clk
+     - 1
+     - in
+     - clock
+   * - rst_n
+     - 1
+     - in
+     - reset, active low, asynchronous assertion
+   * - req_valid
+     - 1
+     - in
+     - request valid
+   * - req_ready
+     - 1
+     - out
+     - request ready
+   * - req_u, req_v
+     - 128
+     - in
+     - texture coordinates per lane, fp32, normalised (1.0 spans the texture)
+   * - req_r
+     - 128
+     - in
+     - array layer per lane, fp32 (z of the direction for cube maps)
+   * - req_deriv_explicit
+     - 1
+     - in
+     - use the explicit derivatives below instead of the quad differences
+   * - req_dudx, req_dvdx, req_drdx
+     - 128
+     - in
+     - explicit d/dx per lane, fp32, normalised units
+   * - req_dudy, req_dvdy, req_drdy
+     - 128
+     - in
+     - explicit d/dy per lane, fp32
+   * - req_lod_explicit
+     - 1
+     - in
+     - ``req_lod`` is the LOD itself rather than a bias
+   * - req_lod
+     - 16
+     - in
+     - LOD bias or explicit LOD, fp16
+   * - req_tex
+     - 8
+     - in
+     - texture descriptor index
+   * - req_smp
+     - 8
+     - in
+     - sampler descriptor index
+   * - req_ref
+     - 128
+     - in
+     - shadow reference per lane, fp32 (depth compare)
+   * - req_tag
+     - 12
+     - in
+     - tag returned with the response
+   * - resp_valid
+     - 1
+     - out
+     - response valid
+   * - resp_ready
+     - 1
+     - in
+     - response ready
+   * - resp_data
+     - 256
+     - out
+     - four RGBA results, lane ``l`` at ``[64l +: 64]``
+   * - resp_tag
+     - 12
+     - out
+     - tag of the request
+   * - resp_error
+     - 1
+     - out
+     - the request failed, ``resp_data`` is zero
 
 Both channels use a valid and ready handshake. A transfer happens at a rising edge at which valid and ready are both high. ``req_valid`` may be raised at any time and the request fields must be held until the transfer. ``resp_valid`` and the response fields stay stable until the transfer. The block accepts one request per cycle when it has room. A result lane holds four fp16 channels, R in bits 15:0, G in 31:16, B in 47:32 and A in 63:48.
 
 AXI4 read master
 ~~~~~~~~~~~~~~~~
 
-============== ===== ========= ========================================================
-Port           Width Direction Meaning
-============== ===== ========= ========================================================
-m_axi_arid     7     out       read ID
-m_axi_araddr   40    out       byte address
-m_axi_arlen    8     out       beats minus one (1 for a line or a texture descriptor, 0 for a sampler descriptor)
-m_axi_arsize   3     out       always 5 (32 bytes)
-m_axi_arburst  2     out       always INCR
-m_axi_arlock   1     out       always 0
-m_axi_arcache  4     out       always 4'b0010
-m_axi_arprot   3     out       always 3'b000
-m_axi_arvalid  1     out       address valid
-m_axi_arready  1     in        address ready
-m_axi_rid      7     in        read ID
-m_axi_rdata    256   in        read data
-m_axi_rresp    2     in        response, SLVERR and DECERR are errors
-m_axi_rlast    1     in        last beat
-m_axi_rvalid   1     in        read data valid
-m_axi_rready   1     out       read data ready, always high out of reset
-============== ===== ========= ========================================================
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Width
+     - Direction
+     - Meaning
+   * - m_axi_arid
+     - 7
+     - out
+     - read ID
+   * - m_axi_araddr
+     - 40
+     - out
+     - byte address
+   * - m_axi_arlen
+     - 8
+     - out
+     - beats minus one (1 for a line or a texture descriptor, 0 for a sampler descriptor)
+   * - m_axi_arsize
+     - 3
+     - out
+     - always 5 (32 bytes)
+   * - m_axi_arburst
+     - 2
+     - out
+     - always INCR
+   * - m_axi_arlock
+     - 1
+     - out
+     - always 0
+   * - m_axi_arcache
+     - 4
+     - out
+     - always 4'b0010
+   * - m_axi_arprot
+     - 3
+     - out
+     - always 3'b000
+   * - m_axi_arvalid
+     - 1
+     - out
+     - address valid
+   * - m_axi_arready
+     - 1
+     - in
+     - address ready
+   * - m_axi_rid
+     - 7
+     - in
+     - read ID
+   * - m_axi_rdata
+     - 256
+     - in
+     - read data
+   * - m_axi_rresp
+     - 2
+     - in
+     - response, SLVERR and DECERR are errors
+   * - m_axi_rlast
+     - 1
+     - in
+     - last beat
+   * - m_axi_rvalid
+     - 1
+     - in
+     - read data valid
+   * - m_axi_rready
+     - 1
+     - out
+     - read data ready, always high out of reset
 
 IDs 0 to 95 carry texel line fills (64 bytes, two beats), ID 96 texture descriptor reads (64 bytes, two beats) and ID 97 sampler descriptor reads (32 bytes, one beat). At most one read is outstanding per ID. Reads with different IDs may complete in any order and their beats may interleave. The first beat of a burst carries the lower 32 bytes. ``m_axi_rresp`` values OKAY and EXOKAY are treated alike.
 
 APB4 slave
 ~~~~~~~~~~
 
-============== ===== ========= ========================================
-Port           Width Direction Meaning
-============== ===== ========= ========================================
-s_apb_psel     1     in        select
-s_apb_penable  1     in        enable (access phase)
-s_apb_pwrite   1     in        write
-s_apb_paddr    12    in        byte address
-s_apb_pwdata   32    in        write data
-s_apb_pstrb    4     in        write strobes
-s_apb_pprot    3     in        protection, ignored
-s_apb_prdata   32    out       read data
-s_apb_pready   1     out       ready, always high out of reset
-s_apb_pslverr  1     out       the access was refused
-============== ===== ========= ========================================
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Width
+     - Direction
+     - Meaning
+   * - s_apb_psel
+     - 1
+     - in
+     - select
+   * - s_apb_penable
+     - 1
+     - in
+     - enable (access phase)
+   * - s_apb_pwrite
+     - 1
+     - in
+     - write
+   * - s_apb_paddr
+     - 12
+     - in
+     - byte address
+   * - s_apb_pwdata
+     - 32
+     - in
+     - write data
+   * - s_apb_pstrb
+     - 4
+     - in
+     - write strobes
+   * - s_apb_pprot
+     - 3
+     - in
+     - protection, ignored
+   * - s_apb_prdata
+     - 32
+     - out
+     - read data
+   * - s_apb_pready
+     - 1
+     - out
+     - ready, always high out of reset
+   * - s_apb_pslverr
+     - 1
+     - out
+     - the access was refused
 
 Every access completes in its first access cycle. A refused access has no effect and reads as zero.
 
 Registers
 ---------
 
-================ ====== ========= ============ ===============================================================
-Offset           Name   Access    Reset        Fields
-================ ====== ========= ============ ===============================================================
-0x000            ID     RO        0x43505401   identification
-0x004            TEX_BASE RW      0x00000000   address bits 39:8 of the texture descriptor table
-0x008            SMP_BASE RW      0x00000000   address bits 39:8 of the sampler descriptor table
-0x00C            INVALIDATE WO    (reads 0)    bit 0 texture descriptors, bit 1 sampler descriptors, bit 2 texels
-0x010            STATUS RO        0x00000000   [7:0] quad slots in use, [8] busy (slots in use not zero)
-0x014            ERROR  W1C       0x00000000   sticky: [0] texture descriptor read error, [1] sampler descriptor read error, [2] texture descriptor invalid, [3] sampler descriptor invalid, [4] texel fill error
-0x020 + 4k       PARAMk RW        see below    parameter set k (k = 0 to 3)
-================ ====== ========= ============ ===============================================================
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x000
+     - ID
+     - RO
+     - 0x43505401
+     - identification
+   * - 0x004
+     - TEX_BASE
+     - RW
+     - 0x00000000
+     - address bits 39:8 of the texture descriptor table
+   * - 0x008
+     - SMP_BASE
+     - RW
+     - 0x00000000
+     - address bits 39:8 of the sampler descriptor table
+   * - 0x00C
+     - INVALIDATE
+     - WO
+     - (reads 0)
+     - bit 0 texture descriptors, bit 1 sampler descriptors, bit 2 texels
+   * - 0x010
+     - STATUS
+     - RO
+     - 0x00000000
+     - [7:0] quad slots in use, [8] busy (slots in use not zero)
+   * - 0x014
+     - ERROR
+     - W1C
+     - 0x00000000
+     - sticky: [0] texture descriptor read error, [1] sampler descriptor read error, [2] texture descriptor invalid, [3] sampler descriptor invalid, [4] texel fill error
+   * - 0x020 + 4k
+     - PARAMk
+     - RW
+     - see below
+     - parameter set k (k = 0 to 3)
 
 Each parameter set is one register: lengthFactor in bits 9:0, blurFactor in bits 19:10 and aliasFactor in bits 29:20, each unsigned with 8 fraction bits, and the probe-count rule in bit 31 (0 rounds to nearest with widening as in Section 3.1 of "Feline: Fast Elliptical Lines for Anisotropic Texture Mapping", 1 is the ceiling form of Section 3.3). Bit 30 is reserved and reads as zero. PARAM0 resets to the high-quality preset of that paper (0x9264A4F8: 248, 297, 294, ceiling rule), PARAM1 to its high-efficiency preset (0x95C534F8: 248, 333, 348, ceiling rule), and PARAM2 and PARAM3 to 0x10040100 (all factors 1.0, round-to-nearest rule).
 
@@ -117,43 +294,70 @@ Descriptors are little-endian bit images in memory. A texture descriptor is 64 b
 Texture descriptor
 ~~~~~~~~~~~~~~~~~~
 
-========= ==================================================================================
-Bits      Field
-========= ==================================================================================
-31:0      base address bits 39:8 (level 0 of layer 0)
-45:32     width minus one
-61:48     height minus one
-63        valid
-68:64     format: 0 RGBA8 unorm, 1 RGBA8 snorm, 2 RGBA8 sRGB, 3 RGB10A2, 4 RG16, 5 RGBA16F, 6 R32F, 7 BC1, 8 BC3, 9 BC4, 10 BC5
-73:72     type: 0 2D, 1 2D array, 2 cube map
-79:76     level count (1 to 15)
-90:80     layer count minus one
-127:96    layer stride in 256-byte units
-151:128   byte offset of level 1 from the base, in 256-byte units
-...       level k (k = 1 to 14) at bits 128 + 24(k - 1) and up, 24 bits each
-511:464   reserved
-========= ==================================================================================
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - 31:0
+     - base address bits 39:8 (level 0 of layer 0)
+   * - 45:32
+     - width minus one
+   * - 61:48
+     - height minus one
+   * - 63
+     - valid
+   * - 68:64
+     - format: 0 RGBA8 unorm, 1 RGBA8 snorm, 2 RGBA8 sRGB, 3 RGB10A2, 4 RG16, 5 RGBA16F, 6 R32F, 7 BC1, 8 BC3, 9 BC4, 10 BC5
+   * - 73:72
+     - type: 0 2D, 1 2D array, 2 cube map
+   * - 79:76
+     - level count (1 to 15)
+   * - 90:80
+     - layer count minus one
+   * - 127:96
+     - layer stride in 256-byte units
+   * - 151:128
+     - byte offset of level 1 from the base, in 256-byte units
+   * - ...
+     - level k (k = 1 to 14) at bits 128 + 24(k - 1) and up, 24 bits each
+   * - 511:464
+     - reserved
 
 Sampler descriptor
 ~~~~~~~~~~~~~~~~~~
 
-========= ==================================================================================
-Bits      Field
-========= ==================================================================================
-2:0       filter: 0 point, 1 bilinear, 2 trilinear, 3 anisotropic
-4:3       probe filter: 0 bilinear, 1 Gaussian
-11:8      maxProbes minus one
-13:12     parameter set
-18:16     wrap u: 0 repeat, 1 mirror, 2 clamp to edge, 3 clamp to border
-22:20     wrap v, coded as wrap u
-24        depth compare enable
-27:25     compare function
-31        valid
-44:32     LOD bias, signed with 8 fraction bits
-59:48     minimum LOD, unsigned with 8 fraction bits
-75:64     maximum LOD, unsigned with 8 fraction bits
-255:128   border colour, four fp32 (R from bit 128, then G, B, A)
-========= ==================================================================================
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - 2:0
+     - filter: 0 point, 1 bilinear, 2 trilinear, 3 anisotropic
+   * - 4:3
+     - probe filter: 0 bilinear, 1 Gaussian
+   * - 11:8
+     - maxProbes minus one
+   * - 13:12
+     - parameter set
+   * - 18:16
+     - wrap u: 0 repeat, 1 mirror, 2 clamp to edge, 3 clamp to border
+   * - 22:20
+     - wrap v, coded as wrap u
+   * - 24
+     - depth compare enable
+   * - 27:25
+     - compare function
+   * - 31
+     - valid
+   * - 44:32
+     - LOD bias, signed with 8 fraction bits
+   * - 59:48
+     - minimum LOD, unsigned with 8 fraction bits
+   * - 75:64
+     - maximum LOD, unsigned with 8 fraction bits
+   * - 255:128
+     - border colour, four fp32 (R from bit 128, then G, B, A)
 
 Other bits are reserved and must be zero. Point and bilinear filtering read the nearest mip level, trilinear blends two levels, and anisotropic filtering places up to maxProbes trilinear probes along the major axis.
 
@@ -169,13 +373,17 @@ Each level of each layer is stored in 4x4 tiles of elements. An element is a tex
 
 Level L of layer ``layer`` starts at byte ``base * 256 + offset[L] * 256 + layer * stride * 256``, where ``offset[0]`` is zero. Its size is ``W_L = max(1, width >> L)`` by ``H_L = max(1, height >> L)`` texels. For texel (x, y) the element coordinates are ex = x and ey = y, or ex = x >> 2 and ey = y >> 2 for BC formats, and the level is EW_L = W_L (or ceil(W_L / 4)) elements wide. Tiles are stored row by row, ceil(EW_L / 4) tiles per row, each 16E bytes. The element's byte address is the level start plus ``((ey >> 2) * ceil(EW_L / 4) + (ex >> 2)) * 16E`` plus its offset in the tile:
 
-=== ===========================================================
-E   Offset in the tile
-=== ===========================================================
-4   (ey & 3) * 16 + (ex & 3) * 4
-8   (ey & 3) * 32 + (ex & 3) * 8
-16  (ey[1] * 2 + ex[1]) * 64 + (ey[0] * 2 + ex[0]) * 16
-=== ===========================================================
+.. list-table::
+   :header-rows: 1
+
+   * - E
+     - Offset in the tile
+   * - 4
+     - (ey & 3) * 16 + (ex & 3) * 4
+   * - 8
+     - (ey & 3) * 32 + (ex & 3) * 8
+   * - 16
+     - (ey[1] * 2 + ex[1]) * 64 + (ey[0] * 2 + ex[0]) * 16
 
 Addresses wrap modulo 2^40. Channels are little endian: RGBA8 holds R in bits 7:0 up to A in bits 31:24, RGB10A2 holds R in bits 9:0, G in 19:10, B in 29:20 and A in 31:30, RG16 holds R in bits 15:0 and G in 31:16, and RGBA16F holds R, G, B, A as fp16 from bit 0.
 
@@ -239,18 +447,27 @@ Decode
 
 Every texel is decoded to four fp16 channels, rounding to nearest even:
 
-============= =====================================================================================
-Format        Channels
-============= =====================================================================================
-RGBA8 unorm   c / 255
-RGBA8 snorm   max(c / 127, -1) with c signed
-RGBA8 sRGB    R, G and B through the sRGB curve (c/255/12.92 up to 0.04045, else ((c/255 + 0.055)/1.055)^2.4), A as unorm
-RGB10A2       R, G, B over 1023, A over 3
-RG16          R, G over 65535, B = 0, A = 1.0
-RGBA16F       as stored
-R32F          one fp32 channel, filtered and returned in fp32
-BC1 to BC5    standard block decode
-============= =====================================================================================
+.. list-table::
+   :header-rows: 1
+
+   * - Format
+     - Channels
+   * - RGBA8 unorm
+     - c / 255
+   * - RGBA8 snorm
+     - max(c / 127, -1) with c signed
+   * - RGBA8 sRGB
+     - R, G and B through the sRGB curve (c/255/12.92 up to 0.04045, else ((c/255 + 0.055)/1.055)^2.4), A as unorm
+   * - RGB10A2
+     - R, G, B over 1023, A over 3
+   * - RG16
+     - R, G over 65535, B = 0, A = 1.0
+   * - RGBA16F
+     - as stored
+   * - R32F
+     - one fp32 channel, filtered and returned in fp32
+   * - BC1 to BC5
+     - standard block decode
 
 Filter
 ~~~~~~
@@ -262,33 +479,46 @@ Ordering
 
 Responses leave in the order the requests were accepted, always. Wherever two operations meet on one resource the outcome is as follows.
 
-=============================================== =========================================================================
-Case                                            Outcome
-=============================================== =========================================================================
-Descriptor invalidate while quads are in flight The caches are cleared at the edge after the APB write completes. Quads accepted from that edge on see only descriptors read after it. Quads accepted earlier may see the old or the new descriptor. A read in flight completes for its waiting quad and is not kept.
-Texel invalidate while quads and fills are in    Every line becomes unmatchable at the edge after the APB write completes. Quads accepted from that edge on read only texels fetched after it. Quads accepted earlier may see either. Fills in flight complete for the quads holding their lines.
-flight
-Parameter set write while quads are in flight   A quad uses one whole set. Quads accepted after the write completes use the new value, quads accepted earlier may use either.
-Table base write while quads are in flight      A descriptor read uses one whole base. Cached descriptors are kept until an invalidate.
-Two descriptors aliasing one buffer             Both read the same bytes. Texels are cached by address, so no stale copy arises.
-Fills returning in any order                    No visible effect except timing.
-Memory written by another agent                 Seen only after a texel or descriptor invalidate, as above.
-Reads of one line by many quads                 Each quad reads the data of the fill its lookup found. A quad that looks up a line after its fill failed refetches it.
-=============================================== =========================================================================
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Outcome
+   * - Descriptor invalidate while quads are in flight
+     - The caches are cleared at the edge after the APB write completes. Quads accepted from that edge on see only descriptors read after it. Quads accepted earlier may see the old or the new descriptor. A read in flight completes for its waiting quad and is not kept.
+   * - Texel invalidate while quads and fills are in flight
+     - Every line becomes unmatchable at the edge after the APB write completes. Quads accepted from that edge on read only texels fetched after it. Quads accepted earlier may see either. Fills in flight complete for the quads holding their lines.
+   * - Parameter set write while quads are in flight
+     - A quad uses one whole set. Quads accepted after the write completes use the new value, quads accepted earlier may use either.
+   * - Table base write while quads are in flight
+     - A descriptor read uses one whole base. Cached descriptors are kept until an invalidate.
+   * - Two descriptors aliasing one buffer
+     - Both read the same bytes. Texels are cached by address, so no stale copy arises.
+   * - Fills returning in any order
+     - No visible effect except timing.
+   * - Memory written by another agent
+     - Seen only after a texel or descriptor invalidate, as above.
+   * - Reads of one line by many quads
+     - Each quad reads the data of the fill its lookup found. A quad that looks up a line after its fill failed refetches it.
 
 Errors
 ------
 
 Every accepted request gets exactly one response. An error never removes a request from the pipeline or changes the order.
 
-======================================================= =======================================================
-Cause                                                   Response
-======================================================= =======================================================
-Descriptor read returns SLVERR or DECERR on any beat    error, data zero, entry not cached, ERROR bit 0 or 1
-Descriptor fails a check                                error, data zero, ERROR bit 2 or 3
-Texel fill returns SLVERR or DECERR on either beat      error and data zero for every quad that reads a texel with non-zero weight from that fill, ERROR bit 4
-APB access refused                                      PSLVERR, no effect
-======================================================= =======================================================
+.. list-table::
+   :header-rows: 1
+
+   * - Cause
+     - Response
+   * - Descriptor read returns SLVERR or DECERR on any beat
+     - error, data zero, entry not cached, ERROR bit 0 or 1
+   * - Descriptor fails a check
+     - error, data zero, ERROR bit 2 or 3
+   * - Texel fill returns SLVERR or DECERR on either beat
+     - error and data zero for every quad that reads a texel with non-zero weight from that fill, ERROR bit 4
+   * - APB access refused
+     - PSLVERR, no effect
 
 Reset
 -----
