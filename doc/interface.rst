@@ -440,7 +440,7 @@ The v axis gives y0, y1 and fy in the same way with H_j. Clamp to border is rese
 Weights
 ~~~~~~~
 
-A lane's probe reads up to eight texels. Texel k (0 to 7) lies in level j = k[2] at row y of index k[1] and column x of index k[0]. Its weight is the exact product wx * wy * wl * wp, where wx is fx_j when k[0] is set and 256 - fx_j otherwise, wy likewise with fy_j and k[1], wl is the blend fraction when k[2] is set and 256 minus it otherwise, and wp is the probe weight (256 for a single probe). The weights of a probe sum to exactly 2^32. A texel whose weight is zero is not read, so it causes no memory access and no error.
+A lane's probe reads up to eight texels. Texel k (0 to 7) lies in level j = k[2] at row y of index k[1] and column x of index k[0]. Its weight is the exact product wx * wy * wl * wp, where wx is fx_j when k[0] is set and 256 - fx_j otherwise, wy likewise with fy_j and k[1], wl is the blend fraction when k[2] is set and 256 minus it otherwise, and wp is the probe weight (256 for a single probe). The weights of one probe sum to exactly wp * 2^24, and the probe weights of a lane sum to 256, so the weights of a lane over all its probes sum to exactly 2^32. A texel whose weight is zero is not read, so it causes no memory access and no error.
 
 Decode
 ~~~~~~
@@ -472,7 +472,7 @@ Every texel is decoded to four fp16 channels, rounding to nearest even:
 Filter
 ~~~~~~
 
-For each lane and channel the block forms the exact sum S of weight times texel over every texel of every probe of the quad and returns S / 2^32 rounded once to fp16 with round to nearest even. Subnormal results are kept. A constant texture therefore returns its exact colour in every mode. When a texel with a non-zero weight holds a NaN, or both infinities occur, the channel is 0x7E00. Otherwise an infinity returns that infinity. R32F results are rounded once to fp32, a subnormal result is flushed to zero, and the lane returns the value in bits 31:0 with bits 63:32 zero.
+For each lane and channel the block forms the exact sum S of weight times texel over every texel of every probe of the quad and returns S / 2^32 rounded once to fp16 with round to nearest even. Subnormal results are kept, and a sum of exactly zero returns +0. A constant texture therefore returns its exact colour in every mode (a constant -0 returns +0). The border colour, once built, enters the filter as four fp16 values rounded to nearest even from its fp32 channels, with fp32 subnormals read as zero, overflow giving infinity and NaN giving 0x7E00. When a texel with a non-zero weight holds a NaN, or both infinities occur, the channel is 0x7E00. Otherwise an infinity returns that infinity. R32F results are rounded once to fp32, a subnormal result is flushed to zero, and the lane returns the value in bits 31:0 with bits 63:32 zero.
 
 Ordering
 --------

@@ -7,12 +7,26 @@ ${CPT_ROOT}/rtl/common/cpt_fifo_ram.v
 ${CPT_ROOT}/rtl/cpt_fp32_sub.v
 ${CPT_ROOT}/rtl/cpt_req.v
 ${CPT_ROOT}/rtl/cpt_desc.v
+${CPT_ROOT}/rtl/cpt_aniso_lane.v
+${CPT_ROOT}/rtl/cpt_aniso_log2.v
 ${CPT_ROOT}/rtl/cpt_aniso.v
+${CPT_ROOT}/rtl/cpt_probe_pos.v
+${CPT_ROOT}/rtl/cpt_probe_weight.v
 ${CPT_ROOT}/rtl/cpt_probe.v
+${CPT_ROOT}/rtl/cpt_addr_axis.v
+${CPT_ROOT}/rtl/cpt_addr_lane.v
+${CPT_ROOT}/rtl/cpt_addr_split.v
 ${CPT_ROOT}/rtl/cpt_addr.v
+${CPT_ROOT}/rtl/cpt_tag_bank.v
 ${CPT_ROOT}/rtl/cpt_tag.v
 ${CPT_ROOT}/rtl/cpt_data.v
+${CPT_ROOT}/rtl/cpt_fmt_half.v
+${CPT_ROOT}/rtl/cpt_fmt_norm.v
+${CPT_ROOT}/rtl/cpt_fmt_srgb_table.v
+${CPT_ROOT}/rtl/cpt_fmt_texel.v
 ${CPT_ROOT}/rtl/cpt_fmt.v
+${CPT_ROOT}/rtl/cpt_filt_chan.v
+${CPT_ROOT}/rtl/cpt_filt_csa.v
 ${CPT_ROOT}/rtl/cpt_filt.v
 ${CPT_ROOT}/rtl/cpt_ret.v
 ${CPT_ROOT}/rtl/cpt_apb_regs.v

@@ -1,0 +1,150 @@
+module cpt_fmt_chk (
+    clk,
+    rst_n,
+    tx_valid,
+    tx_data,
+    fi_valid,
+    fi_data
+);
+
+  `include "cpt_defs.vh"
+  `include "cpt_rec.vh"
+
+  localparam int LATENCY = 2;
+  localparam int TEXELS = CPT_LANES * CPT_TEXELS;
+  localparam int SUM_W = CPT_CWT_W + 3;
+  localparam int PROBE_SHIFT = 24;
+  localparam logic [CPT_WT_W-1:0] PROBE_ONE = 9'd256;
+
+  input logic clk;
+  input logic rst_n;
+  input logic tx_valid;
+  input logic [TX_W-1:0] tx_data;
+  input logic fi_valid;
+  input logic [FI_W-1:0] fi_data;
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  wire [SB_W-1:0] sideband = tx_data[TX_SB_LSB+:SB_W];
+
+  // expected lane sums from the input sideband
+  logic [CPT_LANES-1:0][SUM_W-1:0] expect_in;
+  logic [CPT_LANES-1:0] complete_in;
+  logic [CPT_LANES-1:0] probe_weight_ok;
+  logic [TEXELS-1:0] used_in;
+
+  always_comb begin
+    for (int lane = 0; lane < CPT_LANES; lane++) begin
+      logic [CPT_WT_W-1:0] probe_weight;
+      logic [CPT_FRAC_W-1:0] lfrac;
+      logic active;
+      probe_weight = sideband[SB_PW_LSB+lane*CPT_WT_W+:CPT_WT_W];
+      lfrac = sideband[SB_LFRAC_LSB+lane*CPT_FRAC_W+:CPT_FRAC_W];
+      active = sideband[SB_LMASK_LSB+lane];
+      probe_weight_ok[lane] = probe_weight <= PROBE_ONE;
+      expect_in[lane] = active ? SUM_W'(probe_weight) << PROBE_SHIFT : '0;
+      complete_in[lane] = 1'b1;
+      for (int k = 0; k < CPT_TEXELS; k++) begin
+        int texel;
+        int level;
+        logic [CPT_FRAC_W-1:0] fx;
+        logic [CPT_FRAC_W-1:0] fy;
+        logic weighted;
+        texel = lane * CPT_TEXELS + k;
+        level = k / 4;
+        fx = sideband[SB_FX_LSB+(lane*2+level)*CPT_FRAC_W+:CPT_FRAC_W];
+        fy = sideband[SB_FY_LSB+(lane*2+level)*CPT_FRAC_W+:CPT_FRAC_W];
+        // 256 - f is never zero, so only the fraction factors can vanish
+        weighted = active && probe_weight != '0 && (k % 2 == 0 || fx != '0)
+            && ((k / 2) % 2 == 0 || fy != '0) && (level == 0 || lfrac != '0);
+        used_in[texel] = active && (tx_data[TX_TVALID_LSB+texel] || sideband[SB_BFLAG_LSB+texel]);
+        if (weighted && !used_in[texel]) complete_in[lane] = 1'b0;
+      end
+    end
+  end
+
+  // delayed to the output
+  logic [CPT_LANES-1:0][SUM_W-1:0] expect_d1;
+  logic [CPT_LANES-1:0][SUM_W-1:0] expect_d2;
+  logic [CPT_LANES-1:0] complete_d1;
+  logic [CPT_LANES-1:0] complete_d2;
+  logic [TEXELS-1:0] used_d1;
+  logic [TEXELS-1:0] used_d2;
+
+  always_ff @(posedge clk) begin
+    expect_d1 <= expect_in;
+    expect_d2 <= expect_d1;
+    complete_d1 <= complete_in;
+    complete_d2 <= complete_d1;
+    used_d1 <= used_in;
+    used_d2 <= used_d1;
+  end
+
+  // output lane sums
+  logic [CPT_LANES-1:0][SUM_W-1:0] sum_out;
+  logic [CPT_LANES-1:0] sum_bounded;
+  logic [CPT_LANES-1:0] sum_exact;
+  logic [TEXELS-1:0] unused_clear;
+
+  always_comb begin
+    for (int lane = 0; lane < CPT_LANES; lane++) begin
+      sum_out[lane] = '0;
+      for (int k = 0; k < CPT_TEXELS; k++) begin
+        sum_out[lane] += SUM_W'(fi_data[FI_WEIGHT_LSB+(lane*CPT_TEXELS+k)*CPT_CWT_W+:CPT_CWT_W]);
+      end
+      sum_bounded[lane] = sum_out[lane] <= expect_d2[lane];
+      sum_exact[lane]   = !complete_d2[lane] || sum_out[lane] == expect_d2[lane];
+    end
+    for (int texel = 0; texel < TEXELS; texel++) begin
+      unused_clear[texel] = used_d2[texel]
+          || (fi_data[FI_WEIGHT_LSB+texel*CPT_CWT_W+:CPT_CWT_W] == '0
+          && fi_data[FI_TEXEL_LSB+texel*CPT_TEXEL_W+:CPT_TEXEL_W] == '0);
+    end
+  end
+
+  // reset state
+  a_reset_quiet :
+  assert property (disable iff (1'b0) !rst_n |-> !fi_valid);
+  a_valid_known :
+  assert property (!$isunknown(fi_valid));
+
+  // input contract
+  a_probe_weight_range :
+  assert property (tx_valid |-> &probe_weight_ok);
+
+  // fixed latency, one output per input
+  a_latency :
+  assert property (tx_valid |-> ##LATENCY fi_valid);
+  a_no_spurious :
+  assert property (fi_valid |-> $past(tx_valid, LATENCY));
+  a_fields :
+  assert property (fi_valid |-> fi_data[FI_SLOT_LSB+:CPT_SLOT_W] == $past(
+      tx_data[TX_SLOT_LSB+:CPT_SLOT_W], LATENCY
+  ) && fi_data[FI_ERR_BIT] == $past(
+      tx_data[TX_ERR_BIT], LATENCY
+  ) && fi_data[FI_QLAST_BIT] == $past(
+      tx_data[TX_QLAST_BIT], LATENCY
+  ) && fi_data[FI_LMASK_LSB+:CPT_LANES] == $past(
+      sideband[SB_LMASK_LSB+:CPT_LANES], LATENCY
+  ));
+
+  // combined weights
+  a_weight_bounded :
+  assert property (fi_valid |-> &sum_bounded);
+  a_weight_exact :
+  assert property (fi_valid |-> &sum_exact);
+  a_unused_texel_zero :
+  assert property (fi_valid |-> &unused_clear);
+
+endmodule
+
+bind cpt_fmt cpt_fmt_chk u_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .tx_valid(tx_valid),
+    .tx_data(tx_data),
+    .fi_valid(fi_valid),
+    .fi_data(fi_data)
+);
