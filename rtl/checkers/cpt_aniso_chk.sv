@@ -1,0 +1,133 @@
+module cpt_aniso_chk (
+    clk,
+    rst_n,
+    qd_valid,
+    qd_data,
+    qa_valid,
+    qa_data
+);
+
+  `include "cpt_defs.vh"
+  `include "cpt_rec.vh"
+
+  input logic clk;
+  input logic rst_n;
+  input logic qd_valid;
+  input logic [QD_W-1:0] qd_data;
+  input logic qa_valid;
+  input logic [QA_W-1:0] qa_data;
+
+  localparam int LATENCY = 9;
+  localparam int LANE_VEC_W = 128;
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  // cycles since reset, so $past never reaches back across a reset
+  logic [3:0] settled;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      settled <= '0;
+    end else if (settled != 4'(LATENCY)) begin
+      settled <= settled + 1'b1;
+    end
+  end
+
+  wire ready = (settled == 4'(LATENCY));
+  wire qa_error = qa_data[QA_ERR_BIT];
+  wire [TC_W-1:0] qa_tctx = qa_data[QA_TCTX_LSB+:TC_W];
+  wire [SC_W-1:0] qa_sctx = qa_data[QA_SCTX_LSB+:SC_W];
+  wire [TC_LEVELS_W-1:0] qa_levels = qa_tctx[TC_LEVELS_LSB+:TC_LEVELS_W];
+  wire [TC_LAYM1_W-1:0] qa_laym1 = qa_tctx[TC_LAYM1_LSB+:TC_LAYM1_W];
+  wire [SC_FILTER_W-1:0] qa_filter = qa_sctx[SC_FILTER_LSB+:SC_FILTER_W];
+  wire qa_nearest = (qa_filter == CPT_FILTER_POINT) || (qa_filter == CPT_FILTER_BILINEAR);
+
+  logic [CPT_LANES-1:0] level_ok;
+  logic [CPT_LANES-1:0] lfrac_ok;
+  logic [CPT_LANES-1:0] layer_ok;
+  logic [CPT_LANES-1:0] count_ok;
+  logic [CPT_LANES-1:0] lane_zero;
+
+  always_comb begin
+    for (int lane = 0; lane < CPT_LANES; lane++) begin
+      level_ok[lane] = (qa_levels == 0) ||
+          (qa_data[QA_LEVEL_LSB+lane*QA_LEVEL_W+:QA_LEVEL_W] <= qa_levels - 1);
+      lfrac_ok[lane] = !qa_nearest || (qa_data[QA_LFRAC_LSB+lane*QA_LFRAC_W+:QA_LFRAC_W] == 0);
+      layer_ok[lane] = (qa_data[QA_LAYER_LSB+lane*QA_LAYER_W+:QA_LAYER_W] <= qa_laym1) &&
+          ((qa_tctx[TC_TYPE_LSB+:TC_TYPE_W] == CPT_TYPE_ARRAY) ||
+           (qa_data[QA_LAYER_LSB+lane*QA_LAYER_W+:QA_LAYER_W] == 0));
+      count_ok[lane] = (qa_data[QA_NPROBE_LSB+lane*QA_NPROBE_W+:QA_NPROBE_W] >= 1) &&
+          (qa_data[QA_NPROBE_LSB+lane*QA_NPROBE_W+:QA_NPROBE_W] <= 16);
+      lane_zero[lane] = (qa_data[QA_LAYER_LSB+lane*QA_LAYER_W+:QA_LAYER_W] == 0) &&
+          (qa_data[QA_FACE_LSB+lane*QA_FACE_W+:QA_FACE_W] == 0) &&
+          (qa_data[QA_LEVEL_LSB+lane*QA_LEVEL_W+:QA_LEVEL_W] == 0) &&
+          (qa_data[QA_LFRAC_LSB+lane*QA_LFRAC_W+:QA_LFRAC_W] == 0) &&
+          (qa_data[QA_NPROBE_LSB+lane*QA_NPROBE_W+:QA_NPROBE_W] == 1) &&
+          (qa_data[QA_WROW_LSB+lane*QA_WROW_W+:QA_WROW_W] == 0);
+    end
+  end
+
+  // fixed latency, one quad per clock
+  a_latency :
+  assert property (qd_valid |-> ##LATENCY qa_valid);
+  a_no_spurious :
+  assert property (qa_valid && ready |-> $past(qd_valid, LATENCY));
+  a_reset_quiet :
+  assert property (disable iff (1'b0) !rst_n |-> !qa_valid);
+
+  // fields carried through the delay line
+  a_slot :
+  assert property (qa_valid && ready |-> qa_data[QA_SLOT_LSB+:CPT_SLOT_W] == $past(
+      qd_data[QD_REQ_LSB+QR_SLOT_LSB+:CPT_SLOT_W], LATENCY
+  ));
+  a_error :
+  assert property (qa_valid && ready |-> qa_error == $past(qd_data[QD_ERR_BIT], LATENCY));
+  a_context :
+  assert property (qa_valid && ready |-> qa_tctx == $past(
+      qd_data[QD_TCTX_LSB+:TC_W], LATENCY
+  ) && qa_sctx == $past(
+      qd_data[QD_SCTX_LSB+:SC_W], LATENCY
+  ));
+  a_centre :
+  assert property (qa_valid && ready && !qa_error |-> qa_data[QA_U_LSB+:LANE_VEC_W] == $past(
+      qd_data[QD_REQ_LSB+QR_U_LSB+:LANE_VEC_W], LATENCY
+  ) && qa_data[QA_V_LSB+:LANE_VEC_W] == $past(
+      qd_data[QD_REQ_LSB+QR_V_LSB+:LANE_VEC_W], LATENCY
+  ) && qa_data[QA_REF_LSB+:LANE_VEC_W] == $past(
+      qd_data[QD_REQ_LSB+QR_REF_LSB+:LANE_VEC_W], LATENCY
+  ));
+
+  // field ranges
+  a_level_range :
+  assert property (qa_valid && !qa_error |-> &level_ok && &lfrac_ok);
+  a_layer_range :
+  assert property (qa_valid && !qa_error |-> &layer_ok);
+  a_count_range :
+  assert property (qa_valid |-> &count_ok);
+
+  // an error quad carries no lane data and one probe
+  a_error_lanes :
+  assert property (qa_valid && qa_error |-> &lane_zero &&
+      qa_data[QA_U_LSB+:LANE_VEC_W] == 0 && qa_data[QA_V_LSB+:LANE_VEC_W] == 0 &&
+      qa_data[QA_STEPU_LSB+:LANE_VEC_W] == 0 && qa_data[QA_STEPV_LSB+:LANE_VEC_W] == 0 &&
+      qa_data[QA_REF_LSB+:LANE_VEC_W] == 0);
+
+  c_back_to_back :
+  cover property (qa_valid [* 4]);
+  c_error :
+  cover property (qa_valid && qa_error);
+  c_trilinear :
+  cover property (qa_valid && !qa_error && !qa_nearest && qa_data[QA_LFRAC_LSB+:QA_LFRAC_W] != 0);
+
+endmodule
+
+bind cpt_aniso cpt_aniso_chk u_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .qd_valid(qd_valid),
+    .qd_data(qd_data),
+    .qa_valid(qa_valid),
+    .qa_data(qa_data)
+);
