@@ -10,8 +10,10 @@ module cpt_addr (
     ps_ready
 );
 
+  // verilator lint_off UNUSEDPARAM
   `include "cpt_defs.vh"
   `include "cpt_rec.vh"
+  // verilator lint_on UNUSEDPARAM
 
   input clk;
   input rst_n;
@@ -23,8 +25,252 @@ module cpt_addr (
   output [PS_W-1:0] ps_data;
   input ps_ready;
 
-  assign pq_credit = 0;
-  assign ps_valid = 0;
-  assign ps_data = 0;
+  localparam FP_W = 32;
+  localparam LEVELS = 2;
+  localparam FRAC_W = CPT_FRAC_W;
+  localparam TEXELS = CPT_LANES * CPT_TEXELS;
+  localparam PASS_W = 2;
+  localparam PASSES_W = 3;
+  localparam LINE_W = CPT_LINE_ADDR_W;
+  localparam SET_W = CPT_SET_W;
+  localparam TBANK_W = 3;
+  localparam BANK_W = 4;
+  localparam ELEM_W = 2;
+  localparam OFFSETS_W = 14 * TC_LOFF_W;
+
+  // probe cycle input
+  reg addr_valid_s1;
+  // face, type, level count, layer count and the LOD fields are not used here
+  /* verilator lint_off UNUSEDSIGNAL */
+  reg [PC_W-1:0] addr_pc_s1;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      addr_valid_s1 <= 1'b0;
+    end else begin
+      addr_valid_s1 <= pc_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (pc_valid) begin
+      addr_pc_s1 <= pc_data;
+    end
+  end
+
+  // context decode
+  wire [TC_FMT_W-1:0] addr_fmt_s1 = addr_pc_s1[PC_TCTX_LSB+TC_FMT_LSB+:TC_FMT_W];
+  wire [SC_FILTER_W-1:0] addr_filter_s1 = addr_pc_s1[PC_SCTX_LSB+SC_FILTER_LSB+:SC_FILTER_W];
+  wire [SC_WRAP_W-1:0] addr_wrap_u_s1 = addr_pc_s1[PC_SCTX_LSB+SC_WRAPU_LSB+:SC_WRAP_W];
+  wire [SC_WRAP_W-1:0] addr_wrap_v_s1 = addr_pc_s1[PC_SCTX_LSB+SC_WRAPV_LSB+:SC_WRAP_W];
+  wire addr_point_s1 = (addr_filter_s1 == CPT_FILTER_POINT);
+  wire addr_block_s1 = (addr_fmt_s1 == CPT_FMT_BC1) || (addr_fmt_s1 == CPT_FMT_BC3) ||
+      (addr_fmt_s1 == CPT_FMT_BC4) || (addr_fmt_s1 == CPT_FMT_BC5);
+  reg [ELEM_W-1:0] addr_elem_s1;
+  always @(*) begin
+    case (addr_fmt_s1)
+      CPT_FMT_RGBA16F, CPT_FMT_BC1, CPT_FMT_BC4: addr_elem_s1 = CPT_ELEM_8B;
+      CPT_FMT_BC3, CPT_FMT_BC5: addr_elem_s1 = CPT_ELEM_16B;
+      default: addr_elem_s1 = CPT_ELEM_4B;
+    endcase
+  end
+
+  // fields carried to the queue
+  localparam CARRY_W = CPT_SLOT_W + 3 + CPT_LANES + CPT_LANES * PC_LFRAC_W + CPT_LANES * PC_PW_W +
+      TC_FMT_W + 1 + SC_CMPF_W + FP_W * CPT_LANES + SC_BORDER_W + ELEM_W + 1;
+
+  wire [CARRY_W-1:0] addr_carry_s1 = {
+    addr_elem_s1,
+    addr_block_s1,
+    addr_pc_s1[PC_SCTX_LSB+SC_BORDER_LSB+:SC_BORDER_W],
+    addr_pc_s1[PC_REF_LSB+:FP_W*CPT_LANES],
+    addr_pc_s1[PC_SCTX_LSB+SC_CMPF_LSB+:SC_CMPF_W],
+    addr_pc_s1[PC_SCTX_LSB+SC_CMPEN_BIT],
+    addr_fmt_s1,
+    addr_pc_s1[PC_PW_LSB+:CPT_LANES*PC_PW_W],
+    addr_pc_s1[PC_LFRAC_LSB+:CPT_LANES*PC_LFRAC_W],
+    addr_pc_s1[PC_LMASK_LSB+:CPT_LANES],
+    addr_pc_s1[PC_LAST_BIT],
+    addr_pc_s1[PC_FIRST_BIT],
+    addr_pc_s1[PC_ERR_BIT],
+    addr_pc_s1[PC_SLOT_LSB+:CPT_SLOT_W]
+  };
+
+  reg addr_valid_s2;
+  reg addr_valid_s3;
+  reg addr_valid_s4;
+  reg [CARRY_W-1:0] addr_carry_s2;
+  reg [CARRY_W-1:0] addr_carry_s3;
+  reg [CARRY_W-1:0] addr_carry_s4;
+  reg addr_point_s2;
+  reg addr_point_s3;
+  reg [SC_WRAP_W-1:0] addr_wrap_u_s2;
+  reg [SC_WRAP_W-1:0] addr_wrap_v_s2;
+  reg addr_repeat_u_s3;
+  reg addr_repeat_v_s3;
+  reg [TC_BASE_W-1:0] addr_base_s2;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      addr_valid_s2 <= 1'b0;
+      addr_valid_s3 <= 1'b0;
+      addr_valid_s4 <= 1'b0;
+    end else begin
+      addr_valid_s2 <= addr_valid_s1;
+      addr_valid_s3 <= addr_valid_s2;
+      addr_valid_s4 <= addr_valid_s3;
+    end
+  end
+
+  always @(posedge clk) begin
+    addr_carry_s2 <= addr_carry_s1;
+    addr_carry_s3 <= addr_carry_s2;
+    addr_carry_s4 <= addr_carry_s3;
+    addr_point_s2 <= addr_point_s1;
+    addr_point_s3 <= addr_point_s2;
+    addr_wrap_u_s2 <= addr_wrap_u_s1;
+    addr_wrap_v_s2 <= addr_wrap_v_s1;
+    addr_repeat_u_s3 <= (addr_wrap_u_s2 == CPT_WRAP_REPEAT);
+    addr_repeat_v_s3 <= (addr_wrap_v_s2 == CPT_WRAP_REPEAT);
+    addr_base_s2 <= addr_pc_s1[PC_TCTX_LSB+TC_BASE_LSB+:TC_BASE_W];
+  end
+
+  // carried fields by stage
+  localparam CA_SLOT_LSB = 0;
+  localparam CA_ERR_BIT = CA_SLOT_LSB + CPT_SLOT_W;
+  localparam CA_FIRST_BIT = CA_ERR_BIT + 1;
+  localparam CA_LAST_BIT = CA_FIRST_BIT + 1;
+  localparam CA_LMASK_LSB = CA_LAST_BIT + 1;
+  localparam CA_LFRAC_LSB = CA_LMASK_LSB + CPT_LANES;
+  localparam CA_PW_LSB = CA_LFRAC_LSB + CPT_LANES * PC_LFRAC_W;
+  localparam CA_FMT_LSB = CA_PW_LSB + CPT_LANES * PC_PW_W;
+  localparam CA_CMPEN_BIT = CA_FMT_LSB + TC_FMT_W;
+  localparam CA_CMPF_LSB = CA_CMPEN_BIT + 1;
+  localparam CA_REF_LSB = CA_CMPF_LSB + SC_CMPF_W;
+  localparam CA_BCOL_LSB = CA_REF_LSB + FP_W * CPT_LANES;
+  localparam CA_BLOCK_BIT = CA_BCOL_LSB + SC_BORDER_W;
+  localparam CA_ELEM_LSB = CA_BLOCK_BIT + 1;
+
+  wire addr_block_s2 = addr_carry_s2[CA_BLOCK_BIT];
+  wire [ELEM_W-1:0] addr_elem_s2 = addr_carry_s2[CA_ELEM_LSB+:ELEM_W];
+  wire addr_block_s3 = addr_carry_s3[CA_BLOCK_BIT];
+  wire addr_block_s4 = addr_carry_s4[CA_BLOCK_BIT];
+  wire [ELEM_W-1:0] addr_elem_s4 = addr_carry_s4[CA_ELEM_LSB+:ELEM_W];
+  wire addr_err_s4 = addr_carry_s4[CA_ERR_BIT];
+  wire [CPT_LANES-1:0] addr_lmask_s4 = addr_carry_s4[CA_LMASK_LSB+:CPT_LANES];
+
+  // lanes
+  wire [TEXELS-1:0] addr_en_s4;
+  wire [TEXELS*PASS_W-1:0] addr_pass_s4;
+  wire [TEXELS*LINE_W-1:0] addr_line_s4;
+  wire [TEXELS*SET_W-1:0] addr_set_s4;
+  wire [TEXELS*TBANK_W-1:0] addr_tbank_s4;
+  wire [TEXELS*BANK_W-1:0] addr_bank_s4;
+  wire [TEXELS-1:0] addr_pos_s4;
+  wire [TEXELS*SB_SUB_W-1:0] addr_sub_s4;
+  wire [CPT_LANES*LEVELS*FRAC_W-1:0] addr_fx_s4;
+  wire [CPT_LANES*LEVELS*FRAC_W-1:0] addr_fy_s4;
+  wire [CPT_LANES*PASSES_W-1:0] addr_passes_s4;
+
+  genvar lane;
+  generate
+    for (lane = 0; lane < CPT_LANES; lane = lane + 1) begin : g_lane
+      wire [PC_LFRAC_W-1:0] blend = addr_carry_s4[CA_LFRAC_LSB+lane*PC_LFRAC_W+:PC_LFRAC_W];
+      wire [PC_PW_W-1:0] weight = addr_carry_s4[CA_PW_LSB+lane*PC_PW_W+:PC_PW_W];
+
+      cpt_addr_lane u_lane (
+          .clk(clk),
+          .u_s1(addr_pc_s1[PC_U_LSB+lane*FP_W+:FP_W]),
+          .v_s1(addr_pc_s1[PC_V_LSB+lane*FP_W+:FP_W]),
+          .wrap_u_s1(addr_wrap_u_s1),
+          .wrap_v_s1(addr_wrap_v_s1),
+          .width_m1_s1(addr_pc_s1[PC_TCTX_LSB+TC_WM1_LSB+:TC_WM1_W]),
+          .height_m1_s1(addr_pc_s1[PC_TCTX_LSB+TC_HM1_LSB+:TC_HM1_W]),
+          .level_s1(addr_pc_s1[PC_LEVEL_LSB+lane*PC_LEVEL_W+:PC_LEVEL_W]),
+          .layer_s1(addr_pc_s1[PC_LAYER_LSB+lane*PC_LAYER_W+:PC_LAYER_W]),
+          .stride_s1(addr_pc_s1[PC_TCTX_LSB+TC_STRIDE_LSB+:TC_STRIDE_W]),
+          .offsets_s1(addr_pc_s1[PC_TCTX_LSB+TC_LOFF_LSB+:OFFSETS_W]),
+          .base_s2(addr_base_s2),
+          .block_s2(addr_block_s2),
+          .elem_s2(addr_elem_s2),
+          .point_s2(addr_point_s2),
+          .point_s3(addr_point_s3),
+          .repeat_u_s3(addr_repeat_u_s3),
+          .repeat_v_s3(addr_repeat_v_s3),
+          .block_s3(addr_block_s3),
+          .elem_s4(addr_elem_s4),
+          .block_s4(addr_block_s4),
+          .active_s4(addr_lmask_s4[lane] && !addr_err_s4),
+          .blend_s4(blend != {PC_LFRAC_W{1'b0}}),
+          .weight_s4(weight != {PC_PW_W{1'b0}}),
+          .tex_en_s4(addr_en_s4[lane*CPT_TEXELS+:CPT_TEXELS]),
+          .tex_pass_s4(addr_pass_s4[lane*CPT_TEXELS*PASS_W+:CPT_TEXELS*PASS_W]),
+          .tex_line_s4(addr_line_s4[lane*CPT_TEXELS*LINE_W+:CPT_TEXELS*LINE_W]),
+          .tex_set_s4(addr_set_s4[lane*CPT_TEXELS*SET_W+:CPT_TEXELS*SET_W]),
+          .tex_tbank_s4(addr_tbank_s4[lane*CPT_TEXELS*TBANK_W+:CPT_TEXELS*TBANK_W]),
+          .tex_bank_s4(addr_bank_s4[lane*CPT_TEXELS*BANK_W+:CPT_TEXELS*BANK_W]),
+          .tex_pos_s4(addr_pos_s4[lane*CPT_TEXELS+:CPT_TEXELS]),
+          .tex_sub_s4(addr_sub_s4[lane*CPT_TEXELS*SB_SUB_W+:CPT_TEXELS*SB_SUB_W]),
+          .fx_s4(addr_fx_s4[lane*LEVELS*FRAC_W+:LEVELS*FRAC_W]),
+          .fy_s4(addr_fy_s4[lane*LEVELS*FRAC_W+:LEVELS*FRAC_W]),
+          .passes_s4(addr_passes_s4[lane*PASSES_W+:PASSES_W])
+      );
+    end
+  endgenerate
+
+  // pass count of the busiest lane, at least one
+  reg [PASSES_W-1:0] addr_passes_max_s4;
+  integer l;
+  always @(*) begin
+    addr_passes_max_s4 = {{(PASSES_W - 1) {1'b0}}, 1'b1};
+    for (l = 0; l < CPT_LANES; l = l + 1) begin
+      if (addr_passes_s4[l*PASSES_W+:PASSES_W] > addr_passes_max_s4) begin
+        addr_passes_max_s4 = addr_passes_s4[l*PASSES_W+:PASSES_W];
+      end
+    end
+  end
+  wire [PASS_W-1:0] addr_last_pass_s4 = addr_passes_max_s4[PASS_W-1:0] - 1'b1;
+
+  // filter sideband
+  wire [SB_W-1:0] addr_sb_s4 = {
+    addr_carry_s4[CA_BCOL_LSB+:SC_BORDER_W],
+    addr_carry_s4[CA_REF_LSB+:FP_W*CPT_LANES],
+    addr_carry_s4[CA_CMPF_LSB+:SC_CMPF_W],
+    addr_carry_s4[CA_CMPEN_BIT],
+    addr_carry_s4[CA_FMT_LSB+:TC_FMT_W],
+    {TEXELS{1'b0}},
+    addr_sub_s4,
+    addr_carry_s4[CA_PW_LSB+:CPT_LANES*PC_PW_W],
+    addr_carry_s4[CA_LFRAC_LSB+:CPT_LANES*PC_LFRAC_W],
+    addr_fy_s4,
+    addr_fx_s4,
+    addr_lmask_s4
+  };
+
+  // pass queue and splitter
+  cpt_addr_split u_split (
+      .clk(clk),
+      .rst_n(rst_n),
+      .push(addr_valid_s4),
+      .push_slot(addr_carry_s4[CA_SLOT_LSB+:CPT_SLOT_W]),
+      .push_err(addr_err_s4),
+      .push_first(addr_carry_s4[CA_FIRST_BIT]),
+      .push_last(addr_carry_s4[CA_LAST_BIT]),
+      .push_last_pass(addr_last_pass_s4),
+      .push_wide(addr_elem_s4 == CPT_ELEM_16B),
+      .push_sb(addr_sb_s4),
+      .push_en(addr_en_s4),
+      .push_pass(addr_pass_s4),
+      .push_line(addr_line_s4),
+      .push_set(addr_set_s4),
+      .push_tbank(addr_tbank_s4),
+      .push_bank(addr_bank_s4),
+      .push_pos(addr_pos_s4),
+      .credit(pq_credit),
+      .ps_valid(ps_valid),
+      .ps_data(ps_data),
+      .ps_ready(ps_ready)
+  );
 
 endmodule

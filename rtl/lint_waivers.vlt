@@ -1,7 +1,6 @@
 `verilator_config
-// macro models: read ports without ren gating are intentional
-lint_off -rule DECLFILENAME -file "*/rtl/sim/*"
-// record fields unused by a unit are carried on to later units
-lint_off -rule UNUSEDSIGNAL -file "*/rtl/cpt_*.v"
-// common wrappers are parameterised for every caller; not every parameter value uses every port bit
-lint_off -rule UNUSEDPARAM -file "*/rtl/include/*"
+// the shared record and parameter includes declare every field for every unit
+lint_off -rule UNUSEDPARAM -file "*/cpt_defs.vh"
+lint_off -rule UNUSEDPARAM -file "*/cpt_rec.vh"
+// the bound checkers sample rst_n in disable iff, while the design uses it only as an asynchronous reset
+lint_off -rule SYNCASYNCNET -file "*/cpt_rst_sync.v"

@@ -1,0 +1,160 @@
+module cpt_addr_axis (
+    clk,
+    coord_s1,
+    wrap_s1,
+    point_s2,
+    point_s3,
+    repeat_s3,
+    size_s2,
+    low_s3,
+    high_s3,
+    frac_s3
+);
+
+  // verilator lint_off UNUSEDPARAM
+  `include "cpt_defs.vh"
+  // verilator lint_on UNUSEDPARAM
+
+  localparam FP_W = 32;
+  localparam EXP_W = 8;
+  localparam MANT_W = 24;
+  localparam WRAP_W = 2;
+  localparam LEVELS = 2;
+  localparam SIZE_W = 15;
+  localparam COORD_W = 14;
+  localparam FRAC_W = CPT_FRAC_W;
+  localparam FIX_W = 32;
+  localparam M_W = FIX_W + 1;
+  localparam SHIFT_W = M_W + MANT_W;
+  localparam PROD_W = M_W + SIZE_W - 1;
+
+  // exponents that bound the exact conversion
+  localparam [EXP_W-1:0] EXP_FRAC_ONLY = 8'd94;
+  localparam [EXP_W-1:0] EXP_ONE = 8'd127;
+  localparam [EXP_W-1:0] EXP_INT_ONLY = 8'd150;
+
+  input clk;
+  input [FP_W-1:0] coord_s1;
+  input [WRAP_W-1:0] wrap_s1;
+  input point_s2;
+  input point_s3;
+  input repeat_s3;
+  input [LEVELS*SIZE_W-1:0] size_s2;
+  output [LEVELS*COORD_W-1:0] low_s3;
+  output [LEVELS*COORD_W-1:0] high_s3;
+  output [LEVELS*FRAC_W-1:0] frac_s3;
+
+  // fp32 fields
+  wire sign_s1 = coord_s1[FP_W-1];
+  wire [EXP_W-1:0] exponent_s1 = coord_s1[FP_W-2-:EXP_W];
+  wire [MANT_W-2:0] fraction_s1 = coord_s1[MANT_W-2:0];
+  wire [MANT_W-1:0] mantissa_s1 = {1'b1, fraction_s1};
+  wire nonzero_s1 = (exponent_s1 != {EXP_W{1'b0}});
+  wire nan_s1 = (&exponent_s1) && (fraction_s1 != {(MANT_W - 1) {1'b0}});
+  wire below_one_s1 = (exponent_s1 < EXP_FRAC_ONLY);
+  wire in_range_s1 = nonzero_s1 && !below_one_s1 && (exponent_s1 <= EXP_INT_ONLY);
+  wire at_least_one_s1 = (exponent_s1 >= EXP_ONE);
+
+  // |coord| * 2^32, integer bits 32:0 and a sticky bit for the rest
+  wire [5:0] shift_s1 = exponent_s1[5:0] - EXP_FRAC_ONLY[5:0];
+  wire [SHIFT_W-1:0] shifted_s1 = {{(SHIFT_W - MANT_W) {1'b0}}, mantissa_s1} << shift_s1;
+  wire [M_W-1:0] magnitude_s1 = in_range_s1 ? shifted_s1[SHIFT_W-1:MANT_W] : {M_W{1'b0}};
+  wire shifted_out_s1 = (shifted_s1[MANT_W-1:0] != {MANT_W{1'b0}});
+  wire sticky_s1 = below_one_s1 ? nonzero_s1 : (in_range_s1 && shifted_out_s1);
+  wire [FIX_W-1:0] low_bits_s1 = magnitude_s1[FIX_W-1:0];
+  wire odd_bit_s1 = magnitude_s1[FIX_W];
+  wire low_zero_s1 = (low_bits_s1 == {FIX_W{1'b0}});
+  wire low_ones_s1 = (&low_bits_s1);
+
+  // wrap as one conditional negation of the magnitude
+  reg invert_s1;
+  reg carry_s1;
+  reg full_s1;
+  reg force_zero_s1;
+  reg mirror_odd_s1;
+  always @(*) begin
+    invert_s1 = 1'b0;
+    carry_s1 = 1'b0;
+    full_s1 = 1'b0;
+    force_zero_s1 = nan_s1;
+    mirror_odd_s1 = 1'b0;
+    case (wrap_s1)
+      CPT_WRAP_REPEAT: begin
+        invert_s1 = sign_s1;
+        carry_s1  = sign_s1 && !sticky_s1;
+      end
+      CPT_WRAP_MIRROR: begin
+        if (!sign_s1) begin
+          mirror_odd_s1 = odd_bit_s1;
+          invert_s1 = mirror_odd_s1;
+          carry_s1 = mirror_odd_s1;
+          full_s1 = mirror_odd_s1 && low_zero_s1;
+        end else begin
+          // coord = -(magnitude + sticky), odd is bit 32 of that negation
+          mirror_odd_s1 = sticky_s1 ? !odd_bit_s1 : (!odd_bit_s1 ^ low_zero_s1);
+          invert_s1 = !mirror_odd_s1;
+          carry_s1 = mirror_odd_s1 ? sticky_s1 : !sticky_s1;
+          full_s1 = mirror_odd_s1 && (sticky_s1 ? low_ones_s1 : low_zero_s1);
+        end
+      end
+      default: begin
+        // clamp to border behaves as clamp to edge until the border path is built
+        force_zero_s1 = nan_s1 || (sign_s1 && nonzero_s1);
+        full_s1 = !sign_s1 && at_least_one_s1;
+      end
+    endcase
+  end
+
+  localparam [M_W-1:0] ONE = {1'b1, {FIX_W{1'b0}}};
+  wire [FIX_W-1:0] selected_s1 = invert_s1 ? ~low_bits_s1 : low_bits_s1;
+  wire [FIX_W-1:0] negated_s1 = selected_s1 + {{(FIX_W - 1) {1'b0}}, carry_s1};
+  wire [  M_W-1:0] wrapped_s1 = force_zero_s1 ? {M_W{1'b0}} : full_s1 ? ONE : {1'b0, negated_s1};
+
+  reg  [  M_W-1:0] wrapped_s2;
+  always @(posedge clk) begin
+    wrapped_s2 <= wrapped_s1;
+  end
+
+  // texel position per level
+  localparam [PROD_W-1:0] HALF_TEXEL = {{(PROD_W - FIX_W) {1'b0}}, 1'b1, {(FIX_W - 1) {1'b0}}};
+
+  wire [PROD_W-1:0] wrapped_wide_s2 = {{(PROD_W - M_W) {1'b0}}, wrapped_s2};
+  reg [LEVELS*SIZE_W-1:0] size_s3;
+  reg [SIZE_W-1:0] index_s3[0:LEVELS-1];
+  reg [FRAC_W-1:0] fraction_s3[0:LEVELS-1];
+
+  genvar j;
+  generate
+    for (j = 0; j < LEVELS; j = j + 1) begin : g_level
+      wire [SIZE_W-1:0] size = size_s2[j*SIZE_W+:SIZE_W];
+      wire [PROD_W-1:0] scaled_s2 = wrapped_wide_s2 * {{(PROD_W - SIZE_W) {1'b0}}, size};
+      // bits below the fraction are dropped
+      // verilator lint_off UNUSEDSIGNAL
+      wire [PROD_W-1:0] position_s2 = scaled_s2 + (point_s2 ? {PROD_W{1'b0}} : HALF_TEXEL);
+      // verilator lint_on UNUSEDSIGNAL
+
+      always @(posedge clk) begin
+        size_s3[j*SIZE_W+:SIZE_W] <= size;
+        index_s3[j] <= position_s2[PROD_W-1:FIX_W];
+        fraction_s3[j] <= point_s2 ? {FRAC_W{1'b0}} : position_s2[FIX_W-1-:FRAC_W];
+      end
+
+      // integer wrap of -1 and size
+      wire [SIZE_W-1:0] size_m1 = size_s3[j*SIZE_W+:SIZE_W] - 1'b1;
+      wire [SIZE_W-1:0] index_m1 = index_s3[j] - 1'b1;
+      wire at_zero = (index_s3[j] == {SIZE_W{1'b0}});
+      wire at_size = (index_s3[j] == size_s3[j*SIZE_W+:SIZE_W]);
+      // a wrapped index is below the size, so bit 14 is always clear
+      // verilator lint_off UNUSEDSIGNAL
+      wire [SIZE_W-1:0] high = at_size ? (repeat_s3 ? {SIZE_W{1'b0}} : size_m1) : index_s3[j];
+      wire [SIZE_W-1:0] low = at_zero ? (repeat_s3 ? size_m1 : {SIZE_W{1'b0}}) : index_m1;
+      // verilator lint_on UNUSEDSIGNAL
+
+      // point sampling reads only x0, and x1 repeats it so every texel stays inside the level
+      assign high_s3[j*COORD_W+:COORD_W] = high[COORD_W-1:0];
+      assign low_s3[j*COORD_W+:COORD_W]  = point_s3 ? high[COORD_W-1:0] : low[COORD_W-1:0];
+      assign frac_s3[j*FRAC_W+:FRAC_W]   = fraction_s3[j];
+    end
+  endgenerate
+
+endmodule
