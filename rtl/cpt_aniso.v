@@ -93,7 +93,9 @@ module cpt_aniso (
   reg [TC_LEVELS_W-1:0] levels_s1_q;
   // one register read per quad, so a parameter write never splits a set; the
   // anisotropic setup that consumes it is not built yet
+  /* verilator lint_off UNUSEDSIGNAL */
   reg [PARAM_W-1:0] param_s1_q;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   always @(posedge clk) begin
     if (qd_valid) begin

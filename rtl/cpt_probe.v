@@ -44,7 +44,10 @@ module cpt_probe (
   wire queue_pop;
   wire queue_valid;
   wire [QA_W-1:0] queue_data;
+  // read by the bound checker only
+  /* verilator lint_off UNUSEDSIGNAL */
   wire queue_full;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire [QCOUNT_W-1:0] queue_count;
 
   cpt_fifo_ram #(

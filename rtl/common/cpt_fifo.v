@@ -15,7 +15,7 @@ module cpt_fifo #(
 
   localparam PTR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1;
   localparam CNT_W = $clog2(DEPTH + 1);
-  localparam [PTR_W-1:0] LAST = DEPTH - 1;
+  localparam [PTR_W-1:0] LAST = DEPTH[PTR_W-1:0] - 1'b1;
 
   reg [WIDTH-1:0] mem[0:DEPTH-1];
   reg [PTR_W-1:0] wr_ptr_q;

@@ -15,7 +15,7 @@ module cpt_fifo_ram #(
 
   localparam PTR_W = $clog2(DEPTH);
   localparam CNT_W = $clog2(DEPTH + 3);
-  localparam [PTR_W-1:0] LAST = DEPTH - 1;
+  localparam [PTR_W-1:0] LAST = DEPTH[PTR_W-1:0] - 1'b1;
 
   // ram body
   reg [PTR_W-1:0] wr_ptr_q;

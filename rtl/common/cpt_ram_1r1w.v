@@ -105,7 +105,10 @@ module cpt_ram_1r1w #(
     end
   endgenerate
 
+  // the macro columns round the width up, so the top padding bits are never read
+  /* verilator lint_off UNUSEDSIGNAL */
   wire [PAD_W-1:0] rd_data_pad = row_data[rd_row_q*PAD_W+:PAD_W];
+  /* verilator lint_on UNUSEDSIGNAL */
   assign rd_data = rd_data_pad[WIDTH-1:0];
 
 endmodule
