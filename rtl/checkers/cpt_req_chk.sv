@@ -120,9 +120,13 @@ module cpt_req_chk (
     end
   end
 
-  // reset state
+  // reset state, from the second edge of a reset: flops come up random in simulation and the
+  // edge-modelled asynchronous clear only acts at the first edge when reset was already low at time zero
+  logic reset_seen_q = 1'b0;
+  always_ff @(posedge clk) reset_seen_q <= !rst_n;
+
   a_reset_closed :
-  assert property (disable iff (1'b0) !rst_n |-> !req_ready && !rq_valid);
+  assert property (disable iff (1'b0) !rst_n && reset_seen_q |-> !req_ready && !rq_valid);
 
   // a waiting request is held
   a_req_hold :
