@@ -83,7 +83,10 @@ module cpt_axi (
   input m_axi_arready;
   input [6:0] m_axi_rid;
   input [255:0] m_axi_rdata;
+  // only rresp[1] separates errors from okay and exokay
+  // verilator lint_off UNUSEDSIGNAL
   input [1:0] m_axi_rresp;
+  // verilator lint_on UNUSEDSIGNAL
   input m_axi_rlast;
   input m_axi_rvalid;
   output m_axi_rready;
@@ -133,36 +136,195 @@ module cpt_axi (
   input err_smp_bad;
   input err_fill;
 
-  assign m_axi_arid = 0;
-  assign m_axi_araddr = 0;
-  assign m_axi_arlen = 0;
-  assign m_axi_arsize = 0;
-  assign m_axi_arburst = 0;
-  assign m_axi_arlock = 0;
-  assign m_axi_arcache = 0;
-  assign m_axi_arprot = 0;
-  assign m_axi_arvalid = 0;
-  assign m_axi_rready = 0;
-  assign dr_ready = 0;
-  assign dd_valid = 0;
-  assign dd_kind = 0;
-  assign dd_data = 0;
-  assign dd_last = 0;
-  assign dd_err = 0;
-  assign fr_ready = 0;
-  assign fb_valid = 0;
-  assign fb_id = 0;
-  assign fb_data = 0;
-  assign fb_err = 0;
-  assign fb_last = 0;
-  assign s_apb_prdata = 0;
-  assign s_apb_pready = 0;
-  assign s_apb_pslverr = 0;
-  assign reg_tex_base = 0;
-  assign reg_smp_base = 0;
-  assign inv_tex = 0;
-  assign inv_smp = 0;
-  assign inv_texel = 0;
-  assign reg_param = 0;
+  localparam AR_LEN_W = 8;
+  localparam AR_LINE_OFFSET_W = CPT_AXI_ADDR_W - CPT_LINE_ADDR_W;
+  localparam [AR_LEN_W-1:0] AR_LEN_LINE = 8'd1;
+  localparam [AR_LEN_W-1:0] AR_LEN_TEX = 8'd1;
+  localparam [AR_LEN_W-1:0] AR_LEN_SMP = 8'd0;
+  localparam [2:0] AR_SIZE_32B = 3'b101;
+  localparam [1:0] AR_BURST_INCR = 2'b01;
+  localparam [3:0] AR_CACHE_MODIFIABLE = 4'b0010;
+  localparam [2:0] AR_PROT_DATA = 3'b000;
+  localparam IDS = 1 << CPT_AXI_ID_W;
+  localparam [CPT_AXI_ID_W-1:0] FILL_IDS = CPT_TRACKERS;
+
+  // request arbitration, descriptor reads first
+  reg ar_open_q;
+  reg ar_skid_valid_q;
+  wire ar_take_ready = ar_open_q && !ar_skid_valid_q;
+  wire ar_take_desc = ar_take_ready && dr_valid;
+  wire ar_take_fill = ar_take_ready && fr_valid && !dr_valid;
+  wire ar_take = ar_take_desc || ar_take_fill;
+
+  wire [CPT_AXI_ID_W-1:0] ar_new_id = dr_valid ? (dr_kind ? CPT_DESC_ID_SMP : CPT_DESC_ID_TEX) :
+      fr_id;
+  wire [CPT_AXI_ADDR_W-1:0] ar_new_addr = dr_valid ? dr_addr : {fr_line, {AR_LINE_OFFSET_W{1'b0}}};
+  wire [AR_LEN_W-1:0] ar_new_len = dr_valid ? (dr_kind ? AR_LEN_SMP : AR_LEN_TEX) : AR_LEN_LINE;
+
+  assign dr_ready = ar_take_ready;
+  assign fr_ready = ar_take_ready && !dr_valid;
+
+  // ar output stage with one skid entry, which keeps m_axi_arready out of the
+  // combinational ready paths into cpt_desc and cpt_tag
+  reg ar_valid_q;
+  reg [CPT_AXI_ID_W-1:0] ar_id_q;
+  reg [CPT_AXI_ADDR_W-1:0] ar_addr_q;
+  reg [AR_LEN_W-1:0] ar_len_q;
+  reg [CPT_AXI_ID_W-1:0] ar_skid_id_q;
+  reg [CPT_AXI_ADDR_W-1:0] ar_skid_addr_q;
+  reg [AR_LEN_W-1:0] ar_skid_len_q;
+
+  wire ar_handshake = ar_valid_q && m_axi_arready;
+  wire ar_out_free = !ar_valid_q || m_axi_arready;
+  wire ar_load_skid = ar_out_free && ar_skid_valid_q;
+  wire ar_load_new = ar_out_free && !ar_skid_valid_q && ar_take;
+  wire ar_park_new = ar_take && !ar_load_new;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ar_open_q <= 1'b0;
+      ar_valid_q <= 1'b0;
+      ar_skid_valid_q <= 1'b0;
+      ar_id_q <= {CPT_AXI_ID_W{1'b0}};
+      ar_len_q <= {AR_LEN_W{1'b0}};
+      ar_skid_id_q <= {CPT_AXI_ID_W{1'b0}};
+      ar_skid_len_q <= {AR_LEN_W{1'b0}};
+    end else begin
+      ar_open_q <= 1'b1;
+
+      if (ar_out_free) begin
+        ar_valid_q <= ar_skid_valid_q || ar_take;
+      end
+      if (ar_load_skid) begin
+        ar_id_q  <= ar_skid_id_q;
+        ar_len_q <= ar_skid_len_q;
+      end else if (ar_load_new) begin
+        ar_id_q  <= ar_new_id;
+        ar_len_q <= ar_new_len;
+      end
+
+      if (ar_park_new) begin
+        ar_skid_valid_q <= 1'b1;
+        ar_skid_id_q <= ar_new_id;
+        ar_skid_len_q <= ar_new_len;
+      end else if (ar_load_skid) begin
+        ar_skid_valid_q <= 1'b0;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (ar_load_skid) begin
+      ar_addr_q <= ar_skid_addr_q;
+    end else if (ar_load_new) begin
+      ar_addr_q <= ar_new_addr;
+    end
+    if (ar_park_new) begin
+      ar_skid_addr_q <= ar_new_addr;
+    end
+  end
+
+  assign m_axi_arid = ar_id_q;
+  assign m_axi_araddr = ar_addr_q;
+  assign m_axi_arlen = ar_len_q;
+  assign m_axi_arsize = AR_SIZE_32B;
+  assign m_axi_arburst = AR_BURST_INCR;
+  assign m_axi_arlock = 1'b0;
+  assign m_axi_arcache = AR_CACHE_MODIFIABLE;
+  assign m_axi_arprot = AR_PROT_DATA;
+  assign m_axi_arvalid = ar_valid_q;
+
+  // read beat register
+  reg r_ready_q;
+  reg r_valid_q;
+  reg [CPT_AXI_ID_W-1:0] r_id_q;
+  reg r_err_q;
+  reg r_last_q;
+  reg [CPT_AXI_DATA_W-1:0] r_data_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      r_ready_q <= 1'b0;
+      r_valid_q <= 1'b0;
+      r_id_q <= {CPT_AXI_ID_W{1'b0}};
+      r_err_q <= 1'b0;
+      r_last_q <= 1'b0;
+    end else begin
+      r_ready_q <= 1'b1;
+      r_valid_q <= m_axi_rvalid && r_ready_q;
+      if (m_axi_rvalid && r_ready_q) begin
+        r_id_q   <= m_axi_rid;
+        r_err_q  <= m_axi_rresp[1];
+        r_last_q <= m_axi_rlast;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (m_axi_rvalid && r_ready_q) begin
+      r_data_q <= m_axi_rdata;
+    end
+  end
+
+  assign m_axi_rready = r_ready_q;
+
+  // outstanding ids
+  reg [IDS-1:0] id_busy_q;
+  wire r_known = id_busy_q[r_id_q];
+  wire r_accept = r_valid_q && r_known;
+  wire r_to_desc = (r_id_q == CPT_DESC_ID_TEX) || (r_id_q == CPT_DESC_ID_SMP);
+  wire r_to_fill = (r_id_q < FILL_IDS);
+  wire [IDS-1:0] id_set = ar_handshake ? ({{(IDS - 1) {1'b0}}, 1'b1} << ar_id_q) : {IDS{1'b0}};
+  wire [IDS-1:0] id_clear = (r_accept && r_last_q) ? ({{(IDS - 1) {1'b0}}, 1'b1} << r_id_q) :
+      {IDS{1'b0}};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      id_busy_q <= {IDS{1'b0}};
+    end else begin
+      id_busy_q <= (id_busy_q & ~id_clear) | id_set;
+    end
+  end
+
+  // beat routing by id
+  assign fb_valid = r_accept && r_to_fill;
+  assign fb_id = r_id_q;
+  assign fb_data = r_data_q;
+  assign fb_err = r_err_q;
+  assign fb_last = r_last_q;
+
+  assign dd_valid = r_accept && r_to_desc;
+  assign dd_kind = (r_id_q == CPT_DESC_ID_SMP);
+  assign dd_data = r_data_q;
+  assign dd_last = r_last_q;
+  assign dd_err = r_err_q;
+
+  // register block
+  cpt_apb_regs u_regs (
+      .clk(clk),
+      .rst_n(rst_n),
+      .s_apb_psel(s_apb_psel),
+      .s_apb_penable(s_apb_penable),
+      .s_apb_pwrite(s_apb_pwrite),
+      .s_apb_paddr(s_apb_paddr),
+      .s_apb_pwdata(s_apb_pwdata),
+      .s_apb_pstrb(s_apb_pstrb),
+      .s_apb_pprot(s_apb_pprot),
+      .s_apb_prdata(s_apb_prdata),
+      .s_apb_pready(s_apb_pready),
+      .s_apb_pslverr(s_apb_pslverr),
+      .reg_tex_base(reg_tex_base),
+      .reg_smp_base(reg_smp_base),
+      .inv_tex(inv_tex),
+      .inv_smp(inv_smp),
+      .inv_texel(inv_texel),
+      .reg_param(reg_param),
+      .slots_used(slots_used),
+      .err_tex_read(err_tex_read),
+      .err_smp_read(err_smp_read),
+      .err_tex_bad(err_tex_bad),
+      .err_smp_bad(err_smp_bad),
+      .err_fill(err_fill)
+  );
 
 endmodule

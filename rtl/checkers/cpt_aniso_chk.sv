@@ -69,13 +69,15 @@ module cpt_aniso_chk (
     end
   end
 
+  // reset closure is checked from the second edge of a reset, because flops come up random in
+  // simulation and the edge-modelled clear only acts at the first edge when reset starts low
   // fixed latency, one quad per clock
   a_latency :
   assert property (qd_valid |-> ##LATENCY qa_valid);
   a_no_spurious :
   assert property (qa_valid && ready |-> $past(qd_valid, LATENCY));
   a_reset_quiet :
-  assert property (disable iff (1'b0) !rst_n |-> !qa_valid);
+  assert property (disable iff (1'b0) !rst_n ##1 !rst_n |-> !qa_valid);
 
   // fields carried through the delay line
   a_slot :

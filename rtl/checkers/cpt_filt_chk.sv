@@ -71,9 +71,10 @@ module cpt_filt_chk (
     end
   end
 
-  // reset state
+  // reset closure is checked from the second edge of a reset, because flops come up random in
+  // simulation and the edge-modelled clear only acts at the first edge when reset starts low
   a_reset_quiet :
-  assert property (disable iff (1'b0) !rst_n |-> !rs_valid);
+  assert property (disable iff (1'b0) !rst_n ##1 !rst_n |-> !rs_valid);
   a_valid_known :
   assert property (!$isunknown(rs_valid));
 

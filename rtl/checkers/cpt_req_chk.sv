@@ -120,13 +120,10 @@ module cpt_req_chk (
     end
   end
 
-  // reset state, from the second edge of a reset: flops come up random in simulation and the
-  // edge-modelled asynchronous clear only acts at the first edge when reset was already low at time zero
-  logic reset_seen_q = 1'b0;
-  always_ff @(posedge clk) reset_seen_q <= !rst_n;
-
+  // reset closure is checked from the second edge of a reset, because flops come up random in
+  // simulation and the edge-modelled clear only acts at the first edge when reset starts low
   a_reset_closed :
-  assert property (disable iff (1'b0) !rst_n && reset_seen_q |-> !req_ready && !rq_valid);
+  assert property (disable iff (1'b0) !rst_n ##1 !rst_n |-> !req_ready && !rq_valid);
 
   // a waiting request is held
   a_req_hold :
