@@ -24,8 +24,9 @@ module cpt_fifo_ram #(
   reg rd_pending_q;
   wire [WIDTH-1:0] ram_rd_data;
 
-  // two-entry flop head
-  reg [WIDTH-1:0] head_q[0:1];
+  // two-entry flop head, as separate registers so that wide heads are never taken for a memory
+  reg [WIDTH-1:0] head0_q;
+  reg [WIDTH-1:0] head1_q;
   reg head_rd_q;
   reg head_wr_q;
   reg [1:0] head_count_q;
@@ -52,8 +53,11 @@ module cpt_fifo_ram #(
   );
 
   always @(posedge clk) begin
-    if (head_fill) begin
-      head_q[head_wr_q] <= head_fill_data;
+    if (head_fill && !head_wr_q) begin
+      head0_q <= head_fill_data;
+    end
+    if (head_fill && head_wr_q) begin
+      head1_q <= head_fill_data;
     end
   end
 
@@ -86,7 +90,7 @@ module cpt_fifo_ram #(
   end
 
   assign out_valid = (head_count_q != 2'd0);
-  assign out_data = head_q[head_rd_q];
+  assign out_data = head_rd_q ? head1_q : head0_q;
   assign count = ram_count_q + {{(CNT_W - 1) {1'b0}}, rd_pending_q} + {{(CNT_W - 2) {1'b0}}, head_count_q};
   assign full = (count >= DEPTH);
 
