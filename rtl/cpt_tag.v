@@ -37,8 +37,20 @@ module cpt_tag (
     err_fill
 );
 
+  // verilator lint_off UNUSEDPARAM
   `include "cpt_defs.vh"
   `include "cpt_rec.vh"
+  // verilator lint_on UNUSEDPARAM
+
+  localparam ENTRIES = CPT_LANES * CPT_TBANKS;
+  localparam LANE_W = 2;
+  localparam TB_W = 3;
+  localparam SETWAY_W = CPT_SET_W + CPT_WAY_W;
+  localparam ROW_W = TB_W + SETWAY_W;
+  localparam LINES_PER_TB = CPT_SETS * CPT_WAYS;
+  localparam POOLS = CPT_FILLS_PER_CYCLE;
+  localparam CREDIT_W = 8;
+  localparam [CREDIT_W-1:0] CREDITS = CPT_PEND_DEPTH;
 
   input clk;
   input rst_n;
@@ -77,19 +89,310 @@ module cpt_tag (
   input inv_texel;
   output err_fill;
 
-  assign ps_ready = 0;
-  assign pd_valid = 0;
-  assign pd_data = 0;
-  assign line_pend = 0;
-  assign line_err = 0;
-  assign fr_valid = 0;
-  assign fr_id = 0;
-  assign fr_line = 0;
-  assign fw_valid = 0;
-  assign fw_group = 0;
-  assign fw_half = 0;
-  assign fw_row = 0;
-  assign fw_data = 0;
-  assign err_fill = 0;
+  // arrival: owner lanes and one-hot sets, computed before the input buffer
+  reg [ENTRIES-1:0] tag_line_valid_s0;
+  reg [ENTRIES*CPT_LINE_ADDR_W-1:0] tag_addr_s0;
+  reg [ENTRIES*CPT_SET_W-1:0] tag_set_s0;
+  reg [ENTRIES-1:0] tag_own_s0;
+  reg [ENTRIES*LANE_W-1:0] tag_olane_s0;
+  reg [ENTRIES*CPT_SETS-1:0] tag_set_oh_s0;
+  always @* begin : arrival
+    integer e;
+    integer c;
+    integer t;
+    integer l;
+    integer m;
+    for (e = 0; e < ENTRIES; e = e + 1) begin
+      tag_line_valid_s0[e] = ps_data[PS_LINE_LSB+e*LE_W+LE_VALID_BIT] & ~ps_data[PS_ERR_BIT];
+      tag_addr_s0[e*CPT_LINE_ADDR_W+:CPT_LINE_ADDR_W] =
+          ps_data[PS_LINE_LSB+e*LE_W+LE_ADDR_LSB+:CPT_LINE_ADDR_W];
+      tag_set_s0[e*CPT_SET_W+:CPT_SET_W] = ps_data[PS_LINE_LSB+e*LE_W+LE_SET_LSB+:CPT_SET_W];
+      for (c = 0; c < CPT_SETS; c = c + 1) begin
+        tag_set_oh_s0[e*CPT_SETS+c] = tag_set_s0[e*CPT_SET_W+:CPT_SET_W] == c[CPT_SET_W-1:0];
+      end
+    end
+    for (t = 0; t < CPT_TBANKS; t = t + 1) begin
+      for (l = 0; l < CPT_LANES; l = l + 1) begin
+        e = l * CPT_TBANKS + t;
+        tag_olane_s0[e*LANE_W+:LANE_W] = l[LANE_W-1:0];
+        for (m = CPT_LANES - 1; m >= 0; m = m - 1) begin
+          if (m < l && tag_line_valid_s0[m*CPT_TBANKS+t] &&
+              tag_addr_s0[(m*CPT_TBANKS+t)*CPT_LINE_ADDR_W+:CPT_LINE_ADDR_W] ==
+              tag_addr_s0[e*CPT_LINE_ADDR_W+:CPT_LINE_ADDR_W] &&
+              tag_set_s0[(m*CPT_TBANKS+t)*CPT_SET_W+:CPT_SET_W] == tag_set_s0[e*CPT_SET_W+:CPT_SET_W]) begin
+            tag_olane_s0[e*LANE_W+:LANE_W] = m[LANE_W-1:0];
+          end
+        end
+        tag_own_s0[e] = tag_line_valid_s0[e] & (tag_olane_s0[e*LANE_W+:LANE_W] == l[LANE_W-1:0]);
+      end
+    end
+  end
+
+  // two-entry input buffer, the second entry fills only while the head waits
+  reg [PS_W-1:0] tag_buf_pass_q[0:1];
+  reg [ENTRIES-1:0] tag_buf_own_q[0:1];
+  reg [ENTRIES*LANE_W-1:0] tag_buf_olane_q[0:1];
+  reg [ENTRIES*CPT_SETS-1:0] tag_buf_set_oh_q[0:1];
+  reg tag_buf_wr_q;
+  reg tag_buf_rd_q;
+  reg [1:0] tag_buf_count_q;
+  reg tag_ps_ready_q;
+
+  wire tag_accept_s0 = ps_valid & tag_ps_ready_q;
+
+  always @(posedge clk) begin
+    if (tag_accept_s0) begin
+      tag_buf_pass_q[tag_buf_wr_q] <= ps_data;
+      tag_buf_own_q[tag_buf_wr_q] <= tag_own_s0;
+      tag_buf_olane_q[tag_buf_wr_q] <= tag_olane_s0;
+      tag_buf_set_oh_q[tag_buf_wr_q] <= tag_set_oh_s0;
+    end
+  end
+
+  // head pass
+  wire [PS_W-1:0] tag_pass_s1 = tag_buf_pass_q[tag_buf_rd_q];
+  wire [ENTRIES-1:0] tag_own_raw_s1 = tag_buf_own_q[tag_buf_rd_q];
+  wire [ENTRIES*LANE_W-1:0] tag_olane_s1 = tag_buf_olane_q[tag_buf_rd_q];
+  wire [ENTRIES*CPT_SETS-1:0] tag_set_oh_s1 = tag_buf_set_oh_q[tag_buf_rd_q];
+  wire tag_head_s1 = tag_buf_count_q != 2'd0;
+  wire tag_err_s1 = tag_pass_s1[PS_ERR_BIT];
+  wire [ENTRIES-1:0] tag_own_s1 = tag_own_raw_s1 & {ENTRIES{tag_head_s1}};
+
+  reg [ENTRIES-1:0] tag_line_valid_s1;
+  reg [ENTRIES*CPT_LINE_ADDR_W-1:0] tag_addr_s1;
+  reg [ENTRIES*CPT_SET_W-1:0] tag_set_s1;
+  always @* begin : head_fields
+    integer e;
+    for (e = 0; e < ENTRIES; e = e + 1) begin
+      tag_line_valid_s1[e] = tag_pass_s1[PS_LINE_LSB+e*LE_W+LE_VALID_BIT] & ~tag_err_s1;
+      tag_addr_s1[e*CPT_LINE_ADDR_W+:CPT_LINE_ADDR_W] =
+          tag_pass_s1[PS_LINE_LSB+e*LE_W+LE_ADDR_LSB+:CPT_LINE_ADDR_W];
+      tag_set_s1[e*CPT_SET_W+:CPT_SET_W] = tag_pass_s1[PS_LINE_LSB+e*LE_W+LE_SET_LSB+:CPT_SET_W];
+    end
+  end
+
+  // lines held by the head pass from earlier cycles
+  reg [ENTRIES-1:0] tag_held_q;
+  reg [ENTRIES*CPT_WAY_W-1:0] tag_held_way_q;
+
+  wire [ENTRIES-1:0] tag_lookup_s1 = tag_own_s1 & ~tag_held_q;
+
+  // tag banks
+  wire [ENTRIES-1:0] tag_hit_s1;
+  wire [ENTRIES*CPT_WAY_W-1:0] tag_hit_way_s1;
+  wire [ENTRIES-1:0] tag_vic_ok_s1;
+  wire [ENTRIES*CPT_WAY_W-1:0] tag_vic_way_s1;
+  reg [ENTRIES-1:0] tag_grant_s1;
+  wire tag_cmp_valid;
+  wire [ROW_W-1:0] tag_cmp_row;
+  wire tag_cmp_err;
+
+  genvar gt;
+  genvar gl;
+  generate
+    for (gt = 0; gt < CPT_TBANKS; gt = gt + 1) begin : gen_bank
+      wire [CPT_LANES-1:0] tb_lk_valid;
+      wire [CPT_LANES*CPT_LINE_ADDR_W-1:0] tb_lk_addr;
+      wire [CPT_LANES*CPT_SET_W-1:0] tb_lk_set;
+      wire [CPT_LANES*CPT_SETS-1:0] tb_lk_set_oh;
+      wire [CPT_LANES-1:0] tb_hit;
+      wire [CPT_LANES*CPT_WAY_W-1:0] tb_hit_way;
+      wire [CPT_LANES-1:0] tb_vic_ok;
+      wire [CPT_LANES*CPT_WAY_W-1:0] tb_vic_way;
+      wire [CPT_LANES-1:0] tb_grant;
+      wire [CPT_LANES-1:0] tb_rel_valid;
+      wire [CPT_LANES*SETWAY_W-1:0] tb_rel_setway;
+      wire [LANE_W-1:0] tb_al_lane;
+
+      for (gl = 0; gl < CPT_LANES; gl = gl + 1) begin : gen_lane
+        localparam integer E = gl * CPT_TBANKS + gt;
+        assign tb_lk_valid[gl] = tag_lookup_s1[E];
+        assign tb_lk_addr[gl*CPT_LINE_ADDR_W+:CPT_LINE_ADDR_W] =
+            tag_addr_s1[E*CPT_LINE_ADDR_W+:CPT_LINE_ADDR_W];
+        assign tb_lk_set[gl*CPT_SET_W+:CPT_SET_W] = tag_set_s1[E*CPT_SET_W+:CPT_SET_W];
+        assign tb_lk_set_oh[gl*CPT_SETS+:CPT_SETS] = tag_set_oh_s1[E*CPT_SETS+:CPT_SETS];
+        assign tag_hit_s1[E] = tb_hit[gl];
+        assign tag_hit_way_s1[E*CPT_WAY_W+:CPT_WAY_W] = tb_hit_way[gl*CPT_WAY_W+:CPT_WAY_W];
+        assign tag_vic_ok_s1[E] = tb_vic_ok[gl];
+        assign tag_vic_way_s1[E*CPT_WAY_W+:CPT_WAY_W] = tb_vic_way[gl*CPT_WAY_W+:CPT_WAY_W];
+        assign tb_grant[gl] = tag_grant_s1[E];
+        assign tb_rel_valid[gl] = rel_valid[E];
+        assign tb_rel_setway[gl*SETWAY_W+:SETWAY_W] = rel_setway[E*SETWAY_W+:SETWAY_W];
+      end
+
+      assign tb_al_lane = {tb_grant[3] | tb_grant[2], tb_grant[3] | tb_grant[1]};
+
+      cpt_tag_bank u_bank (
+          .clk(clk),
+          .rst_n(rst_n),
+          .lk_valid(tb_lk_valid),
+          .lk_addr(tb_lk_addr),
+          .lk_set(tb_lk_set),
+          .lk_set_oh(tb_lk_set_oh),
+          .lk_hit(tb_hit),
+          .lk_hit_way(tb_hit_way),
+          .lk_vic_ok(tb_vic_ok),
+          .lk_vic_way(tb_vic_way),
+          .al_valid(|tb_grant),
+          .al_lane(tb_al_lane),
+          .inv_texel(inv_texel),
+          .cmp_valid(tag_cmp_valid & (tag_cmp_row[ROW_W-1:SETWAY_W] == gt)),
+          .cmp_setway(tag_cmp_row[SETWAY_W-1:0]),
+          .cmp_err(tag_cmp_err),
+          .rel_valid(tb_rel_valid),
+          .rel_setway(tb_rel_setway),
+          .line_pend(line_pend[gt*LINES_PER_TB+:LINES_PER_TB]),
+          .line_err(line_err[gt*LINES_PER_TB+:LINES_PER_TB])
+      );
+    end
+  endgenerate
+
+  // allocation: slot k serves tag banks k and k + 4, one miss per cycle,
+  // lowest lane first and the even level group before the odd one
+  wire [POOLS-1:0] tag_pool_free;
+  wire [ENTRIES-1:0] tag_need_s1 = tag_lookup_s1 & ~tag_hit_s1 & tag_vic_ok_s1;
+  reg [POOLS-1:0] tag_slot_found_s1;
+  reg [POOLS*LANE_W-1:0] tag_slot_lane_s1;
+  reg [POOLS-1:0] tag_slot_group_s1;
+  reg [POOLS-1:0] tag_al_valid_s1;
+  reg [POOLS*ROW_W-1:0] tag_al_row_s1;
+  reg [POOLS*CPT_LINE_ADDR_W-1:0] tag_al_line_s1;
+  always @* begin : slot_grant
+    integer k;
+    integer c;
+    integer e;
+    tag_grant_s1 = {ENTRIES{1'b0}};
+    for (k = 0; k < POOLS; k = k + 1) begin
+      tag_slot_found_s1[k] = 1'b0;
+      tag_slot_lane_s1[k*LANE_W+:LANE_W] = {LANE_W{1'b0}};
+      tag_slot_group_s1[k] = 1'b0;
+      for (c = 2 * CPT_LANES - 1; c >= 0; c = c - 1) begin
+        if (tag_need_s1[(c/2)*CPT_TBANKS+(c%2)*CPT_TBANKS_PER_GROUP+k]) begin
+          tag_slot_found_s1[k] = 1'b1;
+          tag_slot_lane_s1[k*LANE_W+:LANE_W] = c[LANE_W:1];
+          tag_slot_group_s1[k] = c[0];
+        end
+      end
+      tag_al_valid_s1[k] = tag_slot_found_s1[k] & tag_pool_free[k];
+      e = tag_slot_lane_s1[k*LANE_W+:LANE_W] * CPT_TBANKS + tag_slot_group_s1[k] * CPT_TBANKS_PER_GROUP + k;
+      tag_grant_s1[e] = tag_al_valid_s1[k];
+      tag_al_row_s1[k*ROW_W+:ROW_W] = {
+        tag_slot_group_s1[k],
+        k[1:0],
+        tag_set_s1[e*CPT_SET_W+:CPT_SET_W],
+        tag_vic_way_s1[e*CPT_WAY_W+:CPT_WAY_W]
+      };
+      tag_al_line_s1[k*CPT_LINE_ADDR_W+:CPT_LINE_ADDR_W] = tag_addr_s1[e*CPT_LINE_ADDR_W+:CPT_LINE_ADDR_W];
+    end
+  end
+
+  // pass completion
+  reg [CREDIT_W-1:0] tag_credit_q;
+  wire [ENTRIES-1:0] tag_taken_s1 = tag_own_s1 & (tag_hit_s1 | tag_grant_s1);
+  wire tag_all_held_s1 = &(~tag_own_s1 | tag_held_q | tag_taken_s1);
+  wire tag_done_s1 = tag_head_s1 & tag_all_held_s1 & (tag_credit_q != {CREDIT_W{1'b0}});
+
+  reg [ENTRIES*CPT_WAY_W-1:0] tag_way_s1;
+  always @* begin : resolve
+    integer e;
+    for (e = 0; e < ENTRIES; e = e + 1) begin
+      if (tag_held_q[e]) begin
+        tag_way_s1[e*CPT_WAY_W+:CPT_WAY_W] = tag_held_way_q[e*CPT_WAY_W+:CPT_WAY_W];
+      end else if (tag_hit_s1[e]) begin
+        tag_way_s1[e*CPT_WAY_W+:CPT_WAY_W] = tag_hit_way_s1[e*CPT_WAY_W+:CPT_WAY_W];
+      end else begin
+        tag_way_s1[e*CPT_WAY_W+:CPT_WAY_W] = tag_vic_way_s1[e*CPT_WAY_W+:CPT_WAY_W];
+      end
+    end
+  end
+
+  // pending queue record
+  reg [PD_W-1:0] tag_pd_s1;
+  always @* begin : record
+    integer e;
+    integer c;
+    integer t;
+    tag_pd_s1 = {PD_W{1'b0}};
+    tag_pd_s1[PD_SLOT_LSB+:CPT_SLOT_W] = tag_pass_s1[PS_SLOT_LSB+:CPT_SLOT_W];
+    tag_pd_s1[PD_ERR_BIT] = tag_err_s1;
+    tag_pd_s1[PD_QFIRST_BIT] = tag_pass_s1[PS_QFIRST_BIT];
+    tag_pd_s1[PD_PLAST_BIT] = tag_pass_s1[PS_PLAST_BIT];
+    tag_pd_s1[PD_QLAST_BIT] = tag_pass_s1[PS_QLAST_BIT];
+    for (e = 0; e < ENTRIES; e = e + 1) begin
+      t = e % CPT_TBANKS;
+      c = tag_olane_s1[e*LANE_W+:LANE_W] * CPT_TBANKS + t;
+      tag_pd_s1[PD_LINE_LSB+e*PL_W+PL_VALID_BIT] = tag_line_valid_s1[e];
+      tag_pd_s1[PD_LINE_LSB+e*PL_W+PL_SET_LSB+:CPT_SET_W] = tag_set_s1[e*CPT_SET_W+:CPT_SET_W];
+      tag_pd_s1[PD_LINE_LSB+e*PL_W+PL_WAY_LSB+:CPT_WAY_W] = tag_way_s1[c*CPT_WAY_W+:CPT_WAY_W];
+    end
+    tag_pd_s1[PD_REL_LSB+:ENTRIES] = tag_own_s1;
+    tag_pd_s1[PD_BANK_LSB+:64*BE_W] = tag_pass_s1[PS_BANK_LSB+:64*BE_W];
+    tag_pd_s1[PD_TMAP_LSB+:32*TM_W] = tag_pass_s1[PS_TMAP_LSB+:32*TM_W];
+    tag_pd_s1[PD_SB_LSB+:SB_W] = tag_pass_s1[PS_SB_LSB+:SB_W];
+  end
+
+  reg tag_pd_valid_q;
+  reg [PD_W-1:0] tag_pd_data_q;
+
+  // a held entry resolves to its held way, so the way register needs no enable
+  always @(posedge clk) begin
+    tag_pd_data_q  <= tag_pd_s1;
+    tag_held_way_q <= tag_way_s1;
+  end
+
+  // control state
+  wire [1:0] tag_buf_count_d = tag_buf_count_q + {1'b0, tag_accept_s0} - {1'b0, tag_done_s1};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tag_buf_wr_q <= 1'b0;
+      tag_buf_rd_q <= 1'b0;
+      tag_buf_count_q <= 2'd0;
+      tag_ps_ready_q <= 1'b0;
+      tag_held_q <= {ENTRIES{1'b0}};
+      tag_credit_q <= CREDITS;
+      tag_pd_valid_q <= 1'b0;
+    end else begin
+      tag_buf_wr_q <= tag_buf_wr_q ^ tag_accept_s0;
+      tag_buf_rd_q <= tag_buf_rd_q ^ tag_done_s1;
+      tag_buf_count_q <= tag_buf_count_d;
+      tag_ps_ready_q <= tag_buf_count_d != 2'd2;
+      tag_held_q <= tag_done_s1 ? {ENTRIES{1'b0}} : tag_held_q | tag_taken_s1;
+      tag_credit_q <= tag_credit_q - {{CREDIT_W - 1{1'b0}}, tag_done_s1} + {{CREDIT_W - 1{1'b0}}, pd_credit};
+      tag_pd_valid_q <= tag_done_s1;
+    end
+  end
+
+  assign ps_ready = tag_ps_ready_q;
+  assign pd_valid = tag_pd_valid_q;
+  assign pd_data  = tag_pd_data_q;
+
+  // trackers, fill requests and beats
+  cpt_tag_fill u_fill (
+      .clk(clk),
+      .rst_n(rst_n),
+      .al_valid(tag_al_valid_s1),
+      .al_row(tag_al_row_s1),
+      .al_line(tag_al_line_s1),
+      .pool_free(tag_pool_free),
+      .fr_valid(fr_valid),
+      .fr_ready(fr_ready),
+      .fr_id(fr_id),
+      .fr_line(fr_line),
+      .fb_valid(fb_valid),
+      .fb_id(fb_id),
+      .fb_data(fb_data),
+      .fb_err(fb_err),
+      .fb_last(fb_last),
+      .fw_valid(fw_valid),
+      .fw_group(fw_group),
+      .fw_half(fw_half),
+      .fw_row(fw_row),
+      .fw_data(fw_data),
+      .cmp_valid(tag_cmp_valid),
+      .cmp_row(tag_cmp_row),
+      .cmp_err(tag_cmp_err),
+      .err_fill(err_fill)
+  );
 
 endmodule

@@ -18,6 +18,7 @@ ${CPT_ROOT}/rtl/cpt_addr_lane.v
 ${CPT_ROOT}/rtl/cpt_addr_split.v
 ${CPT_ROOT}/rtl/cpt_addr.v
 ${CPT_ROOT}/rtl/cpt_tag_bank.v
+${CPT_ROOT}/rtl/cpt_tag_fill.v
 ${CPT_ROOT}/rtl/cpt_tag.v
 ${CPT_ROOT}/rtl/cpt_data.v
 ${CPT_ROOT}/rtl/cpt_fmt_half.v

@@ -1,0 +1,282 @@
+module cpt_tag_chk (
+    clk,
+    rst_n,
+    ps_valid,
+    ps_data,
+    ps_ready,
+    pd_valid,
+    pd_data,
+    pd_credit,
+    line_pend,
+    rel_valid,
+    fr_valid,
+    fr_ready,
+    fr_id,
+    fr_line,
+    fb_valid,
+    fb_id,
+    fb_last,
+    fw_valid,
+    fw_group,
+    fw_half,
+    fw_row,
+    credit,
+    line_alloc,
+    line_inc,
+    line_dec,
+    line_cnt,
+    trk_busy,
+    trk_alloc
+);
+
+  `include "cpt_defs.vh"
+  `include "cpt_rec.vh"
+
+  localparam int LINES = CPT_TBANKS * CPT_SETS * CPT_WAYS;
+  localparam int ORDER_W = CPT_SLOT_W + 3;
+  localparam int ORDER_DEPTH = 4;
+  localparam int REF_LIMIT = CPT_PEND_DEPTH + 1;
+
+  input logic clk;
+  input logic rst_n;
+  input logic ps_valid;
+  input logic [PS_W-1:0] ps_data;
+  input logic ps_ready;
+  input logic pd_valid;
+  input logic [PD_W-1:0] pd_data;
+  input logic pd_credit;
+  input logic [LINES-1:0] line_pend;
+  input logic [31:0] rel_valid;
+  input logic fr_valid;
+  input logic fr_ready;
+  input logic [6:0] fr_id;
+  input logic [33:0] fr_line;
+  input logic fb_valid;
+  input logic [6:0] fb_id;
+  input logic fb_last;
+  input logic fw_valid;
+  input logic fw_group;
+  input logic fw_half;
+  input logic [7:0] fw_row;
+  input logic [7:0] credit;
+  input logic [LINES-1:0] line_alloc;
+  input logic [LINES-1:0] line_inc;
+  input logic [LINES-1:0] line_dec;
+  input logic [LINES*CPT_REF_W-1:0] line_cnt;
+  input logic [CPT_TRACKERS-1:0] trk_busy;
+  input logic [CPT_TRACKERS-1:0] trk_alloc;
+
+  // rst_n is used only as an asynchronous reset, so assertions are gated by a flop it clears
+  logic out_of_reset;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_of_reset <= 1'b0;
+    end else begin
+      out_of_reset <= 1'b1;
+    end
+  end
+
+  wire active = out_of_reset;
+
+  // per-line views
+  logic [LINES-1:0] cnt_zero;
+  logic [LINES-1:0] cnt_over;
+  always_comb begin
+    for (int i = 0; i < LINES; i++) begin
+      cnt_zero[i] = line_cnt[i*CPT_REF_W+:CPT_REF_W] == '0;
+      cnt_over[i] = line_cnt[i*CPT_REF_W+:CPT_REF_W] > CPT_REF_W'(REF_LIMIT);
+    end
+  end
+
+  // beats seen per fill ID
+  logic [CPT_TRACKERS-1:0] first_seen;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      first_seen <= '0;
+    end else if (fb_valid && fb_id < CPT_TRACKERS) begin
+      first_seen[fb_id] <= !fb_last;
+    end
+  end
+
+  // line whose pend may clear at this edge: the last beat written in this cycle
+  logic [LINES-1:0] pend_may_clear;
+  always_comb begin
+    pend_may_clear = '0;
+    if (fw_valid && fw_half) begin
+      pend_may_clear[{fw_group, fw_row}] = 1'b1;
+    end
+  end
+
+  // pass order: slot and flags of every accepted pass, in order
+  logic [ORDER_W-1:0] order_q[ORDER_DEPTH];
+  logic [1:0] order_wr;
+  logic [1:0] order_rd;
+  logic [2:0] order_count;
+  wire [ORDER_W-1:0] order_in = {
+    ps_data[PS_SLOT_LSB+:CPT_SLOT_W],
+    ps_data[PS_QFIRST_BIT],
+    ps_data[PS_PLAST_BIT],
+    ps_data[PS_QLAST_BIT]
+  };
+  wire [ORDER_W-1:0] order_out = {
+    pd_data[PD_SLOT_LSB+:CPT_SLOT_W],
+    pd_data[PD_QFIRST_BIT],
+    pd_data[PD_PLAST_BIT],
+    pd_data[PD_QLAST_BIT]
+  };
+  wire ps_fire = ps_valid && ps_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      order_wr <= '0;
+      order_rd <= '0;
+      order_count <= '0;
+    end else begin
+      if (ps_fire) begin
+        order_q[order_wr] <= order_in;
+        order_wr <= order_wr + 2'd1;
+      end
+      if (pd_valid) begin
+        order_rd <= order_rd + 2'd1;
+      end
+      order_count <= order_count + 3'(ps_fire) - 3'(pd_valid);
+    end
+  end
+
+  // handshakes
+  a_ps_hold :
+  assert property (@(posedge clk) disable iff (!active)
+    ps_valid && !ps_ready |=> ps_valid && $stable(
+      ps_data
+  ));
+  a_ps_ready_only_while_waiting :
+  assert property (@(posedge clk) disable iff (!active) !ps_ready |-> order_count >= 3'd2);
+  a_fr_hold :
+  assert property (@(posedge clk) disable iff (!active)
+    fr_valid && !fr_ready |=> fr_valid && $stable(
+      fr_id
+  ) && $stable(
+      fr_line
+  ));
+  a_fr_busy :
+  assert property (@(posedge clk) disable iff (!active) fr_valid |-> trk_busy[fr_id]);
+  a_pd_credit :
+  assert property (@(posedge clk) disable iff (!active) pd_valid |-> credit < CPT_PEND_DEPTH);
+  a_pd_credit_return :
+  assert property (@(posedge clk) disable iff (!active) pd_credit |-> credit < CPT_PEND_DEPTH);
+  a_fb_id :
+  assert property (@(posedge clk) disable iff (!active) fb_valid |-> fb_id < CPT_TRACKERS);
+  a_fb_order :
+  assert property (@(posedge clk) disable iff (!active)
+    fb_valid && fb_id < CPT_TRACKERS |-> fb_last == first_seen[fb_id]);
+  a_fb_allocated :
+  assert property (@(posedge clk) disable iff (!active)
+    fb_valid && fb_id < CPT_TRACKERS |-> trk_busy[fb_id]);
+  a_reset_closed :
+  assert property (@(posedge clk) !active |-> !ps_ready && !pd_valid && !fr_valid && !fw_valid);
+
+  // lines
+  a_victim_free :
+  assert property (@(posedge clk) disable iff (!active)
+    (line_alloc & ~(cnt_zero & ~line_pend & ~line_inc)) == '0);
+  a_count_limit :
+  assert property (@(posedge clk) disable iff (!active) cnt_over == '0);
+  a_release_nonzero :
+  assert property (@(posedge clk) disable iff (!active) (line_dec & cnt_zero) == '0);
+  a_release_single :
+  assert property (@(posedge clk) disable iff (!active) $countones(
+      rel_valid
+  ) == $countones(
+      line_dec
+  ));
+  a_pend_referenced :
+  assert property (@(posedge clk) disable iff (!active) (line_pend & cnt_zero) == '0);
+  a_pend_clear_at_write :
+  assert property (@(posedge clk) disable iff (!active) ($past(
+      line_pend
+  ) & ~line_pend & ~$past(
+      pend_may_clear
+  )) == '0);
+
+  // trackers and credits
+  a_tracker_once :
+  assert property (@(posedge clk) disable iff (!active) (trk_alloc & trk_busy) == '0);
+  a_credit_limit :
+  assert property (@(posedge clk) disable iff (!active) credit <= CPT_PEND_DEPTH);
+
+  // passes leave in order
+  a_order :
+  assert property (@(posedge clk) disable iff (!active)
+    pd_valid |-> order_count != '0 && order_out == order_q[order_rd]);
+  a_order_depth :
+  assert property (@(posedge clk) disable iff (!active) order_count <= 3'd3);
+
+endmodule
+
+bind cpt_tag cpt_tag_chk u_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .ps_valid(ps_valid),
+    .ps_data(ps_data),
+    .ps_ready(ps_ready),
+    .pd_valid(pd_valid),
+    .pd_data(pd_data),
+    .pd_credit(pd_credit),
+    .line_pend(line_pend),
+    .rel_valid(rel_valid),
+    .fr_valid(fr_valid),
+    .fr_ready(fr_ready),
+    .fr_id(fr_id),
+    .fr_line(fr_line),
+    .fb_valid(fb_valid),
+    .fb_id(fb_id),
+    .fb_last(fb_last),
+    .fw_valid(fw_valid),
+    .fw_group(fw_group),
+    .fw_half(fw_half),
+    .fw_row(fw_row),
+    .credit(tag_credit_q),
+    .line_alloc({
+      gen_bank[7].u_bank.tag_alloc_s1,
+      gen_bank[6].u_bank.tag_alloc_s1,
+      gen_bank[5].u_bank.tag_alloc_s1,
+      gen_bank[4].u_bank.tag_alloc_s1,
+      gen_bank[3].u_bank.tag_alloc_s1,
+      gen_bank[2].u_bank.tag_alloc_s1,
+      gen_bank[1].u_bank.tag_alloc_s1,
+      gen_bank[0].u_bank.tag_alloc_s1
+    }),
+    .line_inc({
+      gen_bank[7].u_bank.tag_inc_s1,
+      gen_bank[6].u_bank.tag_inc_s1,
+      gen_bank[5].u_bank.tag_inc_s1,
+      gen_bank[4].u_bank.tag_inc_s1,
+      gen_bank[3].u_bank.tag_inc_s1,
+      gen_bank[2].u_bank.tag_inc_s1,
+      gen_bank[1].u_bank.tag_inc_s1,
+      gen_bank[0].u_bank.tag_inc_s1
+    }),
+    .line_dec({
+      gen_bank[7].u_bank.tag_dec_s1,
+      gen_bank[6].u_bank.tag_dec_s1,
+      gen_bank[5].u_bank.tag_dec_s1,
+      gen_bank[4].u_bank.tag_dec_s1,
+      gen_bank[3].u_bank.tag_dec_s1,
+      gen_bank[2].u_bank.tag_dec_s1,
+      gen_bank[1].u_bank.tag_dec_s1,
+      gen_bank[0].u_bank.tag_dec_s1
+    }),
+    .line_cnt({
+      gen_bank[7].u_bank.tag_cnt_q,
+      gen_bank[6].u_bank.tag_cnt_q,
+      gen_bank[5].u_bank.tag_cnt_q,
+      gen_bank[4].u_bank.tag_cnt_q,
+      gen_bank[3].u_bank.tag_cnt_q,
+      gen_bank[2].u_bank.tag_cnt_q,
+      gen_bank[1].u_bank.tag_cnt_q,
+      gen_bank[0].u_bank.tag_cnt_q
+    }),
+    .trk_busy(u_fill.tag_busy_q),
+    .trk_alloc(u_fill.tag_al_oh)
+);

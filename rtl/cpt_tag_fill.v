@@ -1,0 +1,273 @@
+module cpt_tag_fill (
+    clk,
+    rst_n,
+    al_valid,
+    al_row,
+    al_line,
+    pool_free,
+    fr_valid,
+    fr_ready,
+    fr_id,
+    fr_line,
+    fb_valid,
+    fb_id,
+    fb_data,
+    fb_err,
+    fb_last,
+    fw_valid,
+    fw_group,
+    fw_half,
+    fw_row,
+    fw_data,
+    cmp_valid,
+    cmp_row,
+    cmp_err,
+    err_fill
+);
+
+  // verilator lint_off UNUSEDPARAM
+  `include "cpt_defs.vh"
+  // verilator lint_on UNUSEDPARAM
+
+  // tracker pool k holds the trackers whose number is k modulo 4
+  localparam POOLS = CPT_FILLS_PER_CYCLE;
+  localparam POOL_SIZE = CPT_TRACKERS / POOLS;
+  localparam POOL_W = 5;
+  localparam TB_W = 3;
+  // row of a line: {tag bank, set, way}
+  localparam ROW_W = TB_W + CPT_SET_W + CPT_WAY_W;
+
+  input clk;
+  input rst_n;
+  // allocation, one per pool
+  input [POOLS-1:0] al_valid;
+  input [POOLS*ROW_W-1:0] al_row;
+  input [POOLS*CPT_LINE_ADDR_W-1:0] al_line;
+  output [POOLS-1:0] pool_free;
+  // fill requests
+  output fr_valid;
+  input fr_ready;
+  output [CPT_TRK_W-1:0] fr_id;
+  output [CPT_LINE_ADDR_W-1:0] fr_line;
+  // fill beats
+  input fb_valid;
+  input [CPT_AXI_ID_W-1:0] fb_id;
+  input [CPT_AXI_DATA_W-1:0] fb_data;
+  input fb_err;
+  input fb_last;
+  // data bank write
+  output fw_valid;
+  output fw_group;
+  output fw_half;
+  output [CPT_DROW_W-1:0] fw_row;
+  output [CPT_AXI_DATA_W-1:0] fw_data;
+  // fill completion, at the edge of the last bank write
+  output cmp_valid;
+  output [ROW_W-1:0] cmp_row;
+  output cmp_err;
+  output err_fill;
+
+  reg [CPT_TRACKERS-1:0] tag_busy_q;
+  reg [CPT_TRACKERS-1:0] tag_wait_q;
+  reg [CPT_TRACKERS-1:0] tag_terr_q;
+  reg [CPT_TRACKERS*ROW_W-1:0] tag_row_q;
+  reg [CPT_TRACKERS*CPT_LINE_ADDR_W-1:0] tag_line_q;
+
+  // lowest free tracker of each pool
+  reg [POOL_SIZE-1:0] tag_pool_busy;
+  reg [POOL_SIZE-1:0] tag_pool_oh;
+  reg [POOLS-1:0] tag_pool_any;
+  reg [POOLS*CPT_TRK_W-1:0] tag_pool_id;
+  reg [POOL_W-1:0] tag_pool_idx;
+  always @* begin : pools
+    integer k;
+    integer i;
+    for (k = 0; k < POOLS; k = k + 1) begin
+      for (i = 0; i < POOL_SIZE; i = i + 1) begin
+        tag_pool_busy[i] = tag_busy_q[i*POOLS+k];
+      end
+      tag_pool_oh = ~tag_pool_busy & (tag_pool_busy + 1'b1);
+      tag_pool_any[k] = ~&tag_pool_busy;
+      tag_pool_idx = {POOL_W{1'b0}};
+      for (i = 0; i < POOL_SIZE; i = i + 1) begin
+        tag_pool_idx = tag_pool_idx | ({POOL_W{tag_pool_oh[i]}} & i[POOL_W-1:0]);
+      end
+      tag_pool_id[k*CPT_TRK_W+:CPT_TRK_W] = {tag_pool_idx, k[1:0]};
+    end
+  end
+
+  assign pool_free = tag_pool_any;
+
+  reg [CPT_TRACKERS-1:0] tag_al_oh;
+  always @* begin : alloc_decode
+    integer k;
+    tag_al_oh = {CPT_TRACKERS{1'b0}};
+    for (k = 0; k < POOLS; k = k + 1) begin
+      if (al_valid[k]) begin
+        tag_al_oh[tag_pool_id[k*CPT_TRK_W+:CPT_TRK_W]] = 1'b1;
+      end
+    end
+  end
+
+  // fill request, round robin from above the last grant
+  reg tag_fr_valid_q;
+  reg [CPT_TRK_W-1:0] tag_fr_id_q;
+  reg [CPT_LINE_ADDR_W-1:0] tag_fr_line_q;
+  reg [CPT_TRACKERS-1:0] tag_rr_mask_q;
+
+  wire tag_fr_load = ~tag_fr_valid_q | fr_ready;
+  wire [CPT_TRACKERS-1:0] tag_wait_hi = tag_wait_q & tag_rr_mask_q;
+  wire [CPT_TRACKERS-1:0] tag_wait_pick = (|tag_wait_hi) ? tag_wait_hi : tag_wait_q;
+  wire [CPT_TRACKERS-1:0] tag_grant_oh = tag_wait_pick & (~tag_wait_pick + 1'b1);
+  wire tag_grant_any = |tag_wait_q;
+
+  reg [CPT_TRK_W-1:0] tag_grant_id;
+  reg [CPT_LINE_ADDR_W-1:0] tag_grant_line;
+  always @* begin : grant_encode
+    integer i;
+    tag_grant_id   = {CPT_TRK_W{1'b0}};
+    tag_grant_line = {CPT_LINE_ADDR_W{1'b0}};
+    for (i = 0; i < CPT_TRACKERS; i = i + 1) begin
+      tag_grant_id = tag_grant_id | ({CPT_TRK_W{tag_grant_oh[i]}} & i[CPT_TRK_W-1:0]);
+      tag_grant_line = tag_grant_line |
+          ({CPT_LINE_ADDR_W{tag_grant_oh[i]}} & tag_line_q[i*CPT_LINE_ADDR_W+:CPT_LINE_ADDR_W]);
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tag_fr_valid_q <= 1'b0;
+      tag_fr_id_q <= {CPT_TRK_W{1'b0}};
+      tag_rr_mask_q <= {CPT_TRACKERS{1'b1}};
+    end else if (tag_fr_load) begin
+      tag_fr_valid_q <= tag_grant_any;
+      if (tag_grant_any) begin
+        tag_fr_id_q   <= tag_grant_id;
+        tag_rr_mask_q <= ~((tag_grant_oh << 1) - 1'b1);
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (tag_fr_load & tag_grant_any) begin
+      tag_fr_line_q <= tag_grant_line;
+    end
+  end
+
+  assign fr_valid = tag_fr_valid_q;
+  assign fr_id = tag_fr_id_q;
+  assign fr_line = tag_fr_line_q;
+
+  // beat register, drops a beat whose tracker is free
+  wire tag_fb_known_s0 = fb_valid & (fb_id < CPT_TRACKERS) & tag_busy_q[fb_id[CPT_TRK_W-1:0]];
+
+  reg [ROW_W-1:0] tag_fb_row_s0;
+  always @* begin : row_lookup
+    integer i;
+    tag_fb_row_s0 = {ROW_W{1'b0}};
+    for (i = 0; i < CPT_TRACKERS; i = i + 1) begin
+      tag_fb_row_s0 = tag_fb_row_s0 | ({ROW_W{fb_id == i[CPT_AXI_ID_W-1:0]}} & tag_row_q[i*ROW_W+:ROW_W]);
+    end
+  end
+
+  reg tag_bw_valid_q;
+  reg [CPT_TRK_W-1:0] tag_bw_id_q;
+  reg tag_bw_last_q;
+  reg tag_bw_err_q;
+  reg [ROW_W-1:0] tag_bw_row_q;
+  reg [CPT_AXI_DATA_W-1:0] tag_bw_data_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tag_bw_valid_q <= 1'b0;
+      tag_bw_id_q <= {CPT_TRK_W{1'b0}};
+      tag_bw_last_q <= 1'b0;
+      tag_bw_err_q <= 1'b0;
+      tag_bw_row_q <= {ROW_W{1'b0}};
+    end else begin
+      tag_bw_valid_q <= tag_fb_known_s0;
+      if (tag_fb_known_s0) begin
+        tag_bw_id_q   <= fb_id[CPT_TRK_W-1:0];
+        tag_bw_last_q <= fb_last;
+        tag_bw_err_q  <= fb_err;
+        tag_bw_row_q  <= tag_fb_row_s0;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (tag_fb_known_s0) begin
+      tag_bw_data_q <= fb_data;
+    end
+  end
+
+  assign fw_valid = tag_bw_valid_q;
+  assign fw_group = tag_bw_row_q[ROW_W-1];
+  assign fw_half  = tag_bw_last_q;
+  assign fw_row   = tag_bw_row_q[CPT_DROW_W-1:0];
+  assign fw_data  = tag_bw_data_q;
+
+  // completion: an error on either beat fails the line
+  wire tag_bw_done = tag_bw_valid_q & tag_bw_last_q;
+  wire tag_bw_fail = tag_bw_err_q | tag_terr_q[tag_bw_id_q];
+
+  assign cmp_valid = tag_bw_done;
+  assign cmp_row   = tag_bw_row_q;
+  assign cmp_err   = tag_bw_fail;
+
+  reg tag_err_fill_q;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tag_err_fill_q <= 1'b0;
+    end else begin
+      tag_err_fill_q <= tag_bw_done & tag_bw_fail;
+    end
+  end
+
+  assign err_fill = tag_err_fill_q;
+
+  // tracker state
+  reg [CPT_TRACKERS-1:0] tag_busy_d;
+  reg [CPT_TRACKERS-1:0] tag_wait_d;
+  reg [CPT_TRACKERS-1:0] tag_terr_d;
+  always @* begin
+    tag_busy_d = tag_busy_q | tag_al_oh;
+    tag_wait_d = tag_wait_q | tag_al_oh;
+    tag_terr_d = tag_terr_q & ~tag_al_oh;
+    if (tag_fr_load & tag_grant_any) begin
+      tag_wait_d = tag_wait_d & ~tag_grant_oh;
+    end
+    if (tag_bw_valid_q) begin
+      if (tag_bw_last_q) begin
+        tag_busy_d[tag_bw_id_q] = 1'b0;
+        tag_terr_d[tag_bw_id_q] = 1'b0;
+      end else if (tag_bw_err_q) begin
+        tag_terr_d[tag_bw_id_q] = 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tag_busy_q <= {CPT_TRACKERS{1'b0}};
+      tag_wait_q <= {CPT_TRACKERS{1'b0}};
+      tag_terr_q <= {CPT_TRACKERS{1'b0}};
+    end else begin
+      tag_busy_q <= tag_busy_d;
+      tag_wait_q <= tag_wait_d;
+      tag_terr_q <= tag_terr_d;
+    end
+  end
+
+  always @(posedge clk) begin : tracker_fields
+    integer k;
+    for (k = 0; k < POOLS; k = k + 1) begin
+      if (al_valid[k]) begin
+        tag_row_q[tag_pool_id[k*CPT_TRK_W+:CPT_TRK_W]*ROW_W+:ROW_W] <= al_row[k*ROW_W+:ROW_W];
+        tag_line_q[tag_pool_id[k*CPT_TRK_W+:CPT_TRK_W]*CPT_LINE_ADDR_W+:CPT_LINE_ADDR_W] <=
+            al_line[k*CPT_LINE_ADDR_W+:CPT_LINE_ADDR_W];
+      end
+    end
+  end
+
+endmodule
