@@ -24,20 +24,26 @@ module cpt_fifo_ram #(
   reg rd_pending_q;
   wire [WIDTH-1:0] ram_rd_data;
 
-  // two-entry flop head, as separate registers so that wide heads are never taken for a memory
-  reg [WIDTH-1:0] head0_q;
-  reg [WIDTH-1:0] head1_q;
-  reg head_rd_q;
-  reg head_wr_q;
+  // two-entry flop head that shifts toward entry a; a push may enter it in the same cycle as a
+  // ram word, so the head never runs dry while the ram holds entries
+  reg [WIDTH-1:0] head_a_q;
+  reg [WIDTH-1:0] head_b_q;
   reg [1:0] head_count_q;
 
   wire do_pop = pop && (head_count_q != 2'd0);
-  wire [1:0] head_after_pop = head_count_q - do_pop;
-  wire direct = push && (ram_count_q == 0) && !rd_pending_q && (head_after_pop < 2'd2);
+  wire [1:0] head_kept = head_count_q - {1'b0, do_pop};
+  wire [1:0] head_claimed = head_kept + {1'b0, rd_pending_q};
+  wire ram_empty = (ram_count_q == {CNT_W{1'b0}});
+  wire head_room = (head_claimed < 2'd2);
+  wire direct = push && ram_empty && head_room;
   wire ram_push = push && !direct;
-  wire ram_read = (ram_count_q != 0) && ((head_after_pop + rd_pending_q) < 2'd2);
-  wire head_fill = direct || rd_pending_q;
-  wire [WIDTH-1:0] head_fill_data = rd_pending_q ? ram_rd_data : push_data;
+  wire ram_read = !ram_empty && head_room;
+  wire incoming = rd_pending_q || direct;
+  wire [WIDTH-1:0] first_in = rd_pending_q ? ram_rd_data : push_data;
+  wire a_from_b = do_pop && (head_count_q == 2'd2);
+  wire a_load = a_from_b || ((head_kept == 2'd0) && incoming);
+  wire b_from_ram = (head_kept == 2'd1) && rd_pending_q;
+  wire b_load = ((head_kept == 2'd1) && incoming) || ((head_kept == 2'd0) && rd_pending_q && direct);
 
   cpt_ram_1r1w #(
       .DEPTH(DEPTH),
@@ -53,11 +59,11 @@ module cpt_fifo_ram #(
   );
 
   always @(posedge clk) begin
-    if (head_fill && !head_wr_q) begin
-      head0_q <= head_fill_data;
+    if (a_load) begin
+      head_a_q <= a_from_b ? head_b_q : first_in;
     end
-    if (head_fill && head_wr_q) begin
-      head1_q <= head_fill_data;
+    if (b_load) begin
+      head_b_q <= b_from_ram ? ram_rd_data : push_data;
     end
   end
 
@@ -67,8 +73,6 @@ module cpt_fifo_ram #(
       rd_ptr_q <= {PTR_W{1'b0}};
       ram_count_q <= {CNT_W{1'b0}};
       rd_pending_q <= 1'b0;
-      head_rd_q <= 1'b0;
-      head_wr_q <= 1'b0;
       head_count_q <= 2'd0;
     end else begin
       if (ram_push) begin
@@ -79,18 +83,12 @@ module cpt_fifo_ram #(
       end
       ram_count_q <= ram_count_q + ram_push - ram_read;
       rd_pending_q <= ram_read;
-      if (do_pop) begin
-        head_rd_q <= ~head_rd_q;
-      end
-      if (head_fill) begin
-        head_wr_q <= ~head_wr_q;
-      end
-      head_count_q <= head_count_q + head_fill - do_pop;
+      head_count_q <= head_claimed + {1'b0, direct};
     end
   end
 
   assign out_valid = (head_count_q != 2'd0);
-  assign out_data = head_rd_q ? head1_q : head0_q;
+  assign out_data = head_a_q;
   assign count = ram_count_q + {{(CNT_W - 1) {1'b0}}, rd_pending_q} + {{(CNT_W - 2) {1'b0}}, head_count_q};
   assign full = (count >= DEPTH);
 
