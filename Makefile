@@ -9,7 +9,7 @@ YOSYS ?= yosys
 SIM_F := rtl/cpt_sim.f
 CHECKERS := $(sort $(wildcard rtl/checkers/*.sv))
 
-.PHONY: all lint lint-verilator lint-slang lint-checkers elab test test-model test-top test-units model synth mutants clean
+.PHONY: all lint lint-verilator lint-slang lint-checkers elab test test-model test-top test-units model synth mutants mutants-ci clean
 
 all: lint test elab
 
@@ -47,6 +47,10 @@ synth:
 
 mutants:
 	$(PYTHON) scripts/mutants.py run
+
+# units with a testbench of their own; the others need a full top-level build per mutant
+mutants-ci:
+	$(PYTHON) scripts/mutants.py run --units tag
 
 clean:
 	rm -rf $(BUILD)

@@ -231,7 +231,7 @@ APB4 slave
      - out
      - the access was refused
 
-Every access completes in its first access cycle. A refused access has no effect and reads as zero.
+Every access completes in its first access cycle. Read data is the register value at the edge that ends the setup phase. A refused access has no effect and reads as zero.
 
 Registers
 ---------
@@ -413,6 +413,11 @@ For point, bilinear and trilinear filtering the LOD is the log2 of the longer de
 9. Point and bilinear filtering use level (lod_c + 128) >> 8 with blend fraction 0. Trilinear filtering uses level lod_c >> 8 and blend fraction lod_c & 255.
 
 Anisotropic filtering follows the Feline algorithm of the same paper and is specified in its own section when it is built. Until then a sampler in anisotropic mode filters as trilinear with one probe.
+
+Probe positions
+~~~~~~~~~~~~~~~
+
+A lane with N probes places them at n = -(N - 1), -(N - 3), ..., N - 1, so n is odd for an even count and even for an odd count. Probe n is at u + (n / 2) * step_u and v + (n / 2) * step_v, each the exact value rounded once to fp32 with round to nearest even. A result below 2^-126 in magnitude becomes zero of its sign, a result of 2^128 or more becomes infinity, and an exact cancellation gives +0. When n is 0 or the step is zero or subnormal the position is the centre itself, with a subnormal centre read as zero. A NaN centre or a NaN step used by the probe gives 0x7FC00000. An infinite centre stays infinite unless the offset is the opposite infinity, which gives 0x7FC00000. A lane that has finished its probes while others continue contributes nothing to the later probe cycles. Every point, bilinear and trilinear lane has one probe at its centre.
 
 Layer
 ~~~~~
