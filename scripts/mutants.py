@@ -178,6 +178,7 @@ def run(args):
         tree = os.path.join(BUILD, row["id"])
         shutil.rmtree(tree, ignore_errors=True)
         shutil.copytree(os.path.join(ROOT, "rtl"), os.path.join(tree, "rtl"))
+        os.symlink(os.path.join(ROOT, "dv"), os.path.join(tree, "dv"))
         if not apply(row, tree):
             print("%s: line gone, row to be removed" % row["id"])
             survivors.append(row["id"])
@@ -190,7 +191,7 @@ def run(args):
         else:
             module, test = target.split(".")
             command = ["make", "-C", os.path.join(ROOT, "dv", "tests"), "TESTCASE=%s" % test,
-                       "MODULES=%s" % module, "DV_BUILD=%s" % os.path.join(tree, "dv"),
+                       "MODULES=%s" % module, "DV_BUILD=%s" % os.path.join(tree, "dv_build"),
                        "SIM_FILELIST=%s" % os.path.join(tree, "rtl", "cpt_sim.f")]
         log = os.path.join(tree, "run.log")
         with open(log, "w") as handle:
