@@ -502,7 +502,7 @@ Responses leave in the order the requests were accepted, always. Wherever two op
    * - Fills returning in any order
      - No visible effect except timing.
    * - Memory written by another agent
-     - Seen only after a texel or descriptor invalidate, as above.
+     - Seen only after a texel or descriptor invalidate, as above. A fill that is in flight while its line is written may return bytes from before and after the write, so a quad accepted before the invalidate may mix old and new texels of one line.
    * - Reads of one line by many quads
      - Each quad reads the data of the fill its lookup found. A quad that looks up a line after its fill failed refetches it.
 
