@@ -173,8 +173,10 @@ module cpt_tag_chk (
   a_fb_allocated :
   assert property (@(posedge clk) disable iff (!active)
     fb_valid && fb_id < CPT_TRACKERS |-> trk_busy[fb_id]);
+  // checked from the second edge of a reset, because flops come up random in simulation and the
+  // edge-modelled clear only acts at the first edge when reset starts low
   a_reset_closed :
-  assert property (@(posedge clk) !active |-> !ps_ready && !pd_valid && !fr_valid && !fw_valid);
+  assert property (@(posedge clk) !active ##1 !active |-> !ps_ready && !pd_valid && !fr_valid && !fw_valid);
 
   // lines
   a_victim_free :
