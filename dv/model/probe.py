@@ -1,0 +1,42 @@
+from fractions import Fraction
+
+from .fp import (
+    F32_QNAN,
+    f32_daz,
+    f32_fraction,
+    f32_is_inf,
+    f32_is_nan,
+    f32_is_subnormal,
+    f32_is_zero,
+    f32_sign,
+    fp32_round_fraction,
+)
+
+
+def probe_offsets(count):
+    """Probe indices n of a lane with ``count`` probes: -(N - 1), -(N - 3), ..., N - 1."""
+    return list(range(-(count - 1), count, 2))
+
+
+def probe_position(centre, step, n):
+    """fp32 bits of centre + (n / 2) * step, rounded once (probe positions of the specification)."""
+    if n == 0 or f32_is_zero(step) or f32_is_subnormal(step):
+        if f32_is_nan(centre):
+            return F32_QNAN
+        return f32_daz(centre)
+    if f32_is_nan(centre) or f32_is_nan(step):
+        return F32_QNAN
+    centre = f32_daz(centre)
+    offset_sign = f32_sign(step) ^ (1 if n < 0 else 0)
+    if f32_is_inf(centre):
+        if f32_is_inf(step) and offset_sign != f32_sign(centre):
+            return F32_QNAN
+        return centre
+    if f32_is_inf(step):
+        return 0xFF800000 if offset_sign else 0x7F800000
+    exact = f32_fraction(centre) + Fraction(n, 2) * f32_fraction(step)
+    if exact == 0:
+        return 0
+    if abs(exact) < Fraction(2) ** -126:
+        return 0x80000000 if exact < 0 else 0
+    return fp32_round_fraction(exact)

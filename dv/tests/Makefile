@@ -1,0 +1,56 @@
+DV_TESTS := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))
+CPT_ROOT ?= $(abspath $(DV_TESTS)/../..)
+export CPT_ROOT
+
+PYTHON ?= python3
+DV_BUILD ?= $(CPT_ROOT)/build/dv
+RESULTS := $(DV_BUILD)/results
+XFAIL_FILE := $(DV_TESTS)/xfail.txt
+
+# modules and expected failures (module.test, one a line)
+MODULES ?= $(sort $(basename $(notdir $(wildcard $(DV_TESTS)/test_*.py))))
+XFAIL_TESTS := $(strip $(shell sed -e 's/\#.*//' $(XFAIL_FILE) 2>/dev/null))
+XFAIL_MODULES := $(sort $(foreach t,$(XFAIL_TESTS),$(firstword $(subst ., ,$(t)))))
+XFAIL_NAMES := $(subst $(eval) ,|,$(foreach t,$(XFAIL_TESTS),$(lastword $(subst ., ,$(t)))))
+
+RUN_XFAIL ?= 0
+TESTCASE ?=
+
+SIM_MAKE = $(MAKE) --no-print-directory -f $(DV_TESTS)/cocotb.mk DV_TESTS=$(DV_TESTS) DV_BUILD=$(DV_BUILD) TESTCASE= MODULES=
+
+.PHONY: all build run-normal run-xfail summary clean
+
+ifneq ($(TESTCASE),)
+all: build
+	@mkdir -p $(RESULTS)
+	@rm -f $(RESULTS)/*.xml $(RESULTS)/targets.txt
+	-@$(SIM_MAKE) sim MODULE_LIST="$(MODULES)" FILTER='\.($(TESTCASE))\b' RESULT_FILE=$(RESULTS)/single.xml
+	@$(PYTHON) $(DV_TESTS)/summary.py $(RESULTS)
+else
+all: build
+	@mkdir -p $(RESULTS)
+	@rm -f $(RESULTS)/*.xml $(RESULTS)/targets.txt
+	@$(MAKE) --no-print-directory -f $(DV_TESTS)/Makefile run-normal
+ifeq ($(RUN_XFAIL),1)
+	@$(MAKE) --no-print-directory -f $(DV_TESTS)/Makefile run-xfail
+endif
+	@$(PYTHON) $(DV_TESTS)/summary.py $(RESULTS) --xfail "$(XFAIL_TESTS)" --modules "$(MODULES)"
+endif
+
+build:
+	@$(SIM_MAKE) build
+
+run-normal:
+	@for module in $(MODULES); do \
+	  $(SIM_MAKE) sim MODULE_LIST=$$module RESULT_FILE=$(RESULTS)/$$module.xml \
+	    FILTER='$(if $(XFAIL_NAMES),^(?!.*\.($(XFAIL_NAMES))\b),.)' || true; \
+	done
+
+run-xfail:
+	@for module in $(XFAIL_MODULES); do \
+	  $(SIM_MAKE) sim MODULE_LIST=$$module RESULT_FILE=$(RESULTS)/xfail_$$module.xml \
+	    FILTER='\.($(XFAIL_NAMES))\b' || true; \
+	done
+
+clean:
+	rm -rf $(DV_BUILD)/sim_build $(RESULTS)

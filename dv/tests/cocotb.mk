@@ -1,0 +1,34 @@
+# one simulator invocation, driven by Makefile
+comma := ,
+
+SIM := verilator
+TOPLEVEL_LANG := verilog
+COCOTB_TOPLEVEL := cpt_top
+COCOTB_HDL_TIMEUNIT := 1ns
+COCOTB_HDL_TIMEPRECISION := 1ps
+
+SIM_BUILD := $(DV_BUILD)/sim_build
+CHECKERS := $(sort $(wildcard $(CPT_ROOT)/rtl/checkers/*.sv))
+VERILOG_SOURCES := $(CHECKERS)
+CUSTOM_COMPILE_DEPS := $(wildcard $(CPT_ROOT)/rtl/*.v $(CPT_ROOT)/rtl/*.f $(CPT_ROOT)/rtl/*/*.v $(CPT_ROOT)/rtl/include/*.vh)
+
+SIM_FILELIST ?= $(CPT_ROOT)/rtl/cpt_sim.f
+COMPILE_ARGS += -f $(SIM_FILELIST)
+COMPILE_ARGS += --assert --x-initial unique --x-assign unique
+COMPILE_ARGS += -Wno-fatal -Wno-lint -Wno-style
+BUILD_ARGS += -j 2
+
+RAND_RESET ?= 2
+RAND_RESET_SEED ?= 1
+COCOTB_PLUSARGS += +verilator+rand+reset+$(RAND_RESET) +verilator+seed+$(RAND_RESET_SEED) $(EXTRA_PLUSARGS)
+
+COCOTB_TEST_MODULES := $(subst $(eval) ,$(comma),$(strip $(MODULE_LIST)))
+COCOTB_TEST_FILTER := $(if $(FILTER),'$(FILTER)')
+COCOTB_RESULTS_FILE := $(RESULT_FILE)
+export PYTHONPATH := $(DV_TESTS):$(abspath $(DV_TESTS)/..):$(PYTHONPATH)
+export DV_RESULTS := $(dir $(RESULT_FILE))
+
+include $(shell cocotb-config --makefiles)/Makefile.sim
+
+.PHONY: build
+build: $(SIM_BUILD)/Vtop

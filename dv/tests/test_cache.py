@@ -1,0 +1,181 @@
+import cocotb
+
+from cases import textures
+from cpt_tb import CptTb, signal_int
+from model import INVALIDATE_SAMPLERS, INVALIDATE_TEXELS, INVALIDATE_TEXTURES, REG_STATUS
+from axi_memory import SAMPLER_ID, TEXTURE_ID
+from quads import point_quad, quad, random_quad
+
+
+def centre(x, y, width, height):
+    return (x + 0.5) / width, (y + 0.5) / height
+
+
+@cocotb.test(timeout_time=5, timeout_unit="ms")
+async def test_cold_footprints_across_tile_corners(dut):
+    """Every lane's bilinear footprint straddles a tile corner, on a cold cache, so each lane needs four lines."""
+    tb = CptTb(dut, "cold_tile_corners", latency=160)
+    await tb.start()
+    tb.axi.reorder = True
+    tb.axi.interleave = True
+    width, height = 64, 32
+    tb.add_texture(0, width, height, textures.noise("cold_tile_corners"))
+    tb.add_sampler(0, filter=1)
+    tb.add_sampler(1, filter=2, wrap_u=1, wrap_v=1)
+    await tb.invalidate(INVALIDATE_TEXELS)
+    for smp in (0, 1):
+        for corner in range(6):
+            cx, cy = 4 * (1 + 2 * corner), 4 * (1 + corner % 3)
+            # lanes one tile apart, each exactly at a tile corner plus a small offset
+            u, v = (cx + 0.1) / width, (cy - 0.2) / height
+            tb.send(quad(u, v, (4.0 / width, 0.0), (0.0, 4.0 / height), smp=smp))
+        await tb.drain()
+        await tb.invalidate(INVALIDATE_TEXELS)
+    lines = {entry[2] for entry in tb.axi.fills()}
+    tb.log.info("%d fills for %d distinct lines", len(tb.axi.fills()), len(lines))
+    await tb.finish()
+
+
+@cocotb.test(timeout_time=5, timeout_unit="ms")
+async def test_hit_under_miss(dut):
+    """Hitting quads behind a missing quad are looked up under the miss and return right after it."""
+    tb = CptTb(dut, "hit_under_miss", latency=160)
+    await tb.start()
+    width = height = 64
+    tb.add_texture(0, width, height, textures.brick(seed="hit_under_miss"), levels=1)
+    tb.add_sampler(0, filter=1)
+    warm = [quad(*centre(4 * i + 1, 1, width, height), (0.5 / width, 0), (0, 0.5 / height)) for i in range(8)]
+    for request in warm:
+        tb.send(request)
+    await tb.drain()
+    fills_before = len(tb.axi.fills())
+    tb.send(quad(*centre(9, 41, width, height), (0.5 / width, 0), (0, 0.5 / height)))
+    for index in range(24):
+        tb.send(quad(*centre(4 * (index % 8) + 1, 1, width, height), (0.5 / width, 0), (0, 0.5 / height)))
+    await tb.drain()
+    assert len(tb.axi.fills()) == fills_before + 1, "hitting quads caused fills"
+    miss, *hits = tb.scoreboard.completed[-25:]
+    spread = hits[-1].transfer_cycle - miss.transfer_cycle
+    tb.log.info("miss returned at %d, 24 hits within %d cycles after it", miss.transfer_cycle, spread)
+    assert spread <= 24 + 4, f"hits behind the miss took {spread} cycles after it, not looked up under the miss"
+    await tb.finish()
+
+
+@cocotb.test(timeout_time=5, timeout_unit="ms")
+async def test_four_ways_of_a_set(dut):
+    """Five textures map texel (0, 0) to one set and tag bank: four ways hold four lines, the fifth evicts one."""
+    tb = CptTb(dut, "four_ways_of_a_set", latency=100)
+    await tb.start()
+    for index in range(5):
+        tb.add_texture(index, 8, 8, textures.noise(f"four_ways_{index}"), levels=1)
+    tb.add_sampler(0, filter=0)
+    for index in range(4):
+        tb.send(point_quad(0.05, 0.05, tex=index))
+    await tb.drain()
+    fills = len(tb.axi.fills())
+    for _ in range(3):
+        for index in range(4):
+            tb.send(point_quad(0.1, 0.1, tex=index))
+    await tb.drain()
+    assert len(tb.axi.fills()) == fills, "four lines of one set did not stay resident"
+    for _ in range(4):
+        for index in range(5):
+            tb.send(point_quad(0.05 + 0.01 * index, 0.05, tex=index))
+    # all five held by quads in flight at once while memory is slow
+    tb.axi.latency = 400
+    for index in (4, 3, 2, 1, 0, 4, 0):
+        tb.send(point_quad(0.2, 0.2, tex=index))
+    await tb.finish()
+
+
+@cocotb.test(timeout_time=20, timeout_unit="ms")
+async def test_slot_table_and_pending_queue_full(dut):
+    """Memory stalls while 400 missing quads arrive: the slot table fills and req_ready must drop, then everything drains."""
+    tb = CptTb(dut, "slots_and_pending_full", latency=160)
+    await tb.start()
+    width = height = 256
+    tb.add_texture(0, width, height, textures.noise("slots_full"), levels=1)
+    tb.add_sampler(0, filter=1)
+    tb.send(point_quad(0.5, 0.5))
+    await tb.drain()
+    tb.axi.paused = True
+    tb.watchdog_cycles = 20000
+    for index in range(400):
+        x, y = index % 64, (index // 64) * 5
+        tb.send(quad(*centre(4 * x + 1, 4 * y + 1, width, height), (0.5 / width, 0.0), (0.0, 0.5 / height)))
+    ready_low = 0
+    for _ in range(3000):
+        await tb.cycles(1)
+        if signal_int(dut.req_ready) == 0:
+            ready_low += 1
+    status = await tb.apb_read(REG_STATUS)
+    slots, busy = status & 0xFF, (status >> 8) & 1
+    tb.log.info("STATUS with memory stalled: %d slots in use, busy %d, %d quads accepted, req_ready low %d cycles",
+                slots, busy, len(tb.scoreboard.outstanding), ready_low)
+    assert busy == 1
+    assert ready_low > 0, "req_ready never dropped with memory stalled"
+    outstanding = len(tb.scoreboard.outstanding)
+    assert outstanding <= 192, f"{outstanding} quads accepted, more than the 192 slots"
+    tb.axi.paused = False
+    await tb.finish()
+    await tb.apb_read(REG_STATUS, 0)
+
+
+@cocotb.test(timeout_time=5, timeout_unit="ms")
+async def test_descriptor_miss_back_to_back(dut):
+    """Back-to-back requests behind descriptor misses: one read per entry, every response in order."""
+    tb = CptTb(dut, "descriptor_miss_back_to_back", latency=120)
+    await tb.start()
+    for index in range(8):
+        tb.add_texture(index, 16, 8, textures.curved_line(), levels=3)
+        tb.add_texture(index + 64, 8, 16, textures.checkerboard(cell=2), levels=3)
+    for index in range(4):
+        tb.add_sampler(index, filter=index % 3, wrap_u=index % 3)
+        tb.add_sampler(index + 64, filter=2, wrap_v=1)
+    for round_index in range(2):
+        await tb.invalidate(INVALIDATE_TEXTURES | INVALIDATE_SAMPLERS)
+        before = {read_id: sum(1 for entry in tb.axi.log if entry[1] == read_id) for read_id in (TEXTURE_ID, SAMPLER_ID)}
+        sequence = []
+        for index in range(40):
+            tex = [0, 0, 0, 1, 2, 2, 3, 64, 64, 0, 5, 6, 7, 69][index % 14]
+            smp = [0, 0, 1, 64, 1, 2, 3][index % 7]
+            sequence.append((tex, smp))
+            tb.send(random_quad(tb.rng, 16, 16, tex=tex, smp=smp, levels=3))
+        await tb.drain()
+        # a blocking direct-mapped cache reads once per miss
+        expected = {TEXTURE_ID: 0, SAMPLER_ID: 0}
+        entries = {TEXTURE_ID: {}, SAMPLER_ID: {}}
+        for tex, smp in sequence:
+            for read_id, index in ((TEXTURE_ID, tex), (SAMPLER_ID, smp)):
+                if entries[read_id].get(index % 64) != index:
+                    entries[read_id][index % 64] = index
+                    expected[read_id] += 1
+        for read_id, name in ((TEXTURE_ID, "texture"), (SAMPLER_ID, "sampler")):
+            reads = sum(1 for entry in tb.axi.log if entry[1] == read_id) - before[read_id]
+            tb.log.info("round %d: %d %s descriptor reads, %d misses", round_index, reads, name, expected[read_id])
+            assert reads == expected[read_id], f"{reads} {name} descriptor reads for {expected[read_id]} misses"
+    await tb.finish()
+
+
+@cocotb.test(timeout_time=10, timeout_unit="ms")
+async def test_output_backpressure(dut):
+    """resp_ready is held low for long stretches so the return path and then the slot table fill."""
+    tb = CptTb(dut, "output_backpressure", latency=60)
+    await tb.start()
+    width = height = 32
+    tb.add_texture(0, width, height, textures.text(), levels=6)
+    tb.add_sampler(0, filter=2)
+    tb.add_sampler(1, filter=1, wrap_u=1, wrap_v=1)
+    for _ in range(400):
+        tb.send(random_quad(tb.rng, width, height, smp=tb.rng.randrange(2), levels=6))
+    ready_low = 0
+    for phase in range(8):
+        tb.monitor.ready_probability = 0.0 if phase % 2 == 0 else 0.3
+        for _ in range(400):
+            await tb.cycles(1)
+            if signal_int(dut.req_ready) == 0:
+                ready_low += 1
+    tb.monitor.ready_probability = 0.5
+    await tb.finish()
+    tb.log.info("req_ready low for %d cycles under output backpressure", ready_low)
+    assert ready_low > 0, "req_ready never dropped while responses were held"

@@ -1,0 +1,193 @@
+import cocotb
+
+from axi_memory import SAMPLER_ID, TEXTURE_ID
+from cases import textures
+from cpt_tb import CptTb
+from model import (
+    ERROR_FILL,
+    ERROR_SMP_INVALID,
+    ERROR_SMP_READ,
+    ERROR_TEX_INVALID,
+    ERROR_TEX_READ,
+    INVALIDATE_TEXELS,
+    REG_ERROR,
+    TextureDescriptor,
+)
+from model.memory import RESP_DECERR, RESP_SLVERR
+from quads import point_quad, quad
+
+RESPONSES = (("slverr", RESP_SLVERR), ("decerr", RESP_DECERR))
+
+
+def texel_centre(x, y, width, height):
+    return (x + 0.5) / width, (y + 0.5) / height
+
+
+@cocotb.test(timeout_time=5, timeout_unit="ms")
+async def test_descriptor_checks(dut):
+    tb = CptTb(dut, "descriptor_checks", latency=40)
+    await tb.start()
+    good = tb.add_texture(0, 8, 8, textures.noise("descriptor_checks"))
+    tb.add_sampler(0, filter=1)
+
+    def texture_variant(index, **changes):
+        fields = dict(base=good.base, width=good.width, height=good.height, fmt=good.fmt, kind=good.kind, levels=good.levels,
+                      layers=good.layers, layer_stride=good.layer_stride, level_offsets=list(good.level_offsets))
+        fields.update(changes)
+        tb.memory.write(tb.model.texture_address(index), TextureDescriptor(**fields).pack())
+
+    bad_textures = {
+        1: dict(valid=False),
+        2: dict(fmt=11),
+        3: dict(fmt=31),
+        4: dict(kind=3),
+        5: dict(levels=0),
+        6: dict(levels=5),
+        7: dict(kind=2, width=8, height=4, layers=6, levels=3),
+        8: dict(kind=2, layers=5),
+        9: dict(levels=15, width=8192, height=1),
+    }
+    good_textures = {
+        10: dict(levels=4),
+        11: dict(width=1, height=1, levels=1),
+        12: dict(width=16, height=2, levels=5),
+        13: dict(kind=1, layers=1),
+        14: dict(levels=15, width=16384, height=2),
+    }
+    for index, changes in {**bad_textures, **good_textures}.items():
+        texture_variant(index, **changes)
+    bad_samplers = {
+        1: dict(valid=False),
+        2: dict(filter=4),
+        3: dict(filter=7),
+        4: dict(probe_filter=2),
+        5: dict(probe_filter=3),
+        6: dict(wrap_u=4),
+        7: dict(wrap_v=7),
+    }
+    for index, changes in bad_samplers.items():
+        tb.add_sampler(index, **{**dict(filter=1), **changes})
+    tb.add_sampler(8, filter=2, wrap_u=3, wrap_v=3, probe_filter=1, max_probes=16)
+
+    # every bad texture twice (the second use hits in the cache), with good quads between
+    for index in bad_textures:
+        for _ in range(2):
+            tb.send(quad(0.3, 0.4, (0.05, 0.0), (0.0, 0.05), tex=index, smp=0))
+            tb.send(quad(0.6, 0.1, (0.1, 0.0), (0.0, 0.1), tex=0, smp=0))
+    await tb.drain()
+    await tb.apb_read(REG_ERROR, ERROR_TEX_INVALID)
+    await tb.apb_write(REG_ERROR, ERROR_TEX_INVALID)
+    await tb.apb_read(REG_ERROR, 0)
+
+    for index in bad_samplers:
+        for _ in range(2):
+            tb.send(quad(0.3, 0.4, (0.05, 0.0), (0.0, 0.05), tex=0, smp=index))
+            tb.send(quad(0.6, 0.1, (0.1, 0.0), (0.0, 0.1), tex=0, smp=8))
+    await tb.drain()
+    await tb.apb_read(REG_ERROR, ERROR_SMP_INVALID)
+    await tb.apb_write(REG_ERROR, 0xFFFFFFFF)
+
+    for index in good_textures:
+        tb.send(quad(0.3, 0.4, (0.05, 0.0), (0.0, 0.05), tex=index, smp=8))
+    tb.send(quad(0.3, 0.4, (0.05, 0.0), (0.0, 0.05), tex=1, smp=1))
+    await tb.drain()
+    await tb.apb_read(REG_ERROR, ERROR_TEX_INVALID | ERROR_SMP_INVALID)
+    errors = sum(1 for done in tb.scoreboard.completed if done.response.error)
+    assert errors == 2 * (len(bad_textures) + len(bad_samplers)) + 1
+    await tb.finish()
+
+
+@cocotb.test(timeout_time=5, timeout_unit="ms")
+async def test_descriptor_read_errors(dut):
+    """SLVERR and DECERR on either beat of a texture descriptor read and on a sampler read."""
+    tb = CptTb(dut, "descriptor_read_errors", latency=80)
+    await tb.start()
+    tb.add_texture(0, 16, 16, textures.checkerboard(cell=2))
+    tb.add_sampler(0, filter=1)
+    tb.send(quad(0.5, 0.5, (0.1, 0.0), (0.0, 0.1), tex=0, smp=0))
+    await tb.drain()
+    cases = []
+    index = 20
+    for name, response in RESPONSES:
+        for beat in (0, 1):
+            cases.append(("texture", name, response, beat, index))
+            index += 1
+        cases.append(("sampler", name, response, 0, index))
+        index += 1
+    for kind, name, response, beat, index in cases:
+        if kind == "texture":
+            tb.add_texture(index, 16, 16, textures.checkerboard(cell=2))
+            address = tb.model.texture_address(index) + 32 * beat
+            request = lambda: quad(0.2, 0.7, (0.03, 0.0), (0.0, 0.03), tex=index, smp=0)
+            read_id, bit = TEXTURE_ID, ERROR_TEX_READ
+        else:
+            tb.add_sampler(index, filter=2, wrap_u=1)
+            address = tb.model.sampler_address(index)
+            request = lambda: quad(0.2, 0.7, (0.03, 0.0), (0.0, 0.03), tex=0, smp=index)
+            read_id, bit = SAMPLER_ID, ERROR_SMP_READ
+        reads_before = sum(1 for entry in tb.axi.log if entry[1] == read_id)
+        tb.memory.set_error(address, response)
+        # the failing read is not cached, so each use reads again and fails again
+        tb.send(request())
+        tb.send(quad(0.5, 0.5, (0.1, 0.0), (0.0, 0.1), tex=0, smp=0))
+        tb.send(request())
+        await tb.drain()
+        tb.memory.clear_error(address)
+        tb.send(request())
+        tb.send(request())
+        await tb.drain()
+        reads = sum(1 for entry in tb.axi.log if entry[1] == read_id) - reads_before
+        tb.log.info("%s %s beat %d: %d descriptor reads", kind, name, beat, reads)
+        assert reads == 3, f"{kind} descriptor read error on beat {beat} ({name}): {reads} reads, expected 3 (two failing, one kept)"
+        await tb.apb_read(REG_ERROR, bit)
+        await tb.apb_write(REG_ERROR, bit)
+    await tb.finish()
+
+
+@cocotb.test(timeout_time=10, timeout_unit="ms")
+async def test_fill_errors(dut):
+    """SLVERR and DECERR on either beat of a texel fill while other quads hold the line."""
+    tb = CptTb(dut, "fill_errors", latency=160)
+    await tb.start()
+    width = height = 32
+    texture = tb.add_texture(0, width, height, textures.noise("fill_errors"), levels=1)
+    tb.add_sampler(0, filter=1)
+    tb.add_sampler(1, filter=0)
+    round_index = 0
+    for name, response in RESPONSES:
+        for beat in (0, 1):
+            await tb.invalidate(INVALIDATE_TEXELS)
+            # error line: tile (2 + round, 1); other line: tile (0, 3)
+            tile_x = 2 + round_index
+            error_line = texture.texel_address(0, 0, 4 * tile_x, 4) // 64
+            other_x, other_y = 0, 12
+            tb.axi.inject(error_line * 64, beat=beat, response=response)
+            inside = [texel_centre(4 * tile_x + dx, 4 + dy, width, height) for dx, dy in ((0.3, 0.4), (1.0, 1.2), (2.2, 0.1), (0.5, 2.5))]
+            step = (0.4 / width, 0.0), (0.0, 0.4 / height)
+            first = quad(*inside[0], *step, smp=0)
+            holders = [quad(*centre, *step, smp=0) for centre in inside[1:]]
+            other = quad(*texel_centre(other_x, other_y, width, height), *step, smp=0)
+            # lane 0 in the error line, the other lanes elsewhere
+            split = quad(*inside[3], (3.0 / width, 0.0), (0.0, 8.0 / height), smp=0)
+            # bilinear at a texel centre just left of the error line, its neighbour inside it has weight zero
+            zero_weight = point_quad(*texel_centre(4 * tile_x - 1, 5, width, height), smp=0)
+            tb.send(first, expect="error")
+            tb.send(other)
+            for holder in holders:
+                tb.send(holder, expect="error")
+            tb.send(zero_weight)
+            tb.send(split, expect="error")
+            await tb.drain()
+            assert not tb.axi.injections, "the injected fill error was not used"
+            fills = [entry for entry in tb.axi.fills() if entry[2] // 64 == error_line]
+            await tb.apb_read(REG_ERROR, ERROR_FILL)
+            await tb.apb_write(REG_ERROR, ERROR_FILL)
+            await tb.apb_read(REG_ERROR, 0)
+            # a later quad refetches the line
+            tb.send(quad(*inside[1], *step, smp=1))
+            await tb.drain()
+            refills = [entry for entry in tb.axi.fills() if entry[2] // 64 == error_line]
+            assert len(refills) == len(fills) + 1, f"line {error_line:#x} was not refetched after its fill failed"
+            await tb.apb_read(REG_ERROR, 0)
+            round_index += 1
+    await tb.finish()
