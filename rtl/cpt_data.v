@@ -58,86 +58,33 @@ module cpt_data (
   localparam LINES_PER_TBANK = CPT_SETS * CPT_WAYS;
   localparam ROWS = 256;
   localparam CLASS_W = 2;
-  localparam PTR_W = $clog2(CPT_PEND_DEPTH);
-  localparam [PTR_W-1:0] PTR_LAST = CPT_PEND_DEPTH - 1;
-  localparam COUNT_W = $clog2(CPT_PEND_DEPTH + 1);
+  localparam COUNT_W = $clog2(CPT_PEND_DEPTH + 3);
   localparam CREDIT_W = $clog2(CPT_RETQ_DEPTH + 1);
 
-  // pending queue, a ram behind a two-entry flop head that shifts toward entry a
-  reg [PTR_W-1:0] data_wr_ptr_q;
-  reg [PTR_W-1:0] data_rd_ptr_q;
-  reg [COUNT_W-1:0] data_ram_count_q;
-  reg data_ram_pending_q;
-  reg [PD_W-1:0] data_head_a_q;
-  reg [PD_W-1:0] data_head_b_q;
-  reg [1:0] data_head_count_q;
-  wire [PD_W-1:0] data_ram_rd_data;
+  // pending queue
   wire data_issue_s0;
+  wire data_head_valid_s0;
+  wire [PD_W-1:0] data_head_s0;
+  // read by the bound checker only
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire data_pend_full;
+  wire [COUNT_W-1:0] data_pend_count;
+  /* verilator lint_on UNUSEDSIGNAL */
 
-  // a push may enter the head in the same cycle as a ram word, so the head never runs dry
-  // while the ram holds passes
-  wire [1:0] data_head_kept = data_head_count_q - {1'b0, data_issue_s0};
-  wire [1:0] data_head_claimed = data_head_kept + {1'b0, data_ram_pending_q};
-  wire data_ram_empty = data_ram_count_q == {COUNT_W{1'b0}};
-  wire data_head_room = data_head_claimed < 2'd2;
-  wire data_direct = pd_valid & data_ram_empty & data_head_room;
-  wire data_ram_push = pd_valid & ~data_direct;
-  wire data_ram_read = ~data_ram_empty & data_head_room;
-  wire data_incoming = data_ram_pending_q | data_direct;
-  wire [PD_W-1:0] data_first_in = data_ram_pending_q ? data_ram_rd_data : pd_data;
-
-  wire data_a_from_b = data_issue_s0 & (data_head_count_q == 2'd2);
-  wire data_a_load = data_a_from_b | ((data_head_kept == 2'd0) & data_incoming);
-  wire data_b_from_ram = (data_head_kept == 2'd1) & data_ram_pending_q;
-  wire data_b_load = ((data_head_kept == 2'd1) & data_incoming) |
-      ((data_head_kept == 2'd0) & data_ram_pending_q & data_direct);
-
-  cpt_ram_1r1w #(
+  cpt_fifo_ram #(
       .DEPTH(CPT_PEND_DEPTH),
       .WIDTH(PD_W)
-  ) u_pend_ram (
+  ) u_pend (
       .clk(clk),
-      .rd_en(data_ram_read),
-      .rd_addr(data_rd_ptr_q),
-      .rd_data(data_ram_rd_data),
-      .wr_en(data_ram_push),
-      .wr_addr(data_wr_ptr_q),
-      .wr_data(pd_data)
+      .rst_n(rst_n),
+      .push(pd_valid),
+      .push_data(pd_data),
+      .pop(data_issue_s0),
+      .out_valid(data_head_valid_s0),
+      .out_data(data_head_s0),
+      .full(data_pend_full),
+      .count(data_pend_count)
   );
-
-  always @(posedge clk) begin
-    if (data_a_load) begin
-      data_head_a_q <= data_a_from_b ? data_head_b_q : data_first_in;
-    end
-    if (data_b_load) begin
-      data_head_b_q <= data_b_from_ram ? data_ram_rd_data : pd_data;
-    end
-  end
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      data_wr_ptr_q <= {PTR_W{1'b0}};
-      data_rd_ptr_q <= {PTR_W{1'b0}};
-      data_ram_count_q <= {COUNT_W{1'b0}};
-      data_ram_pending_q <= 1'b0;
-      data_head_count_q <= 2'd0;
-    end else begin
-      if (data_ram_push) begin
-        data_wr_ptr_q <= (data_wr_ptr_q == PTR_LAST) ? {PTR_W{1'b0}} : data_wr_ptr_q + 1'b1;
-      end
-      if (data_ram_read) begin
-        data_rd_ptr_q <= (data_rd_ptr_q == PTR_LAST) ? {PTR_W{1'b0}} : data_rd_ptr_q + 1'b1;
-      end
-      if (data_ram_push != data_ram_read) begin
-        data_ram_count_q <= data_ram_push ? data_ram_count_q + 1'b1 : data_ram_count_q - 1'b1;
-      end
-      data_ram_pending_q <= data_ram_read;
-      data_head_count_q  <= data_head_claimed + {1'b0, data_direct};
-    end
-  end
-
-  wire data_head_valid_s0 = data_head_count_q != 2'd0;
-  wire [PD_W-1:0] data_head_s0 = data_head_a_q;
 
   // line state of the head pass
   wire [LINES-1:0] data_line_pend_s0;

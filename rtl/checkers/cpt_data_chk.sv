@@ -14,9 +14,8 @@ module cpt_data_chk (
     head_valid,
     head_data,
     issue,
-    ram_count,
-    ram_pending,
-    head_count,
+    pend_count,
+    pend_full,
     ret_credits
 );
 
@@ -25,7 +24,7 @@ module cpt_data_chk (
 
   localparam int LINES = CPT_LANES * CPT_TBANKS;
   localparam int TEXELS = CPT_LANES * CPT_TEXELS;
-  localparam int COUNT_W = $clog2(CPT_PEND_DEPTH + 1);
+  localparam int COUNT_W = $clog2(CPT_PEND_DEPTH + 3);
   localparam int CREDIT_W = $clog2(CPT_RETQ_DEPTH + 1);
   localparam int PTR_W = $clog2(CPT_PEND_DEPTH);
   localparam int HELD_W = $clog2(CPT_PEND_DEPTH + 1);
@@ -46,9 +45,8 @@ module cpt_data_chk (
   input logic head_valid;
   input logic [PD_W-1:0] head_data;
   input logic issue;
-  input logic [COUNT_W-1:0] ram_count;
-  input logic ram_pending;
-  input logic [1:0] head_count;
+  input logic [COUNT_W-1:0] pend_count;
+  input logic pend_full;
   input logic [CREDIT_W-1:0] ret_credits;
 
   // rst_n is only used as an asynchronous reset here, so assertions are disabled through a
@@ -231,14 +229,11 @@ module cpt_data_chk (
   assert property (disable iff (1'b0) !out_of_reset |-> !tx_valid && !pd_credit && rel_valid == '0);
 
   // pending queue
-  wire [31:0] pend_count = 32'(ram_count) + 32'(ram_pending) + 32'(head_count);
 
   a_push_not_full :
-  assert property (pd_valid |-> pend_count < CPT_PEND_DEPTH);
+  assert property (pd_valid |-> 32'(pend_count) < CPT_PEND_DEPTH && !pend_full);
   a_count_matches :
-  assert property (pend_count == 32'(model_held));
-  a_head_bounded :
-  assert property (32'(head_count) + 32'(ram_pending) <= 2);
+  assert property (32'(pend_count) == 32'(model_held));
   a_head_valid :
   assert property (head_valid == (model_held != '0));
   a_head_in_order :
@@ -308,8 +303,7 @@ bind cpt_data cpt_data_chk u_chk (
     .head_valid(data_head_valid_s0),
     .head_data(data_head_s0),
     .issue(data_issue_s0),
-    .ram_count(data_ram_count_q),
-    .ram_pending(data_ram_pending_q),
-    .head_count(data_head_count_q),
+    .pend_count(data_pend_count),
+    .pend_full(data_pend_full),
     .ret_credits(data_ret_credits_q)
 );
