@@ -37,7 +37,7 @@ test-units:
 	$(MAKE) -C dv/units
 
 test-top:
-	$(MAKE) -C dv/tests
+	$(MAKE) -C dv/tests RUN_XFAIL=1
 
 model:
 	bash model/murphi/run.sh

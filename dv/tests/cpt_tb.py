@@ -345,8 +345,9 @@ class ResponseMonitor:
 class CptTb:
     def __init__(self, dut, seed_name, latency=160):
         self.dut = dut
-        self.seed_name = seed_name
-        self.seed = seed_of(seed_name)
+        # DV_SEED adds a suffix to every seed name for extra random runs outside the regression
+        self.seed_name = seed_name + os.environ.get("DV_SEED", "")
+        self.seed = seed_of(self.seed_name)
         self.rng = random.Random(self.seed)
         self.log = dut._log
         self.memory = Memory()
@@ -376,7 +377,9 @@ class CptTb:
         self.scoreboard = Scoreboard(self)
         self.driver = RequestDriver(self)
         self.monitor = ResponseMonitor(self)
+        self.release_cycle = None
         cocotb.start_soon(self._watchdog())
+        cocotb.start_soon(self._port_invariants())
 
     # time
 
@@ -394,6 +397,21 @@ class CptTb:
     async def cycles(self, count):
         for _ in range(count):
             await RisingEdge(self.dut.clk)
+
+    async def _port_invariants(self):
+        """m_axi_rready and s_apb_pready stay high from edge 4 after rst_n rises until the next reset."""
+        dut = self.dut
+        while True:
+            await RisingEdge(dut.clk)
+            if signal_int(dut.rst_n) != 1:
+                self.release_cycle = None
+                continue
+            if self.release_cycle is None:
+                self.release_cycle = self.cycle()
+            if self.cycle() - self.release_cycle >= 3:
+                for name in ("m_axi_rready", "s_apb_pready"):
+                    if signal_int(getattr(dut, name)) != 1:
+                        self.scoreboard.fail(f"cycle {self.cycle()}: {name} is not high out of reset")
 
     async def _watchdog(self):
         while True:

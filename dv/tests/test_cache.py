@@ -88,35 +88,60 @@ async def test_four_ways_of_a_set(dut):
     await tb.finish()
 
 
-@cocotb.test(timeout_time=20, timeout_unit="ms")
-async def test_slot_table_and_pending_queue_full(dut):
-    """Memory stalls while 400 missing quads arrive: the slot table fills and req_ready must drop, then everything drains."""
-    tb = CptTb(dut, "slots_and_pending_full", latency=160)
-    await tb.start()
-    width = height = 256
-    tb.add_texture(0, width, height, textures.noise("slots_full"), levels=1)
-    tb.add_sampler(0, filter=1)
-    tb.send(point_quad(0.5, 0.5))
-    await tb.drain()
+async def stalled_phase(tb, requests, cycles=1500):
+    """Send requests with memory stalled, report STATUS and fills in flight, then let memory run and drain."""
     tb.axi.paused = True
-    tb.watchdog_cycles = 20000
-    for index in range(400):
-        x, y = index % 64, (index // 64) * 5
-        tb.send(quad(*centre(4 * x + 1, 4 * y + 1, width, height), (0.5 / width, 0.0), (0.0, 0.5 / height)))
+    for request in requests:
+        tb.send(request)
     ready_low = 0
-    for _ in range(3000):
+    for _ in range(cycles):
         await tb.cycles(1)
-        if signal_int(dut.req_ready) == 0:
+        if signal_int(tb.dut.req_ready) == 0:
             ready_low += 1
     status = await tb.apb_read(REG_STATUS)
-    slots, busy = status & 0xFF, (status >> 8) & 1
-    tb.log.info("STATUS with memory stalled: %d slots in use, busy %d, %d quads accepted, req_ready low %d cycles",
-                slots, busy, len(tb.scoreboard.outstanding), ready_low)
-    assert busy == 1
-    assert ready_low > 0, "req_ready never dropped with memory stalled"
-    outstanding = len(tb.scoreboard.outstanding)
-    assert outstanding <= 192, f"{outstanding} quads accepted, more than the 192 slots"
+    accepted = len(tb.scoreboard.outstanding)
+    fills = len(tb.axi.pending)
     tb.axi.paused = False
+    await tb.drain()
+    return status & 0xFF, (status >> 8) & 1, accepted, fills, ready_low
+
+
+@cocotb.test(timeout_time=20, timeout_unit="ms")
+async def test_slot_table_and_pending_queue_full(dut):
+    """Memory stalls under many quads: the slot table fills, the pending queue fills with two-pass quads, fill trackers run out."""
+    tb = CptTb(dut, "slots_and_pending_full", latency=160)
+    await tb.start()
+    tb.watchdog_cycles = 20000
+    width = height = 256
+    tb.add_texture(0, width, height, textures.noise("slots_full"), levels=1)
+    tb.add_texture(1, 12, 12, textures.noise("pending_full"), levels=1)
+    tb.add_sampler(0, filter=1)
+    # warm both descriptors, away from the lines used below
+    tb.send(point_quad(0.5, 0.5))
+    tb.send(point_quad(0.9, 0.9, tex=1))
+    await tb.drain()
+
+    # 40 lines shared by 300 quads: slots run out before anything else
+    requests = [quad(*centre(4 * (index % 40) + 1, 1, width, height), (0.5 / width, 0.0), (0.0, 0.5 / height)) for index in range(300)]
+    slots, busy, accepted, fills, ready_low = await stalled_phase(tb, requests)
+    tb.log.info("shared lines: STATUS %d slots, busy %d, %d quads accepted, %d fills pending, req_ready low %d cycles",
+                slots, busy, accepted, fills, ready_low)
+    assert busy == 1 and ready_low > 0
+    assert slots == accepted == 192, f"slot table stalled at {accepted} quads (STATUS {slots}), expected 192"
+
+    # two-pass quads on the repeat seam of a 12-texel texture: more passes than pending queue entries
+    requests = [quad(tb.rng.uniform(-0.3, 0.3) / 12, tb.rng.uniform(1.5, 2.5) / 12, (0.2 / 12, 0.0), (0.0, 0.2 / 12), tex=1)
+                for _ in range(300)]
+    slots, busy, accepted, fills, ready_low = await stalled_phase(tb, requests)
+    tb.log.info("seam quads: STATUS %d slots, %d quads accepted, %d fills pending, req_ready low %d cycles", slots, accepted, fills, ready_low)
+    assert ready_low > 0 and accepted > 96, f"only {accepted} two-pass quads were accepted with memory stalled"
+
+    # distinct lines over all tag banks: fill trackers run out
+    requests = [quad(*centre(4 * (index % 16) + 1, 4 * (index // 16) + 129, width, height), (0.5 / width, 0.0), (0.0, 0.5 / height))
+                for index in range(300)]
+    slots, busy, accepted, fills, ready_low = await stalled_phase(tb, requests)
+    tb.log.info("distinct lines: STATUS %d slots, %d quads accepted, %d fills pending, req_ready low %d cycles", slots, accepted, fills, ready_low)
+    assert fills <= 96 and ready_low > 0
     await tb.finish()
     await tb.apb_read(REG_STATUS, 0)
 
@@ -179,3 +204,21 @@ async def test_output_backpressure(dut):
     await tb.finish()
     tb.log.info("req_ready low for %d cycles under output backpressure", ready_low)
     assert ready_low > 0, "req_ready never dropped while responses were held"
+
+
+@cocotb.test(timeout_time=10, timeout_unit="ms")
+async def test_axi_backpressure_and_interleave(dut):
+    """arready mostly low, bursts of different IDs interleaved beat by beat and returned out of order."""
+    tb = CptTb(dut, "axi_backpressure_and_interleave", latency=40)
+    await tb.start()
+    tb.axi.ar_ready_probability = 0.15
+    tb.axi.interleave = True
+    tb.axi.jitter = 200
+    width, height = 64, 48
+    tb.add_texture(0, width, height, textures.brick(seed="axi_backpressure"))
+    tb.add_sampler(0, filter=2)
+    tb.add_sampler(1, filter=1, wrap_u=1, wrap_v=1)
+    await tb.invalidate(INVALIDATE_TEXELS)
+    for _ in range(200):
+        tb.send(random_quad(tb.rng, width, height, smp=tb.rng.randrange(2), levels=7))
+    await tb.finish()

@@ -136,3 +136,86 @@ async def test_parameter_write_under_traffic(dut):
     for index in range(4):
         await tb.apb_read(REG_PARAM + 4 * index, tb.model.params[index])
     await tb.finish()
+
+
+async def wait_for_read(tb, read_id, count_before, limit=2000):
+    for _ in range(limit):
+        if sum(1 for entry in tb.axi.log if entry[1] == read_id) > count_before:
+            return
+        await tb.cycles(1)
+    raise AssertionError(f"no read with id {read_id} was issued")
+
+
+@cocotb.test(timeout_time=10, timeout_unit="ms")
+async def test_descriptor_read_in_flight_not_kept(dut):
+    """A descriptor read in flight at an invalidate serves its waiting quad but is not kept for later quads."""
+    from axi_memory import SAMPLER_ID, TEXTURE_ID
+
+    tb = CptTb(dut, "descriptor_read_in_flight", latency=300)
+    await tb.start()
+    old = tb.add_texture(7, 16, 16, textures.checkerboard(cell=2, colour0=textures.rgba(255, 0, 0), colour1=textures.rgba(0, 255, 0)), levels=1)
+    new = tb.add_texture(8, 16, 16, textures.checkerboard(cell=2, colour0=textures.rgba(0, 0, 255), colour1=textures.rgba(255, 255, 0)), levels=1)
+    tb.add_sampler(3, filter=1)
+    tb.add_sampler(4, filter=0, wrap_u=1)
+    cases = (("texture", TEXTURE_ID, INVALIDATE_TEXTURES), ("sampler", SAMPLER_ID, INVALIDATE_SAMPLERS))
+    for name, read_id, mask in cases:
+        await tb.invalidate(mask)
+        before = sum(1 for entry in tb.axi.log if entry[1] == read_id)
+        tb.send(quad(0.3, 0.3, (0.02, 0.0), (0.0, 0.02), tex=7, smp=3))
+        await wait_for_read(tb, read_id, before)
+
+        def rewrite(memory, name=name):
+            if name == "texture":
+                current = memory.read(tb.model.texture_address(7), 64)
+                memory.write(tb.model.texture_address(7), new.pack() if current == old.pack() else old.pack())
+            else:
+                memory.write(tb.model.sampler_address(3), memory.read(tb.model.sampler_address(4), 32))
+
+        tb.scoreboard.open_window(mask, memory_change=rewrite)
+        await tb.invalidate(mask)
+        tb.scoreboard.close_window(mask)
+        assert tb.axi.pending, "the descriptor read completed before the invalidate"
+        for _ in range(3):
+            tb.send(quad(0.3, 0.3, (0.02, 0.0), (0.0, 0.02), tex=7, smp=3))
+        await tb.drain()
+        after = sum(1 for entry in tb.axi.log if entry[1] == read_id) - before
+        tb.log.info("%s: %d descriptor reads", name, after)
+        assert after == 2, f"{name}: {after} descriptor reads, expected the one in flight and one after the invalidate"
+    await tb.finish()
+
+
+@cocotb.test(timeout_time=10, timeout_unit="ms")
+async def test_texel_fill_in_flight_not_kept(dut):
+    """A fill in flight at a texel invalidate serves the quads holding its line; a quad after the invalidate refetches."""
+    tb = CptTb(dut, "texel_fill_in_flight", latency=300)
+    await tb.start()
+    width = height = 16
+    texture = tb.add_texture(0, width, height, textures.noise("fill_in_flight_old"), levels=1)
+    tb.add_sampler(0, filter=1)
+    tb.send(quad(0.9, 0.9, (0.5 / width, 0.0), (0.0, 0.5 / height)))
+    await tb.drain()
+    for round_index in range(3):
+        fills_before = len(tb.axi.fills())
+        tile_x = round_index
+        request = quad((4 * tile_x + 1.2) / width, 1.3 / height, (0.5 / width, 0.0), (0.0, 0.5 / height))
+        tb.send(request)
+        for _ in range(2000):
+            if len(tb.axi.fills()) > fills_before:
+                break
+            await tb.cycles(1)
+        generator = textures.noise(f"fill_in_flight_new_{round_index}")
+
+        def rewrite(memory, generator=generator):
+            memory.write(texture.level_start(0, 0), tiled_bytes(generator(0, 0, width, height), 4))
+
+        tb.scoreboard.open_window(INVALIDATE_TEXELS, memory_change=rewrite)
+        await tb.invalidate(INVALIDATE_TEXELS)
+        tb.scoreboard.close_window(INVALIDATE_TEXELS)
+        assert tb.axi.pending, "the fill completed before the invalidate"
+        for _ in range(3):
+            tb.send(quad((4 * tile_x + 1.2) / width, 1.3 / height, (0.5 / width, 0.0), (0.0, 0.5 / height)))
+        await tb.drain()
+        line = texture.texel_address(0, 0, 4 * tile_x + 1, 1) // 64
+        fills = [entry for entry in tb.axi.fills()[fills_before:] if entry[2] // 64 == line]
+        assert len(fills) == 2, f"line {line:#x} was filled {len(fills)} times, expected the fill in flight and one refetch"
+    await tb.finish()

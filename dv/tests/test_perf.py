@@ -112,30 +112,19 @@ async def test_seam_pass_cost(dut):
     assert not failures, "; ".join(failures)
 
 
-@cocotb.test(timeout_time=60, timeout_unit="ms")
-async def test_streaming_trilinear_throughput(dut):
-    """1:1 trilinear RGBA8 over fresh texels (about 20 new bytes per quad) against a 160-cycle memory."""
-    tb = CptTb(dut, "streaming_trilinear", latency=160)
-    await tb.start()
+async def streaming(tb, name, pixels):
+    """Stream 1:1 trilinear quads at the given top-left pixels and report the steady rate."""
     width = height = 256
-    tb.add_texture(0, width, height, textures.noise("streaming_trilinear"), levels=3)
+    tb.add_texture(0, width, height, textures.noise(name), levels=3)
     tb.add_sampler(0, filter=FILTER_TRILINEAR, wrap_u=WRAP_REPEAT, wrap_v=WRAP_REPEAT)
     tb.send(quad(0.999, 0.999, (1.0 / width, 0.0), (0.0, 1.0 / height), lod=0.5))
     await tb.drain()
     first = len(tb.scoreboard.completed)
     fills_before = len(tb.axi.fills())
-    blocks_per_row = width // 8
-    count = 0
-    # 8x8-pixel blocks in row order, the 16 quads of a block in 2x2 tile order
-    for block in range(128):
-        block_x, block_y = (block % blocks_per_row) * 8, (block // blocks_per_row) * 8
-        for index in range(16):
-            tile = index // 4
-            px = block_x + (tile % 2) * 4 + (index % 2) * 2
-            py = block_y + (tile // 2) * 4 + ((index // 2) % 2) * 2
-            u, v = centre(px, py, width, height)
-            tb.send(quad(u, v, (1.0 / width, 0.0), (0.0, 1.0 / height), lod=0.5))
-            count += 1
+    for px, py in pixels:
+        u, v = centre(px, py, width, height)
+        # lod bias 0.5 on a one-texel footprint blends levels 0 and 1 half and half
+        tb.send(quad(u, v, (1.0 / width, 0.0), (0.0, 1.0 / height), lod=0.5))
     await tb.drain()
     done = tb.scoreboard.completed[first:]
     fills = len(tb.axi.fills()) - fills_before
@@ -143,7 +132,33 @@ async def test_streaming_trilinear_throughput(dut):
     start = len(done) // 4
     steady = (len(done) - 1 - start) / (done[-1].transfer_cycle - done[start].transfer_cycle)
     overall = len(done) / (done[-1].transfer_cycle - done[0].accept_cycle)
-    report_target("streaming_trilinear", quads_per_cycle=f"{steady:.3f}", overall=f"{overall:.3f}", limit="0.900", passes=passes,
+    report_target(name, quads_per_cycle=f"{steady:.3f}", overall=f"{overall:.3f}", limit="0.900", passes=passes,
                   quads=len(done), bytes_per_quad=f"{64 * fills / len(done):.1f}")
     await tb.finish()
+    return steady
+
+
+@cocotb.test(timeout_time=60, timeout_unit="ms")
+async def test_streaming_trilinear_throughput(dut):
+    """1:1 trilinear RGBA8 in 8x8-pixel blocks over fresh texels (about 20 new bytes per quad) against a 160-cycle memory."""
+    tb = CptTb(dut, "streaming_trilinear", latency=160)
+    await tb.start()
+    pixels = []
+    # 8x8-pixel blocks in row order, the 16 quads of a block in 2x2 tile order
+    for block in range(128):
+        block_x, block_y = (block % 32) * 8, (block // 32) * 8
+        for index in range(16):
+            tile = index // 4
+            pixels.append((block_x + (tile % 2) * 4 + (index % 2) * 2, block_y + (tile // 2) * 4 + ((index // 2) % 2) * 2))
+    steady = await streaming(tb, "streaming_trilinear", pixels)
     assert steady >= 0.9, f"streaming ran at {steady:.3f} quads per cycle, target 0.9"
+
+
+@cocotb.test(timeout_time=60, timeout_unit="ms")
+async def test_streaming_trilinear_scanline_throughput(dut):
+    """The same 1:1 trilinear stream with quads in scanline order, so each row of quads stays in one row of tiles."""
+    tb = CptTb(dut, "streaming_trilinear_scanline", latency=160)
+    await tb.start()
+    pixels = [(2 * (index % 128), 2 * (index // 128)) for index in range(2048)]
+    steady = await streaming(tb, "streaming_trilinear_scanline", pixels)
+    assert steady >= 0.9, f"scanline streaming ran at {steady:.3f} quads per cycle, target 0.9"

@@ -16,7 +16,6 @@ from model.texel import WRAP_CLAMP_BORDER, WRAP_CLAMP_EDGE, WRAP_MIRROR, WRAP_RE
 from quads import point_quad, quad, random_quad
 
 FILTERS = (FILTER_POINT, FILTER_BILINEAR, FILTER_TRILINEAR, FILTER_ANISOTROPIC)
-WRAPS = (WRAP_REPEAT, WRAP_MIRROR, WRAP_CLAMP_EDGE, WRAP_CLAMP_BORDER)
 
 
 def add_sampler_set(tb, first=0, **fields):
