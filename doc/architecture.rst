@@ -71,7 +71,7 @@ Units
      - 1 AR, 1 R/clk
      - off path
 
-The budgets sum to 32 cycles, the latency of a quad that hits everywhere, measured from the request handshake to ``resp_valid``. A unit's count runs from the edge at which its input record arrives to the edge at which its output is sampled by the next unit. Every queue is bypassed when empty, so a queue adds no cycle on the hit path.
+The budgets sum to 32 cycles, the latency of a quad that hits everywhere, measured from the request handshake to ``resp_valid``. Every unit is built to its budget, and the top-level hit latency measured by ``make test`` (``test_perf.test_hit_latency``) is 32 cycles. A unit's count runs from the edge at which its input record arrives to the edge at which its output is sampled by the next unit. Every queue is bypassed when empty, so a queue adds no cycle on the hit path.
 
 Records between units are flat vectors whose fields are named in ``rtl/include/cpt_rec.vh``. After ``cpt_desc`` a quad carries its own decoded copy of every descriptor and sampler field it still needs (the texture and sampler contexts), so nothing downstream reads the descriptor caches.
 
@@ -117,7 +117,7 @@ No pipeline stalls as a whole. Each unit runs a fixed-latency pipeline and issue
      - 16
      - cpt_data (taken when a quad's first pass issues)
 
-The back end never stalls, because ``cpt_data`` issues a pass only when all its lines are present and a return credit is held. Queues wider than the 4,096-bit flop limit are RAM-backed with a two-entry flop head (``cpt_fifo_ram``).
+The back end never stalls, because ``cpt_data`` issues a pass only when all its lines are present and a return credit is held. Every queue except the small flop ones is a ``cpt_fifo_ram``: a ``cpt_ram_1r1w`` body behind a two-entry flop head. A push enters the head directly when the RAM holds nothing older, even in the cycle in which a RAM word lands, so a queue that holds entries never presents a bubble and an empty queue costs one cycle from push to output.
 
 Texel cache
 -----------
@@ -126,7 +126,7 @@ The cache holds 32 KB in 512 lines of 64 bytes, in two groups by mip level parit
 
 A line is a 4x4 block of 4-byte elements, 4x2 of 8-byte elements or 2x2 of 16-byte BC blocks. Word i of a line (64 bits) sits in data bank i of its group, in row {tag bank, set, way}. Any 2x2 element neighbourhood then lands in distinct banks. The tag bank of a line within its group is {ly[0], lx[0]} of its line coordinates, so the lines of a footprint use distinct tag banks. The set is lx[4:1] ^ {ly[2:1], ly[4:3]} ^ level ^ layer[3:0]. The stored tag is the full 34-bit line address, so descriptors that alias one buffer share lines correctly.
 
-Four lanes with disjoint footprints need up to 32 words a cycle. Each data bank is therefore kept as four identical copies, one read port per lane, each 256 x 64 bits in two ``fakeregfile_128x64`` macros. Fills write all four copies through their write ports, so fills never block reads. A fill is a two-beat burst and each beat writes four banks. Each tag bank has one lookup port per lane, and lanes that name the same line in one pass share one lookup and one reference.
+Four lanes with disjoint footprints need up to 32 words a cycle. Each data bank is therefore kept as four identical copies, one read port per lane, each 256 x 64 bits in two ``fakeregfile_128x64`` macros. Fills write all four copies through their write ports, so fills never block reads. A fill is a two-beat burst and each beat writes four banks. Each tag bank has one lookup port per lane, and lanes that name the same line in one pass share one lookup and one reference. The per-lane copies cost area (128 macros for 32 KB) but make the hit timing independent of how the four footprints overlap.
 
 Every line has ``hit``, ``pend`` and ``err`` bits and an 8-bit reference count. The protocol between lookups, fills, releases and invalidation is described in the cache protocol chapter, with what its Murphi models check.
 

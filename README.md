@@ -15,7 +15,45 @@ Capraia-TMU is a texture mapping unit for the shader cluster of a headset GPU. I
 
 ## Status
 
-RESULTS_PLACEHOLDER
+Every unit is built and wired, and the point, bilinear and trilinear path runs end to end through the texel cache with real misses, fills, hit under miss and in-order return. The top-level tests compare every response bit for bit with the Python reference model.
+
+Features that work:
+- point, bilinear and trilinear filtering with implicit or explicit derivatives, LOD bias, explicit LOD and sampler LOD clamps
+- 2D textures and 2D arrays, up to 16384 texels on a side with 15 levels
+- RGBA8 unorm, snorm and sRGB, RGB10A2, RG16 and RGBA16F
+- repeat, mirror and clamp-to-edge wrapping, with multi-pass probe cycles at wrap seams
+- 64-entry texture and sampler descriptor caches with descriptor checks, invalidation under traffic and error quads
+- 32 KB 16-bank non-blocking texel cache, 96 fill trackers, SLVERR and DECERR handling on descriptor reads and fills
+- APB4 register block (table bases, invalidate, status, sticky errors, four anisotropy parameter sets)
+
+### Measured results
+
+| Figure | Target | Measured | Make target |
+|---|---|---|---|
+| Hit latency, one probe per lane, one pass | at most 32 cycles | 32 cycles | `make test` (`test_perf.test_hit_latency`) |
+| Hit throughput, one probe per lane | 1 quad per cycle | 1.000 quads per cycle | `make test` (`test_perf.test_hit_throughput`) |
+| Streaming 1:1 trilinear RGBA8, 160-cycle memory, 2048 quads | at least 0.9 quads per cycle | 0.961 in steady state, 0.878 including the cold start | `make test` (`test_perf.test_streaming_trilinear_throughput`) |
+| Wrap seam, two passes per probe cycle | 32 cycles, 1 quad per cycle | 33 cycles, 0.5 quads per cycle | `make test` (`test_perf.test_seam_pass_cost`) |
+| Wrap seam, four passes per probe cycle | 32 cycles, 1 quad per cycle | 35 cycles, 0.25 quads per cycle | `make test` (`test_perf.test_seam_pass_cost`) |
+
+SYNTH_RESULTS
+
+### Known issues
+
+Each line is a failing or missing check, with its reason.
+
+- Anisotropic filtering is not built. The Feline setup (radii, probe counts with widening, stepping vector, weight table rows) is missing, so a sampler in anisotropic mode filters as trilinear with one probe, and maxProbes, the parameter sets and the Gaussian probe filter have no effect yet. The float EWA reference comparison has nothing to measure until then.
+- Cube maps are not built. A cube descriptor that passes the checks is sampled like a 2D texture at layer 0.
+- Clamp to border behaves as clamp to edge, and the border colour is not used.
+- Depth compare is not built. The compare enable and function are ignored.
+- BC1, BC3, BC4, BC5 and R32F texels decode to zero.
+- A wrap seam on a texture whose size in cache lines is odd or not a whole number of tiles splits a probe cycle into up to four passes, so such quads miss the 32-cycle latency and the one-quad-per-cycle rate (33 and 35 cycles, 0.5 and 0.25 quads per cycle, measured by `make test`). Serving any wrapped footprint in one pass needs more lookup and bank read ports per lane.
+- Scanline-order streaming of 1:1 trilinear RGBA8 against the 160-cycle memory reaches 0.778 quads per cycle against the 0.9 target (`make test`, `test_perf.test_streaming_trilinear_scanline_throughput`, run as an expected failure). The fill trackers are split into four pools of 24, one per allocation slot, and a slot serves two fixed tag banks. A row of tiles touches lines of only two tag-bank columns, so such a stream can be held to 48 fills in flight. The workload in which each quad advances over fresh texels in 8x8-pixel blocks reaches 0.961.
+- The two-part length approximation exceeds the 1.2% error stated in the Feline paper by a little: its worst error is +1.213% at b = 5a/32. The model test `test_length_within_stated_bound` is an expected failure.
+- Only the six mutants of `cpt_tag`, which has its own testbench, run in CI (five killed, one waived as equivalent in function, see `dv/mutants.tsv`). The other 24 need a full top-level build each, about 8 minutes, and were not run.
+- The bound checkers assume the reset has been applied at a clock edge. With Verilator random initial state on seeds other than the default (`RAND_RESET_SEED`), some checkers fire at the first edge, before the edge-modelled asynchronous reset has cleared the flops. In silicon the asynchronous clear acts at once.
+- The coverage and formal (SymbiYosys) targets and `make pnr` are not set up. The synthesized netlist has not been simulated.
+
 
 ## Layout
 
@@ -25,7 +63,7 @@ RESULTS_PLACEHOLDER
 | `dv/model/` | Python and NumPy reference model |
 | `dv/tests/` | cocotb top-level testbench and tests, `cases/` generated test inputs |
 | `dv/units/` | unit testbenches |
-| `doc/` | `interface.rst` (specification), `architecture.rst`, `cache_protocol.rst`, `design_review.rst` |
+| `doc/` | `interface.rst` (specification), `architecture.rst`, `cache_protocol.rst`, `design_review.rst`, `test_plan.rst` |
 | `model/murphi/` | Murphi models of the texel cache protocol |
 | `syn/` | OpenROAD flow configuration and constraints |
 | `sw/cpt_regs.h` | register and descriptor header for software |
