@@ -58,12 +58,12 @@ First review
      - moderate
      - The quad and pass queues exceed the 4,096-bit flop limit.
      - Both are RAM-backed with a flop head and bypass.
-     - ``make synth`` memory check, ``test_perf.test_hit_latency``
+     - ``test_perf.test_hit_latency``. The ``make synth`` memory check found one two-entry flop head of 4,414 bits in the pass queue, now two separate registers; the full-size run has not completed yet.
    * - R10
      - moderate
      - Three rounded weighted sums in ``cpt_filt`` overrun its 5-cycle budget.
      - One exact combined weight per texel and one rounding at the end.
-     - ``test_perf.test_hit_latency``, ``test_constant.test_constant_colour_every_mode``, ``make synth`` timing of ``cpt_filt``
+     - ``test_perf.test_hit_latency``, ``test_constant.test_constant_colour_every_mode``, ``make synth`` timing of ``cpt_filt`` (not completed yet)
 
 Second review
 -------------
@@ -80,7 +80,7 @@ Second review
      - serious
      - In one set, way 0 holds line A with count zero and the other ways are pinned. A pass where lane 0 misses on B and lane 1 hits A lets lane 0 evict A, so lane 1 reads B's texels. Two misses in one set can also pick the same victim.
      - A victim must not be matched by any lane of the same pass, all hit references are taken before allocation, and simultaneous misses in one set get different ways.
-     - Murphi cycle model (``make model``), ``cpt_tag`` unit testbench, ``test_cache.test_four_ways_of_a_set``
+     - Murphi cycle model (``make model``), ``cpt_tag`` unit tests ``test_tag.test_same_pass_victim``, ``test_tag.test_misses_in_one_set`` and ``test_tag.test_counterexample_victim_matched_by_pass``, ``test_cache.test_four_ways_of_a_set``
    * - S2
      - serious
      - A 12-texel repeat texture with a vertical 16-probe footprint on the u seam reads line columns 2 and 0 in one tag bank, so every probe cycle takes two passes and the quad misses its latency and rate targets.
