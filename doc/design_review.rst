@@ -58,7 +58,7 @@ First review
      - moderate
      - The quad and pass queues exceed the 4,096-bit flop limit.
      - Both are RAM-backed with a flop head and bypass.
-     - ``test_perf.test_hit_latency``. The ``make synth`` memory check found one two-entry flop head of 4,414 bits in the pass queue, now two separate registers; the full-size run has not completed yet.
+     - ``test_perf.test_hit_latency``. The ``make synth`` memory check flagged the two-entry flop head of the pass queue (2 x 2,207 bits) as a memory. The head is two pipeline registers by design and is now written as two registers, which the check accepts. The full-size run has not completed yet.
    * - R10
      - moderate
      - Three rounded weighted sums in ``cpt_filt`` overrun its 5-cycle budget.
