@@ -2,7 +2,6 @@
 ${CPT_ROOT}/rtl/common/cpt_rst_sync.v
 ${CPT_ROOT}/rtl/common/cpt_ram_1r1w.v
 ${CPT_ROOT}/rtl/common/cpt_ram_sp.v
-${CPT_ROOT}/rtl/common/cpt_fifo.v
 ${CPT_ROOT}/rtl/common/cpt_fifo_ram.v
 ${CPT_ROOT}/rtl/cpt_fp32_sub.v
 ${CPT_ROOT}/rtl/cpt_req.v
