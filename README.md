@@ -33,10 +33,11 @@ Features that work:
 | Hit latency, one probe per lane, one pass | at most 32 cycles | 32 cycles | `make test` (`test_perf.test_hit_latency`) |
 | Hit throughput, one probe per lane | 1 quad per cycle | 1.000 quads per cycle | `make test` (`test_perf.test_hit_throughput`) |
 | Streaming 1:1 trilinear RGBA8, 160-cycle memory, 2048 quads | at least 0.9 quads per cycle | 0.961 in steady state, 0.878 including the cold start | `make test` (`test_perf.test_streaming_trilinear_throughput`) |
+| The same stream in scanline order | at least 0.9 quads per cycle | 0.778 (expected failure) | `make test` (`test_perf.test_streaming_trilinear_scanline_throughput`) |
 | Wrap seam, two passes per probe cycle | 32 cycles, 1 quad per cycle | 33 cycles, 0.5 quads per cycle | `make test` (`test_perf.test_seam_pass_cost`) |
 | Wrap seam, four passes per probe cycle | 32 cycles, 1 quad per cycle | 35 cycles, 0.25 quads per cycle | `make test` (`test_perf.test_seam_pass_cost`) |
 
-SYNTH_RESULTS
+Synthesis (`make synth`: the OpenROAD flow's synthesis for ASAP7 with the RAM macros, then OpenSTA at the slow corner with a 2.5 ns clock and a per-unit report) is set up in `syn/`. The full-size run had not finished when this revision was committed, so no cell count or slack is claimed here. Unplaced synthesis of single units outside `make synth` gave worst stages of 1.8 ns to 2.5 ns for `cpt_req`, `cpt_aniso`, `cpt_probe` and `cpt_addr`, with the fp32 probe-position adder in `cpt_probe` at the limit. The other units have not been timed.
 
 ### Known issues
 
