@@ -137,7 +137,7 @@ def draw(args):
         keys = sorted(k for k, c in index.items() if c[1] == kind)
         picked += shuf(keys, args.count // 2, source)
     rows = list(existing)
-    next_id = len(existing) + 1
+    next_id = max([int(row["id"][1:]) for row in existing] + [0]) + 1
     for key in picked:
         unit, kind, path, number, text = index[key]
         operator, new = mutate(text, key)
