@@ -51,7 +51,7 @@ Each line is a failing or missing check, with its reason.
 - A wrap seam on a texture whose size in cache lines is odd or not a whole number of tiles splits a probe cycle into up to four passes, so such quads miss the 32-cycle latency and the one-quad-per-cycle rate (33 and 35 cycles, 0.5 and 0.25 quads per cycle, measured by `make test`). Serving any wrapped footprint in one pass needs more lookup and bank read ports per lane.
 - Scanline-order streaming of 1:1 trilinear RGBA8 against the 160-cycle memory reaches 0.778 quads per cycle against the 0.9 target (`make test`, `test_perf.test_streaming_trilinear_scanline_throughput`, run as an expected failure). The fill trackers are split into four pools of 24, one per allocation slot, and a slot serves two fixed tag banks. A row of tiles touches lines of only two tag-bank columns, so such a stream can be held to 48 fills in flight. The workload in which each quad advances over fresh texels in 8x8-pixel blocks reaches 0.961.
 - The two-part length approximation exceeds the 1.2% error stated in the Feline paper by a little: its worst error is +1.213% at b = 5a/32. The model test `test_length_within_stated_bound` is an expected failure.
-- Only the six mutants of `cpt_tag`, which has its own testbench, run in CI (five killed, one waived as equivalent in function, see `dv/mutants.tsv`). The other 24 need a full top-level build each, about 8 minutes, and were not run.
+- Mutants (`dv/mutants.tsv`, 31 rows, each applied to a copy of the RTL): only the six rows of `cpt_tag`, which has its own testbench, run in CI (five killed, one waived as equivalent in function). Of the others, which need a full top-level build each (about 4 to 8 minutes), nine were run outside CI: eight killed (m12 only after it was given the test that targets it) and one waived. The remaining 16 have not been run. Both allowed waivers are used (m02, m16).
 - The bound checkers assume the reset has been applied at a clock edge. With Verilator random initial state on seeds other than the default (`RAND_RESET_SEED`), some checkers fire at the first edge, before the edge-modelled asynchronous reset has cleared the flops. In silicon the asynchronous clear acts at once.
 - The coverage and formal (SymbiYosys) targets and `make pnr` are not set up. The synthesized netlist has not been simulated.
 
