@@ -60,7 +60,7 @@ Each line is a failing or missing check, with its reason.
 
 | Path | Contents |
 |---|---|
-| `rtl/` | units (`cpt_*.v`), `include/` record and parameter files, `common/` RAM wrappers, FIFOs and reset synchroniser, `sim/` macro simulation models, `checkers/` bound assertion checkers, file lists `cpt_top.f` (synthesis) and `cpt_sim.f` (simulation) |
+| `rtl/` | units (`cpt_*.v`), `include/` record and parameter files, `common/` RAM wrappers, the RAM-backed FIFO and the reset synchroniser, `sim/` macro simulation models, `checkers/` bound assertion checkers, file lists `cpt_top.f` (synthesis) and `cpt_sim.f` (simulation) |
 | `dv/model/` | Python and NumPy reference model |
 | `dv/tests/` | cocotb top-level testbench and tests, `cases/` generated test inputs |
 | `dv/units/` | unit testbenches |
