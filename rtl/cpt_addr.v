@@ -78,9 +78,10 @@ module cpt_addr (
 
   // fields carried to the queue
   localparam CARRY_W = CPT_SLOT_W + 3 + CPT_LANES + CPT_LANES * PC_LFRAC_W + CPT_LANES * PC_PW_W +
-      TC_FMT_W + 1 + SC_CMPF_W + FP_W * CPT_LANES + SC_BORDER_W + ELEM_W + 1;
+      TC_FMT_W + 1 + SC_CMPF_W + FP_W * CPT_LANES + SC_BORDER_W + ELEM_W + 2;
 
   wire [CARRY_W-1:0] addr_carry_s1 = {
+    addr_pc_s1[PC_SCTX_LSB+SC_PFILT_BIT],
     addr_elem_s1,
     addr_block_s1,
     addr_pc_s1[PC_SCTX_LSB+SC_BORDER_LSB+:SC_BORDER_W],
@@ -151,6 +152,7 @@ module cpt_addr (
   localparam CA_BCOL_LSB = CA_REF_LSB + FP_W * CPT_LANES;
   localparam CA_BLOCK_BIT = CA_BCOL_LSB + SC_BORDER_W;
   localparam CA_ELEM_LSB = CA_BLOCK_BIT + 1;
+  localparam CA_PFILT_BIT = CA_ELEM_LSB + ELEM_W;
 
   wire addr_block_s2 = addr_carry_s2[CA_BLOCK_BIT];
   wire [ELEM_W-1:0] addr_elem_s2 = addr_carry_s2[CA_ELEM_LSB+:ELEM_W];
@@ -234,6 +236,7 @@ module cpt_addr (
 
   // filter sideband
   wire [SB_W-1:0] addr_sb_s4 = {
+    addr_carry_s4[CA_PFILT_BIT],
     addr_carry_s4[CA_BCOL_LSB+:SC_BORDER_W],
     addr_carry_s4[CA_REF_LSB+:FP_W*CPT_LANES],
     addr_carry_s4[CA_CMPF_LSB+:SC_CMPF_W],

@@ -136,7 +136,8 @@ localparam SB_CMPEN_BIT = SB_FMT_LSB + 5;
 localparam SB_CMPF_LSB = SB_CMPEN_BIT + 1;
 localparam SB_REF_LSB = SB_CMPF_LSB + 3;
 localparam SB_BCOL_LSB = SB_REF_LSB + 128;
-localparam SB_W = SB_BCOL_LSB + 128;
+localparam SB_PFILT_BIT = SB_BCOL_LSB + 128;
+localparam SB_W = SB_PFILT_BIT + 1;
 
 // line entry of a pass, per lane and tag bank at (lane * 8 + tbank) * LE_W
 localparam LE_VALID_BIT = 0;
