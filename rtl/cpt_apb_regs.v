@@ -44,13 +44,13 @@ module cpt_apb_regs (
   localparam [CPT_APB_ADDR_W-1:0] REG_PARAM3 = 12'h02C;
 
   // reset values
-  localparam [31:0] ID_VALUE = 32'h4350_5401;
-  localparam [31:0] PARAM0_RESET = 32'h9264_A4F8;
-  localparam [31:0] PARAM1_RESET = 32'h95C5_34F8;
-  localparam [31:0] PARAM_NEUTRAL_RESET = 32'h1004_0100;
+  localparam [CPT_APB_DATA_W-1:0] ID_VALUE = 32'h4350_5401;
+  localparam [CPT_PARAM_W-1:0] PARAM0_RESET = 32'h9264_A4F8;
+  localparam [CPT_PARAM_W-1:0] PARAM1_RESET = 32'h95C5_34F8;
+  localparam [CPT_PARAM_W-1:0] PARAM_NEUTRAL_RESET = 32'h1004_0100;
 
   // parameter set fields
-  localparam PARAM_SETS = 4;
+  localparam PARAM_SETS = CPT_PARAM_SETS;
   localparam FACTOR_W = 10;
   localparam LENGTH_LSB = 0;
   localparam BLUR_LSB = 10;
@@ -68,25 +68,25 @@ module cpt_apb_regs (
   input s_apb_psel;
   input s_apb_penable;
   input s_apb_pwrite;
-  input [11:0] s_apb_paddr;
-  input [31:0] s_apb_pwdata;
+  input [CPT_APB_ADDR_W-1:0] s_apb_paddr;
+  input [CPT_APB_DATA_W-1:0] s_apb_pwdata;
   input [3:0] s_apb_pstrb;
   // protection attributes are not checked
   // verilator lint_off UNUSEDSIGNAL
   input [2:0] s_apb_pprot;
   // verilator lint_on UNUSEDSIGNAL
-  output [31:0] s_apb_prdata;
+  output [CPT_APB_DATA_W-1:0] s_apb_prdata;
   output s_apb_pready;
   output s_apb_pslverr;
   // register outputs
-  output [31:0] reg_tex_base;
-  output [31:0] reg_smp_base;
+  output [CPT_TABLE_BASE_W-1:0] reg_tex_base;
+  output [CPT_TABLE_BASE_W-1:0] reg_smp_base;
   output inv_tex;
   output inv_smp;
   output inv_texel;
-  output [127:0] reg_param;
+  output [CPT_PARAMS_W-1:0] reg_param;
   // status and error events
-  input [7:0] slots_used;
+  input [CPT_SLOT_COUNT_W-1:0] slots_used;
   input err_tex_read;
   input err_smp_read;
   input err_tex_bad;
@@ -126,9 +126,9 @@ module cpt_apb_regs (
   wire apb_write = apb_access && s_apb_pwrite && !apb_refused;
 
   // registers
-  reg [31:0] tex_base_q;
-  reg [31:0] smp_base_q;
-  reg [31:0] param_q[0:PARAM_SETS-1];
+  reg [CPT_TABLE_BASE_W-1:0] tex_base_q;
+  reg [CPT_TABLE_BASE_W-1:0] smp_base_q;
+  reg [CPT_PARAM_W-1:0] param_q[0:PARAM_SETS-1];
   reg [ERROR_W-1:0] error_q;
   reg inv_tex_q;
   reg inv_smp_q;
@@ -137,12 +137,12 @@ module cpt_apb_regs (
   wire [ERROR_W-1:0] error_set = {err_fill, err_smp_bad, err_tex_bad, err_smp_read, err_tex_read};
   wire [ERROR_W-1:0] error_clear = (apb_write && apb_hit_error) ? s_apb_pwdata[ERROR_W-1:0] :
       {ERROR_W{1'b0}};
-  wire [31:0] param_written = {s_apb_pwdata[RULE_BIT], 1'b0, s_apb_pwdata[RESERVED_BIT-1:0]};
+  wire [CPT_PARAM_W-1:0] param_written = {s_apb_pwdata[RULE_BIT], 1'b0, s_apb_pwdata[RESERVED_BIT-1:0]};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      tex_base_q <= 32'd0;
-      smp_base_q <= 32'd0;
+      tex_base_q <= {CPT_TABLE_BASE_W{1'b0}};
+      smp_base_q <= {CPT_TABLE_BASE_W{1'b0}};
       error_q <= {ERROR_W{1'b0}};
       inv_tex_q <= 1'b0;
       inv_smp_q <= 1'b0;
@@ -184,10 +184,10 @@ module cpt_apb_regs (
   end
 
   // read mux
-  reg [31:0] apb_read_value;
+  reg [CPT_APB_DATA_W-1:0] apb_read_value;
 
   always @(*) begin
-    apb_read_value = 32'd0;
+    apb_read_value = {CPT_APB_DATA_W{1'b0}};
     if (apb_hit_id) begin
       apb_read_value = ID_VALUE;
     end
@@ -199,7 +199,7 @@ module cpt_apb_regs (
     end
     if (apb_hit_status) begin
       apb_read_value[STATUS_BUSY_BIT-1:0] = slots_used;
-      apb_read_value[STATUS_BUSY_BIT] = (slots_used != 8'd0);
+      apb_read_value[STATUS_BUSY_BIT] = (slots_used != {CPT_SLOT_COUNT_W{1'b0}});
     end
     if (apb_hit_error) begin
       apb_read_value[ERROR_W-1:0] = error_q;
@@ -220,17 +220,17 @@ module cpt_apb_regs (
 
   // Read data and the error flag are sampled in every selected cycle, so the
   // access phase presents values taken at the edge that ended the setup phase.
-  reg [31:0] apb_rdata_q;
+  reg [CPT_APB_DATA_W-1:0] apb_rdata_q;
   reg apb_slverr_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       apb_ready_q  <= 1'b0;
-      apb_rdata_q  <= 32'd0;
+      apb_rdata_q  <= {CPT_APB_DATA_W{1'b0}};
       apb_slverr_q <= 1'b0;
     end else begin
       apb_ready_q  <= 1'b1;
-      apb_rdata_q  <= (s_apb_psel && !s_apb_pwrite && !apb_refused) ? apb_read_value : 32'd0;
+      apb_rdata_q  <= (s_apb_psel && !s_apb_pwrite && !apb_refused) ? apb_read_value : {CPT_APB_DATA_W{1'b0}};
       apb_slverr_q <= s_apb_psel && apb_refused;
     end
   end

@@ -71,8 +71,8 @@ module cpt_axi (
   input clk;
   input rst_n;
   // axi4 read master
-  output [6:0] m_axi_arid;
-  output [39:0] m_axi_araddr;
+  output [CPT_AXI_ID_W-1:0] m_axi_arid;
+  output [CPT_AXI_ADDR_W-1:0] m_axi_araddr;
   output [7:0] m_axi_arlen;
   output [2:0] m_axi_arsize;
   output [1:0] m_axi_arburst;
@@ -81,8 +81,8 @@ module cpt_axi (
   output [2:0] m_axi_arprot;
   output m_axi_arvalid;
   input m_axi_arready;
-  input [6:0] m_axi_rid;
-  input [255:0] m_axi_rdata;
+  input [CPT_AXI_ID_W-1:0] m_axi_rid;
+  input [CPT_AXI_DATA_W-1:0] m_axi_rdata;
   // only rresp[1] separates errors from okay and exokay
   // verilator lint_off UNUSEDSIGNAL
   input [1:0] m_axi_rresp;
@@ -93,43 +93,43 @@ module cpt_axi (
   // descriptor reads
   input dr_valid;
   output dr_ready;
-  input [39:0] dr_addr;
+  input [CPT_AXI_ADDR_W-1:0] dr_addr;
   input dr_kind;
   output dd_valid;
   output dd_kind;
-  output [255:0] dd_data;
+  output [CPT_AXI_DATA_W-1:0] dd_data;
   output dd_last;
   output dd_err;
   // fills
   input fr_valid;
   output fr_ready;
-  input [6:0] fr_id;
-  input [33:0] fr_line;
+  input [CPT_AXI_ID_W-1:0] fr_id;
+  input [CPT_LINE_ADDR_W-1:0] fr_line;
   output fb_valid;
-  output [6:0] fb_id;
-  output [255:0] fb_data;
+  output [CPT_AXI_ID_W-1:0] fb_id;
+  output [CPT_AXI_DATA_W-1:0] fb_data;
   output fb_err;
   output fb_last;
   // apb4 slave
   input s_apb_psel;
   input s_apb_penable;
   input s_apb_pwrite;
-  input [11:0] s_apb_paddr;
-  input [31:0] s_apb_pwdata;
+  input [CPT_APB_ADDR_W-1:0] s_apb_paddr;
+  input [CPT_APB_DATA_W-1:0] s_apb_pwdata;
   input [3:0] s_apb_pstrb;
   input [2:0] s_apb_pprot;
-  output [31:0] s_apb_prdata;
+  output [CPT_APB_DATA_W-1:0] s_apb_prdata;
   output s_apb_pready;
   output s_apb_pslverr;
   // register outputs
-  output [31:0] reg_tex_base;
-  output [31:0] reg_smp_base;
+  output [CPT_TABLE_BASE_W-1:0] reg_tex_base;
+  output [CPT_TABLE_BASE_W-1:0] reg_smp_base;
   output inv_tex;
   output inv_smp;
   output inv_texel;
-  output [127:0] reg_param;
+  output [CPT_PARAMS_W-1:0] reg_param;
   // status and error events
-  input [7:0] slots_used;
+  input [CPT_SLOT_COUNT_W-1:0] slots_used;
   input err_tex_read;
   input err_smp_read;
   input err_tex_bad;

@@ -46,16 +46,16 @@ module cpt_desc (
   // descriptor reads
   output dr_valid;
   input dr_ready;
-  output [39:0] dr_addr;
+  output [CPT_AXI_ADDR_W-1:0] dr_addr;
   output dr_kind;
   input dd_valid;
   input dd_kind;
-  input [255:0] dd_data;
+  input [CPT_AXI_DATA_W-1:0] dd_data;
   input dd_last;
   input dd_err;
   // registers
-  input [31:0] reg_tex_base;
-  input [31:0] reg_smp_base;
+  input [CPT_TABLE_BASE_W-1:0] reg_tex_base;
+  input [CPT_TABLE_BASE_W-1:0] reg_smp_base;
   input inv_tex;
   input inv_smp;
   output err_tex_read;
@@ -149,8 +149,8 @@ module cpt_desc (
   assign issue_l = lookup_l && tex_ready_l && smp_ready_l && qq_credit_held;
 
   // table addresses
-  wire [CPT_AXI_ADDR_W-1:0] tex_addr_l = {reg_tex_base, 8'h00} + {26'd0, tex_index_l, 6'd0};
-  wire [CPT_AXI_ADDR_W-1:0] smp_addr_l = {reg_smp_base, 8'h00} + {27'd0, smp_index_l, 5'd0};
+  wire [CPT_AXI_ADDR_W-1:0] tex_addr_l = {reg_tex_base, {CPT_TABLE_BASE_LSB{1'b0}}} + {{CPT_TD_PAD_W{1'b0}}, tex_index_l, {CPT_TD_BYTES_LOG2{1'b0}}};
+  wire [CPT_AXI_ADDR_W-1:0] smp_addr_l = {reg_smp_base, {CPT_TABLE_BASE_LSB{1'b0}}} + {{CPT_SD_PAD_W{1'b0}}, smp_index_l, {CPT_SD_BYTES_LOG2{1'b0}}};
 
   // read requests, texture first
   wire dr_fire = dr_valid && dr_ready;

@@ -40,34 +40,34 @@ module cpt_req (
   // request port
   input req_valid;
   output req_ready;
-  input [127:0] req_u;
-  input [127:0] req_v;
-  input [127:0] req_r;
+  input [CPT_QUAD_FP32_W-1:0] req_u;
+  input [CPT_QUAD_FP32_W-1:0] req_v;
+  input [CPT_QUAD_FP32_W-1:0] req_r;
   input req_deriv_explicit;
-  input [127:0] req_dudx;
-  input [127:0] req_dvdx;
-  input [127:0] req_drdx;
-  input [127:0] req_dudy;
-  input [127:0] req_dvdy;
-  input [127:0] req_drdy;
+  input [CPT_QUAD_FP32_W-1:0] req_dudx;
+  input [CPT_QUAD_FP32_W-1:0] req_dvdx;
+  input [CPT_QUAD_FP32_W-1:0] req_drdx;
+  input [CPT_QUAD_FP32_W-1:0] req_dudy;
+  input [CPT_QUAD_FP32_W-1:0] req_dvdy;
+  input [CPT_QUAD_FP32_W-1:0] req_drdy;
   input req_lod_explicit;
-  input [15:0] req_lod;
-  input [7:0] req_tex;
-  input [7:0] req_smp;
-  input [127:0] req_ref;
-  input [11:0] req_tag;
+  input [CPT_FP16_W-1:0] req_lod;
+  input [CPT_TEXIDX_W-1:0] req_tex;
+  input [CPT_SMPIDX_W-1:0] req_smp;
+  input [CPT_QUAD_FP32_W-1:0] req_ref;
+  input [CPT_TAG_W-1:0] req_tag;
   // request queue in cpt_desc
   output rq_valid;
   output [QR_W-1:0] rq_data;
   input rq_credit;
   // slot table
-  input [7:0] tag_rd_slot;
-  output [11:0] tag_rd_data;
+  input [CPT_SLOT_W-1:0] tag_rd_slot;
+  output [CPT_TAG_W-1:0] tag_rd_data;
   input slot_free;
-  output [7:0] slot_head;
-  output [7:0] slots_used;
+  output [CPT_SLOT_W-1:0] slot_head;
+  output [CPT_SLOT_COUNT_W-1:0] slots_used;
 
-  localparam QUAD_W = 32 * CPT_LANES;
+  localparam QUAD_W = CPT_QUAD_FP32_W;
   localparam CREDIT_W = 4;
   localparam [CPT_SLOT_W-1:0] SLOT_LAST = CPT_SLOTS - 1;
   localparam [CPT_SLOT_W-1:0] SLOT_COUNT = CPT_SLOTS;
@@ -176,10 +176,10 @@ module cpt_req (
 
   // fine differences, four per component
   wire [QUAD_W-1:0] coord_s1[0:COMPS-1];
-  wire [31:0] dx_top_s2[0:COMPS-1];
-  wire [31:0] dx_bottom_s2[0:COMPS-1];
-  wire [31:0] dy_left_s2[0:COMPS-1];
-  wire [31:0] dy_right_s2[0:COMPS-1];
+  wire [CPT_FP32_W-1:0] dx_top_s2[0:COMPS-1];
+  wire [CPT_FP32_W-1:0] dx_bottom_s2[0:COMPS-1];
+  wire [CPT_FP32_W-1:0] dy_left_s2[0:COMPS-1];
+  wire [CPT_FP32_W-1:0] dy_right_s2[0:COMPS-1];
 
   assign coord_s1[COMP_U] = u_s1_q;
   assign coord_s1[COMP_V] = v_s1_q;
@@ -188,10 +188,10 @@ module cpt_req (
   genvar c;
   generate
     for (c = 0; c < COMPS; c = c + 1) begin : g_comp
-      wire [31:0] lane0 = coord_s1[c][0+:32];
-      wire [31:0] lane1 = coord_s1[c][32+:32];
-      wire [31:0] lane2 = coord_s1[c][64+:32];
-      wire [31:0] lane3 = coord_s1[c][96+:32];
+      wire [CPT_FP32_W-1:0] lane0 = coord_s1[c][0*CPT_FP32_W+:CPT_FP32_W];
+      wire [CPT_FP32_W-1:0] lane1 = coord_s1[c][1*CPT_FP32_W+:CPT_FP32_W];
+      wire [CPT_FP32_W-1:0] lane2 = coord_s1[c][2*CPT_FP32_W+:CPT_FP32_W];
+      wire [CPT_FP32_W-1:0] lane3 = coord_s1[c][3*CPT_FP32_W+:CPT_FP32_W];
 
       cpt_fp32_sub u_dx_top (
           .clk(clk),

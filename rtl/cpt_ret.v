@@ -20,7 +20,7 @@ module cpt_ret (
   `include "cpt_defs.vh"
   `include "cpt_rec.vh"
 
-  localparam RESP_DATA_W = CPT_LANES * CPT_TEXEL_W;
+  localparam RESP_DATA_W = CPT_RESP_DATA_W;
 
   input clk;
   input rst_n;
@@ -30,16 +30,16 @@ module cpt_ret (
   // response port
   output resp_valid;
   input resp_ready;
-  output [255:0] resp_data;
-  output [11:0] resp_tag;
+  output [CPT_RESP_DATA_W-1:0] resp_data;
+  output [CPT_TAG_W-1:0] resp_tag;
   output resp_error;
   // slot table
-  output [7:0] tag_rd_slot;
-  input [11:0] tag_rd_data;
+  output [CPT_SLOT_W-1:0] tag_rd_slot;
+  input [CPT_TAG_W-1:0] tag_rd_data;
   output slot_free;
   // read only by the bound checker
   // verilator lint_off UNUSEDSIGNAL
-  input [7:0] slot_head;
+  input [CPT_SLOT_W-1:0] slot_head;
   // verilator lint_on UNUSEDSIGNAL
 
   // return queue, bypassed when empty

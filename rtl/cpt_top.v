@@ -1,95 +1,151 @@
 module cpt_top (
-    input clk,
-    input rst_n,
+    clk,
+    rst_n,
     // request
-    input req_valid,
-    output req_ready,
-    input [127:0] req_u,
-    input [127:0] req_v,
-    input [127:0] req_r,
-    input req_deriv_explicit,
-    input [127:0] req_dudx,
-    input [127:0] req_dvdx,
-    input [127:0] req_drdx,
-    input [127:0] req_dudy,
-    input [127:0] req_dvdy,
-    input [127:0] req_drdy,
-    input req_lod_explicit,
-    input [15:0] req_lod,
-    input [7:0] req_tex,
-    input [7:0] req_smp,
-    input [127:0] req_ref,
-    input [11:0] req_tag,
+    req_valid,
+    req_ready,
+    req_u,
+    req_v,
+    req_r,
+    req_deriv_explicit,
+    req_dudx,
+    req_dvdx,
+    req_drdx,
+    req_dudy,
+    req_dvdy,
+    req_drdy,
+    req_lod_explicit,
+    req_lod,
+    req_tex,
+    req_smp,
+    req_ref,
+    req_tag,
     // response
-    output resp_valid,
-    input resp_ready,
-    output [255:0] resp_data,
-    output [11:0] resp_tag,
-    output resp_error,
+    resp_valid,
+    resp_ready,
+    resp_data,
+    resp_tag,
+    resp_error,
     // axi4 read master
-    output [6:0] m_axi_arid,
-    output [39:0] m_axi_araddr,
-    output [7:0] m_axi_arlen,
-    output [2:0] m_axi_arsize,
-    output [1:0] m_axi_arburst,
-    output m_axi_arlock,
-    output [3:0] m_axi_arcache,
-    output [2:0] m_axi_arprot,
-    output m_axi_arvalid,
-    input m_axi_arready,
-    input [6:0] m_axi_rid,
-    input [255:0] m_axi_rdata,
-    input [1:0] m_axi_rresp,
-    input m_axi_rlast,
-    input m_axi_rvalid,
-    output m_axi_rready,
+    m_axi_arid,
+    m_axi_araddr,
+    m_axi_arlen,
+    m_axi_arsize,
+    m_axi_arburst,
+    m_axi_arlock,
+    m_axi_arcache,
+    m_axi_arprot,
+    m_axi_arvalid,
+    m_axi_arready,
+    m_axi_rid,
+    m_axi_rdata,
+    m_axi_rresp,
+    m_axi_rlast,
+    m_axi_rvalid,
+    m_axi_rready,
     // apb4 slave
-    input s_apb_psel,
-    input s_apb_penable,
-    input s_apb_pwrite,
-    input [11:0] s_apb_paddr,
-    input [31:0] s_apb_pwdata,
-    input [3:0] s_apb_pstrb,
-    input [2:0] s_apb_pprot,
-    output [31:0] s_apb_prdata,
-    output s_apb_pready,
-    output s_apb_pslverr
+    s_apb_psel,
+    s_apb_penable,
+    s_apb_pwrite,
+    s_apb_paddr,
+    s_apb_pwdata,
+    s_apb_pstrb,
+    s_apb_pprot,
+    s_apb_prdata,
+    s_apb_pready,
+    s_apb_pslverr
 );
 
   `include "cpt_defs.vh"
   `include "cpt_rec.vh"
+
+  input clk;
+  input rst_n;
+  // request
+  input req_valid;
+  output req_ready;
+  input [CPT_QUAD_FP32_W-1:0] req_u;
+  input [CPT_QUAD_FP32_W-1:0] req_v;
+  input [CPT_QUAD_FP32_W-1:0] req_r;
+  input req_deriv_explicit;
+  input [CPT_QUAD_FP32_W-1:0] req_dudx;
+  input [CPT_QUAD_FP32_W-1:0] req_dvdx;
+  input [CPT_QUAD_FP32_W-1:0] req_drdx;
+  input [CPT_QUAD_FP32_W-1:0] req_dudy;
+  input [CPT_QUAD_FP32_W-1:0] req_dvdy;
+  input [CPT_QUAD_FP32_W-1:0] req_drdy;
+  input req_lod_explicit;
+  input [CPT_FP16_W-1:0] req_lod;
+  input [CPT_TEXIDX_W-1:0] req_tex;
+  input [CPT_SMPIDX_W-1:0] req_smp;
+  input [CPT_QUAD_FP32_W-1:0] req_ref;
+  input [CPT_TAG_W-1:0] req_tag;
+  // response
+  output resp_valid;
+  input resp_ready;
+  output [CPT_RESP_DATA_W-1:0] resp_data;
+  output [CPT_TAG_W-1:0] resp_tag;
+  output resp_error;
+  // axi4 read master
+  output [CPT_AXI_ID_W-1:0] m_axi_arid;
+  output [CPT_AXI_ADDR_W-1:0] m_axi_araddr;
+  output [7:0] m_axi_arlen;
+  output [2:0] m_axi_arsize;
+  output [1:0] m_axi_arburst;
+  output m_axi_arlock;
+  output [3:0] m_axi_arcache;
+  output [2:0] m_axi_arprot;
+  output m_axi_arvalid;
+  input m_axi_arready;
+  input [CPT_AXI_ID_W-1:0] m_axi_rid;
+  input [CPT_AXI_DATA_W-1:0] m_axi_rdata;
+  input [1:0] m_axi_rresp;
+  input m_axi_rlast;
+  input m_axi_rvalid;
+  output m_axi_rready;
+  // apb4 slave
+  input s_apb_psel;
+  input s_apb_penable;
+  input s_apb_pwrite;
+  input [CPT_APB_ADDR_W-1:0] s_apb_paddr;
+  input [CPT_APB_DATA_W-1:0] s_apb_pwdata;
+  input [3:0] s_apb_pstrb;
+  input [2:0] s_apb_pprot;
+  output [CPT_APB_DATA_W-1:0] s_apb_prdata;
+  output s_apb_pready;
+  output s_apb_pslverr;
 
   wire rst_sync_n;
 
   wire rq_valid;
   wire [QR_W-1:0] rq_data;
   wire rq_credit;
-  wire [7:0] tag_rd_slot;
-  wire [11:0] tag_rd_data;
+  wire [CPT_SLOT_W-1:0] tag_rd_slot;
+  wire [CPT_TAG_W-1:0] tag_rd_data;
   wire slot_free;
-  wire [7:0] slot_head;
-  wire [7:0] slots_used;
+  wire [CPT_SLOT_W-1:0] slot_head;
+  wire [CPT_SLOT_COUNT_W-1:0] slots_used;
   wire qd_valid;
   wire [QD_W-1:0] qd_data;
   wire qq_credit;
   wire dr_valid;
   wire dr_ready;
-  wire [39:0] dr_addr;
+  wire [CPT_AXI_ADDR_W-1:0] dr_addr;
   wire dr_kind;
   wire dd_valid;
   wire dd_kind;
-  wire [255:0] dd_data;
+  wire [CPT_AXI_DATA_W-1:0] dd_data;
   wire dd_last;
   wire dd_err;
-  wire [31:0] reg_tex_base;
-  wire [31:0] reg_smp_base;
+  wire [CPT_TABLE_BASE_W-1:0] reg_tex_base;
+  wire [CPT_TABLE_BASE_W-1:0] reg_smp_base;
   wire inv_tex;
   wire inv_smp;
   wire err_tex_read;
   wire err_smp_read;
   wire err_tex_bad;
   wire err_smp_bad;
-  wire [127:0] reg_param;
+  wire [CPT_PARAMS_W-1:0] reg_param;
   wire qa_valid;
   wire [QA_W-1:0] qa_data;
   wire pc_valid;

@@ -1,29 +1,56 @@
 module cpt_apb_regs_chk (
-    input logic clk,
-    input logic rst_n,
-    input logic s_apb_psel,
-    input logic s_apb_penable,
-    input logic s_apb_pwrite,
-    input logic [11:0] s_apb_paddr,
-    input logic [31:0] s_apb_pwdata,
-    input logic [3:0] s_apb_pstrb,
-    input logic [2:0] s_apb_pprot,
-    input logic [31:0] s_apb_prdata,
-    input logic s_apb_pready,
-    input logic s_apb_pslverr,
-    input logic [31:0] reg_tex_base,
-    input logic [31:0] reg_smp_base,
-    input logic inv_tex,
-    input logic inv_smp,
-    input logic inv_texel,
-    input logic [127:0] reg_param,
-    input logic [7:0] slots_used,
-    input logic err_tex_read,
-    input logic err_smp_read,
-    input logic err_tex_bad,
-    input logic err_smp_bad,
-    input logic err_fill
+    clk,
+    rst_n,
+    s_apb_psel,
+    s_apb_penable,
+    s_apb_pwrite,
+    s_apb_paddr,
+    s_apb_pwdata,
+    s_apb_pstrb,
+    s_apb_pprot,
+    s_apb_prdata,
+    s_apb_pready,
+    s_apb_pslverr,
+    reg_tex_base,
+    reg_smp_base,
+    inv_tex,
+    inv_smp,
+    inv_texel,
+    reg_param,
+    slots_used,
+    err_tex_read,
+    err_smp_read,
+    err_tex_bad,
+    err_smp_bad,
+    err_fill
 );
+
+  `include "cpt_defs.vh"
+
+  input logic clk;
+  input logic rst_n;
+  input logic s_apb_psel;
+  input logic s_apb_penable;
+  input logic s_apb_pwrite;
+  input logic [CPT_APB_ADDR_W-1:0] s_apb_paddr;
+  input logic [CPT_APB_DATA_W-1:0] s_apb_pwdata;
+  input logic [3:0] s_apb_pstrb;
+  input logic [2:0] s_apb_pprot;
+  input logic [CPT_APB_DATA_W-1:0] s_apb_prdata;
+  input logic s_apb_pready;
+  input logic s_apb_pslverr;
+  input logic [CPT_TABLE_BASE_W-1:0] reg_tex_base;
+  input logic [CPT_TABLE_BASE_W-1:0] reg_smp_base;
+  input logic inv_tex;
+  input logic inv_smp;
+  input logic inv_texel;
+  input logic [CPT_PARAMS_W-1:0] reg_param;
+  input logic [CPT_SLOT_COUNT_W-1:0] slots_used;
+  input logic err_tex_read;
+  input logic err_smp_read;
+  input logic err_tex_bad;
+  input logic err_smp_bad;
+  input logic err_fill;
 
   default clocking cb @(posedge clk);
   endclocking

@@ -1,45 +1,88 @@
 module cpt_axi_chk (
-    input logic clk,
-    input logic rst_n,
-    input logic [6:0] m_axi_arid,
-    input logic [39:0] m_axi_araddr,
-    input logic [7:0] m_axi_arlen,
-    input logic [2:0] m_axi_arsize,
-    input logic [1:0] m_axi_arburst,
-    input logic m_axi_arlock,
-    input logic [3:0] m_axi_arcache,
-    input logic [2:0] m_axi_arprot,
-    input logic m_axi_arvalid,
-    input logic m_axi_arready,
-    input logic [6:0] m_axi_rid,
-    input logic [255:0] m_axi_rdata,
-    input logic [1:0] m_axi_rresp,
-    input logic m_axi_rlast,
-    input logic m_axi_rvalid,
-    input logic m_axi_rready,
-    input logic dr_valid,
-    input logic dr_ready,
-    input logic [39:0] dr_addr,
-    input logic dr_kind,
-    input logic dd_valid,
-    input logic dd_kind,
-    input logic [255:0] dd_data,
-    input logic dd_last,
-    input logic dd_err,
-    input logic fr_valid,
-    input logic fr_ready,
-    input logic [6:0] fr_id,
-    input logic [33:0] fr_line,
-    input logic fb_valid,
-    input logic [6:0] fb_id,
-    input logic [255:0] fb_data,
-    input logic fb_err,
-    input logic fb_last,
-    input logic ar_skid_valid_q,
-    input logic r_valid_q,
-    input logic r_known,
-    input logic [127:0] id_busy_q
+    clk,
+    rst_n,
+    m_axi_arid,
+    m_axi_araddr,
+    m_axi_arlen,
+    m_axi_arsize,
+    m_axi_arburst,
+    m_axi_arlock,
+    m_axi_arcache,
+    m_axi_arprot,
+    m_axi_arvalid,
+    m_axi_arready,
+    m_axi_rid,
+    m_axi_rdata,
+    m_axi_rresp,
+    m_axi_rlast,
+    m_axi_rvalid,
+    m_axi_rready,
+    dr_valid,
+    dr_ready,
+    dr_addr,
+    dr_kind,
+    dd_valid,
+    dd_kind,
+    dd_data,
+    dd_last,
+    dd_err,
+    fr_valid,
+    fr_ready,
+    fr_id,
+    fr_line,
+    fb_valid,
+    fb_id,
+    fb_data,
+    fb_err,
+    fb_last,
+    ar_skid_valid_q,
+    r_valid_q,
+    r_known,
+    id_busy_q
 );
+
+  `include "cpt_defs.vh"
+
+  input logic clk;
+  input logic rst_n;
+  input logic [CPT_AXI_ID_W-1:0] m_axi_arid;
+  input logic [CPT_AXI_ADDR_W-1:0] m_axi_araddr;
+  input logic [7:0] m_axi_arlen;
+  input logic [2:0] m_axi_arsize;
+  input logic [1:0] m_axi_arburst;
+  input logic m_axi_arlock;
+  input logic [3:0] m_axi_arcache;
+  input logic [2:0] m_axi_arprot;
+  input logic m_axi_arvalid;
+  input logic m_axi_arready;
+  input logic [CPT_AXI_ID_W-1:0] m_axi_rid;
+  input logic [CPT_AXI_DATA_W-1:0] m_axi_rdata;
+  input logic [1:0] m_axi_rresp;
+  input logic m_axi_rlast;
+  input logic m_axi_rvalid;
+  input logic m_axi_rready;
+  input logic dr_valid;
+  input logic dr_ready;
+  input logic [CPT_AXI_ADDR_W-1:0] dr_addr;
+  input logic dr_kind;
+  input logic dd_valid;
+  input logic dd_kind;
+  input logic [CPT_AXI_DATA_W-1:0] dd_data;
+  input logic dd_last;
+  input logic dd_err;
+  input logic fr_valid;
+  input logic fr_ready;
+  input logic [CPT_AXI_ID_W-1:0] fr_id;
+  input logic [CPT_LINE_ADDR_W-1:0] fr_line;
+  input logic fb_valid;
+  input logic [CPT_AXI_ID_W-1:0] fb_id;
+  input logic [CPT_AXI_DATA_W-1:0] fb_data;
+  input logic fb_err;
+  input logic fb_last;
+  input logic ar_skid_valid_q;
+  input logic r_valid_q;
+  input logic r_known;
+  input logic [127:0] id_busy_q;
 
   localparam int IDS = 128;
   localparam logic [6:0] TRACKERS = 7'd96;

@@ -55,7 +55,7 @@ module cpt_desc_chk (
   input logic qq_credit;
   input logic dr_valid;
   input logic dr_ready;
-  input logic [39:0] dr_addr;
+  input logic [CPT_AXI_ADDR_W-1:0] dr_addr;
   input logic dr_kind;
   input logic dd_valid;
   input logic dd_kind;
@@ -91,7 +91,7 @@ module cpt_desc_chk (
   localparam logic KIND_TEX = 1'b0;
   localparam logic KIND_SMP = 1'b1;
 
-  localparam logic [7:0] SLOT_LAST = CPT_SLOTS - 1;
+  localparam logic [CPT_SLOT_W-1:0] SLOT_LAST = CPT_SLOTS - 1;
   localparam logic [HELD_W-1:0] RQ_DEPTH = CPT_RQ_DEPTH;
   localparam logic [HELD_W-1:0] QQ_DEPTH = CPT_QQ_DEPTH;
 
@@ -102,8 +102,8 @@ module cpt_desc_chk (
   // reference counts of queue entries, quad credits and slots
   logic [HELD_W-1:0] model_held;
   logic [HELD_W-1:0] model_qq;
-  logic [7:0] next_slot;
-  logic [7:0] next_in_slot;
+  logic [CPT_SLOT_W-1:0] next_slot;
+  logic [CPT_SLOT_W-1:0] next_in_slot;
   logic [63:0] tex_written;
   logic [63:0] smp_written;
 
@@ -123,12 +123,12 @@ module cpt_desc_chk (
         smp_written[smp_fill_line] <= 1'b1;
       end
       if (rq_valid) begin
-        next_in_slot <= (next_in_slot == SLOT_LAST) ? 8'd0 : next_in_slot + 8'd1;
+        next_in_slot <= (next_in_slot == SLOT_LAST) ? '0 : next_in_slot + 1'b1;
       end
       model_held <= model_held + HELD_W'(rq_valid) - HELD_W'(rq_credit);
       model_qq   <= model_qq - HELD_W'(qd_valid) + HELD_W'(qq_credit);
       if (qd_valid) begin
-        next_slot <= (next_slot == SLOT_LAST) ? 8'd0 : next_slot + 8'd1;
+        next_slot <= (next_slot == SLOT_LAST) ? '0 : next_slot + 1'b1;
       end
     end
   end

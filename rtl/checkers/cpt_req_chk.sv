@@ -40,37 +40,37 @@ module cpt_req_chk (
   input logic rst_n;
   input logic req_valid;
   input logic req_ready;
-  input logic [127:0] req_u;
-  input logic [127:0] req_v;
-  input logic [127:0] req_r;
+  input logic [CPT_QUAD_FP32_W-1:0] req_u;
+  input logic [CPT_QUAD_FP32_W-1:0] req_v;
+  input logic [CPT_QUAD_FP32_W-1:0] req_r;
   input logic req_deriv_explicit;
-  input logic [127:0] req_dudx;
-  input logic [127:0] req_dvdx;
-  input logic [127:0] req_drdx;
-  input logic [127:0] req_dudy;
-  input logic [127:0] req_dvdy;
-  input logic [127:0] req_drdy;
+  input logic [CPT_QUAD_FP32_W-1:0] req_dudx;
+  input logic [CPT_QUAD_FP32_W-1:0] req_dvdx;
+  input logic [CPT_QUAD_FP32_W-1:0] req_drdx;
+  input logic [CPT_QUAD_FP32_W-1:0] req_dudy;
+  input logic [CPT_QUAD_FP32_W-1:0] req_dvdy;
+  input logic [CPT_QUAD_FP32_W-1:0] req_drdy;
   input logic req_lod_explicit;
-  input logic [15:0] req_lod;
-  input logic [7:0] req_tex;
-  input logic [7:0] req_smp;
-  input logic [127:0] req_ref;
-  input logic [11:0] req_tag;
+  input logic [CPT_FP16_W-1:0] req_lod;
+  input logic [CPT_TEXIDX_W-1:0] req_tex;
+  input logic [CPT_SMPIDX_W-1:0] req_smp;
+  input logic [CPT_QUAD_FP32_W-1:0] req_ref;
+  input logic [CPT_TAG_W-1:0] req_tag;
   input logic rq_valid;
   input logic [QR_W-1:0] rq_data;
   input logic rq_credit;
-  input logic [7:0] tag_rd_slot;
-  input logic [11:0] tag_rd_data;
+  input logic [CPT_SLOT_W-1:0] tag_rd_slot;
+  input logic [CPT_TAG_W-1:0] tag_rd_data;
   input logic slot_free;
-  input logic [7:0] slot_head;
-  input logic [7:0] slots_used;
-  input logic [7:0] slot_tail;
+  input logic [CPT_SLOT_W-1:0] slot_head;
+  input logic [CPT_SLOT_COUNT_W-1:0] slots_used;
+  input logic [CPT_SLOT_W-1:0] slot_tail;
   input logic [3:0] rq_credits;
   input logic valid_s1;
   input logic valid_s2;
 
-  localparam logic [7:0] SLOTS = CPT_SLOTS;
-  localparam logic [7:0] SLOT_LAST = CPT_SLOTS - 1;
+  localparam logic [CPT_SLOT_W-1:0] SLOTS = CPT_SLOTS;
+  localparam logic [CPT_SLOT_W-1:0] SLOT_LAST = CPT_SLOTS - 1;
   localparam logic [3:0] RQ_DEPTH = CPT_RQ_DEPTH;
 
   default clocking cb @(posedge clk);
@@ -98,8 +98,8 @@ module cpt_req_chk (
   };
 
   // expected slot of the next record and reference tags
-  logic [7:0] next_slot;
-  logic [11:0] model_tag[CPT_SLOTS];
+  logic [CPT_SLOT_W-1:0] next_slot;
+  logic [CPT_TAG_W-1:0] model_tag[CPT_SLOTS];
   wire [8:0] read_age = (tag_rd_slot >= slot_head) ? {1'b0, tag_rd_slot - slot_head} :
       {1'b0, tag_rd_slot} + {1'b0, SLOTS} - {1'b0, slot_head};
   wire [8:0] ring_end = {1'b0, slot_head} + {1'b0, slots_used};
@@ -116,7 +116,7 @@ module cpt_req_chk (
     if (!rst_n) begin
       next_slot <= '0;
     end else if (rq_valid) begin
-      next_slot <= (next_slot == SLOT_LAST) ? 8'd0 : next_slot + 8'd1;
+      next_slot <= (next_slot == SLOT_LAST) ? '0 : next_slot + 1'b1;
     end
   end
 
@@ -139,7 +139,7 @@ module cpt_req_chk (
   a_used_bound :
   assert property (slots_used <= SLOTS);
   a_free_in_use :
-  assert property (slot_free |-> slots_used != 8'd0);
+  assert property (slot_free |-> slots_used != '0);
   a_ring :
   assert property ({1'b0, slot_tail} == ring_tail);
   a_slot_order :
@@ -147,7 +147,7 @@ module cpt_req_chk (
   a_tag_read :
   assert property (read_in_use |-> tag_rd_data == model_tag[tag_rd_slot]);
   a_record_slot_held :
-  assert property (rq_valid |-> slots_used != 8'd0);
+  assert property (rq_valid |-> slots_used != '0);
 
   // request queue credits
   a_credit_bound :

@@ -2,30 +2,54 @@ module cpt_ret_chk #(
     parameter int unsigned RS_W  = 265,
     parameter int unsigned DEPTH = 16
 ) (
-    input logic clk,
-    input logic rst_n,
-    input logic rs_valid,
-    input logic [RS_W-1:0] rs_data,
-    input logic ret_credit,
-    input logic resp_valid,
-    input logic resp_ready,
-    input logic [255:0] resp_data,
-    input logic [11:0] resp_tag,
-    input logic resp_error,
-    input logic [7:0] tag_rd_slot,
-    input logic [11:0] tag_rd_data,
-    input logic slot_free,
-    input logic [7:0] slot_head,
-    input logic ret_load,
-    input logic ret_pop,
-    input logic ret_bypass,
-    input logic retq_valid,
-    input logic [7:0] ret_load_slot,
-    input logic retq_full,
-    input logic [$clog2(DEPTH+3)-1:0] retq_count
+    clk,
+    rst_n,
+    rs_valid,
+    rs_data,
+    ret_credit,
+    resp_valid,
+    resp_ready,
+    resp_data,
+    resp_tag,
+    resp_error,
+    tag_rd_slot,
+    tag_rd_data,
+    slot_free,
+    slot_head,
+    ret_load,
+    ret_pop,
+    ret_bypass,
+    retq_valid,
+    ret_load_slot,
+    retq_full,
+    retq_count
 );
 
-  localparam logic [7:0] SLOT_LAST = 8'd191;
+  `include "cpt_defs.vh"
+
+  input logic clk;
+  input logic rst_n;
+  input logic rs_valid;
+  input logic [RS_W-1:0] rs_data;
+  input logic ret_credit;
+  input logic resp_valid;
+  input logic resp_ready;
+  input logic [CPT_RESP_DATA_W-1:0] resp_data;
+  input logic [CPT_TAG_W-1:0] resp_tag;
+  input logic resp_error;
+  input logic [CPT_SLOT_W-1:0] tag_rd_slot;
+  input logic [CPT_TAG_W-1:0] tag_rd_data;
+  input logic slot_free;
+  input logic [CPT_SLOT_W-1:0] slot_head;
+  input logic ret_load;
+  input logic ret_pop;
+  input logic ret_bypass;
+  input logic retq_valid;
+  input logic [CPT_SLOT_W-1:0] ret_load_slot;
+  input logic retq_full;
+  input logic [$clog2(DEPTH+3)-1:0] retq_count;
+
+  localparam logic [CPT_SLOT_W-1:0] SLOT_LAST = CPT_SLOT_W'(CPT_SLOTS - 1);
   localparam int unsigned HELD_W = $clog2(DEPTH + 2);
   localparam logic [HELD_W-1:0] HELD_MAX = HELD_W'(DEPTH);
 
@@ -34,17 +58,17 @@ module cpt_ret_chk #(
   default disable iff (!rst_n);
 
   wire handshake = resp_valid && resp_ready;
-  wire [268:0] resp_payload = {resp_data, resp_tag, resp_error};
-  wire [7:0] slot_head_next = (slot_head == SLOT_LAST) ? 8'd0 : slot_head + 8'd1;
+  wire [CPT_RESP_DATA_W+CPT_TAG_W:0] resp_payload = {resp_data, resp_tag, resp_error};
+  wire [CPT_SLOT_W-1:0] slot_head_next = (slot_head == SLOT_LAST) ? '0 : slot_head + 1'b1;
 
   // reference queue of finished quads
   logic [RS_W-1:0] model_queue[DEPTH+1];
   logic [HELD_W-1:0] model_wr;
   logic [HELD_W-1:0] model_rd;
   logic [HELD_W-1:0] model_held;
-  logic [7:0] resp_slot;
+  logic [CPT_SLOT_W-1:0] resp_slot;
   logic [RS_W-1:0] model_out;
-  logic [7:0] rs_slot_q;
+  logic [CPT_SLOT_W-1:0] rs_slot_q;
 
   always_ff @(posedge clk) begin
     rs_slot_q <= rs_data[7:0];

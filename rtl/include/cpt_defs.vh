@@ -130,3 +130,19 @@ localparam CPT_SD_MAXLOD_LSB = 64;
 localparam CPT_SD_CLAMP_W = 12;
 localparam CPT_SD_BORDER_LSB = 128;
 localparam CPT_SD_BORDER_W = 128;
+
+// port and register widths
+localparam CPT_FP32_W = 32;
+localparam CPT_QUAD_FP32_W = CPT_LANES * CPT_FP32_W;
+localparam CPT_RESP_DATA_W = CPT_LANES * CPT_TEXEL_W;
+localparam CPT_APB_DATA_W = 32;
+localparam CPT_TABLE_BASE_W = 32;
+localparam CPT_TABLE_BASE_LSB = CPT_AXI_ADDR_W - CPT_TABLE_BASE_W;
+localparam CPT_TD_BYTES_LOG2 = 6;
+localparam CPT_SD_BYTES_LOG2 = 5;
+localparam CPT_PARAM_SETS = 4;
+localparam CPT_PARAM_W = 32;
+localparam CPT_PARAMS_W = CPT_PARAM_SETS * CPT_PARAM_W;
+localparam CPT_SLOT_COUNT_W = CPT_SLOT_W;
+localparam CPT_TD_PAD_W = CPT_AXI_ADDR_W - CPT_TEXIDX_W - CPT_TD_BYTES_LOG2;
+localparam CPT_SD_PAD_W = CPT_AXI_ADDR_W - CPT_SMPIDX_W - CPT_SD_BYTES_LOG2;
