@@ -9,7 +9,7 @@ YOSYS ?= yosys
 SIM_F := rtl/cpt_sim.f
 CHECKERS := $(sort $(wildcard rtl/checkers/*.sv))
 
-.PHONY: all lint lint-verilator lint-slang lint-checkers elab test test-model test-top test-units model synth mutants mutants-ci clean
+.PHONY: all lint lint-verilator lint-slang lint-checkers elab test test-model test-top test-init-seeds test-units model synth mutants mutants-refresh mutants-draw clean
 
 all: lint test elab
 
@@ -28,7 +28,7 @@ elab:
 	mkdir -p $(BUILD)/elab
 	$(YOSYS) -q -l $(BUILD)/elab/yosys.log -c scripts/elab.tcl
 
-test: test-model test-units test-top
+test: test-model test-units test-top test-init-seeds
 
 test-model:
 	$(PYTHON) -m pytest -q dv/model
@@ -39,18 +39,36 @@ test-units:
 test-top:
 	$(MAKE) -C dv/tests RUN_XFAIL=1
 
+# the same build from other random initial states, on the modules that lean on reset and traffic
+INIT_SEEDS ?= libeccio maestrale scirocco
+INIT_SEED_MODULES ?= test_reset test_registers test_errors test_mix
+
+test-init-seeds:
+	@status=0; for seed in $(INIT_SEEDS); do \
+	  echo "random initial state seed $$seed"; \
+	  $(MAKE) --no-print-directory -C dv/tests INIT_SEED=$$seed MODULES="$(INIT_SEED_MODULES)" || status=1; \
+	done; exit $$status
+
 model:
 	bash model/murphi/run.sh
 
 synth:
 	bash syn/run_synth.sh
 
-mutants:
-	$(PYTHON) scripts/mutants.py run
+# MUTANT_ARGS takes --jobs, --budget (seconds) and --update
+MUTANT_ARGS ?=
 
-# units with a testbench of their own; the others need a full top-level build per mutant
-mutants-ci:
-	$(PYTHON) scripts/mutants.py run --units tag
+mutants:
+	$(PYTHON) scripts/mutants.py run $(MUTANT_ARGS)
+
+mutants-refresh:
+	$(PYTHON) scripts/mutants.py refresh
+
+# only adds rows, for example MUTANT_UNITS=tag,probe MUTANT_COUNT=4
+MUTANT_UNITS ?=
+MUTANT_COUNT ?= 2
+mutants-draw:
+	$(PYTHON) scripts/mutants.py draw --units "$(MUTANT_UNITS)" --count $(MUTANT_COUNT) --seed "capraia mutants draw $(MUTANT_UNITS)"
 
 clean:
 	rm -rf $(BUILD)

@@ -42,3 +42,23 @@ Each case below has its rule in the specification and becomes a test when its fe
      - border colour at every edge in every format; every compare function against texels equal to, below and above the reference
    * - BC formats and R32F
      - every format in every filter mode with constant and random blocks; R32F exact rounding
+
+Random initial state
+--------------------
+
+Every simulator build uses ``--x-initial unique --x-assign unique``, and every run starts with ``+verilator+rand+reset+2``, so flops and RAMs come up random. ``make test-top`` runs every module on the default seed. ``make test-init-seeds`` runs ``test_reset``, ``test_registers``, ``test_errors`` and ``test_mix`` again on three named seeds (``libeccio``, ``maestrale`` and ``scirocco``), each turned into a Verilator seed by its checksum. These modules cover reset release on every port, reset in mid-traffic, register reset values, the error paths and the long random mix. The other modules run on the default seed only, to keep CI within its time budget.
+
+Verilator models an asynchronous clear as an edge on the reset. The reset synchroniser comes up random like every other flop, and when its output starts low no unit flop or checker sees a falling reset, so the checkers that are disabled through a flop cleared by reset fired at the first clock edge. The testbench therefore sets the two synchroniser flops high at time zero, before ``rst_n`` falls. The synchronised reset then falls and clears every unit flop at once, as the asynchronous clear does in silicon. No other state is set by the testbench.
+
+Mutants
+-------
+
+The mutant table (``dv/mutants.tsv``) holds one-line faults in the RTL, drawn with ``shuf`` from a fixed random source across the units, half of them on control lines. Each row gives the file, the line, the old and the new text, the test that must catch the fault and its status. These are deliberate test bugs. Each is applied to a copy of ``rtl/`` and never to the design.
+
+``make mutants`` builds the unmutated copy first and checks that every row's test passes on it. It then takes every row on its own copy, side by side on all cores (``MUTANT_ARGS="--jobs N"`` limits them). The synthesis front end (``read_slang`` in Yosys) reads the copy first, and a mutant it refuses does not build. The simulator is then built and the row's test is run. A row is killed when its test fails through the scoreboard, a bound assertion or the testbench's cycle watchdog. A build error, a missing results file or the wall-clock limit is no kill. A row marked equivalent is checked by an ``eqy`` proof of its module against the original instead of a simulation.
+
+The run fails when a row's result differs from its status in the table, when a row does not build or has no result, when more than two rows are waived and when fewer than 30 rows are in force. A row that survives and is recorded as a survivor is reported and listed with the known issues in ``README.md``, like an expected test failure, and fails the run only when its result changes. With ``--budget`` (seconds), rows that cannot start in time are reported as not run and fail. ``MUTANT_ARGS=--update`` writes the results into the status column, and ``scripts/mutants.py prove --ids m22`` runs the ``eqy`` proof on a survivor and marks it equivalent when it holds.
+
+Mutant builds are kept cheap without losing the assertions. Verilator keeps the modules apart (``-fno-inline``), the checkers are read from the worktree rather than the copy, and ``ccache`` compiles only the C++ of the mutated module. The rest comes from the cache filled by the unmutated build. Each mutant is compiled with one job.
+
+A row leaves the table only when its line is gone or it does not build, and new draws only add rows. After RTL changes, ``make mutants-refresh`` follows lines that moved, marks rows whose line is gone as removed (kept at the end of the table with the reason, so that ids are never reused) and draws one replacement of the same unit and kind for each. ``make mutants-draw MUTANT_UNITS=tag MUTANT_COUNT=2`` adds rows for changed units. A survivor gets a test that kills it, added to the test module of its unit, or an equivalence argument by ``eqy`` or ``mcy``. At most two rows are waived, each with its reason in the status column.

@@ -4,7 +4,8 @@ export CPT_ROOT
 
 PYTHON ?= python3
 DV_BUILD ?= $(CPT_ROOT)/build/dv
-RESULTS := $(DV_BUILD)/results
+INIT_SEED ?=
+RESULTS := $(DV_BUILD)/results$(if $(INIT_SEED),_$(INIT_SEED))
 XFAIL_FILE := $(DV_TESTS)/xfail.txt
 
 # modules and expected failures (module.test, one a line)

@@ -8,18 +8,33 @@ COCOTB_HDL_TIMEUNIT := 1ns
 COCOTB_HDL_TIMEPRECISION := 1ps
 
 SIM_BUILD := $(DV_BUILD)/sim_build
-CHECKERS := $(sort $(wildcard $(CPT_ROOT)/rtl/checkers/*.sv))
+CHECKER_DIR ?= $(CPT_ROOT)/rtl/checkers
+CHECKERS := $(sort $(wildcard $(CHECKER_DIR)/*.sv))
 VERILOG_SOURCES := $(CHECKERS)
 CUSTOM_COMPILE_DEPS := $(wildcard $(CPT_ROOT)/rtl/*.v $(CPT_ROOT)/rtl/*.f $(CPT_ROOT)/rtl/*/*.v $(CPT_ROOT)/rtl/include/*.vh)
 
 SIM_FILELIST ?= $(CPT_ROOT)/rtl/cpt_sim.f
 COMPILE_ARGS += -f $(SIM_FILELIST)
-COMPILE_ARGS += --assert --x-initial unique --x-assign unique
+COMPILE_ARGS += --x-initial unique --x-assign unique
 COMPILE_ARGS += -Wno-fatal -Wno-lint -Wno-style
-BUILD_ARGS += -j 2
 
+# build options, cut down for mutant builds by scripts/mutants.py
+ASSERT ?= 1
+BUILD_JOBS ?= 2
+CXX_OPT ?=
+VERILATOR_OPTS ?=
+OBJCACHE ?=
+COMPILE_ARGS += $(if $(filter 1,$(ASSERT)),--assert) $(VERILATOR_OPTS)
+BUILD_ARGS += -j $(BUILD_JOBS) $(if $(CXX_OPT),OPT_FAST=$(CXX_OPT) OPT_SLOW=$(CXX_OPT) OPT_GLOBAL=$(CXX_OPT))
+BUILD_ARGS += $(if $(OBJCACHE),OBJCACHE=$(OBJCACHE))
+
+# INIT_SEED names a random initial state, turned into a Verilator seed by its checksum
 RAND_RESET ?= 2
 RAND_RESET_SEED ?= 1
+INIT_SEED ?=
+ifneq ($(INIT_SEED),)
+RAND_RESET_SEED := $(shell printf '%s' '$(INIT_SEED)' | cksum | awk '{print $$1 % 2147483646 + 1}')
+endif
 COCOTB_PLUSARGS += +verilator+rand+reset+$(RAND_RESET) +verilator+seed+$(RAND_RESET_SEED) $(EXTRA_PLUSARGS)
 
 COCOTB_TEST_MODULES := $(subst $(eval) ,$(comma),$(strip $(MODULE_LIST)))
