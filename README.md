@@ -51,8 +51,7 @@ Each line is a failing or missing check, with its reason.
 - A wrap seam on a texture whose size in cache lines is odd or not a whole number of tiles splits a probe cycle into up to four passes, so such quads miss the 32-cycle latency and the one-quad-per-cycle rate (33 and 35 cycles, 0.5 and 0.25 quads per cycle, measured by `make test`). Serving any wrapped footprint in one pass needs more lookup and bank read ports per lane.
 - Scanline-order streaming of 1:1 trilinear RGBA8 against the 160-cycle memory reaches 0.778 quads per cycle against the 0.9 target (`make test`, `test_perf.test_streaming_trilinear_scanline_throughput`, run as an expected failure). The fill trackers are split into four pools of 24, one per allocation slot, and a slot serves two fixed tag banks. A row of tiles touches lines of only two tag-bank columns, so such a stream can be held to 48 fills in flight. The workload in which each quad advances over fresh texels in 8x8-pixel blocks reaches 0.961.
 - The two-part length approximation exceeds the 1.2% error stated in the Feline paper by a little: its worst error is +1.213% at b = 5a/32. The model test `test_length_within_stated_bound` is an expected failure.
-- Mutants (`dv/mutants.tsv`, 31 rows, each applied to a copy of the RTL): only the six rows of `cpt_tag`, which has its own testbench, run in CI (five killed, one waived as equivalent in function). Of the others, which need a full top-level build each (about 4 to 8 minutes), nine were run outside CI: eight killed (m12 only after it was given the test that targets it) and one waived. The remaining 16 have not been run. Both allowed waivers are used (m02, m16).
-- The bound checkers assume the reset has been applied at a clock edge. With Verilator random initial state on seeds other than the default (`RAND_RESET_SEED`), some checkers fire at the first edge, before the edge-modelled asynchronous reset has cleared the flops. In silicon the asynchronous clear acts at once.
+- Mutants (`dv/mutants.tsv`, each applied to a copy of the RTL, run by `make mutants` in CI): rows m13, m21 and m23 in `cpt_probe` survive because their lines act only when a lane has more than one probe, which needs the Feline setup. Row m28 in `cpt_fp32_sub` survives because it changes only the sign of an exact zero derivative, which no unit reads, and it has no proof of equivalence at the top level. Row m34 in `cpt_fmt_half` survives because it acts only on the border colour, which is not used yet. Both allowed waivers are used (m02, m16).
 - The coverage and formal (SymbiYosys) targets and `make pnr` are not set up. The synthesized netlist has not been simulated.
 
 
@@ -71,12 +70,13 @@ Each line is a failing or missing check, with its reason.
 
 ## Running
 
-The test command is `make test`. CI runs `.ci/run`, which installs the pinned Python packages into `build/venv` and runs `make lint test elab` and the mutant runs.
+The test command is `make test`. CI runs `.ci/run`, which installs the pinned Python packages into `build/venv` and `ccache` (with `apt-get`, when it is missing), runs `make lint test elab` and then `make mutants` with what is left of a 30-minute budget. Mutant rows that cannot start within the budget are reported as not run and fail CI.
 
 | Target | What it does |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on the simulation build, with the bound checkers |
-| `make test` | model unit tests, unit testbenches and the cocotb top-level tests |
+| `make test` | model unit tests, unit testbenches, the cocotb top-level tests, and four top-level modules again on three named random initial states (`make test-init-seeds`) |
+| `make mutants` | every row of `dv/mutants.tsv` against its test, on a copy of the RTL each (`make mutants-refresh` follows moved lines and replaces rows whose line is gone) |
 | `make elab` | Yosys reads the whole design and checks for latches, loops, undriven and multiply driven nets |
 | `make model` | the Murphi models (outside CI, installs `rumur`) |
 | `make synth` | OpenROAD flow synthesis for ASAP7 and OpenSTA at the slow corner (outside CI) |
