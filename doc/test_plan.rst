@@ -59,6 +59,6 @@ The mutant table (``dv/mutants.tsv``) holds one-line faults in the RTL, drawn wi
 
 The run fails when a row's result differs from its status in the table, when a row does not build or has no result, when more than two rows are waived and when fewer than 30 rows are in force. A row that survives and is recorded as a survivor is reported and listed with the known issues in ``README.md``, like an expected test failure, and fails the run only when its result changes. With ``--budget`` (seconds), rows that cannot start in time are reported as not run and fail. ``MUTANT_ARGS=--update`` writes the results into the status column, and ``scripts/mutants.py prove --ids m22`` runs the ``eqy`` proof on a survivor and marks it equivalent when it holds.
 
-Mutant builds are kept cheap without losing the assertions. Verilator keeps the modules apart (``-fno-inline``), the checkers are read from the worktree rather than the copy, and ``ccache`` compiles only the C++ of the mutated module. The rest comes from the cache filled by the unmutated build. Each mutant is compiled with one job.
+Mutant builds are kept cheap without losing the assertions. Verilator keeps the modules apart (``-fno-inline``), the checkers are read from the worktree rather than the copy, and ``ccache`` compiles only the C++ of the mutated module. The rest comes from the cache filled by the unmutated build. Each mutant is compiled with one job at Verilator's default C++ optimisation, because only one module is recompiled and a model compiled at ``-O0`` simulated about eight times slower.
 
 A row leaves the table only when its line is gone or it does not build, and new draws only add rows. After RTL changes, ``make mutants-refresh`` follows lines that moved, marks rows whose line is gone as removed (kept at the end of the table with the reason, so that ids are never reused) and draws one replacement of the same unit and kind for each. ``make mutants-draw MUTANT_UNITS=tag MUTANT_COUNT=2`` adds rows for changed units. A survivor gets a test that kills it, added to the test module of its unit, or an equivalence argument by ``eqy`` or ``mcy``. At most two rows are waived, each with its reason in the status column.
