@@ -137,7 +137,9 @@ module cpt_apb_regs (
   wire [ERROR_W-1:0] error_set = {err_fill, err_smp_bad, err_tex_bad, err_smp_read, err_tex_read};
   wire [ERROR_W-1:0] error_clear = (apb_write && apb_hit_error) ? s_apb_pwdata[ERROR_W-1:0] :
       {ERROR_W{1'b0}};
-  wire [CPT_PARAM_W-1:0] param_written = {s_apb_pwdata[RULE_BIT], 1'b0, s_apb_pwdata[RESERVED_BIT-1:0]};
+  wire [CPT_PARAM_W-1:0] param_written = {
+    s_apb_pwdata[RULE_BIT], 1'b0, s_apb_pwdata[RESERVED_BIT-1:0]
+  };
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -229,7 +231,7 @@ module cpt_apb_regs (
       apb_rdata_q  <= {CPT_APB_DATA_W{1'b0}};
       apb_slverr_q <= 1'b0;
     end else begin
-      apb_ready_q  <= 1'b1;
+      apb_ready_q <= 1'b1;
       apb_rdata_q  <= (s_apb_psel && !s_apb_pwrite && !apb_refused) ? apb_read_value : {CPT_APB_DATA_W{1'b0}};
       apb_slverr_q <= s_apb_psel && apb_refused;
     end
