@@ -61,4 +61,24 @@ The run fails when a row's result differs from its status in the table, when a r
 
 Mutant builds are kept cheap without losing the assertions. Verilator keeps the modules apart (``-fno-inline``), the checkers are read from the worktree rather than the copy, and ``ccache`` compiles only the C++ of the mutated module. The rest comes from the cache filled by the unmutated build. Each mutant is compiled with one job at Verilator's default C++ optimisation, because only one module is recompiled and a model compiled at ``-O0`` simulated about eight times slower.
 
-A row leaves the table only when its line is gone or it does not build, and new draws only add rows. After RTL changes, ``make mutants-refresh`` follows lines that moved, marks rows whose line is gone as removed (kept at the end of the table with the reason, so that ids are never reused) and draws one replacement of the same unit and kind for each. ``make mutants-draw MUTANT_UNITS=tag MUTANT_COUNT=2`` adds rows for changed units. A survivor gets a test that kills it, added to the test module of its unit, or an equivalence argument by ``eqy`` or ``mcy``. At most two rows are waived, each with its reason in the status column.
+The last full ``make mutants`` gave the results below, with m36 run alone after it was drawn. A top-level row took 30 to 50 s to build and run and a ``cpt_tag`` row up to 115 s, and the whole run took 831 s with two workers on a shared machine.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Result
+     - Rows
+   * - killed by the row's test
+     - 23
+   * - proved equivalent by ``eqy`` (m22)
+     - 1
+   * - waived (m02, m16)
+     - 2
+   * - survived, listed with the known issues (m13, m21, m23, m28, m34)
+     - 5
+   * - removed because the synthesis read refuses them (m05, m19, m20, m30)
+     - 4
+
+Of the 31 rows in force, 15 are on control lines and 16 on data lines.
+
+A row leaves the table only when its line is gone or it does not build, and new draws only add rows. After RTL changes, ``make mutants-refresh`` follows a line that moved when its old text occurs once in the file, marks rows whose line is gone as removed (kept in the table with the reason, so that ids are never reused) and draws one replacement of the same unit and kind for each. ``make mutants-draw MUTANT_UNITS=tag MUTANT_COUNT=2`` adds rows for changed units. A survivor gets a test that kills it, added to the test module of its unit, or an equivalence argument by ``eqy`` or ``mcy``. At most two rows are waived, each with its reason in the status column.
