@@ -16,22 +16,28 @@ localparam CPT_RETQ_DEPTH = 16;
 // texel cache
 localparam CPT_GROUPS = 2;
 localparam CPT_TBANKS = 8;
+localparam CPT_TBANK_W = 3;
 localparam CPT_TBANKS_PER_GROUP = 4;
 localparam CPT_SETS = 16;
 localparam CPT_SET_W = 4;
 localparam CPT_WAYS = 4;
 localparam CPT_WAY_W = 2;
+localparam CPT_SETWAY_W = CPT_SET_W + CPT_WAY_W;
+localparam CPT_LINES = CPT_TBANKS * CPT_SETS * CPT_WAYS;
 localparam CPT_DBANKS = 16;
-localparam CPT_DBANKS_PER_GROUP = 8;
-localparam CPT_DROW_W = 8;
+localparam CPT_DBANK_W = 4;
+localparam CPT_DROW_W = CPT_SETWAY_W;
+localparam CPT_DROW_BITS = 256;
 localparam CPT_REF_W = 8;
 localparam CPT_TRACKERS = 96;
 localparam CPT_TRK_W = 7;
 localparam CPT_LINE_ADDR_W = 34;
 localparam CPT_TEXELS = 8;
 localparam CPT_ELEM_W = 128;
-localparam CPT_MAX_PASSES = 4;
+localparam CPT_ECLASS_W = 2;
 localparam CPT_FILLS_PER_CYCLE = 4;
+// line slots of a pass, one per lane and tag bank
+localparam CPT_PASS_LINES = CPT_LANES * CPT_TBANKS;
 
 // axi and apb
 localparam CPT_AXI_ADDR_W = 40;
@@ -40,6 +46,8 @@ localparam CPT_AXI_ID_W = 7;
 localparam CPT_DESC_ID_TEX = 7'd96;
 localparam CPT_DESC_ID_SMP = 7'd97;
 localparam CPT_APB_ADDR_W = 12;
+localparam CPT_PARAM_W = 32;
+localparam CPT_PSETS = 4;
 
 // filter modes
 localparam CPT_FILTER_POINT = 2'd0;

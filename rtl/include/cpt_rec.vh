@@ -139,52 +139,50 @@ localparam SB_BCOL_LSB = SB_REF_LSB + 128;
 localparam SB_W = SB_BCOL_LSB + 128;
 
 // line entry of a pass, per lane and tag bank at (lane * 8 + tbank) * LE_W
+// tbank is {group, bank in group}; the set is the hash of the line's level address
 localparam LE_VALID_BIT = 0;
 localparam LE_ADDR_LSB = 1;
-localparam LE_SET_LSB = LE_ADDR_LSB + 34;
-localparam LE_W = LE_SET_LSB + 4;
+localparam LE_SET_LSB = LE_ADDR_LSB + CPT_LINE_ADDR_W;
+localparam LE_W = LE_SET_LSB + CPT_SET_W;
 
-// bank read entry, per lane and data bank at (lane * 16 + bank) * BE_W
-// the row comes from the line held in tag bank {bank[3], BE_TB} of that lane
-localparam BE_EN_BIT = 0;
-localparam BE_TB_LSB = 1;
-localparam BE_W = 3;
+// texel entry of a pass, per lane and texel at (lane * 8 + texel) * TE_W
+// the element is read from the line that the lane holds in tag bank TE_TB, in the
+// data bank of element-row parity TE_PAR, from 32-bit column TE_COL of its 256-bit row
+localparam TE_EN_BIT = 0;
+localparam TE_TB_LSB = 1;
+localparam TE_TB_W = CPT_TBANK_W;
+localparam TE_PAR_BIT = TE_TB_LSB + TE_TB_W;
+localparam TE_COL_LSB = TE_PAR_BIT + 1;
+localparam TE_COL_W = 3;
+localparam TE_W = TE_COL_LSB + TE_COL_W;
 
-// texel map entry, per lane and texel at (lane * 8 + texel) * TM_W
-localparam TM_EN_BIT = 0;
-localparam TM_BANK_LSB = 1;
-localparam TM_POS_BIT = 5;
-localparam TM_W = 6;
-
-// pass, cpt_addr to cpt_tag
+// pass, cpt_addr to cpt_tag (one pass per probe cycle)
 localparam PS_SLOT_LSB = 0;
-localparam PS_ERR_BIT = PS_SLOT_LSB + 8;
+localparam PS_ERR_BIT = PS_SLOT_LSB + CPT_SLOT_W;
 localparam PS_QFIRST_BIT = PS_ERR_BIT + 1;
-localparam PS_PLAST_BIT = PS_QFIRST_BIT + 1;
-localparam PS_QLAST_BIT = PS_PLAST_BIT + 1;
-localparam PS_LINE_LSB = PS_QLAST_BIT + 1;
-localparam PS_BANK_LSB = PS_LINE_LSB + 32 * LE_W;
-localparam PS_TMAP_LSB = PS_BANK_LSB + 64 * BE_W;
-localparam PS_SB_LSB = PS_TMAP_LSB + 32 * TM_W;
+localparam PS_QLAST_BIT = PS_QFIRST_BIT + 1;
+localparam PS_ECLASS_LSB = PS_QLAST_BIT + 1;
+localparam PS_LINE_LSB = PS_ECLASS_LSB + CPT_ECLASS_W;
+localparam PS_TEX_LSB = PS_LINE_LSB + CPT_PASS_LINES * LE_W;
+localparam PS_SB_LSB = PS_TEX_LSB + CPT_LANES * CPT_TEXELS * TE_W;
 localparam PS_W = PS_SB_LSB + SB_W;
 
 // resolved line entry, per lane and tag bank at (lane * 8 + tbank) * PL_W
 localparam PL_VALID_BIT = 0;
 localparam PL_SET_LSB = 1;
-localparam PL_WAY_LSB = 5;
-localparam PL_W = 7;
+localparam PL_WAY_LSB = PL_SET_LSB + CPT_SET_W;
+localparam PL_W = PL_WAY_LSB + CPT_WAY_W;
 
 // pending pass, cpt_tag to cpt_data (pending queue entry)
+// PD_REL marks the line slots whose reference this pass releases
 localparam PD_SLOT_LSB = 0;
-localparam PD_ERR_BIT = PD_SLOT_LSB + 8;
+localparam PD_ERR_BIT = PD_SLOT_LSB + CPT_SLOT_W;
 localparam PD_QFIRST_BIT = PD_ERR_BIT + 1;
-localparam PD_PLAST_BIT = PD_QFIRST_BIT + 1;
-localparam PD_QLAST_BIT = PD_PLAST_BIT + 1;
+localparam PD_QLAST_BIT = PD_QFIRST_BIT + 1;
 localparam PD_LINE_LSB = PD_QLAST_BIT + 1;
-localparam PD_REL_LSB = PD_LINE_LSB + 32 * PL_W;
-localparam PD_BANK_LSB = PD_REL_LSB + 32;
-localparam PD_TMAP_LSB = PD_BANK_LSB + 64 * BE_W;
-localparam PD_SB_LSB = PD_TMAP_LSB + 32 * TM_W;
+localparam PD_REL_LSB = PD_LINE_LSB + CPT_PASS_LINES * PL_W;
+localparam PD_TEX_LSB = PD_REL_LSB + CPT_PASS_LINES;
+localparam PD_SB_LSB = PD_TEX_LSB + CPT_LANES * CPT_TEXELS * TE_W;
 localparam PD_W = PD_SB_LSB + SB_W;
 
 // assembled probe cycle, cpt_data to cpt_fmt
