@@ -434,13 +434,13 @@ Texel coordinates
 
 Each lane is filtered in its level L and, when the blend fraction is not zero, also in level L + 1. For level L_j (j = 0 or 1) the size is W_j = max(1, W >> L_j) by H_j = max(1, H >> L_j). For the u axis:
 
-1. U = floor(u * 2^32), an exact integer. NaN gives U = 0. Infinities give U = 0 for repeat and mirror, and for clamp to edge +inf gives m = 2^32 and -inf gives m = 0.
-2. The wrapped coordinate m (32 fraction bits) is U mod 2^32 for repeat. For mirror, with f = U mod 2^32 and odd = floor(U / 2^32) mod 2, m is 2^32 - f when odd is set and f otherwise. For clamp to edge m is 0 when U < 0, 2^32 when U >= 2^32, and U otherwise.
-3. t = floor(m * W_j / 2^24) is the position in texels with 8 fraction bits.
-4. Bilinear and trilinear filtering take t' = t - 128, x0 = floor(t' / 256), fx = t' & 255 and x1 = x0 + 1. Point filtering takes x0 = t >> 8 and fx = 0.
-5. A texel index of -1 becomes W_j - 1 under repeat and 0 under mirror and clamp to edge. An index of W_j becomes 0 under repeat and W_j - 1 under mirror and clamp to edge.
+1. U = floor(u * 2^32), an exact integer. NaN gives U = 0. Infinities give U = 0 for repeat and mirror, and for clamp to edge +inf gives m = 2^32 and -inf gives m = 0. For clamp to border U is clamped to [-2^32, 2^33 - 1], so +inf gives 2^33 - 1 and -inf gives -2^32.
+2. The wrapped coordinate m (32 fraction bits) is U mod 2^32 for repeat. For mirror, with f = U mod 2^32 and odd = floor(U / 2^32) mod 2, m is 2^32 - f when odd is set and f otherwise. For clamp to edge m is 0 when U < 0, 2^32 when U >= 2^32, and U otherwise. For clamp to border m is the clamped U and keeps its sign.
+3. t = floor(m * W_j / 2^24) is the position in texels with 8 fraction bits, rounded toward minus infinity.
+4. Bilinear and trilinear filtering take t' = t - 128, x0 = floor(t' / 256), fx = t' & 255 and x1 = x0 + 1. Point filtering takes x0 = floor(t / 256) and fx = 0.
+5. A texel index of -1 becomes W_j - 1 under repeat and 0 under mirror and clamp to edge. An index of W_j becomes 0 under repeat and W_j - 1 under mirror and clamp to edge. Under clamp to border the index is kept.
 
-The v axis gives y0, y1 and fy in the same way with H_j. Clamp to border is reserved for the border colour and, until it is built, behaves as clamp to edge.
+The v axis gives y0, y1 and fy in the same way with H_j and the v wrap mode. A texel whose x is below 0 or at least W_j, or whose y is below 0 or at least H_j, is a border texel. A border texel reads no memory, so it causes no memory access and no fill error. It enters the filter with its own weight and the sampler's border colour in place of a texel. A footprint can therefore be part border and part texture, and a coordinate below -1 or at least 2 on a clamp-to-border axis gives only border texels on that axis. Point filtering reads only texel x0 at row y0, which is a border texel when x0 or y0 lies outside the level.
 
 Weights
 ~~~~~~~
@@ -535,8 +535,45 @@ A reset abandons every request in flight without a response and clears the descr
 Performance
 -----------
 
-A quad that hits in the descriptor and texel caches returns its response 32 + (Nmax - 1) cycles after its request, where Nmax is the largest probe count of its lanes. The count runs from the edge at which the request transfers to the edge at which ``resp_valid`` is first high. Quads issue back to back at one per Nmax cycles. Every point, bilinear and trilinear quad has Nmax = 1.
+A quad that hits in the descriptor and texel caches returns its response 32 + (Nmax - 1) cycles after its request, where Nmax is the largest probe count of its lanes. The count runs from the edge at which the request transfers to the edge at which ``resp_valid`` is first high. Quads issue back to back at one per Nmax cycles. This holds in every filter mode, format and wrap mode, at wrap seams too, because the texel cache serves every probe cycle in one cycle. Every point, bilinear and trilinear quad has Nmax = 1. A quad hits in the texel cache when every line that it looks up is held, with its fill complete, in the tag bank where the placement rules below put it.
 
-A probe cycle needs one cache pass unless a wrap seam puts two of one lane's texels on different lines in one cache bank. This happens on repeat and mirror seams of a texture whose size in cache lines is odd or not a whole number of tiles. Each extra pass adds one cycle to the quad's latency and to its issue interval. The testbench reports pass counts next to every timing figure.
+The block sustains at least 0.9 quads per cycle on the following streaming workload, with no output backpressure and a memory that answers every read after a fixed 160 cycles:
 
-For streaming 1:1 trilinear RGBA8 texturing against a memory with a fixed 160-cycle latency the block sustains at least 0.9 quads per cycle.
+* 1:1 trilinear filtering of an RGBA8 texture with a full mip chain, so each lane reads about one new level 0 texel per pixel;
+* quads walked either in tiles of 8x8 quads, tile after tile, or in scanline order over a screen region at most 512 texels wide.
+
+A wider scanline walk cannot keep a row of level 0 lines resident between the quad rows that use it, so lines are fetched more than once and the AXI read port, not the cache, limits the rate.
+
+Cache placement
+~~~~~~~~~~~~~~~
+
+The placement of lines decides which lookups hit, which lines are fetched, and which quads see a fill error, so it is given here. A texel that is read (non-zero weight, not a border texel) is served from one line, held in one tag bank. The tag banks form two groups of four, and a texel of level L_j uses group L_j mod 2. For the element (ex, ey) of a texel, its line coordinates (lx, ly) and its element row r within the line are:
+
+.. list-table::
+   :header-rows: 1
+
+   * - E
+     - lx
+     - ly
+     - r
+   * - 4
+     - ex >> 2
+     - ey >> 2
+     - ey & 3
+   * - 8
+     - ex >> 2
+     - ey >> 1
+     - ey & 1
+   * - 16
+     - ex >> 1
+     - ey >> 1
+     - ey & 1
+
+Two texels of one lane and level lie on the same line when their (lx, ly) are equal. The placement is chosen per lane and level from the texels that the lane reads in that level:
+
+* Natural placement puts the line of a texel in tag bank 2 * (ly & 1) + (lx & 1) of the group.
+* Corner placement puts the line of texel k in tag bank 2 * k[1] + k[0] of the group, the number of its corner (0 top left, 1 top right, 2 bottom left, 3 bottom right).
+
+Corner placement is used exactly when the read texels of the lane in that level include two texels on different lines with the same natural tag bank, or two texels on one line whose element rows differ and have equal parity (r & 1). Otherwise natural placement is used. Under corner placement a line read by two texels is looked up in both of their tag banks. Within its tag bank the line is in set ((lx >> 1) & 15) ^ (((ly >> 1) & 3) << 2) ^ ((ly >> 3) & 3) ^ L_j ^ (layer & 15), and it matches a lookup only with the same line address (byte address >> 6) and the same element size.
+
+A line can therefore be held in several tag banks at once, and each copy is another line with its own fill. A lookup finds only the copy in the tag bank where its placement puts it, so a corner-placed footprint hits only when the line of each of its corners is held in that corner's tag bank, and a line already held in its natural tag bank is fetched again into a corner's tag bank. A failed fill marks only its own copy: a quad sees the error when one of its read texels is served from that copy, and a quad served from another copy of the same line does not.
