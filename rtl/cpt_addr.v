@@ -29,13 +29,7 @@ module cpt_addr (
   localparam LEVELS = 2;
   localparam FRAC_W = CPT_FRAC_W;
   localparam TEXELS = CPT_LANES * CPT_TEXELS;
-  localparam PASS_W = 2;
-  localparam PASSES_W = 3;
-  localparam LINE_W = CPT_LINE_ADDR_W;
-  localparam SET_W = CPT_SET_W;
-  localparam TBANK_W = 3;
-  localparam BANK_W = 4;
-  localparam ELEM_W = 2;
+  localparam ELEM_W = CPT_ECLASS_W;
   localparam OFFSETS_W = 14 * TC_LOFF_W;
 
   // probe cycle input
@@ -81,7 +75,7 @@ module cpt_addr (
       TC_FMT_W + 1 + SC_CMPF_W + FP_W * CPT_LANES + SC_BORDER_W + ELEM_W + 2;
 
   wire [CARRY_W-1:0] addr_carry_s1 = {
-    addr_pc_s1[PC_SCTX_LSB+SC_PFILT_BIT],
+    addr_pc_s1[PC_SCTX_LSB+SC_PFILT_BIT] && !addr_point_s1,
     addr_elem_s1,
     addr_block_s1,
     addr_pc_s1[PC_SCTX_LSB+SC_BORDER_LSB+:SC_BORDER_W],
@@ -110,6 +104,8 @@ module cpt_addr (
   reg [SC_WRAP_W-1:0] addr_wrap_v_s2;
   reg addr_repeat_u_s3;
   reg addr_repeat_v_s3;
+  reg addr_border_u_s3;
+  reg addr_border_v_s3;
   reg [TC_BASE_W-1:0] addr_base_s2;
 
   always @(posedge clk or negedge rst_n) begin
@@ -134,6 +130,8 @@ module cpt_addr (
     addr_wrap_v_s2 <= addr_wrap_v_s1;
     addr_repeat_u_s3 <= (addr_wrap_u_s2 == CPT_WRAP_REPEAT);
     addr_repeat_v_s3 <= (addr_wrap_v_s2 == CPT_WRAP_REPEAT);
+    addr_border_u_s3 <= (addr_wrap_u_s2 == CPT_WRAP_BORDER);
+    addr_border_v_s3 <= (addr_wrap_v_s2 == CPT_WRAP_BORDER);
     addr_base_s2 <= addr_pc_s1[PC_TCTX_LSB+TC_BASE_LSB+:TC_BASE_W];
   end
 
@@ -163,17 +161,12 @@ module cpt_addr (
   wire [CPT_LANES-1:0] addr_lmask_s4 = addr_carry_s4[CA_LMASK_LSB+:CPT_LANES];
 
   // lanes
-  wire [TEXELS-1:0] addr_en_s4;
-  wire [TEXELS*PASS_W-1:0] addr_pass_s4;
-  wire [TEXELS*LINE_W-1:0] addr_line_s4;
-  wire [TEXELS*SET_W-1:0] addr_set_s4;
-  wire [TEXELS*TBANK_W-1:0] addr_tbank_s4;
-  wire [TEXELS*BANK_W-1:0] addr_bank_s4;
-  wire [TEXELS-1:0] addr_pos_s4;
+  wire [CPT_PASS_LINES*LE_W-1:0] addr_line_s4;
+  wire [TEXELS*TE_W-1:0] addr_tex_s4;
+  wire [TEXELS-1:0] addr_bflag_s4;
   wire [TEXELS*SB_SUB_W-1:0] addr_sub_s4;
   wire [CPT_LANES*LEVELS*FRAC_W-1:0] addr_fx_s4;
   wire [CPT_LANES*LEVELS*FRAC_W-1:0] addr_fy_s4;
-  wire [CPT_LANES*PASSES_W-1:0] addr_passes_s4;
 
   genvar lane;
   generate
@@ -200,39 +193,24 @@ module cpt_addr (
           .point_s3(addr_point_s3),
           .repeat_u_s3(addr_repeat_u_s3),
           .repeat_v_s3(addr_repeat_v_s3),
+          .border_u_s3(addr_border_u_s3),
+          .border_v_s3(addr_border_v_s3),
           .block_s3(addr_block_s3),
           .elem_s4(addr_elem_s4),
           .block_s4(addr_block_s4),
           .active_s4(addr_lmask_s4[lane] && !addr_err_s4),
+          .gauss_s4(addr_carry_s4[CA_PFILT_BIT]),
           .blend_s4(blend != {PC_LFRAC_W{1'b0}}),
           .weight_s4(weight != {PC_PW_W{1'b0}}),
-          .tex_en_s4(addr_en_s4[lane*CPT_TEXELS+:CPT_TEXELS]),
-          .tex_pass_s4(addr_pass_s4[lane*CPT_TEXELS*PASS_W+:CPT_TEXELS*PASS_W]),
-          .tex_line_s4(addr_line_s4[lane*CPT_TEXELS*LINE_W+:CPT_TEXELS*LINE_W]),
-          .tex_set_s4(addr_set_s4[lane*CPT_TEXELS*SET_W+:CPT_TEXELS*SET_W]),
-          .tex_tbank_s4(addr_tbank_s4[lane*CPT_TEXELS*TBANK_W+:CPT_TEXELS*TBANK_W]),
-          .tex_bank_s4(addr_bank_s4[lane*CPT_TEXELS*BANK_W+:CPT_TEXELS*BANK_W]),
-          .tex_pos_s4(addr_pos_s4[lane*CPT_TEXELS+:CPT_TEXELS]),
-          .tex_sub_s4(addr_sub_s4[lane*CPT_TEXELS*SB_SUB_W+:CPT_TEXELS*SB_SUB_W]),
+          .line_s4(addr_line_s4[lane*CPT_TBANKS*LE_W+:CPT_TBANKS*LE_W]),
+          .tex_s4(addr_tex_s4[lane*CPT_TEXELS*TE_W+:CPT_TEXELS*TE_W]),
+          .bflag_s4(addr_bflag_s4[lane*CPT_TEXELS+:CPT_TEXELS]),
+          .sub_s4(addr_sub_s4[lane*CPT_TEXELS*SB_SUB_W+:CPT_TEXELS*SB_SUB_W]),
           .fx_s4(addr_fx_s4[lane*LEVELS*FRAC_W+:LEVELS*FRAC_W]),
-          .fy_s4(addr_fy_s4[lane*LEVELS*FRAC_W+:LEVELS*FRAC_W]),
-          .passes_s4(addr_passes_s4[lane*PASSES_W+:PASSES_W])
+          .fy_s4(addr_fy_s4[lane*LEVELS*FRAC_W+:LEVELS*FRAC_W])
       );
     end
   endgenerate
-
-  // pass count of the busiest lane, at least one
-  reg [PASSES_W-1:0] addr_passes_max_s4;
-  integer l;
-  always @(*) begin
-    addr_passes_max_s4 = {{(PASSES_W - 1) {1'b0}}, 1'b1};
-    for (l = 0; l < CPT_LANES; l = l + 1) begin
-      if (addr_passes_s4[l*PASSES_W+:PASSES_W] > addr_passes_max_s4) begin
-        addr_passes_max_s4 = addr_passes_s4[l*PASSES_W+:PASSES_W];
-      end
-    end
-  end
-  wire [PASS_W-1:0] addr_last_pass_s4 = addr_passes_max_s4[PASS_W-1:0] - 1'b1;
 
   // filter sideband
   wire [SB_W-1:0] addr_sb_s4 = {
@@ -242,7 +220,7 @@ module cpt_addr (
     addr_carry_s4[CA_CMPF_LSB+:SC_CMPF_W],
     addr_carry_s4[CA_CMPEN_BIT],
     addr_carry_s4[CA_FMT_LSB+:TC_FMT_W],
-    {TEXELS{1'b0}},
+    addr_bflag_s4,
     addr_sub_s4,
     addr_carry_s4[CA_PW_LSB+:CPT_LANES*PC_PW_W],
     addr_carry_s4[CA_LFRAC_LSB+:CPT_LANES*PC_LFRAC_W],
@@ -251,29 +229,41 @@ module cpt_addr (
     addr_lmask_s4
   };
 
-  // pass queue and splitter
-  cpt_addr_split u_split (
+  // pass record
+  wire [PS_W-1:0] addr_pass_s4 = {
+    addr_sb_s4,
+    addr_tex_s4,
+    addr_line_s4,
+    addr_elem_s4,
+    addr_carry_s4[CA_LAST_BIT],
+    addr_carry_s4[CA_FIRST_BIT],
+    addr_err_s4,
+    addr_carry_s4[CA_SLOT_LSB+:CPT_SLOT_W]
+  };
+
+  // pass queue, one credit per pass
+  wire addr_pop = ps_valid && ps_ready;
+  // read by the bound checker only
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire addr_queue_full;
+  wire [$clog2(CPT_PQ_DEPTH+3)-1:0] addr_queue_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  cpt_fifo_ram #(
+      .DEPTH(CPT_PQ_DEPTH),
+      .WIDTH(PS_W)
+  ) u_queue (
       .clk(clk),
       .rst_n(rst_n),
       .push(addr_valid_s4),
-      .push_slot(addr_carry_s4[CA_SLOT_LSB+:CPT_SLOT_W]),
-      .push_err(addr_err_s4),
-      .push_first(addr_carry_s4[CA_FIRST_BIT]),
-      .push_last(addr_carry_s4[CA_LAST_BIT]),
-      .push_last_pass(addr_last_pass_s4),
-      .push_wide(addr_elem_s4 == CPT_ELEM_16B),
-      .push_sb(addr_sb_s4),
-      .push_en(addr_en_s4),
-      .push_pass(addr_pass_s4),
-      .push_line(addr_line_s4),
-      .push_set(addr_set_s4),
-      .push_tbank(addr_tbank_s4),
-      .push_bank(addr_bank_s4),
-      .push_pos(addr_pos_s4),
-      .credit(pq_credit),
-      .ps_valid(ps_valid),
-      .ps_data(ps_data),
-      .ps_ready(ps_ready)
+      .push_data(addr_pass_s4),
+      .pop(addr_pop),
+      .out_valid(ps_valid),
+      .out_data(ps_data),
+      .full(addr_queue_full),
+      .count(addr_queue_count)
   );
+
+  assign pq_credit = addr_pop;
 
 endmodule

@@ -5,9 +5,12 @@ module cpt_addr_axis (
     point_s2,
     point_s3,
     repeat_s3,
+    border_s3,
     size_s2,
     low_s3,
     high_s3,
+    low_out_s3,
+    high_out_s3,
     frac_s3
 );
 
@@ -21,16 +24,19 @@ module cpt_addr_axis (
   localparam WRAP_W = 2;
   localparam LEVELS = 2;
   localparam SIZE_W = 15;
+  localparam INDEX_W = SIZE_W + 1;
   localparam COORD_W = 14;
   localparam FRAC_W = CPT_FRAC_W;
   localparam FIX_W = 32;
-  localparam M_W = FIX_W + 1;
-  localparam SHIFT_W = M_W + MANT_W;
+  localparam MAG_W = FIX_W + 1;
+  localparam M_W = FIX_W + 2;
+  localparam SHIFT_W = MAG_W + MANT_W;
   localparam PROD_W = M_W + SIZE_W - 1;
 
   // exponents that bound the exact conversion
   localparam [EXP_W-1:0] EXP_FRAC_ONLY = 8'd94;
   localparam [EXP_W-1:0] EXP_ONE = 8'd127;
+  localparam [EXP_W-1:0] EXP_TWO = 8'd128;
   localparam [EXP_W-1:0] EXP_INT_ONLY = 8'd150;
 
   input clk;
@@ -39,9 +45,12 @@ module cpt_addr_axis (
   input point_s2;
   input point_s3;
   input repeat_s3;
+  input border_s3;
   input [LEVELS*SIZE_W-1:0] size_s2;
   output [LEVELS*COORD_W-1:0] low_s3;
   output [LEVELS*COORD_W-1:0] high_s3;
+  output [LEVELS-1:0] low_out_s3;
+  output [LEVELS-1:0] high_out_s3;
   output [LEVELS*FRAC_W-1:0] frac_s3;
 
   // fp32 fields
@@ -54,11 +63,12 @@ module cpt_addr_axis (
   wire below_one_s1 = (exponent_s1 < EXP_FRAC_ONLY);
   wire in_range_s1 = nonzero_s1 && !below_one_s1 && (exponent_s1 <= EXP_INT_ONLY);
   wire at_least_one_s1 = (exponent_s1 >= EXP_ONE);
+  wire at_least_two_s1 = (exponent_s1 >= EXP_TWO);
 
   // |coord| * 2^32, integer bits 32:0 and a sticky bit for the rest
   wire [5:0] shift_s1 = exponent_s1[5:0] - EXP_FRAC_ONLY[5:0];
   wire [SHIFT_W-1:0] shifted_s1 = {{(SHIFT_W - MANT_W) {1'b0}}, mantissa_s1} << shift_s1;
-  wire [M_W-1:0] magnitude_s1 = in_range_s1 ? shifted_s1[SHIFT_W-1:MANT_W] : {M_W{1'b0}};
+  wire [MAG_W-1:0] magnitude_s1 = in_range_s1 ? shifted_s1[SHIFT_W-1:MANT_W] : {MAG_W{1'b0}};
   wire shifted_out_s1 = (shifted_s1[MANT_W-1:0] != {MANT_W{1'b0}});
   wire sticky_s1 = below_one_s1 ? nonzero_s1 : (in_range_s1 && shifted_out_s1);
   wire [FIX_W-1:0] low_bits_s1 = magnitude_s1[FIX_W-1:0];
@@ -79,7 +89,7 @@ module cpt_addr_axis (
     force_zero_s1 = nan_s1;
     mirror_odd_s1 = 1'b0;
     case (wrap_s1)
-      CPT_WRAP_REPEAT: begin
+      CPT_WRAP_REPEAT, CPT_WRAP_BORDER: begin
         invert_s1 = sign_s1;
         carry_s1  = sign_s1 && !sticky_s1;
       end
@@ -98,21 +108,35 @@ module cpt_addr_axis (
         end
       end
       default: begin
-        // clamp to border behaves as clamp to edge until the border path is built
         force_zero_s1 = nan_s1 || (sign_s1 && nonzero_s1);
         full_s1 = !sign_s1 && at_least_one_s1;
       end
     endcase
   end
 
-  localparam [M_W-1:0] ONE = {1'b1, {FIX_W{1'b0}}};
+  localparam [M_W-1:0] ONE = {2'b01, {FIX_W{1'b0}}};
+  localparam [M_W-1:0] BORDER_TOP = {2'b10, {FIX_W{1'b1}}};
   wire [FIX_W-1:0] selected_s1 = invert_s1 ? ~low_bits_s1 : low_bits_s1;
   wire [FIX_W-1:0] negated_s1 = selected_s1 + {{(FIX_W - 1) {1'b0}}, carry_s1};
-  wire [  M_W-1:0] wrapped_s1 = force_zero_s1 ? {M_W{1'b0}} : full_s1 ? ONE : {1'b0, negated_s1};
+  wire [M_W-1:0] wrapped_s1 = force_zero_s1 ? {M_W{1'b0}} : full_s1 ? ONE : {2'b00, negated_s1};
 
-  reg  [  M_W-1:0] wrapped_s2;
+  // clamp to border keeps the sign, as U + 2^32 in [0, 3 * 2^32)
+  reg [M_W-1:0] border_s1;
+  always @(*) begin
+    if (nan_s1) begin
+      border_s1 = ONE;
+    end else if (!sign_s1) begin
+      border_s1 = at_least_two_s1 ? BORDER_TOP : {odd_bit_s1, !odd_bit_s1, low_bits_s1};
+    end else if (at_least_two_s1 || odd_bit_s1) begin
+      border_s1 = {M_W{1'b0}};
+    end else begin
+      border_s1 = {1'b0, low_zero_s1 && !sticky_s1, negated_s1};
+    end
+  end
+
+  reg [M_W-1:0] wrapped_s2;
   always @(posedge clk) begin
-    wrapped_s2 <= wrapped_s1;
+    wrapped_s2 <= (wrap_s1 == CPT_WRAP_BORDER) ? border_s1 : wrapped_s1;
   end
 
   // texel position per level
@@ -120,7 +144,7 @@ module cpt_addr_axis (
 
   wire [PROD_W-1:0] wrapped_wide_s2 = {{(PROD_W - M_W) {1'b0}}, wrapped_s2};
   reg [LEVELS*SIZE_W-1:0] size_s3;
-  reg [SIZE_W-1:0] index_s3[0:LEVELS-1];
+  reg [INDEX_W-1:0] index_s3[0:LEVELS-1];
   reg [FRAC_W-1:0] fraction_s3[0:LEVELS-1];
 
   genvar j;
@@ -140,20 +164,39 @@ module cpt_addr_axis (
       end
 
       // integer wrap of -1 and size
-      wire [SIZE_W-1:0] size_m1 = size_s3[j*SIZE_W+:SIZE_W] - 1'b1;
-      wire [SIZE_W-1:0] index_m1 = index_s3[j] - 1'b1;
-      wire at_zero = (index_s3[j] == {SIZE_W{1'b0}});
-      wire at_size = (index_s3[j] == size_s3[j*SIZE_W+:SIZE_W]);
-      // a wrapped index is below the size, so bit 14 is always clear
+      wire [INDEX_W-1:0] index = index_s3[j];
+      wire [INDEX_W-1:0] size_wide = {1'b0, size_s3[j*SIZE_W+:SIZE_W]};
+      wire [INDEX_W-1:0] size_m1 = size_wide - 1'b1;
+      wire [INDEX_W-1:0] index_m1 = index - 1'b1;
+      wire at_zero = (index == {INDEX_W{1'b0}});
+      wire at_size = (index == size_wide);
+      // a wrapped index is below the size, so the top bits are always clear
       // verilator lint_off UNUSEDSIGNAL
-      wire [SIZE_W-1:0] high = at_size ? (repeat_s3 ? {SIZE_W{1'b0}} : size_m1) : index_s3[j];
-      wire [SIZE_W-1:0] low = at_zero ? (repeat_s3 ? size_m1 : {SIZE_W{1'b0}}) : index_m1;
+      wire [INDEX_W-1:0] high = at_size ? (repeat_s3 ? {INDEX_W{1'b0}} : size_m1) : index;
+      wire [INDEX_W-1:0] low = at_zero ? (repeat_s3 ? size_m1 : {INDEX_W{1'b0}}) : index_m1;
+
+      // border indices are offset by the size, x1 = index - size and x0 = x1 - 1
+      wire [INDEX_W-1:0] size_twice = {size_s3[j*SIZE_W+:SIZE_W], 1'b0};
+      wire [INDEX_W-1:0] border_high = index - size_wide;
+      wire [INDEX_W-1:0] border_low = border_high - 1'b1;
       // verilator lint_on UNUSEDSIGNAL
+      wire high_inside = (index >= size_wide) && (index < size_twice);
+      wire low_inside = (index > size_wide) && (index <= size_twice);
+      wire high_out = border_s3 && !high_inside;
+      wire low_out = border_s3 && !low_inside;
+
+      // an outside texel takes index 0 so that its address stays inside the level
+      wire [COORD_W-1:0] high_coord = border_s3 ? (high_out ? {COORD_W{1'b0}} : border_high[COORD_W-1:0]) :
+          high[COORD_W-1:0];
+      wire [COORD_W-1:0] low_coord = border_s3 ? (low_out ? {COORD_W{1'b0}} : border_low[COORD_W-1:0]) :
+          low[COORD_W-1:0];
 
       // point sampling reads only x0, and x1 repeats it so every texel stays inside the level
-      assign high_s3[j*COORD_W+:COORD_W] = high[COORD_W-1:0];
-      assign low_s3[j*COORD_W+:COORD_W]  = point_s3 ? high[COORD_W-1:0] : low[COORD_W-1:0];
-      assign frac_s3[j*FRAC_W+:FRAC_W]   = fraction_s3[j];
+      assign high_s3[j*COORD_W+:COORD_W] = high_coord;
+      assign low_s3[j*COORD_W+:COORD_W] = point_s3 ? high_coord : low_coord;
+      assign high_out_s3[j] = high_out;
+      assign low_out_s3[j] = point_s3 ? high_out : low_out;
+      assign frac_s3[j*FRAC_W+:FRAC_W] = fraction_s3[j];
     end
   endgenerate
 

@@ -12,9 +12,10 @@ module cpt_data (
     rel_setway,
     // fill write
     fw_valid,
-    fw_group,
-    fw_half,
-    fw_row,
+    fw_tbank,
+    fw_setway,
+    fw_beat,
+    fw_eclass,
     fw_data,
     // to cpt_fmt
     tx_valid,
@@ -22,8 +23,10 @@ module cpt_data (
     ret_credit
 );
 
+  // verilator lint_off UNUSEDPARAM
   `include "cpt_defs.vh"
   `include "cpt_rec.vh"
+  // verilator lint_on UNUSEDPARAM
 
   input clk;
   input rst_n;
@@ -31,33 +34,36 @@ module cpt_data (
   input pd_valid;
   input [PD_W-1:0] pd_data;
   output pd_credit;
-  input [511:0] line_pend;
-  input [511:0] line_err;
+  input [CPT_LINES-1:0] line_pend;
+  input [CPT_LINES-1:0] line_err;
   // reference release
-  output [31:0] rel_valid;
-  output [191:0] rel_setway;
+  output [CPT_PASS_LINES-1:0] rel_valid;
+  output [CPT_PASS_LINES*CPT_SETWAY_W-1:0] rel_setway;
   // fill write
   input fw_valid;
-  input fw_group;
-  input fw_half;
-  input [7:0] fw_row;
-  input [255:0] fw_data;
+  input [CPT_TBANK_W-1:0] fw_tbank;
+  input [CPT_SETWAY_W-1:0] fw_setway;
+  input fw_beat;
+  input [CPT_ECLASS_W-1:0] fw_eclass;
+  input [CPT_AXI_DATA_W-1:0] fw_data;
   // to cpt_fmt
   output tx_valid;
   output [TX_W-1:0] tx_data;
   input ret_credit;
 
-  localparam LINES = CPT_LANES * CPT_TBANKS;
-  localparam READS = CPT_LANES * CPT_DBANKS;
+  localparam LINES = CPT_PASS_LINES;
   localparam TEXELS = CPT_LANES * CPT_TEXELS;
-  localparam WORD_W = 64;
-  localparam LANE_WORDS_W = CPT_DBANKS * WORD_W;
-  localparam SETWAY_W = CPT_SET_W + CPT_WAY_W;
-  localparam TB_W = 2;
-  localparam BANK_W = 4;
+  localparam SETWAY_W = CPT_SETWAY_W;
+  localparam ROW_W = CPT_DROW_BITS;
+  localparam ROWS = CPT_SETS * CPT_WAYS;
+  localparam PARITIES = 2;
+  localparam COLUMN_W = 64;
+  localparam COLUMNS = ROW_W / COLUMN_W;
+  localparam WORD_W = 32;
+  localparam HALF_W = ROW_W / 2;
+  localparam LANE_ROWS = CPT_TBANKS * PARITIES;
+  localparam LANE_ROWS_W = LANE_ROWS * ROW_W;
   localparam LINES_PER_TBANK = CPT_SETS * CPT_WAYS;
-  localparam ROWS = 256;
-  localparam CLASS_W = 2;
   localparam COUNT_W = $clog2(CPT_PEND_DEPTH + 3);
   localparam CREDIT_W = $clog2(CPT_RETQ_DEPTH + 1);
 
@@ -93,7 +99,7 @@ module cpt_data (
 
   genvar lane;
   genvar tbank;
-  genvar bank;
+  genvar parity;
   genvar texel;
   generate
     for (lane = 0; lane < CPT_LANES; lane = lane + 1) begin : g_line_lane
@@ -145,7 +151,7 @@ module cpt_data (
 
   // element class
   wire [TC_FMT_W-1:0] data_fmt_s0 = data_head_s0[PD_SB_LSB+SB_FMT_LSB+:TC_FMT_W];
-  reg  [ CLASS_W-1:0] data_class_s0;
+  reg  [CPT_ECLASS_W-1:0] data_class_s0;
 
   always @(*) begin
     case (data_fmt_s0)
@@ -159,12 +165,11 @@ module cpt_data (
   reg data_valid_s1_q;
   reg [CPT_SLOT_W-1:0] data_slot_s1_q;
   reg data_err_s1_q;
-  reg data_plast_s1_q;
   reg data_qlast_s1_q;
-  reg [CLASS_W-1:0] data_class_s1_q;
+  reg [CPT_ECLASS_W-1:0] data_class_s1_q;
   reg [LINES-1:0] data_rel_s1_q;
   reg [LINES*SETWAY_W-1:0] data_line_setway_s1_q;
-  reg [TEXELS*TM_W-1:0] data_tmap_s1_q;
+  reg [TEXELS*TE_W-1:0] data_tex_s1_q;
   reg [SB_W-1:0] data_sb_s1_q;
 
   always @(posedge clk or negedge rst_n) begin
@@ -178,117 +183,111 @@ module cpt_data (
   always @(posedge clk) begin
     data_slot_s1_q <= data_head_s0[PD_SLOT_LSB+:CPT_SLOT_W];
     data_err_s1_q <= data_err_s0;
-    data_plast_s1_q <= data_head_s0[PD_PLAST_BIT];
     data_qlast_s1_q <= data_head_s0[PD_QLAST_BIT];
     data_class_s1_q <= data_class_s0;
     data_rel_s1_q <= data_head_s0[PD_REL_LSB+:LINES];
     data_line_setway_s1_q <= data_line_setway_s0;
-    data_tmap_s1_q <= data_head_s0[PD_TMAP_LSB+:TEXELS*TM_W];
+    data_tex_s1_q <= data_head_s0[PD_TEX_LSB+:TEXELS*TE_W];
     data_sb_s1_q <= data_head_s0[PD_SB_LSB+:SB_W];
   end
 
-  // bank copies, one per lane
-  wire [READS*WORD_W-1:0] data_word_s1;
+  // fill write, by 64-bit column; a 4-byte beat carries one row of each parity
+  wire data_fw_wide = (fw_eclass != CPT_ELEM_4B);
+  wire [ROW_W-1:0] data_fw_even = data_fw_wide ? fw_data : {2{fw_data[HALF_W-1:0]}};
+  wire [ROW_W-1:0] data_fw_odd = data_fw_wide ? fw_data : {2{fw_data[ROW_W-1:HALF_W]}};
+  wire [COLUMNS/2-1:0] data_fw_half_cols = {(COLUMNS / 2) {1'b1}};
+  wire [COLUMNS-1:0] data_fw_narrow_cols = fw_beat ? {data_fw_half_cols, {(COLUMNS / 2) {1'b0}}} :
+      {{(COLUMNS / 2) {1'b0}}, data_fw_half_cols};
+  wire [COLUMNS-1:0] data_fw_even_cols = data_fw_wide ? {COLUMNS{~fw_beat}} : data_fw_narrow_cols;
+  wire [COLUMNS-1:0] data_fw_odd_cols = data_fw_wide ? {COLUMNS{fw_beat}} : data_fw_narrow_cols;
+
+  // data banks: tag bank by row parity, one read copy per lane
+  wire [CPT_LANES*LANE_ROWS_W-1:0] data_row_s1;
 
   generate
     for (lane = 0; lane < CPT_LANES; lane = lane + 1) begin : g_copy_lane
-      for (bank = 0; bank < CPT_DBANKS; bank = bank + 1) begin : g_copy
-        localparam READ = lane * CPT_DBANKS + bank;
-        localparam GROUP = bank / CPT_DBANKS_PER_GROUP;
-        localparam HALF = (bank / CPT_FILLS_PER_CYCLE) % 2;
-        localparam FIRST_LINE = lane * CPT_TBANKS + GROUP * CPT_TBANKS_PER_GROUP;
-        wire [BE_W-1:0] entry = data_head_s0[PD_BANK_LSB+READ*BE_W+:BE_W];
-        wire [TB_W-1:0] entry_tb = entry[BE_TB_LSB+:TB_W];
-        wire [CPT_TBANKS_PER_GROUP*SETWAY_W-1:0] group_setway =
-            data_line_setway_s0[FIRST_LINE*SETWAY_W+:CPT_TBANKS_PER_GROUP*SETWAY_W];
-        wire [SETWAY_W-1:0] setway = group_setway[entry_tb*SETWAY_W+:SETWAY_W];
-        wire read_en = data_issue_s0 & entry[BE_EN_BIT];
-        wire write_en = fw_valid & (fw_group == GROUP[0]) & (fw_half == HALF[0]);
+      for (tbank = 0; tbank < CPT_TBANKS; tbank = tbank + 1) begin : g_copy_tbank
+        for (parity = 0; parity < PARITIES; parity = parity + 1) begin : g_copy
+          localparam BANK = tbank * PARITIES + parity;
+          localparam LINE = lane * CPT_TBANKS + tbank;
+          localparam [TE_TB_W-1:0] TB = tbank;
+          wire [SETWAY_W-1:0] setway = data_line_setway_s0[LINE*SETWAY_W+:SETWAY_W];
+          reg used;
+          integer t;
+          always @(*) begin
+            used = 1'b0;
+            for (t = 0; t < CPT_TEXELS; t = t + 1) begin
+              if (data_head_s0[PD_TEX_LSB+(lane*CPT_TEXELS+t)*TE_W+TE_EN_BIT] &&
+                  (data_head_s0[PD_TEX_LSB+(lane*CPT_TEXELS+t)*TE_W+TE_TB_LSB+:TE_TB_W] == TB) &&
+                  (data_head_s0[PD_TEX_LSB+(lane*CPT_TEXELS+t)*TE_W+TE_PAR_BIT] == parity[0])) begin
+                used = 1'b1;
+              end
+            end
+          end
+          wire read_en = data_issue_s0 & used;
+          wire write_bank = fw_valid & (fw_tbank == TB);
+          wire [COLUMNS-1:0] write_cols = (parity == 0) ? data_fw_even_cols : data_fw_odd_cols;
 
-        cpt_ram_1r1w #(
-            .DEPTH(ROWS),
-            .WIDTH(WORD_W)
-        ) u_copy (
-            .clk(clk),
-            .rd_en(read_en),
-            .rd_addr({entry_tb, setway}),
-            .rd_data(data_word_s1[READ*WORD_W+:WORD_W]),
-            .wr_en(write_en),
-            .wr_addr(fw_row),
-            .wr_data(fw_data[(bank%CPT_FILLS_PER_CYCLE)*WORD_W+:WORD_W])
-        );
+          cpt_ram_1r1w #(
+              .DEPTH(ROWS),
+              .WIDTH(ROW_W),
+              .COLUMN_W(COLUMN_W)
+          ) u_copy (
+              .clk(clk),
+              .rd_en(read_en),
+              .rd_addr(setway),
+              .rd_data(data_row_s1[lane*LANE_ROWS_W+BANK*ROW_W+:ROW_W]),
+              .wr_en(write_cols & {COLUMNS{write_bank}}),
+              .wr_addr(fw_setway),
+              .wr_data((parity == 0) ? data_fw_even : data_fw_odd)
+          );
+        end
       end
     end
   endgenerate
 
-  // texel extraction and assembly
-  reg [TEXELS-1:0] data_tvalid_q;
-  reg data_err_q;
-  wire [TEXELS-1:0] data_tmap_en_s1;
+  // texel select: row by tag bank and parity, element from the 32-bit column
+  wire [TEXELS-1:0] data_tvalid_s1;
   wire [TEXELS*CPT_ELEM_W-1:0] data_texels_s1;
 
   generate
     for (lane = 0; lane < CPT_LANES; lane = lane + 1) begin : g_texel_lane
-      wire [LANE_WORDS_W-1:0] words = data_word_s1[lane*LANE_WORDS_W+:LANE_WORDS_W];
-
-      // rotated by one word, so the same select picks bank + 1
-      wire [LANE_WORDS_W-1:0] words_next = {words[WORD_W-1:0], words[LANE_WORDS_W-1:WORD_W]};
+      wire [LANE_ROWS_W-1:0] rows = data_row_s1[lane*LANE_ROWS_W+:LANE_ROWS_W];
 
       for (texel = 0; texel < CPT_TEXELS; texel = texel + 1) begin : g_texel
         localparam TEXEL = lane * CPT_TEXELS + texel;
-        wire [TM_W-1:0] entry = data_tmap_s1_q[TEXEL*TM_W+:TM_W];
-        wire [BANK_W-1:0] entry_bank = entry[TM_BANK_LSB+:BANK_W];
-        wire [WORD_W-1:0] word_low = words[entry_bank*WORD_W+:WORD_W];
-        wire [WORD_W-1:0] word_high = words_next[entry_bank*WORD_W+:WORD_W];
-        wire [WORD_W/2-1:0] word_half = entry[TM_POS_BIT] ? word_low[WORD_W-1:WORD_W/2] :
-            word_low[WORD_W/2-1:0];
+        wire [TE_W-1:0] entry = data_tex_s1_q[TEXEL*TE_W+:TE_W];
+        wire [TE_TB_W-1:0] entry_tb = entry[TE_TB_LSB+:TE_TB_W];
+        wire [TE_COL_W-1:0] entry_col = entry[TE_COL_LSB+:TE_COL_W];
+        wire [ROW_W-1:0] row = rows[{entry_tb, entry[TE_PAR_BIT]}*ROW_W+:ROW_W];
+        // 64- and 128-bit elements start at even and quad columns, so their upper words
+        // select among fewer columns
+        wire [WORD_W-1:0] word0 = row[entry_col*WORD_W+:WORD_W];
+        wire [WORD_W-1:0] word1 = row[{entry_col[2:1], 1'b1}*WORD_W+:WORD_W];
+        wire [2*WORD_W-1:0] words23 = row[{entry_col[2], 2'b10}*WORD_W+:2*WORD_W];
         reg [CPT_ELEM_W-1:0] element;
-        reg [CPT_ELEM_W-1:0] data_asm_q;
 
         always @(*) begin
           case (data_class_s1_q)
-            CPT_ELEM_16B: element = {word_high, word_low};
-            CPT_ELEM_8B: element = {{(CPT_ELEM_W - WORD_W) {1'b0}}, word_low};
-            default: element = {{(CPT_ELEM_W - WORD_W / 2) {1'b0}}, word_half};
+            CPT_ELEM_16B: element = {words23, word1, word0};
+            CPT_ELEM_8B: element = {{(CPT_ELEM_W - 2 * WORD_W) {1'b0}}, word1, word0};
+            default: element = {{(CPT_ELEM_W - WORD_W) {1'b0}}, word0};
           endcase
         end
 
-        always @(posedge clk) begin
-          if (data_valid_s1_q && entry[TM_EN_BIT] && !data_plast_s1_q) begin
-            data_asm_q <= element;
-          end
-        end
-
-        assign data_tmap_en_s1[TEXEL] = entry[TM_EN_BIT];
+        assign data_tvalid_s1[TEXEL] = entry[TE_EN_BIT];
         assign data_texels_s1[TEXEL*CPT_ELEM_W+:CPT_ELEM_W] =
-            entry[TM_EN_BIT] ? element :
-            data_tvalid_q[TEXEL] ? data_asm_q : {CPT_ELEM_W{1'b0}};
+            entry[TE_EN_BIT] ? element : {CPT_ELEM_W{1'b0}};
       end
     end
   endgenerate
 
-  // probe cycle state
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      data_tvalid_q <= {TEXELS{1'b0}};
-      data_err_q <= 1'b0;
-    end else if (data_valid_s1_q) begin
-      if (data_plast_s1_q) begin
-        data_tvalid_q <= {TEXELS{1'b0}};
-        data_err_q <= 1'b0;
-      end else begin
-        data_tvalid_q <= data_tvalid_q | data_tmap_en_s1;
-        data_err_q <= data_err_q | data_err_s1_q;
-      end
-    end
-  end
-
   // output record
-  assign tx_valid = data_valid_s1_q & data_plast_s1_q;
+  assign tx_valid = data_valid_s1_q;
   assign tx_data[TX_SLOT_LSB+:CPT_SLOT_W] = data_slot_s1_q;
-  assign tx_data[TX_ERR_BIT] = data_err_q | data_err_s1_q;
+  assign tx_data[TX_ERR_BIT] = data_err_s1_q;
   assign tx_data[TX_QLAST_BIT] = data_qlast_s1_q;
-  assign tx_data[TX_TVALID_LSB+:TEXELS] = data_tvalid_q | data_tmap_en_s1;
+  assign tx_data[TX_TVALID_LSB+:TEXELS] = data_tvalid_s1;
   assign tx_data[TX_DATA_LSB+:TEXELS*CPT_ELEM_W] = data_texels_s1;
   assign tx_data[TX_SB_LSB+:SB_W] = data_sb_s1_q;
 

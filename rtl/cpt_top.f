@@ -14,7 +14,6 @@ ${CPT_ROOT}/rtl/cpt_probe_weight.v
 ${CPT_ROOT}/rtl/cpt_probe.v
 ${CPT_ROOT}/rtl/cpt_addr_axis.v
 ${CPT_ROOT}/rtl/cpt_addr_lane.v
-${CPT_ROOT}/rtl/cpt_addr_split.v
 ${CPT_ROOT}/rtl/cpt_addr.v
 ${CPT_ROOT}/rtl/cpt_tag_bank.v
 ${CPT_ROOT}/rtl/cpt_tag_fill.v

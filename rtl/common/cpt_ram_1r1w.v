@@ -1,12 +1,13 @@
 module cpt_ram_1r1w #(
     parameter DEPTH = 128,
-    parameter WIDTH = 64
+    parameter WIDTH = 64,
+    parameter COLUMN_W = WIDTH
 ) (
     input clk,
     input rd_en,
     input [$clog2(DEPTH)-1:0] rd_addr,
     output [WIDTH-1:0] rd_data,
-    input wr_en,
+    input [WIDTH/COLUMN_W-1:0] wr_en,
     input [$clog2(DEPTH)-1:0] wr_addr,
     input [WIDTH-1:0] wr_data
 );
@@ -22,6 +23,20 @@ module cpt_ram_1r1w #(
   localparam PAD_W = COLS * MACRO_WIDTH;
 
   wire [PAD_W-1:0] wr_data_pad = {{(PAD_W - WIDTH) {1'b0}}, wr_data};
+  wire wr_any = |wr_en;
+
+  // column enables become the macro bit mask
+  wire [PAD_W-1:0] wr_mask_pad;
+  genvar m;
+  generate
+    for (m = 0; m < PAD_W; m = m + 1) begin : g_mask
+      if (m < WIDTH) begin : g_used
+        assign wr_mask_pad[m] = wr_en[m/COLUMN_W];
+      end else begin : g_pad
+        assign wr_mask_pad[m] = 1'b1;
+      end
+    end
+  endgenerate
   wire [MACRO_AW-1:0] rd_addr_low;
   wire [MACRO_AW-1:0] wr_addr_low;
   wire [ROW_W-1:0] rd_row;
@@ -62,7 +77,7 @@ module cpt_ram_1r1w #(
   generate
     for (r = 0; r < ROWS; r = r + 1) begin : g_row
       wire row_rd_en = rd_en && (rd_row == r);
-      wire row_wr_en = wr_en && (wr_row == r);
+      wire row_wr_en = wr_any && (wr_row == r);
       for (c = 0; c < COLS; c = c + 1) begin : g_col
         if (MACRO_DEPTH == 32) begin : g_m32
           fakeregfile_32x46 u_macro (
@@ -73,7 +88,7 @@ module cpt_ram_1r1w #(
               .raddr_in(rd_addr_low),
               .waddr_in(wr_addr_low),
               .wdata_in(wr_data_pad[c*MACRO_WIDTH+:MACRO_WIDTH]),
-              .wmask_in({MACRO_WIDTH{1'b1}}),
+              .wmask_in(wr_mask_pad[c*MACRO_WIDTH+:MACRO_WIDTH]),
               .rdata_out(row_data[r*PAD_W+c*MACRO_WIDTH+:MACRO_WIDTH])
           );
         end else if (MACRO_DEPTH == 64) begin : g_m64
@@ -85,7 +100,7 @@ module cpt_ram_1r1w #(
               .raddr_in(rd_addr_low),
               .waddr_in(wr_addr_low),
               .wdata_in(wr_data_pad[c*MACRO_WIDTH+:MACRO_WIDTH]),
-              .wmask_in({MACRO_WIDTH{1'b1}}),
+              .wmask_in(wr_mask_pad[c*MACRO_WIDTH+:MACRO_WIDTH]),
               .rdata_out(row_data[r*PAD_W+c*MACRO_WIDTH+:MACRO_WIDTH])
           );
         end else begin : g_m128
@@ -97,7 +112,7 @@ module cpt_ram_1r1w #(
               .raddr_in(rd_addr_low),
               .waddr_in(wr_addr_low),
               .wdata_in(wr_data_pad[c*MACRO_WIDTH+:MACRO_WIDTH]),
-              .wmask_in({MACRO_WIDTH{1'b1}}),
+              .wmask_in(wr_mask_pad[c*MACRO_WIDTH+:MACRO_WIDTH]),
               .rdata_out(row_data[r*PAD_W+c*MACRO_WIDTH+:MACRO_WIDTH])
           );
         end
