@@ -28,9 +28,10 @@ module cpt_tag (
     fb_last,
     // data bank write
     fw_valid,
-    fw_group,
-    fw_half,
-    fw_row,
+    fw_tbank,
+    fw_setway,
+    fw_beat,
+    fw_eclass,
     fw_data,
     // control
     inv_texel,
@@ -42,13 +43,12 @@ module cpt_tag (
   `include "cpt_rec.vh"
   // verilator lint_on UNUSEDPARAM
 
-  localparam ENTRIES = CPT_LANES * CPT_TBANKS;
+  localparam ENTRIES = CPT_PASS_LINES;
   localparam LANE_W = 2;
-  localparam TB_W = 3;
-  localparam SETWAY_W = CPT_SET_W + CPT_WAY_W;
-  localparam ROW_W = TB_W + SETWAY_W;
+  localparam ROW_W = CPT_TBANK_W + CPT_SETWAY_W;
   localparam LINES_PER_TB = CPT_SETS * CPT_WAYS;
-  localparam POOLS = CPT_FILLS_PER_CYCLE;
+  localparam SLOTS = CPT_FILLS_PER_CYCLE;
+  localparam RANK_W = CPT_TBANK_W + 1;
   localparam CREDIT_W = 8;
   localparam [CREDIT_W-1:0] CREDITS = CPT_PEND_DEPTH;
 
@@ -63,28 +63,29 @@ module cpt_tag (
   output [PD_W-1:0] pd_data;
   input pd_credit;
   // line state seen by the pending queue head, index (tbank * 16 + set) * 4 + way
-  output [511:0] line_pend;
-  output [511:0] line_err;
+  output [CPT_LINES-1:0] line_pend;
+  output [CPT_LINES-1:0] line_err;
   // reference release, per lane and tag bank at lane * 8 + tbank
-  input [31:0] rel_valid;
-  input [191:0] rel_setway;
+  input [CPT_PASS_LINES-1:0] rel_valid;
+  input [CPT_PASS_LINES*CPT_SETWAY_W-1:0] rel_setway;
   // fill requests
   output fr_valid;
   input fr_ready;
-  output [6:0] fr_id;
-  output [33:0] fr_line;
+  output [CPT_TRK_W-1:0] fr_id;
+  output [CPT_LINE_ADDR_W-1:0] fr_line;
   // fill beats
   input fb_valid;
-  input [6:0] fb_id;
-  input [255:0] fb_data;
+  input [CPT_AXI_ID_W-1:0] fb_id;
+  input [CPT_AXI_DATA_W-1:0] fb_data;
   input fb_err;
   input fb_last;
   // data bank write
   output fw_valid;
-  output fw_group;
-  output fw_half;
-  output [7:0] fw_row;
-  output [255:0] fw_data;
+  output [CPT_TBANK_W-1:0] fw_tbank;
+  output [CPT_SETWAY_W-1:0] fw_setway;
+  output fw_beat;
+  output [CPT_ECLASS_W-1:0] fw_eclass;
+  output [CPT_AXI_DATA_W-1:0] fw_data;
   // control
   input inv_texel;
   output err_fill;
@@ -128,11 +129,16 @@ module cpt_tag (
     end
   end
 
-  // two-entry input buffer, the second entry fills only while the head waits
-  reg [PS_W-1:0] tag_buf_pass_q[0:1];
-  reg [ENTRIES-1:0] tag_buf_own_q[0:1];
-  reg [ENTRIES*LANE_W-1:0] tag_buf_olane_q[0:1];
-  reg [ENTRIES*CPT_SETS-1:0] tag_buf_set_oh_q[0:1];
+  // two-entry input buffer as two registers, so it stays in flops; the second
+  // entry fills only while the head waits
+  reg [PS_W-1:0] tag_buf0_pass_q;
+  reg [ENTRIES-1:0] tag_buf0_own_q;
+  reg [ENTRIES*LANE_W-1:0] tag_buf0_olane_q;
+  reg [ENTRIES*CPT_SETS-1:0] tag_buf0_set_oh_q;
+  reg [PS_W-1:0] tag_buf1_pass_q;
+  reg [ENTRIES-1:0] tag_buf1_own_q;
+  reg [ENTRIES*LANE_W-1:0] tag_buf1_olane_q;
+  reg [ENTRIES*CPT_SETS-1:0] tag_buf1_set_oh_q;
   reg tag_buf_wr_q;
   reg tag_buf_rd_q;
   reg [1:0] tag_buf_count_q;
@@ -141,21 +147,28 @@ module cpt_tag (
   wire tag_accept_s0 = ps_valid & tag_ps_ready_q;
 
   always @(posedge clk) begin
-    if (tag_accept_s0) begin
-      tag_buf_pass_q[tag_buf_wr_q] <= ps_data;
-      tag_buf_own_q[tag_buf_wr_q] <= tag_own_s0;
-      tag_buf_olane_q[tag_buf_wr_q] <= tag_olane_s0;
-      tag_buf_set_oh_q[tag_buf_wr_q] <= tag_set_oh_s0;
+    if (tag_accept_s0 & ~tag_buf_wr_q) begin
+      tag_buf0_pass_q <= ps_data;
+      tag_buf0_own_q <= tag_own_s0;
+      tag_buf0_olane_q <= tag_olane_s0;
+      tag_buf0_set_oh_q <= tag_set_oh_s0;
+    end
+    if (tag_accept_s0 & tag_buf_wr_q) begin
+      tag_buf1_pass_q <= ps_data;
+      tag_buf1_own_q <= tag_own_s0;
+      tag_buf1_olane_q <= tag_olane_s0;
+      tag_buf1_set_oh_q <= tag_set_oh_s0;
     end
   end
 
   // head pass
-  wire [PS_W-1:0] tag_pass_s1 = tag_buf_pass_q[tag_buf_rd_q];
-  wire [ENTRIES-1:0] tag_own_raw_s1 = tag_buf_own_q[tag_buf_rd_q];
-  wire [ENTRIES*LANE_W-1:0] tag_olane_s1 = tag_buf_olane_q[tag_buf_rd_q];
-  wire [ENTRIES*CPT_SETS-1:0] tag_set_oh_s1 = tag_buf_set_oh_q[tag_buf_rd_q];
+  wire [PS_W-1:0] tag_pass_s1 = tag_buf_rd_q ? tag_buf1_pass_q : tag_buf0_pass_q;
+  wire [ENTRIES-1:0] tag_own_raw_s1 = tag_buf_rd_q ? tag_buf1_own_q : tag_buf0_own_q;
+  wire [ENTRIES*LANE_W-1:0] tag_olane_s1 = tag_buf_rd_q ? tag_buf1_olane_q : tag_buf0_olane_q;
+  wire [ENTRIES*CPT_SETS-1:0] tag_set_oh_s1 = tag_buf_rd_q ? tag_buf1_set_oh_q : tag_buf0_set_oh_q;
   wire tag_head_s1 = tag_buf_count_q != 2'd0;
   wire tag_err_s1 = tag_pass_s1[PS_ERR_BIT];
+  wire [CPT_ECLASS_W-1:0] tag_eclass_s1 = tag_pass_s1[PS_ECLASS_LSB+:CPT_ECLASS_W];
   wire [ENTRIES-1:0] tag_own_s1 = tag_own_raw_s1 & {ENTRIES{tag_head_s1}};
 
   reg [ENTRIES-1:0] tag_line_valid_s1;
@@ -183,6 +196,8 @@ module cpt_tag (
   wire [ENTRIES-1:0] tag_vic_ok_s1;
   wire [ENTRIES*CPT_WAY_W-1:0] tag_vic_way_s1;
   reg [ENTRIES-1:0] tag_grant_s1;
+  reg [CPT_TBANKS-1:0] tag_bank_al_s1;
+  reg [CPT_TBANKS*LANE_W-1:0] tag_cand_lane_s1;
   wire tag_cmp_valid;
   wire [ROW_W-1:0] tag_cmp_row;
   wire tag_cmp_err;
@@ -199,10 +214,8 @@ module cpt_tag (
       wire [CPT_LANES*CPT_WAY_W-1:0] tb_hit_way;
       wire [CPT_LANES-1:0] tb_vic_ok;
       wire [CPT_LANES*CPT_WAY_W-1:0] tb_vic_way;
-      wire [CPT_LANES-1:0] tb_grant;
       wire [CPT_LANES-1:0] tb_rel_valid;
-      wire [CPT_LANES*SETWAY_W-1:0] tb_rel_setway;
-      wire [LANE_W-1:0] tb_al_lane;
+      wire [CPT_LANES*CPT_SETWAY_W-1:0] tb_rel_setway;
 
       for (gl = 0; gl < CPT_LANES; gl = gl + 1) begin : gen_lane
         localparam integer E = gl * CPT_TBANKS + gt;
@@ -215,12 +228,10 @@ module cpt_tag (
         assign tag_hit_way_s1[E*CPT_WAY_W+:CPT_WAY_W] = tb_hit_way[gl*CPT_WAY_W+:CPT_WAY_W];
         assign tag_vic_ok_s1[E] = tb_vic_ok[gl];
         assign tag_vic_way_s1[E*CPT_WAY_W+:CPT_WAY_W] = tb_vic_way[gl*CPT_WAY_W+:CPT_WAY_W];
-        assign tb_grant[gl] = tag_grant_s1[E];
         assign tb_rel_valid[gl] = rel_valid[E];
-        assign tb_rel_setway[gl*SETWAY_W+:SETWAY_W] = rel_setway[E*SETWAY_W+:SETWAY_W];
+        assign tb_rel_setway[gl*CPT_SETWAY_W+:CPT_SETWAY_W] =
+            rel_setway[E*CPT_SETWAY_W+:CPT_SETWAY_W];
       end
-
-      assign tb_al_lane = {tb_grant[3] | tb_grant[2], tb_grant[3] | tb_grant[1]};
 
       cpt_tag_bank u_bank (
           .clk(clk),
@@ -229,15 +240,16 @@ module cpt_tag (
           .lk_addr(tb_lk_addr),
           .lk_set(tb_lk_set),
           .lk_set_oh(tb_lk_set_oh),
+          .lk_eclass(tag_eclass_s1),
           .lk_hit(tb_hit),
           .lk_hit_way(tb_hit_way),
           .lk_vic_ok(tb_vic_ok),
           .lk_vic_way(tb_vic_way),
-          .al_valid(|tb_grant),
-          .al_lane(tb_al_lane),
+          .al_valid(tag_bank_al_s1[gt]),
+          .al_lane(tag_cand_lane_s1[gt*LANE_W+:LANE_W]),
           .inv_texel(inv_texel),
-          .cmp_valid(tag_cmp_valid & (tag_cmp_row[ROW_W-1:SETWAY_W] == gt)),
-          .cmp_setway(tag_cmp_row[SETWAY_W-1:0]),
+          .cmp_valid(tag_cmp_valid & (tag_cmp_row[ROW_W-1:CPT_SETWAY_W] == gt)),
+          .cmp_setway(tag_cmp_row[CPT_SETWAY_W-1:0]),
           .cmp_err(tag_cmp_err),
           .rel_valid(tb_rel_valid),
           .rel_setway(tb_rel_setway),
@@ -247,42 +259,59 @@ module cpt_tag (
     end
   endgenerate
 
-  // allocation: slot k serves tag banks k and k + 4, one miss per cycle,
-  // lowest lane first and the even level group before the odd one
-  wire [POOLS-1:0] tag_pool_free;
+  // allocation: each tag bank offers its lowest-lane miss that has a victim, and
+  // the first four offering tag banks in tag bank order take the four lowest free
+  // trackers, the k-th offer the k-th tracker
+  wire [SLOTS-1:0] tag_trk_free;
   wire [ENTRIES-1:0] tag_need_s1 = tag_lookup_s1 & ~tag_hit_s1 & tag_vic_ok_s1;
-  reg [POOLS-1:0] tag_slot_found_s1;
-  reg [POOLS*LANE_W-1:0] tag_slot_lane_s1;
-  reg [POOLS-1:0] tag_slot_group_s1;
-  reg [POOLS-1:0] tag_al_valid_s1;
-  reg [POOLS*ROW_W-1:0] tag_al_row_s1;
-  reg [POOLS*CPT_LINE_ADDR_W-1:0] tag_al_line_s1;
-  always @* begin : slot_grant
-    integer k;
-    integer c;
-    integer e;
-    tag_grant_s1 = {ENTRIES{1'b0}};
-    for (k = 0; k < POOLS; k = k + 1) begin
-      tag_slot_found_s1[k] = 1'b0;
-      tag_slot_lane_s1[k*LANE_W+:LANE_W] = {LANE_W{1'b0}};
-      tag_slot_group_s1[k] = 1'b0;
-      for (c = 2 * CPT_LANES - 1; c >= 0; c = c - 1) begin
-        if (tag_need_s1[(c/2)*CPT_TBANKS+(c%2)*CPT_TBANKS_PER_GROUP+k]) begin
-          tag_slot_found_s1[k] = 1'b1;
-          tag_slot_lane_s1[k*LANE_W+:LANE_W] = c[LANE_W:1];
-          tag_slot_group_s1[k] = c[0];
+  reg [CPT_TBANKS-1:0] tag_cand_s1;
+  reg [CPT_TBANKS*RANK_W-1:0] tag_rank_s1;
+  always @* begin : bank_offer
+    integer t;
+    integer l;
+    integer offers;
+    offers = 0;
+    for (t = 0; t < CPT_TBANKS; t = t + 1) begin
+      tag_cand_s1[t] = 1'b0;
+      tag_cand_lane_s1[t*LANE_W+:LANE_W] = {LANE_W{1'b0}};
+      for (l = CPT_LANES - 1; l >= 0; l = l - 1) begin
+        if (tag_need_s1[l*CPT_TBANKS+t]) begin
+          tag_cand_s1[t] = 1'b1;
+          tag_cand_lane_s1[t*LANE_W+:LANE_W] = l[LANE_W-1:0];
         end
       end
-      tag_al_valid_s1[k] = tag_slot_found_s1[k] & tag_pool_free[k];
-      e = tag_slot_lane_s1[k*LANE_W+:LANE_W] * CPT_TBANKS + tag_slot_group_s1[k] * CPT_TBANKS_PER_GROUP + k;
-      tag_grant_s1[e] = tag_al_valid_s1[k];
-      tag_al_row_s1[k*ROW_W+:ROW_W] = {
-        tag_slot_group_s1[k],
-        k[1:0],
-        tag_set_s1[e*CPT_SET_W+:CPT_SET_W],
-        tag_vic_way_s1[e*CPT_WAY_W+:CPT_WAY_W]
-      };
-      tag_al_line_s1[k*CPT_LINE_ADDR_W+:CPT_LINE_ADDR_W] = tag_addr_s1[e*CPT_LINE_ADDR_W+:CPT_LINE_ADDR_W];
+      tag_rank_s1[t*RANK_W+:RANK_W] = offers[RANK_W-1:0];
+      offers = offers + {31'd0, tag_cand_s1[t]};
+    end
+  end
+
+  reg [SLOTS-1:0] tag_al_valid_s1;
+  reg [SLOTS*ROW_W-1:0] tag_al_row_s1;
+  reg [SLOTS*CPT_LINE_ADDR_W-1:0] tag_al_line_s1;
+  always @* begin : slot_grant
+    integer t;
+    integer k;
+    integer e;
+    tag_grant_s1 = {ENTRIES{1'b0}};
+    tag_al_valid_s1 = {SLOTS{1'b0}};
+    tag_al_row_s1 = {SLOTS * ROW_W{1'b0}};
+    tag_al_line_s1 = {SLOTS * CPT_LINE_ADDR_W{1'b0}};
+    for (t = 0; t < CPT_TBANKS; t = t + 1) begin
+      tag_bank_al_s1[t] = 1'b0;
+      e = tag_cand_lane_s1[t*LANE_W+:LANE_W] * CPT_TBANKS + t;
+      for (k = 0; k < SLOTS; k = k + 1) begin
+        if (tag_cand_s1[t] && tag_trk_free[k] && tag_rank_s1[t*RANK_W+:RANK_W] == k[RANK_W-1:0]) begin
+          tag_bank_al_s1[t] = 1'b1;
+          tag_grant_s1[e] = 1'b1;
+          tag_al_valid_s1[k] = 1'b1;
+          tag_al_row_s1[k*ROW_W+:ROW_W] = {
+            t[CPT_TBANK_W-1:0],
+            tag_set_s1[e*CPT_SET_W+:CPT_SET_W],
+            tag_vic_way_s1[e*CPT_WAY_W+:CPT_WAY_W]
+          };
+          tag_al_line_s1[k*CPT_LINE_ADDR_W+:CPT_LINE_ADDR_W] = tag_addr_s1[e*CPT_LINE_ADDR_W+:CPT_LINE_ADDR_W];
+        end
+      end
     end
   end
 
@@ -316,7 +345,6 @@ module cpt_tag (
     tag_pd_s1[PD_SLOT_LSB+:CPT_SLOT_W] = tag_pass_s1[PS_SLOT_LSB+:CPT_SLOT_W];
     tag_pd_s1[PD_ERR_BIT] = tag_err_s1;
     tag_pd_s1[PD_QFIRST_BIT] = tag_pass_s1[PS_QFIRST_BIT];
-    tag_pd_s1[PD_PLAST_BIT] = tag_pass_s1[PS_PLAST_BIT];
     tag_pd_s1[PD_QLAST_BIT] = tag_pass_s1[PS_QLAST_BIT];
     for (e = 0; e < ENTRIES; e = e + 1) begin
       t = e % CPT_TBANKS;
@@ -326,8 +354,7 @@ module cpt_tag (
       tag_pd_s1[PD_LINE_LSB+e*PL_W+PL_WAY_LSB+:CPT_WAY_W] = tag_way_s1[c*CPT_WAY_W+:CPT_WAY_W];
     end
     tag_pd_s1[PD_REL_LSB+:ENTRIES] = tag_own_s1;
-    tag_pd_s1[PD_BANK_LSB+:64*BE_W] = tag_pass_s1[PS_BANK_LSB+:64*BE_W];
-    tag_pd_s1[PD_TMAP_LSB+:32*TM_W] = tag_pass_s1[PS_TMAP_LSB+:32*TM_W];
+    tag_pd_s1[PD_TEX_LSB+:CPT_LANES*CPT_TEXELS*TE_W] = tag_pass_s1[PS_TEX_LSB+:CPT_LANES*CPT_TEXELS*TE_W];
     tag_pd_s1[PD_SB_LSB+:SB_W] = tag_pass_s1[PS_SB_LSB+:SB_W];
   end
 
@@ -374,7 +401,8 @@ module cpt_tag (
       .al_valid(tag_al_valid_s1),
       .al_row(tag_al_row_s1),
       .al_line(tag_al_line_s1),
-      .pool_free(tag_pool_free),
+      .al_eclass(tag_eclass_s1),
+      .trk_free(tag_trk_free),
       .fr_valid(fr_valid),
       .fr_ready(fr_ready),
       .fr_id(fr_id),
@@ -385,9 +413,10 @@ module cpt_tag (
       .fb_err(fb_err),
       .fb_last(fb_last),
       .fw_valid(fw_valid),
-      .fw_group(fw_group),
-      .fw_half(fw_half),
-      .fw_row(fw_row),
+      .fw_tbank(fw_tbank),
+      .fw_setway(fw_setway),
+      .fw_beat(fw_beat),
+      .fw_eclass(fw_eclass),
       .fw_data(fw_data),
       .cmp_valid(tag_cmp_valid),
       .cmp_row(tag_cmp_row),

@@ -5,6 +5,7 @@ module cpt_tag_bank (
     lk_addr,
     lk_set,
     lk_set_oh,
+    lk_eclass,
     lk_hit,
     lk_hit_way,
     lk_vic_ok,
@@ -26,7 +27,10 @@ module cpt_tag_bank (
   // verilator lint_on UNUSEDPARAM
 
   localparam LINES = CPT_SETS * CPT_WAYS;
-  localparam SETWAY_W = CPT_SET_W + CPT_WAY_W;
+  localparam SETWAY_W = CPT_SETWAY_W;
+  localparam LANE_W = 2;
+  // stored tag: {element class, line address}
+  localparam TAG_W = CPT_ECLASS_W + CPT_LINE_ADDR_W;
 
   input clk;
   input rst_n;
@@ -35,13 +39,14 @@ module cpt_tag_bank (
   input [CPT_LANES*CPT_LINE_ADDR_W-1:0] lk_addr;
   input [CPT_LANES*CPT_SET_W-1:0] lk_set;
   input [CPT_LANES*CPT_SETS-1:0] lk_set_oh;
+  input [CPT_ECLASS_W-1:0] lk_eclass;
   output [CPT_LANES-1:0] lk_hit;
   output [CPT_LANES*CPT_WAY_W-1:0] lk_hit_way;
   output [CPT_LANES-1:0] lk_vic_ok;
   output [CPT_LANES*CPT_WAY_W-1:0] lk_vic_way;
   // allocation for one lane
   input al_valid;
-  input [1:0] al_lane;
+  input [LANE_W-1:0] al_lane;
   input inv_texel;
   // fill completion
   input cmp_valid;
@@ -54,7 +59,7 @@ module cpt_tag_bank (
   output [LINES-1:0] line_pend;
   output [LINES-1:0] line_err;
 
-  reg [LINES*CPT_LINE_ADDR_W-1:0] tag_tags_q;
+  reg [LINES*TAG_W-1:0] tag_tags_q;
   reg [LINES-1:0] tag_hit_q;
   reg [LINES-1:0] tag_pend_q;
   reg [LINES-1:0] tag_err_q;
@@ -71,7 +76,7 @@ module cpt_tag_bank (
   end
 
   // set read and tag compare, one-hot set select
-  reg [CPT_WAYS*CPT_LINE_ADDR_W-1:0] tag_rd_tag_s1[0:CPT_LANES-1];
+  reg [CPT_WAYS*TAG_W-1:0] tag_rd_tag_s1[0:CPT_LANES-1];
   reg [CPT_WAYS-1:0] tag_rd_hit_s1[0:CPT_LANES-1];
   reg [CPT_WAYS-1:0] tag_rd_free_s1[0:CPT_LANES-1];
   reg [CPT_WAY_W-1:0] tag_rd_vptr_s1[0:CPT_LANES-1];
@@ -81,16 +86,15 @@ module cpt_tag_bank (
     integer s;
     integer w;
     for (l = 0; l < CPT_LANES; l = l + 1) begin
-      tag_rd_tag_s1[l]  = {CPT_WAYS * CPT_LINE_ADDR_W{1'b0}};
+      tag_rd_tag_s1[l]  = {CPT_WAYS * TAG_W{1'b0}};
       tag_rd_hit_s1[l]  = {CPT_WAYS{1'b0}};
       tag_rd_free_s1[l] = {CPT_WAYS{1'b0}};
       tag_rd_vptr_s1[l] = {CPT_WAY_W{1'b0}};
       for (s = 0; s < CPT_SETS; s = s + 1) begin
         for (w = 0; w < CPT_WAYS; w = w + 1) begin
-          tag_rd_tag_s1[l][w*CPT_LINE_ADDR_W+:CPT_LINE_ADDR_W] =
-              tag_rd_tag_s1[l][w*CPT_LINE_ADDR_W+:CPT_LINE_ADDR_W] |
-              ({CPT_LINE_ADDR_W{lk_set_oh[l*CPT_SETS+s]}} &
-               tag_tags_q[(s*CPT_WAYS+w)*CPT_LINE_ADDR_W+:CPT_LINE_ADDR_W]);
+          tag_rd_tag_s1[l][w*TAG_W+:TAG_W] =
+              tag_rd_tag_s1[l][w*TAG_W+:TAG_W] |
+              ({TAG_W{lk_set_oh[l*CPT_SETS+s]}} & tag_tags_q[(s*CPT_WAYS+w)*TAG_W+:TAG_W]);
         end
         tag_rd_hit_s1[l] = tag_rd_hit_s1[l] | ({CPT_WAYS{lk_set_oh[l*CPT_SETS+s]}} & tag_hit_q[s*CPT_WAYS+:CPT_WAYS]);
         tag_rd_free_s1[l] = tag_rd_free_s1[l] |
@@ -100,8 +104,7 @@ module cpt_tag_bank (
       end
       for (w = 0; w < CPT_WAYS; w = w + 1) begin
         tag_way_hit_s1[l][w] = lk_valid[l] & tag_rd_hit_s1[l][w] &
-            (tag_rd_tag_s1[l][w*CPT_LINE_ADDR_W+:CPT_LINE_ADDR_W] ==
-             lk_addr[l*CPT_LINE_ADDR_W+:CPT_LINE_ADDR_W]);
+            (tag_rd_tag_s1[l][w*TAG_W+:TAG_W] == {lk_eclass, lk_addr[l*CPT_LINE_ADDR_W+:CPT_LINE_ADDR_W]});
       end
     end
   end
@@ -239,7 +242,7 @@ module cpt_tag_bank (
   // tags are datapath and need no reset, a line is matched only with hit set
   always @(posedge clk) begin
     if (al_valid) begin
-      tag_tags_q[tag_al_setway_s1*CPT_LINE_ADDR_W+:CPT_LINE_ADDR_W] <= tag_al_addr_s1;
+      tag_tags_q[tag_al_setway_s1*TAG_W+:TAG_W] <= {lk_eclass, tag_al_addr_s1};
     end
   end
 

@@ -4,7 +4,8 @@ module cpt_tag_fill (
     al_valid,
     al_row,
     al_line,
-    pool_free,
+    al_eclass,
+    trk_free,
     fr_valid,
     fr_ready,
     fr_id,
@@ -15,9 +16,10 @@ module cpt_tag_fill (
     fb_err,
     fb_last,
     fw_valid,
-    fw_group,
-    fw_half,
-    fw_row,
+    fw_tbank,
+    fw_setway,
+    fw_beat,
+    fw_eclass,
     fw_data,
     cmp_valid,
     cmp_row,
@@ -29,21 +31,18 @@ module cpt_tag_fill (
   `include "cpt_defs.vh"
   // verilator lint_on UNUSEDPARAM
 
-  // tracker pool k holds the trackers whose number is k modulo 4
-  localparam POOLS = CPT_FILLS_PER_CYCLE;
-  localparam POOL_SIZE = CPT_TRACKERS / POOLS;
-  localparam POOL_W = 5;
-  localparam TB_W = 3;
+  localparam SLOTS = CPT_FILLS_PER_CYCLE;
   // row of a line: {tag bank, set, way}
-  localparam ROW_W = TB_W + CPT_SET_W + CPT_WAY_W;
+  localparam ROW_W = CPT_TBANK_W + CPT_SETWAY_W;
 
   input clk;
   input rst_n;
-  // allocation, one per pool
-  input [POOLS-1:0] al_valid;
-  input [POOLS*ROW_W-1:0] al_row;
-  input [POOLS*CPT_LINE_ADDR_W-1:0] al_line;
-  output [POOLS-1:0] pool_free;
+  // allocation, the k-th takes the k-th lowest free tracker
+  input [SLOTS-1:0] al_valid;
+  input [SLOTS*ROW_W-1:0] al_row;
+  input [SLOTS*CPT_LINE_ADDR_W-1:0] al_line;
+  input [CPT_ECLASS_W-1:0] al_eclass;
+  output [SLOTS-1:0] trk_free;
   // fill requests
   output fr_valid;
   input fr_ready;
@@ -57,9 +56,10 @@ module cpt_tag_fill (
   input fb_last;
   // data bank write
   output fw_valid;
-  output fw_group;
-  output fw_half;
-  output [CPT_DROW_W-1:0] fw_row;
+  output [CPT_TBANK_W-1:0] fw_tbank;
+  output [CPT_SETWAY_W-1:0] fw_setway;
+  output fw_beat;
+  output [CPT_ECLASS_W-1:0] fw_eclass;
   output [CPT_AXI_DATA_W-1:0] fw_data;
   // fill completion, at the edge of the last bank write
   output cmp_valid;
@@ -72,40 +72,38 @@ module cpt_tag_fill (
   reg [CPT_TRACKERS-1:0] tag_terr_q;
   reg [CPT_TRACKERS*ROW_W-1:0] tag_row_q;
   reg [CPT_TRACKERS*CPT_LINE_ADDR_W-1:0] tag_line_q;
+  reg [CPT_TRACKERS*CPT_ECLASS_W-1:0] tag_eclass_q;
 
-  // lowest free tracker of each pool
-  reg [POOL_SIZE-1:0] tag_pool_busy;
-  reg [POOL_SIZE-1:0] tag_pool_oh;
-  reg [POOLS-1:0] tag_pool_any;
-  reg [POOLS*CPT_TRK_W-1:0] tag_pool_id;
-  reg [POOL_W-1:0] tag_pool_idx;
-  always @* begin : pools
+  // four lowest free trackers; the chain reads only the busy flops, so it runs
+  // beside the tag compare
+  reg [CPT_TRACKERS-1:0] tag_free_left;
+  reg [CPT_TRACKERS-1:0] tag_free_oh[0:SLOTS-1];
+  reg [SLOTS-1:0] tag_free_any;
+  reg [SLOTS*CPT_TRK_W-1:0] tag_free_id;
+  always @* begin : lowest_free
     integer k;
     integer i;
-    for (k = 0; k < POOLS; k = k + 1) begin
-      for (i = 0; i < POOL_SIZE; i = i + 1) begin
-        tag_pool_busy[i] = tag_busy_q[i*POOLS+k];
+    tag_free_left = ~tag_busy_q;
+    for (k = 0; k < SLOTS; k = k + 1) begin
+      tag_free_oh[k] = tag_free_left & (~tag_free_left + 1'b1);
+      tag_free_any[k] = |tag_free_left;
+      tag_free_left = tag_free_left & ~tag_free_oh[k];
+      tag_free_id[k*CPT_TRK_W+:CPT_TRK_W] = {CPT_TRK_W{1'b0}};
+      for (i = 0; i < CPT_TRACKERS; i = i + 1) begin
+        tag_free_id[k*CPT_TRK_W+:CPT_TRK_W] = tag_free_id[k*CPT_TRK_W+:CPT_TRK_W] |
+            ({CPT_TRK_W{tag_free_oh[k][i]}} & i[CPT_TRK_W-1:0]);
       end
-      tag_pool_oh = ~tag_pool_busy & (tag_pool_busy + 1'b1);
-      tag_pool_any[k] = ~&tag_pool_busy;
-      tag_pool_idx = {POOL_W{1'b0}};
-      for (i = 0; i < POOL_SIZE; i = i + 1) begin
-        tag_pool_idx = tag_pool_idx | ({POOL_W{tag_pool_oh[i]}} & i[POOL_W-1:0]);
-      end
-      tag_pool_id[k*CPT_TRK_W+:CPT_TRK_W] = {tag_pool_idx, k[1:0]};
     end
   end
 
-  assign pool_free = tag_pool_any;
+  assign trk_free = tag_free_any;
 
   reg [CPT_TRACKERS-1:0] tag_al_oh;
   always @* begin : alloc_decode
     integer k;
     tag_al_oh = {CPT_TRACKERS{1'b0}};
-    for (k = 0; k < POOLS; k = k + 1) begin
-      if (al_valid[k]) begin
-        tag_al_oh[tag_pool_id[k*CPT_TRK_W+:CPT_TRK_W]] = 1'b1;
-      end
+    for (k = 0; k < SLOTS; k = k + 1) begin
+      tag_al_oh = tag_al_oh | ({CPT_TRACKERS{al_valid[k]}} & tag_free_oh[k]);
     end
   end
 
@@ -162,11 +160,15 @@ module cpt_tag_fill (
   wire tag_fb_known_s0 = fb_valid & (fb_id < CPT_TRACKERS) & tag_busy_q[fb_id[CPT_TRK_W-1:0]];
 
   reg [ROW_W-1:0] tag_fb_row_s0;
+  reg [CPT_ECLASS_W-1:0] tag_fb_eclass_s0;
   always @* begin : row_lookup
     integer i;
     tag_fb_row_s0 = {ROW_W{1'b0}};
+    tag_fb_eclass_s0 = {CPT_ECLASS_W{1'b0}};
     for (i = 0; i < CPT_TRACKERS; i = i + 1) begin
       tag_fb_row_s0 = tag_fb_row_s0 | ({ROW_W{fb_id == i[CPT_AXI_ID_W-1:0]}} & tag_row_q[i*ROW_W+:ROW_W]);
+      tag_fb_eclass_s0 = tag_fb_eclass_s0 |
+          ({CPT_ECLASS_W{fb_id == i[CPT_AXI_ID_W-1:0]}} & tag_eclass_q[i*CPT_ECLASS_W+:CPT_ECLASS_W]);
     end
   end
 
@@ -175,6 +177,7 @@ module cpt_tag_fill (
   reg tag_bw_last_q;
   reg tag_bw_err_q;
   reg [ROW_W-1:0] tag_bw_row_q;
+  reg [CPT_ECLASS_W-1:0] tag_bw_eclass_q;
   reg [CPT_AXI_DATA_W-1:0] tag_bw_data_q;
 
   always @(posedge clk or negedge rst_n) begin
@@ -184,6 +187,7 @@ module cpt_tag_fill (
       tag_bw_last_q <= 1'b0;
       tag_bw_err_q <= 1'b0;
       tag_bw_row_q <= {ROW_W{1'b0}};
+      tag_bw_eclass_q <= {CPT_ECLASS_W{1'b0}};
     end else begin
       tag_bw_valid_q <= tag_fb_known_s0;
       if (tag_fb_known_s0) begin
@@ -191,6 +195,7 @@ module cpt_tag_fill (
         tag_bw_last_q <= fb_last;
         tag_bw_err_q  <= fb_err;
         tag_bw_row_q  <= tag_fb_row_s0;
+        tag_bw_eclass_q <= tag_fb_eclass_s0;
       end
     end
   end
@@ -202,10 +207,11 @@ module cpt_tag_fill (
   end
 
   assign fw_valid = tag_bw_valid_q;
-  assign fw_group = tag_bw_row_q[ROW_W-1];
-  assign fw_half  = tag_bw_last_q;
-  assign fw_row   = tag_bw_row_q[CPT_DROW_W-1:0];
-  assign fw_data  = tag_bw_data_q;
+  assign fw_tbank = tag_bw_row_q[ROW_W-1:CPT_SETWAY_W];
+  assign fw_setway = tag_bw_row_q[CPT_SETWAY_W-1:0];
+  assign fw_beat = tag_bw_last_q;
+  assign fw_eclass = tag_bw_eclass_q;
+  assign fw_data = tag_bw_data_q;
 
   // completion: an error on either beat fails the line
   wire tag_bw_done = tag_bw_valid_q & tag_bw_last_q;
@@ -261,11 +267,12 @@ module cpt_tag_fill (
 
   always @(posedge clk) begin : tracker_fields
     integer k;
-    for (k = 0; k < POOLS; k = k + 1) begin
+    for (k = 0; k < SLOTS; k = k + 1) begin
       if (al_valid[k]) begin
-        tag_row_q[tag_pool_id[k*CPT_TRK_W+:CPT_TRK_W]*ROW_W+:ROW_W] <= al_row[k*ROW_W+:ROW_W];
-        tag_line_q[tag_pool_id[k*CPT_TRK_W+:CPT_TRK_W]*CPT_LINE_ADDR_W+:CPT_LINE_ADDR_W] <=
+        tag_row_q[tag_free_id[k*CPT_TRK_W+:CPT_TRK_W]*ROW_W+:ROW_W] <= al_row[k*ROW_W+:ROW_W];
+        tag_line_q[tag_free_id[k*CPT_TRK_W+:CPT_TRK_W]*CPT_LINE_ADDR_W+:CPT_LINE_ADDR_W] <=
             al_line[k*CPT_LINE_ADDR_W+:CPT_LINE_ADDR_W];
+        tag_eclass_q[tag_free_id[k*CPT_TRK_W+:CPT_TRK_W]*CPT_ECLASS_W+:CPT_ECLASS_W] <= al_eclass;
       end
     end
   end

@@ -101,24 +101,25 @@ module cpt_top (
   wire pd_valid;
   wire [PD_W-1:0] pd_data;
   wire pd_credit;
-  wire [511:0] line_pend;
-  wire [511:0] line_err;
-  wire [31:0] rel_valid;
-  wire [191:0] rel_setway;
+  wire [CPT_LINES-1:0] line_pend;
+  wire [CPT_LINES-1:0] line_err;
+  wire [CPT_PASS_LINES-1:0] rel_valid;
+  wire [CPT_PASS_LINES*CPT_SETWAY_W-1:0] rel_setway;
   wire fr_valid;
   wire fr_ready;
-  wire [6:0] fr_id;
-  wire [33:0] fr_line;
+  wire [CPT_TRK_W-1:0] fr_id;
+  wire [CPT_LINE_ADDR_W-1:0] fr_line;
   wire fb_valid;
-  wire [6:0] fb_id;
-  wire [255:0] fb_data;
+  wire [CPT_AXI_ID_W-1:0] fb_id;
+  wire [CPT_AXI_DATA_W-1:0] fb_data;
   wire fb_err;
   wire fb_last;
   wire fw_valid;
-  wire fw_group;
-  wire fw_half;
-  wire [7:0] fw_row;
-  wire [255:0] fw_data;
+  wire [CPT_TBANK_W-1:0] fw_tbank;
+  wire [CPT_SETWAY_W-1:0] fw_setway;
+  wire fw_beat;
+  wire [CPT_ECLASS_W-1:0] fw_eclass;
+  wire [CPT_AXI_DATA_W-1:0] fw_data;
   wire inv_texel;
   wire err_fill;
   wire tx_valid;
@@ -248,9 +249,10 @@ module cpt_top (
       .fb_err(fb_err),
       .fb_last(fb_last),
       .fw_valid(fw_valid),
-      .fw_group(fw_group),
-      .fw_half(fw_half),
-      .fw_row(fw_row),
+      .fw_tbank(fw_tbank),
+      .fw_setway(fw_setway),
+      .fw_beat(fw_beat),
+      .fw_eclass(fw_eclass),
       .fw_data(fw_data),
       .inv_texel(inv_texel),
       .err_fill(err_fill)
@@ -267,9 +269,10 @@ module cpt_top (
       .rel_valid(rel_valid),
       .rel_setway(rel_setway),
       .fw_valid(fw_valid),
-      .fw_group(fw_group),
-      .fw_half(fw_half),
-      .fw_row(fw_row),
+      .fw_tbank(fw_tbank),
+      .fw_setway(fw_setway),
+      .fw_beat(fw_beat),
+      .fw_eclass(fw_eclass),
       .fw_data(fw_data),
       .tx_valid(tx_valid),
       .tx_data(tx_data),

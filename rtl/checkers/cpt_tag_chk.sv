@@ -17,9 +17,9 @@ module cpt_tag_chk (
     fb_id,
     fb_last,
     fw_valid,
-    fw_group,
-    fw_half,
-    fw_row,
+    fw_tbank,
+    fw_setway,
+    fw_beat,
     credit,
     line_alloc,
     line_inc,
@@ -29,11 +29,14 @@ module cpt_tag_chk (
     trk_alloc
 );
 
+  // verilator lint_off UNUSEDPARAM
   `include "cpt_defs.vh"
   `include "cpt_rec.vh"
+  // verilator lint_on UNUSEDPARAM
 
   localparam int LINES = CPT_TBANKS * CPT_SETS * CPT_WAYS;
-  localparam int ORDER_W = CPT_SLOT_W + 3;
+  localparam int ORDER_W = CPT_SLOT_W + 2;
+  localparam int LINES_PER_TB = CPT_SETS * CPT_WAYS;
   localparam int ORDER_DEPTH = 4;
   localparam int REF_LIMIT = CPT_PEND_DEPTH + 1;
 
@@ -46,18 +49,18 @@ module cpt_tag_chk (
   input logic [PD_W-1:0] pd_data;
   input logic pd_credit;
   input logic [LINES-1:0] line_pend;
-  input logic [31:0] rel_valid;
+  input logic [CPT_PASS_LINES-1:0] rel_valid;
   input logic fr_valid;
   input logic fr_ready;
-  input logic [6:0] fr_id;
-  input logic [33:0] fr_line;
+  input logic [CPT_TRK_W-1:0] fr_id;
+  input logic [CPT_LINE_ADDR_W-1:0] fr_line;
   input logic fb_valid;
-  input logic [6:0] fb_id;
+  input logic [CPT_AXI_ID_W-1:0] fb_id;
   input logic fb_last;
   input logic fw_valid;
-  input logic fw_group;
-  input logic fw_half;
-  input logic [7:0] fw_row;
+  input logic [CPT_TBANK_W-1:0] fw_tbank;
+  input logic [CPT_SETWAY_W-1:0] fw_setway;
+  input logic fw_beat;
   input logic [7:0] credit;
   input logic [LINES-1:0] line_alloc;
   input logic [LINES-1:0] line_inc;
@@ -103,8 +106,8 @@ module cpt_tag_chk (
   logic [LINES-1:0] pend_may_clear;
   always_comb begin
     pend_may_clear = '0;
-    if (fw_valid && fw_half) begin
-      pend_may_clear[{fw_group, fw_row}] = 1'b1;
+    if (fw_valid && fw_beat) begin
+      pend_may_clear[{fw_tbank, fw_setway}] = 1'b1;
     end
   end
 
@@ -116,13 +119,11 @@ module cpt_tag_chk (
   wire [ORDER_W-1:0] order_in = {
     ps_data[PS_SLOT_LSB+:CPT_SLOT_W],
     ps_data[PS_QFIRST_BIT],
-    ps_data[PS_PLAST_BIT],
     ps_data[PS_QLAST_BIT]
   };
   wire [ORDER_W-1:0] order_out = {
     pd_data[PD_SLOT_LSB+:CPT_SLOT_W],
     pd_data[PD_QFIRST_BIT],
-    pd_data[PD_PLAST_BIT],
     pd_data[PD_QLAST_BIT]
   };
   wire ps_fire = ps_valid && ps_ready;
@@ -201,9 +202,28 @@ module cpt_tag_chk (
       pend_may_clear
   )) == '0);
 
+  // at most one allocation per tag bank and cycle
+  logic [CPT_TBANKS-1:0] bank_multi;
+  always_comb begin
+    for (int t = 0; t < CPT_TBANKS; t++) begin
+      bank_multi[t] = $countones(line_alloc[t*LINES_PER_TB+:LINES_PER_TB]) > 1;
+    end
+  end
+
+  a_alloc_per_bank :
+  assert property (@(posedge clk) disable iff (!active) bank_multi == '0);
+  a_write_pending :
+  assert property (@(posedge clk) disable iff (!active) fw_valid |-> line_pend[{fw_tbank, fw_setway}]);
+
   // trackers and credits
   a_tracker_once :
   assert property (@(posedge clk) disable iff (!active) (trk_alloc & trk_busy) == '0);
+  a_alloc_limit :
+  assert property (@(posedge clk) disable iff (!active) $countones(trk_alloc) <= CPT_FILLS_PER_CYCLE);
+  a_alloc_tracker_per_line :
+  assert property (@(posedge clk) disable iff (!active) $countones(trk_alloc) == $countones(line_alloc));
+  a_busy_is_pending :
+  assert property (@(posedge clk) disable iff (!active) $countones(trk_busy) == $countones(line_pend));
   a_credit_limit :
   assert property (@(posedge clk) disable iff (!active) credit <= CPT_PEND_DEPTH);
 
@@ -235,9 +255,9 @@ bind cpt_tag cpt_tag_chk u_chk (
     .fb_id(fb_id),
     .fb_last(fb_last),
     .fw_valid(fw_valid),
-    .fw_group(fw_group),
-    .fw_half(fw_half),
-    .fw_row(fw_row),
+    .fw_tbank(fw_tbank),
+    .fw_setway(fw_setway),
+    .fw_beat(fw_beat),
     .credit(tag_credit_q),
     .line_alloc({
       gen_bank[7].u_bank.tag_alloc_s1,
