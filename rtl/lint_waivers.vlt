@@ -11,6 +11,7 @@ lint_off -rule UNUSEDPARAM -file "*/rtl/*" -match "Parameter is not used: 'SB_*"
 lint_off -rule UNUSEDPARAM -file "*/rtl/*" -match "Parameter is not used: 'LE_*"
 lint_off -rule UNUSEDPARAM -file "*/rtl/*" -match "Parameter is not used: 'BE_*"
 lint_off -rule UNUSEDPARAM -file "*/rtl/*" -match "Parameter is not used: 'TM_*"
+lint_off -rule UNUSEDPARAM -file "*/rtl/*" -match "Parameter is not used: 'TE_*"
 lint_off -rule UNUSEDPARAM -file "*/rtl/*" -match "Parameter is not used: 'PS_*"
 lint_off -rule UNUSEDPARAM -file "*/rtl/*" -match "Parameter is not used: 'PL_*"
 lint_off -rule UNUSEDPARAM -file "*/rtl/*" -match "Parameter is not used: 'PD_*"
