@@ -202,6 +202,10 @@ module cpt_data (
   wire [COLUMNS-1:0] data_fw_odd_cols = data_fw_wide ? {COLUMNS{fw_beat}} : data_fw_narrow_cols;
 
   // data banks: tag bank by row parity, one read copy per lane
+  // read enables are collected for the bound checker
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [LINES*PARITIES-1:0] data_read_en_s0;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire [CPT_LANES*LANE_ROWS_W-1:0] data_row_s1;
 
   generate
@@ -225,6 +229,7 @@ module cpt_data (
             end
           end
           wire read_en = data_issue_s0 & used;
+          assign data_read_en_s0[LINE*PARITIES+parity] = read_en;
           wire write_bank = fw_valid & (fw_tbank == TB);
           wire [COLUMNS-1:0] write_cols = (parity == 0) ? data_fw_even_cols : data_fw_odd_cols;
 

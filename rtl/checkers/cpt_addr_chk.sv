@@ -2,19 +2,21 @@ module cpt_addr_chk (
     clk,
     rst_n,
     pc_valid,
+    pc_data,
     pq_credit,
     ps_valid,
     ps_data,
     ps_ready,
     queue_push,
     queue_full,
-    head_en,
-    head_pass,
-    head_line,
-    head_tbank,
-    head_bank,
-    head_wide,
-    pass_index,
+    valid_s4,
+    tex_en_s4,
+    tex_line_s4,
+    tex_row_s4,
+    tex_bank_s4,
+    tex_lxy_s4,
+    corner_s4,
+    pass_s4,
     valid_s3,
     u_low_s3,
     u_high_s3,
@@ -31,31 +33,34 @@ module cpt_addr_chk (
 
   localparam int TEXELS = CPT_LANES * CPT_TEXELS;
   localparam int LEVELS = 2;
-  localparam int PASS_W = 2;
+  localparam int CORNERS = CPT_TBANKS_PER_GROUP;
   localparam int LINE_W = CPT_LINE_ADDR_W;
-  localparam int TBANK_W = 3;
-  localparam int BANK_W = 4;
   localparam int SIZE_W = 15;
   localparam int COORD_W = 14;
   localparam int AXES = CPT_LANES * LEVELS;
   localparam int COUNT_W = 5;
+  localparam int ORDER_DEPTH = 16;
+  localparam int ORDER_PTR_W = 4;
+  localparam int ORDER_W = CPT_SLOT_W + 3;
 
   input logic clk;
   input logic rst_n;
   input logic pc_valid;
+  input logic [PC_W-1:0] pc_data;
   input logic pq_credit;
   input logic ps_valid;
   input logic [PS_W-1:0] ps_data;
   input logic ps_ready;
   input logic queue_push;
   input logic queue_full;
-  input logic [TEXELS-1:0] head_en;
-  input logic [TEXELS*PASS_W-1:0] head_pass;
-  input logic [TEXELS*LINE_W-1:0] head_line;
-  input logic [TEXELS*TBANK_W-1:0] head_tbank;
-  input logic [TEXELS*BANK_W-1:0] head_bank;
-  input logic head_wide;
-  input logic [PASS_W-1:0] pass_index;
+  input logic valid_s4;
+  input logic [TEXELS-1:0] tex_en_s4;
+  input logic [TEXELS*LINE_W-1:0] tex_line_s4;
+  input logic [TEXELS*2-1:0] tex_row_s4;
+  input logic [TEXELS*2-1:0] tex_bank_s4;
+  input logic [TEXELS*2*COORD_W-1:0] tex_lxy_s4;
+  input logic [CPT_LANES*LEVELS-1:0] corner_s4;
+  input logic [PS_W-1:0] pass_s4;
   input logic valid_s3;
   input logic [AXES*COORD_W-1:0] u_low_s3;
   input logic [AXES*COORD_W-1:0] u_high_s3;
@@ -75,34 +80,61 @@ module cpt_addr_chk (
   assert property (queue_push |-> !queue_full)
   else $error("cpt_addr: push into a full pass queue");
 
+  a_push_per_probe :
+  assert property (queue_push == valid_s4)
+  else $error("cpt_addr: probe cycle without exactly one pass");
+
   // credits
   logic [COUNT_W-1:0] in_unit_q;
-  logic [COUNT_W-1:0] queued_q;
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       in_unit_q <= '0;
-      queued_q  <= '0;
     end else begin
       in_unit_q <= in_unit_q + COUNT_W'(pc_valid) - COUNT_W'(pq_credit);
-      queued_q  <= queued_q + COUNT_W'(queue_push) - COUNT_W'(pq_credit);
     end
   end
 
-  a_credit_on_last_pass :
-  assert property (pq_credit == (pass_leave && ps_data[PS_PLAST_BIT]))
-  else $error("cpt_addr: credit not tied to the last pass of a probe cycle");
+  a_credit_per_pass :
+  assert property (pq_credit == pass_leave)
+  else $error("cpt_addr: credit not returned with its pass");
 
   a_credit_once :
-  assert property (pq_credit |-> (queued_q != '0))
-  else $error("cpt_addr: credit returned without a queued probe cycle");
+  assert property (pq_credit |-> (in_unit_q != '0))
+  else $error("cpt_addr: credit returned without a probe cycle in the unit");
 
   a_probe_has_credit :
   assert property (pc_valid |-> (in_unit_q < COUNT_W'(CPT_PQ_DEPTH)))
   else $error("cpt_addr: probe cycle sent without a pass queue credit");
 
-  a_in_unit_bound :
-  assert property (in_unit_q <= COUNT_W'(CPT_PQ_DEPTH))
-  else $error("cpt_addr: more probe cycles than pass queue credits");
+  // one pass per probe cycle, in order
+  logic [ORDER_W-1:0] order_q[ORDER_DEPTH];
+  logic [ORDER_PTR_W-1:0] order_wr_q;
+  logic [ORDER_PTR_W-1:0] order_rd_q;
+  wire [ORDER_W-1:0] pc_order = {
+    pc_data[PC_LAST_BIT], pc_data[PC_FIRST_BIT], pc_data[PC_ERR_BIT], pc_data[PC_SLOT_LSB+:CPT_SLOT_W]
+  };
+  wire [ORDER_W-1:0] ps_order = {
+    ps_data[PS_QLAST_BIT], ps_data[PS_QFIRST_BIT], ps_data[PS_ERR_BIT], ps_data[PS_SLOT_LSB+:CPT_SLOT_W]
+  };
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      order_wr_q <= '0;
+      order_rd_q <= '0;
+    end else begin
+      if (pc_valid) begin
+        order_q[order_wr_q] <= pc_order;
+        order_wr_q <= order_wr_q + 1'b1;
+      end
+      if (pass_leave) begin
+        order_rd_q <= order_rd_q + 1'b1;
+      end
+    end
+  end
+
+  a_pass_in_order :
+  assert property (pass_leave |-> (in_unit_q != '0) && (ps_order == order_q[order_rd_q]))
+  else $error("cpt_addr: pass does not match the next probe cycle");
 
   // handshake
   a_ps_hold :
@@ -110,116 +142,180 @@ module cpt_addr_chk (
   else $error("cpt_addr: pass changed while stalled");
 
   a_ps_known :
-  assert property (ps_valid |-> !$isunknown(ps_data[PS_QLAST_BIT:0]))
+  assert property (ps_valid |-> !$isunknown(ps_data[PS_LINE_LSB-1:0]))
   else $error("cpt_addr: pass control bits unknown");
 
-  // texels served by the head pass
-  logic [TEXELS-1:0] in_pass;
-  always_comb begin
-    for (int t = 0; t < TEXELS; t++) begin
-      in_pass[t] = head_en[t] && (head_pass[t*PASS_W+:PASS_W] == pass_index);
-    end
-  end
+  // record fields
+  function automatic logic [TE_W-1:0] tex_entry(input logic [PS_W-1:0] pass, input int texel);
+    return pass[PS_TEX_LSB+texel*TE_W+:TE_W];
+  endfunction
 
-  // two texels of one lane in one pass share a line whenever they share a tag bank or a data bank
-  logic [CPT_LANES-1:0] lane_conflict;
-  always_comb begin
-    lane_conflict = '0;
-    for (int l = 0; l < CPT_LANES; l++) begin
-      for (int a = 0; a < CPT_TEXELS; a++) begin
-        for (int b = a + 1; b < CPT_TEXELS; b++) begin
-          automatic int ta = l * CPT_TEXELS + a;
-          automatic int tb = l * CPT_TEXELS + b;
-          automatic logic [BANK_W-1:0] bank_a = head_bank[ta*BANK_W+:BANK_W];
-          automatic logic [BANK_W-1:0] bank_b = head_bank[tb*BANK_W+:BANK_W];
-          automatic
-          logic
-          share_bank = head_wide ? (bank_a[BANK_W-1:1] == bank_b[BANK_W-1:1]) : (bank_a == bank_b);
-          automatic
-          logic
-          share_tbank = (head_tbank[ta*TBANK_W+:TBANK_W] == head_tbank[tb*TBANK_W+:TBANK_W]);
-          automatic
-          logic
-          other_line = (head_line[ta*LINE_W+:LINE_W] != head_line[tb*LINE_W+:LINE_W]);
-          if (in_pass[ta] && in_pass[tb] && other_line && (share_tbank || share_bank)) begin
-            lane_conflict[l] = 1'b1;
+  function automatic logic [LE_W-1:0] line_entry(input logic [PS_W-1:0] pass, input int lane,
+                                                 input int tbank);
+    return pass[PS_LINE_LSB+(lane*CPT_TBANKS+tbank)*LE_W+:LE_W];
+  endfunction
+
+  // texel entries name valid line entries, and every valid line entry serves a texel
+  function automatic logic entries_consistent(input logic [PS_W-1:0] pass);
+    logic ok = 1'b1;
+    for (int lane = 0; lane < CPT_LANES; lane++) begin
+      logic [CPT_TBANKS-1:0] used = '0;
+      for (int k = 0; k < CPT_TEXELS; k++) begin
+        logic [TE_W-1:0] entry = tex_entry(pass, lane * CPT_TEXELS + k);
+        if (entry[TE_EN_BIT]) begin
+          used[entry[TE_TB_LSB+:TE_TB_W]] = 1'b1;
+          if (pass[PS_SB_LSB+SB_BFLAG_LSB+lane*CPT_TEXELS+k]) ok = 1'b0;
+        end
+      end
+      for (int tbank = 0; tbank < CPT_TBANKS; tbank++) begin
+        if (line_entry(pass, lane, tbank) [LE_VALID_BIT] != used[tbank]) ok = 1'b0;
+      end
+    end
+    return ok;
+  endfunction
+
+  // the texels of one level share a group, and the two levels use opposite groups
+  function automatic logic groups_consistent(input logic [PS_W-1:0] pass);
+    logic ok = 1'b1;
+    for (int lane = 0; lane < CPT_LANES; lane++) begin
+      logic [LEVELS-1:0] seen = '0;
+      logic [LEVELS-1:0] group = '0;
+      for (int k = 0; k < CPT_TEXELS; k++) begin
+        logic [TE_W-1:0] entry = tex_entry(pass, lane * CPT_TEXELS + k);
+        logic level = 1'(k / CORNERS);
+        logic entry_group = entry[TE_TB_LSB+TE_TB_W-1];
+        if (entry[TE_EN_BIT]) begin
+          if (seen[level] && (group[level] != entry_group)) ok = 1'b0;
+          seen[level]  = 1'b1;
+          group[level] = entry_group;
+        end
+      end
+      if ((seen == 2'b11) && (group[0] == group[1])) ok = 1'b0;
+    end
+    return ok;
+  endfunction
+
+  // masked lanes and error probe cycles read nothing and flag no border texel
+  function automatic logic [CPT_LANES-1:0] lane_activity(input logic [PS_W-1:0] pass);
+    logic [CPT_LANES-1:0] active = '0;
+    for (int lane = 0; lane < CPT_LANES; lane++) begin
+      for (int tbank = 0; tbank < CPT_TBANKS; tbank++) begin
+        active[lane] |= line_entry(pass, lane, tbank) [LE_VALID_BIT];
+      end
+      for (int k = 0; k < CPT_TEXELS; k++) begin
+        active[lane] |= tex_entry(pass, lane * CPT_TEXELS + k) [TE_EN_BIT];
+        active[lane] |= pass[PS_SB_LSB+SB_BFLAG_LSB+lane*CPT_TEXELS+k];
+      end
+    end
+    return active;
+  endfunction
+
+  wire [CPT_LANES-1:0] head_activity = lane_activity(ps_data);
+
+  a_entries_consistent :
+  assert property (ps_valid |-> entries_consistent(ps_data))
+  else $error("cpt_addr: texel and line entries of the pass disagree");
+
+  a_groups_consistent :
+  assert property (ps_valid |-> groups_consistent(ps_data))
+  else $error("cpt_addr: texels of one level in two groups, or both levels in one group");
+
+  a_masked_lane_quiet :
+  assert property (ps_valid |-> ((head_activity & ~ps_data[PS_SB_LSB+SB_LMASK_LSB+:CPT_LANES]) == '0))
+  else $error("cpt_addr: masked lane reads texels");
+
+  a_error_quiet :
+  assert property (ps_valid && ps_data[PS_ERR_BIT] |-> (head_activity == '0))
+  else $error("cpt_addr: error probe cycle reads texels");
+
+  // placement at stage 4, from the texels' own lines and rows
+  function automatic logic [CPT_LANES*LEVELS-1:0] corner_rule(
+      input logic [TEXELS-1:0] en, input logic [TEXELS*2-1:0] row,
+      input logic [TEXELS*2*COORD_W-1:0] lxy);
+    logic [CPT_LANES*LEVELS-1:0] corner = '0;
+    for (int lane = 0; lane < CPT_LANES; lane++) begin
+      for (int level = 0; level < LEVELS; level++) begin
+        for (int a = 0; a < CORNERS; a++) begin
+          for (int b = a + 1; b < CORNERS; b++) begin
+            automatic int ta = lane * CPT_TEXELS + level * CORNERS + a;
+            automatic int tb = lane * CPT_TEXELS + level * CORNERS + b;
+            automatic logic [2*COORD_W-1:0] lxy_a = lxy[ta*2*COORD_W+:2*COORD_W];
+            automatic logic [2*COORD_W-1:0] lxy_b = lxy[tb*2*COORD_W+:2*COORD_W];
+            automatic logic [1:0] natural_a = {lxy_a[COORD_W], lxy_a[0]};
+            automatic logic [1:0] natural_b = {lxy_b[COORD_W], lxy_b[0]};
+            automatic logic [1:0] row_a = row[ta*2+:2];
+            automatic logic [1:0] row_b = row[tb*2+:2];
+            automatic logic same_line = (lxy_a == lxy_b);
+            if (en[ta] && en[tb]) begin
+              if (!same_line && (natural_a == natural_b)) corner[lane*LEVELS+level] = 1'b1;
+              if (same_line && (row_a != row_b) && (row_a[0] == row_b[0])) begin
+                corner[lane*LEVELS+level] = 1'b1;
+              end
+            end
           end
         end
       end
     end
-  end
+    return corner;
+  endfunction
 
-  a_no_conflict_in_pass :
-  assert property (ps_valid |-> (lane_conflict == '0))
-  else $error("cpt_addr: pass holds two lines in one tag bank or one data bank of a lane");
+  // two texels in one tag bank come from one line, and from opposite parities when their rows differ
+  function automatic logic banks_clean(input logic [TEXELS-1:0] en,
+                                       input logic [TEXELS*LINE_W-1:0] line,
+                                       input logic [TEXELS*2-1:0] row,
+                                       input logic [PS_W-1:0] pass);
+    logic ok = 1'b1;
+    for (int lane = 0; lane < CPT_LANES; lane++) begin
+      for (int a = 0; a < CPT_TEXELS; a++) begin
+        automatic int ta = lane * CPT_TEXELS + a;
+        automatic logic [TE_W-1:0] entry_a = tex_entry(pass, ta);
+        automatic logic [TE_TB_W-1:0] tbank_a = entry_a[TE_TB_LSB+:TE_TB_W];
+        automatic int slot = PS_LINE_LSB + (lane * CPT_TBANKS + int'(tbank_a)) * LE_W;
+        if (en[ta]) begin
+          if (pass[slot+LE_ADDR_LSB+:LINE_W] != line[ta*LINE_W+:LINE_W]) ok = 1'b0;
+          if (entry_a[TE_PAR_BIT] != row[ta*2]) ok = 1'b0;
+        end
+        for (int b = a + 1; b < CPT_TEXELS; b++) begin
+          automatic int tb = lane * CPT_TEXELS + b;
+          automatic logic [TE_TB_W-1:0] tbank_b = pass[PS_TEX_LSB+tb*TE_W+TE_TB_LSB+:TE_TB_W];
+          if (en[ta] && en[tb] && (tbank_a == tbank_b)) begin
+            if (line[ta*LINE_W+:LINE_W] != line[tb*LINE_W+:LINE_W]) ok = 1'b0;
+            if ((row[ta*2+:2] != row[tb*2+:2]) && (row[ta*2] == row[tb*2])) ok = 1'b0;
+          end
+        end
+      end
+    end
+    return ok;
+  endfunction
 
-  // every texel of the pass is backed by its line entry and bank reads
-  logic [TEXELS-1:0] texel_unbacked;
-  always_comb begin
+  // natural tag bank, or the corner under corner placement
+  function automatic logic placement_followed(input logic [TEXELS-1:0] en,
+                                              input logic [TEXELS*2-1:0] bank,
+                                              input logic [TEXELS*2*COORD_W-1:0] lxy,
+                                              input logic [CPT_LANES*LEVELS-1:0] corner);
+    logic ok = 1'b1;
     for (int t = 0; t < TEXELS; t++) begin
       automatic int lane = t / CPT_TEXELS;
-      automatic logic [TBANK_W-1:0] tbank = head_tbank[t*TBANK_W+:TBANK_W];
-      automatic logic [BANK_W-1:0] bank = head_bank[t*BANK_W+:BANK_W];
-      automatic
-      logic [LE_W-1:0]
-      line_entry = ps_data[PS_LINE_LSB+(lane*CPT_TBANKS+int'(tbank))*LE_W+:LE_W];
-      automatic
-      logic [BE_W-1:0]
-      first_read = ps_data[PS_BANK_LSB+(lane*CPT_DBANKS+int'(bank))*BE_W+:BE_W];
-      automatic
-      logic [BE_W-1:0]
-      second_read = ps_data[PS_BANK_LSB+(lane*CPT_DBANKS+(int'(bank)|1))*BE_W+:BE_W];
-      texel_unbacked[t] = in_pass[t] && (!line_entry[LE_VALID_BIT] ||
-          (line_entry[LE_ADDR_LSB+:LINE_W] != head_line[t*LINE_W+:LINE_W]) ||
-          !first_read[BE_EN_BIT] || (first_read[BE_TB_LSB+:2] != tbank[1:0]) ||
-          (head_wide && (!second_read[BE_EN_BIT] || (second_read[BE_TB_LSB+:2] != tbank[1:0]))));
+      automatic int level = (t % CPT_TEXELS) / CORNERS;
+      automatic logic [2*COORD_W-1:0] lxy_t = lxy[t*2*COORD_W+:2*COORD_W];
+      automatic logic [1:0] expected = corner[lane*LEVELS+level] ? 2'(t % CORNERS) :
+          {lxy_t[COORD_W], lxy_t[0]};
+      if (en[t] && (bank[t*2+:2] != expected)) ok = 1'b0;
     end
-  end
+    return ok;
+  endfunction
 
-  a_texel_backed :
-  assert property (ps_valid |-> (texel_unbacked == '0))
-  else $error("cpt_addr: texel of the pass without its line entry or bank read");
+  a_corner_rule :
+  assert property (valid_s4 |-> corner_s4 == corner_rule(tex_en_s4, tex_row_s4, tex_lxy_s4))
+  else $error("cpt_addr: corner placement chosen against the collision rule");
 
-  // texel map entries name enabled bank reads
-  logic [TEXELS-1:0] map_unbacked;
-  always_comb begin
-    for (int t = 0; t < TEXELS; t++) begin
-      automatic int lane = t / CPT_TEXELS;
-      automatic logic [TM_W-1:0] map = ps_data[PS_TMAP_LSB+t*TM_W+:TM_W];
-      automatic logic [BANK_W-1:0] bank = map[TM_BANK_LSB+:BANK_W];
-      automatic int read = PS_BANK_LSB + (lane * CPT_DBANKS + int'(bank)) * BE_W;
-      map_unbacked[t] = map[TM_EN_BIT] && !ps_data[read+BE_EN_BIT];
-    end
-  end
+  a_placement :
+  assert property (valid_s4 |-> placement_followed(tex_en_s4, tex_bank_s4, tex_lxy_s4, corner_s4))
+  else $error("cpt_addr: texel placed in the wrong tag bank");
 
-  a_map_names_bank_read :
-  assert property (ps_valid |-> (map_unbacked == '0))
-  else $error("cpt_addr: texel map entry names a bank that is not read");
-
-  // masked lanes and error probe cycles read nothing
-  logic [CPT_LANES-1:0] lane_reads;
-  always_comb begin
-    for (int l = 0; l < CPT_LANES; l++) begin
-      lane_reads[l] = 1'b0;
-      for (int s = 0; s < CPT_TBANKS; s++) begin
-        lane_reads[l] |= ps_data[PS_LINE_LSB+(l*CPT_TBANKS+s)*LE_W+LE_VALID_BIT];
-      end
-      for (int s = 0; s < CPT_DBANKS; s++) begin
-        lane_reads[l] |= ps_data[PS_BANK_LSB+(l*CPT_DBANKS+s)*BE_W+BE_EN_BIT];
-      end
-      for (int k = 0; k < CPT_TEXELS; k++) begin
-        lane_reads[l] |= ps_data[PS_TMAP_LSB+(l*CPT_TEXELS+k)*TM_W+TM_EN_BIT];
-      end
-    end
-  end
-
-  a_masked_lane_quiet :
-  assert property (ps_valid |-> ((lane_reads & ~ps_data[PS_SB_LSB+SB_LMASK_LSB+:CPT_LANES]) == '0))
-  else $error("cpt_addr: masked lane reads texels");
-
-  a_error_quiet :
-  assert property (ps_valid && ps_data[PS_ERR_BIT] |-> (lane_reads == '0) && ps_data[PS_PLAST_BIT])
-  else $error("cpt_addr: error probe cycle reads texels or takes more than one pass");
+  a_banks_clean :
+  assert property (valid_s4 |-> banks_clean(tex_en_s4, tex_line_s4, tex_row_s4, pass_s4))
+  else $error("cpt_addr: two lines, or two rows of one parity, in one tag bank of a lane");
 
   // texel coordinates inside their level
   logic coord_outside;
@@ -239,9 +335,14 @@ module cpt_addr_chk (
   assert property (valid_s3 |-> !coord_outside)
   else $error("cpt_addr: texel coordinate outside its level");
 
-  // coverage of the split
-  c_two_passes :
-  cover property (pass_leave && !ps_data[PS_PLAST_BIT] ##1 pass_leave && ps_data[PS_PLAST_BIT]);
+  // coverage
+  c_corner :
+  cover property (valid_s4 && (corner_s4 != '0));
+  c_border :
+  cover property (ps_valid && (ps_data[PS_SB_LSB+SB_BFLAG_LSB+:TEXELS] != '0));
+  c_border_and_texture :
+  cover property (ps_valid && (ps_data[PS_SB_LSB+SB_BFLAG_LSB+:CPT_TEXELS] != '0) &&
+                  tex_entry(ps_data, 0) [TE_EN_BIT]);
   c_stall :
   cover property (ps_valid && !ps_ready);
 
@@ -251,19 +352,42 @@ bind cpt_addr cpt_addr_chk u_chk (
     .clk(clk),
     .rst_n(rst_n),
     .pc_valid(pc_valid),
+    .pc_data(pc_data),
     .pq_credit(pq_credit),
     .ps_valid(ps_valid),
     .ps_data(ps_data),
     .ps_ready(ps_ready),
-    .queue_push(u_split.push),
-    .queue_full(u_split.queue_full),
-    .head_en(u_split.head_en),
-    .head_pass(u_split.head_pass),
-    .head_line(u_split.head_line),
-    .head_tbank(u_split.head_tbank),
-    .head_bank(u_split.head_bank),
-    .head_wide(u_split.head_wide),
-    .pass_index(u_split.pass_index_q),
+    .queue_push(addr_valid_s4),
+    .queue_full(addr_queue_full),
+    .valid_s4(addr_valid_s4),
+    .tex_en_s4({
+      g_lane[3].u_lane.tex_en, g_lane[2].u_lane.tex_en, g_lane[1].u_lane.tex_en, g_lane[0].u_lane.tex_en
+    }),
+    .tex_line_s4({
+      g_lane[3].u_lane.tex_line,
+      g_lane[2].u_lane.tex_line,
+      g_lane[1].u_lane.tex_line,
+      g_lane[0].u_lane.tex_line
+    }),
+    .tex_row_s4({
+      g_lane[3].u_lane.tex_row, g_lane[2].u_lane.tex_row, g_lane[1].u_lane.tex_row, g_lane[0].u_lane.tex_row
+    }),
+    .tex_bank_s4({
+      g_lane[3].u_lane.tex_bank,
+      g_lane[2].u_lane.tex_bank,
+      g_lane[1].u_lane.tex_bank,
+      g_lane[0].u_lane.tex_bank
+    }),
+    .tex_lxy_s4({
+      g_lane[3].u_lane.tex_lxy, g_lane[2].u_lane.tex_lxy, g_lane[1].u_lane.tex_lxy, g_lane[0].u_lane.tex_lxy
+    }),
+    .corner_s4({
+      g_lane[3].u_lane.corner_s4,
+      g_lane[2].u_lane.corner_s4,
+      g_lane[1].u_lane.corner_s4,
+      g_lane[0].u_lane.corner_s4
+    }),
+    .pass_s4(addr_pass_s4),
     .valid_s3(addr_valid_s3),
     .u_low_s3({
       g_lane[3].u_lane.x0_s3, g_lane[2].u_lane.x0_s3, g_lane[1].u_lane.x0_s3, g_lane[0].u_lane.x0_s3

@@ -8,22 +8,35 @@ module cpt_data_chk (
     line_err,
     rel_valid,
     rel_setway,
+    fw_valid,
+    fw_tbank,
+    fw_setway,
+    fw_beat,
+    fw_eclass,
+    fw_data,
     tx_valid,
     tx_data,
     ret_credit,
     head_valid,
     head_data,
     issue,
+    read_en,
     pend_count,
     pend_full,
     ret_credits
 );
 
+  // verilator lint_off UNUSEDPARAM
   `include "cpt_defs.vh"
   `include "cpt_rec.vh"
+  // verilator lint_on UNUSEDPARAM
 
-  localparam int LINES = CPT_LANES * CPT_TBANKS;
+  localparam int LINES = CPT_PASS_LINES;
   localparam int TEXELS = CPT_LANES * CPT_TEXELS;
+  localparam int PARITIES = 2;
+  localparam int ROWS = CPT_SETS * CPT_WAYS;
+  localparam int LINE_BITS = 512;
+  localparam int BEAT_BITS = CPT_AXI_DATA_W;
   localparam int COUNT_W = $clog2(CPT_PEND_DEPTH + 3);
   localparam int CREDIT_W = $clog2(CPT_RETQ_DEPTH + 1);
   localparam int PTR_W = $clog2(CPT_PEND_DEPTH);
@@ -35,16 +48,23 @@ module cpt_data_chk (
   input logic pd_valid;
   input logic [PD_W-1:0] pd_data;
   input logic pd_credit;
-  input logic [511:0] line_pend;
-  input logic [511:0] line_err;
-  input logic [31:0] rel_valid;
-  input logic [191:0] rel_setway;
+  input logic [CPT_LINES-1:0] line_pend;
+  input logic [CPT_LINES-1:0] line_err;
+  input logic [LINES-1:0] rel_valid;
+  input logic [LINES*CPT_SETWAY_W-1:0] rel_setway;
+  input logic fw_valid;
+  input logic [CPT_TBANK_W-1:0] fw_tbank;
+  input logic [CPT_SETWAY_W-1:0] fw_setway;
+  input logic fw_beat;
+  input logic [CPT_ECLASS_W-1:0] fw_eclass;
+  input logic [CPT_AXI_DATA_W-1:0] fw_data;
   input logic tx_valid;
   input logic [TX_W-1:0] tx_data;
   input logic ret_credit;
   input logic head_valid;
   input logic [PD_W-1:0] head_data;
   input logic issue;
+  input logic [LINES*PARITIES-1:0] read_en;
   input logic [COUNT_W-1:0] pend_count;
   input logic pend_full;
   input logic [CREDIT_W-1:0] ret_credits;
@@ -65,22 +85,27 @@ module cpt_data_chk (
   endclocking
   default disable iff (!out_of_reset);
 
-  // line entry fields
+  // record fields
   function automatic logic [PL_W-1:0] line_entry(input logic [PD_W-1:0] pass, input int line);
     return pass[PD_LINE_LSB+line*PL_W+:PL_W];
   endfunction
 
-  function automatic logic [5:0] line_setway(input logic [PD_W-1:0] pass, input int line);
+  function automatic logic [CPT_SETWAY_W-1:0] line_setway(input logic [PD_W-1:0] pass, input int line);
     int lsb = PD_LINE_LSB + line * PL_W;
     return {pass[lsb+PL_SET_LSB+:CPT_SET_W], pass[lsb+PL_WAY_LSB+:CPT_WAY_W]};
   endfunction
 
   function automatic int state_index(input logic [PD_W-1:0] pass, input int line);
-    return (line % CPT_TBANKS) * CPT_SETS * CPT_WAYS + int'(line_setway(pass, line));
+    return (line % CPT_TBANKS) * ROWS + int'(line_setway(pass, line));
+  endfunction
+
+  function automatic logic [TE_W-1:0] tex_entry(input logic [PD_W-1:0] pass, input int texel);
+    return pass[PD_TEX_LSB+texel*TE_W+:TE_W];
   endfunction
 
   // any valid line of the pass shows the state bit
-  function automatic logic pass_pending(input logic [PD_W-1:0] pass, input logic [511:0] state);
+  function automatic logic pass_pending(input logic [PD_W-1:0] pass,
+                                        input logic [CPT_LINES-1:0] state);
     logic any = 1'b0;
     for (int line = 0; line < LINES; line++) begin
       if (line_entry(pass, line) [PL_VALID_BIT] && state[state_index(pass, line)]) begin
@@ -91,44 +116,29 @@ module cpt_data_chk (
   endfunction
 
   // every released line is a valid line of the pass, with its set and way
-  function automatic logic release_matches(input logic [31:0] valid, input logic [191:0] setway,
+  function automatic logic release_matches(input logic [LINES-1:0] valid,
+                                           input logic [LINES*CPT_SETWAY_W-1:0] setway,
                                            input logic [PD_W-1:0] pass);
     logic ok = 1'b1;
     for (int line = 0; line < LINES; line++) begin
       if (valid[line]) begin
         if (!line_entry(pass, line) [PL_VALID_BIT]) ok = 1'b0;
-        if (setway[line*6+:6] != line_setway(pass, line)) ok = 1'b0;
+        if (setway[line*CPT_SETWAY_W+:CPT_SETWAY_W] != line_setway(pass, line)) ok = 1'b0;
       end
     end
     return ok;
   endfunction
 
-  // bank reads name valid lines, texels name enabled bank reads
+  // released and read lines are valid line entries
   function automatic logic pass_consistent(input logic [PD_W-1:0] pass);
     logic ok = 1'b1;
-    logic [4:0] fmt = pass[PD_SB_LSB+SB_FMT_LSB+:5];
-    logic wide = (fmt == CPT_FMT_BC3) || (fmt == CPT_FMT_BC5);
     for (int line = 0; line < LINES; line++) begin
       if (pass[PD_REL_LSB+line] && !line_entry(pass, line) [PL_VALID_BIT]) ok = 1'b0;
     end
-    for (int lane = 0; lane < CPT_LANES; lane++) begin
-      for (int bank = 0; bank < CPT_DBANKS; bank++) begin
-        logic [BE_W-1:0] entry = pass[PD_BANK_LSB+(lane*CPT_DBANKS+bank)*BE_W+:BE_W];
-        int group = bank / CPT_DBANKS_PER_GROUP;
-        int tbank = group * CPT_TBANKS_PER_GROUP + int'(entry[BE_TB_LSB+:2]);
-        if (entry[BE_EN_BIT] && !line_entry(pass, lane * CPT_TBANKS + tbank) [PL_VALID_BIT]) begin
-          ok = 1'b0;
-        end
-      end
-      for (int texel = 0; texel < CPT_TEXELS; texel++) begin
-        logic [TM_W-1:0] entry = pass[PD_TMAP_LSB+(lane*CPT_TEXELS+texel)*TM_W+:TM_W];
-        int bank = int'(entry[TM_BANK_LSB+:4]);
-        int next = (bank + 1) % CPT_DBANKS;
-        if (entry[TM_EN_BIT]) begin
-          if (!pass[PD_BANK_LSB+(lane*CPT_DBANKS+bank)*BE_W+BE_EN_BIT]) ok = 1'b0;
-          if (wide && !pass[PD_BANK_LSB+(lane*CPT_DBANKS+next)*BE_W+BE_EN_BIT]) ok = 1'b0;
-        end
-      end
+    for (int texel = 0; texel < TEXELS; texel++) begin
+      logic [TE_W-1:0] entry = tex_entry(pass, texel);
+      int line = (texel / CPT_TEXELS) * CPT_TBANKS + int'(entry[TE_TB_LSB+:TE_TB_W]);
+      if (entry[TE_EN_BIT] && !line_entry(pass, line) [PL_VALID_BIT]) ok = 1'b0;
     end
     return ok;
   endfunction
@@ -136,7 +146,7 @@ module cpt_data_chk (
   function automatic logic [TEXELS-1:0] texel_mask(input logic [PD_W-1:0] pass);
     logic [TEXELS-1:0] mask;
     for (int texel = 0; texel < TEXELS; texel++) begin
-      mask[texel] = pass[PD_TMAP_LSB+texel*TM_W+TM_EN_BIT];
+      mask[texel] = pass[PD_TEX_LSB+texel*TE_W+TE_EN_BIT];
     end
     return mask;
   endfunction
@@ -164,12 +174,43 @@ module cpt_data_chk (
     end
   end
 
-  // reference queue of probe cycle outputs, taken from last passes at the input
+  // shadow copy of the cache lines, written by fill beats
+  logic [LINE_BITS-1:0] shadow[CPT_LINES];
+
+  always_ff @(posedge clk) begin
+    if (fw_valid) begin
+      shadow[int'(fw_tbank)*ROWS+int'(fw_setway)][int'(fw_beat)*BEAT_BITS+:BEAT_BITS] <= fw_data;
+    end
+  end
+
+  // expected element of each texel of the head pass, from its line's bytes
+  function automatic logic [TEXELS*CPT_ELEM_W-1:0] expected_texels(input logic [PD_W-1:0] pass);
+    logic [TEXELS*CPT_ELEM_W-1:0] texels = '0;
+    logic [4:0] fmt = pass[PD_SB_LSB+SB_FMT_LSB+:5];
+    int bytes = ((fmt == CPT_FMT_BC3) || (fmt == CPT_FMT_BC5)) ? 16 :
+        ((fmt == CPT_FMT_RGBA16F) || (fmt == CPT_FMT_BC1) || (fmt == CPT_FMT_BC4)) ? 8 : 4;
+    for (int texel = 0; texel < TEXELS; texel++) begin
+      logic [TE_W-1:0] entry = tex_entry(pass, texel);
+      int line = (texel / CPT_TEXELS) * CPT_TBANKS + int'(entry[TE_TB_LSB+:TE_TB_W]);
+      int column = int'(entry[TE_COL_LSB+:TE_COL_W]);
+      int parity = int'(entry[TE_PAR_BIT]);
+      int offset = (bytes == 4) ? 16 * (2 * (column / 4) + parity) + 4 * (column % 4) :
+          32 * parity + 4 * column;
+      logic [LINE_BITS-1:0] bits = shadow[state_index(pass, line)];
+      if (entry[TE_EN_BIT]) begin
+        for (int b = 0; b < bytes; b++) begin
+          texels[texel*CPT_ELEM_W+b*8+:8] = bits[(offset+b)*8+:8];
+        end
+      end
+    end
+    return texels;
+  endfunction
+
+  // reference queue of outputs, one per pass
   logic [PCOUT_W-1:0] model_out[CPT_PEND_DEPTH];
   logic [PTR_W-1:0] out_wr;
   logic [PTR_W-1:0] out_rd;
   logic [HELD_W-1:0] out_held;
-  wire pd_last = pd_valid && pd_data[PD_PLAST_BIT];
   wire [PCOUT_W-1:0] pd_out = {
     pd_data[PD_SLOT_LSB+:CPT_SLOT_W], pd_data[PD_QLAST_BIT], pd_data[PD_SB_LSB+:SB_W]
   };
@@ -183,53 +224,57 @@ module cpt_data_chk (
       out_rd   <= '0;
       out_held <= '0;
     end else begin
-      if (pd_last) begin
+      if (pd_valid) begin
         model_out[out_wr] <= pd_out;
         out_wr <= (out_wr == PTR_W'(CPT_PEND_DEPTH - 1)) ? '0 : out_wr + 1'b1;
       end
       if (tx_valid) begin
         out_rd <= (out_rd == PTR_W'(CPT_PEND_DEPTH - 1)) ? '0 : out_rd + 1'b1;
       end
-      out_held <= out_held + HELD_W'(pd_last) - HELD_W'(tx_valid);
+      out_held <= out_held + HELD_W'(pd_valid) - HELD_W'(tx_valid);
     end
   end
 
-  // error and texel mask of the probe cycle, sampled as each pass issues
-  logic cycle_err;
-  logic [TEXELS-1:0] cycle_tvalid;
+  // error, texel mask and data of the pass, sampled as it issues
   logic tx_err_expected;
   logic [TEXELS-1:0] tx_tvalid_expected;
+  logic [TEXELS*CPT_ELEM_W-1:0] tx_texels_expected;
   wire head_err = head_data[PD_ERR_BIT] || pass_pending(head_data, line_err);
-  wire [TEXELS-1:0] head_tvalid = texel_mask(head_data);
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      cycle_err <= 1'b0;
-      cycle_tvalid <= '0;
-      tx_err_expected <= 1'b0;
-      tx_tvalid_expected <= '0;
-    end else if (issue) begin
-      if (head_data[PD_PLAST_BIT]) begin
-        cycle_err <= 1'b0;
-        cycle_tvalid <= '0;
-        tx_err_expected <= cycle_err || head_err;
-        tx_tvalid_expected <= cycle_tvalid | head_tvalid;
-      end else begin
-        cycle_err <= cycle_err || head_err;
-        cycle_tvalid <= cycle_tvalid | head_tvalid;
-      end
+  always_ff @(posedge clk) begin
+    if (issue) begin
+      tx_err_expected <= head_err;
+      tx_tvalid_expected <= texel_mask(head_data);
+      tx_texels_expected <= expected_texels(head_data);
     end
   end
 
   wire head_qfirst = head_data[PD_QFIRST_BIT];
-  wire head_plast = head_data[PD_PLAST_BIT];
+
+  // bank reads and fill writes
+  function automatic logic read_hazard(input logic [LINES*PARITIES-1:0] reads,
+                                       input logic [PD_W-1:0] pass,
+                                       input logic [CPT_LINES-1:0] pend, input logic write,
+                                       input logic [CPT_TBANK_W-1:0] write_tbank,
+                                       input logic [CPT_SETWAY_W-1:0] write_setway);
+    logic hazard = 1'b0;
+    for (int line = 0; line < LINES; line++) begin
+      if (reads[line*PARITIES] || reads[line*PARITIES+1]) begin
+        if (!line_entry(pass, line) [PL_VALID_BIT] || pend[state_index(pass, line)]) hazard = 1'b1;
+        if (write && (int'(write_tbank) == line % CPT_TBANKS) &&
+            (write_setway == line_setway(pass, line))) begin
+          hazard = 1'b1;
+        end
+      end
+    end
+    return hazard;
+  endfunction
 
   // reset state
   a_reset_quiet :
   assert property (disable iff (1'b0) !out_of_reset |-> !tx_valid && !pd_credit && rel_valid == '0);
 
   // pending queue
-
   a_push_not_full :
   assert property (pd_valid |-> 32'(pend_count) < CPT_PEND_DEPTH && !pend_full);
   a_count_matches :
@@ -257,6 +302,18 @@ module cpt_data_chk (
   a_pd_credit_only_pass :
   assert property (pd_credit |-> $past(issue));
 
+  // bank reads only of present lines, never of a row being filled
+  a_read_only_on_issue :
+  assert property (read_en != '0 |-> issue);
+  a_read_present_row :
+  assert property (!read_hazard(read_en, head_data, line_pend, fw_valid, fw_tbank, fw_setway))
+  else $error("cpt_data: bank read of a pending line or of a row written in the same cycle");
+  a_fill_pending_line :
+  assert property (fw_valid |-> line_pend[int'(fw_tbank)*ROWS+int'(fw_setway)])
+  else $error("cpt_data: fill write to a line that is not pending");
+  a_fill_class_known :
+  assert property (fw_valid |-> fw_eclass inside {CPT_ELEM_4B, CPT_ELEM_8B, CPT_ELEM_16B});
+
   // return credits
   a_credits_bounded :
   assert property (32'(ret_credits) <= CPT_RETQ_DEPTH);
@@ -271,11 +328,9 @@ module cpt_data_chk (
   a_release_names_line :
   assert property (rel_valid != '0 |-> release_matches(rel_valid, rel_setway, $past(head_data)));
 
-  // output
-  a_tx_on_last_pass :
-  assert property (tx_valid |-> $past(issue && head_plast));
-  a_last_pass_tx :
-  assert property (issue && head_plast |=> tx_valid);
+  // output, one per pass
+  a_tx_per_pass :
+  assert property (tx_valid == $past(issue));
   a_tx_expected :
   assert property (tx_valid |-> out_held != '0);
   a_tx_in_order :
@@ -284,6 +339,10 @@ module cpt_data_chk (
   assert property (tx_valid |-> tx_data[TX_ERR_BIT] == tx_err_expected);
   a_tx_tvalid :
   assert property (tx_valid |-> tx_data[TX_TVALID_LSB+:TEXELS] == tx_tvalid_expected);
+  a_tx_texels :
+  assert property (tx_valid && !tx_err_expected |->
+                   tx_data[TX_DATA_LSB+:TEXELS*CPT_ELEM_W] == tx_texels_expected)
+  else $error("cpt_data: texel data differs from the bytes written by its fill");
 
 endmodule
 
@@ -297,12 +356,19 @@ bind cpt_data cpt_data_chk u_chk (
     .line_err(line_err),
     .rel_valid(rel_valid),
     .rel_setway(rel_setway),
+    .fw_valid(fw_valid),
+    .fw_tbank(fw_tbank),
+    .fw_setway(fw_setway),
+    .fw_beat(fw_beat),
+    .fw_eclass(fw_eclass),
+    .fw_data(fw_data),
     .tx_valid(tx_valid),
     .tx_data(tx_data),
     .ret_credit(ret_credit),
     .head_valid(data_head_valid_s0),
     .head_data(data_head_s0),
     .issue(data_issue_s0),
+    .read_en(data_read_en_s0),
     .pend_count(data_pend_count),
     .pend_full(data_pend_full),
     .ret_credits(data_ret_credits_q)
