@@ -43,7 +43,7 @@ Units
      - 1 probe cycle/clk
      - 2
    * - cpt_addr
-     - texel coordinates and wrapping per level, tiled line addresses, banks, pass split, pass queue
+     - texel coordinates per level with wrapping and border, tiled line addresses, placement by line or corner, texel entries, pass queue
      - 1 probe cycle/clk
      - 5
    * - cpt_tag
@@ -51,7 +51,7 @@ Units
      - 1 pass/clk
      - 2
    * - cpt_data
-     - pending queue, 16 data banks with one read copy per lane, fill writes, texel assembly
+     - pending queue, 16 data banks with one read copy per lane, fill writes by column, texel select, reference release
      - 1 pass/clk
      - 2
    * - cpt_fmt
@@ -78,7 +78,9 @@ Records between units are flat vectors whose fields are named in ``rtl/include/c
 Work items
 ----------
 
-A quad is one request of four lanes. A probe cycle is one probe position for each active lane, and a quad produces Nmax of them, Nmax being its largest lane probe count. Each lane's probe reads a 2x2 footprint in its level and, when blending, another in the next level, so a probe cycle names at most 32 texels. A pass is the part of a probe cycle that the cache serves in one cycle: for each lane at most one line per tag bank and one row per data bank. The bank layout below makes every lane's footprint conflict free, so a probe cycle is one pass except at the wrap seams named in the specification. Each pass carries texel map entries for the texels it serves (lane, texel number, data bank, word half), and ``cpt_data`` gathers them into an assembly register, so a bank read in two passes of one probe cycle never overwrites a texel. Every pass carries the probe cycle's filter sideband.
+A quad is one request of four lanes. A probe cycle is one probe position for each active lane, and a quad produces Nmax of them, Nmax being its largest lane probe count. Each lane's probe reads a 2x2 footprint in its level and, when blending, another in the next level, so a probe cycle names at most 32 texels. The texel cache serves a probe cycle in one cycle as one pass, whatever the footprints, so pass and probe cycle are the same work item and the pass queue holds one entry per probe cycle.
+
+A pass carries a line entry for each lane and tag bank (valid, 34-bit line address, set) and a texel entry for each lane and texel (enable, tag bank, element-row parity and 32-bit column within the data row), followed by the probe cycle's filter sideband. ``cpt_tag`` resolves each line entry to a way and passes the texel entries on unchanged, so ``cpt_data`` finds every texel from its lane, tag bank, parity and column alone.
 
 Flow control
 ------------
@@ -122,13 +124,34 @@ The back end never stalls, because ``cpt_data`` issues a pass only when all its 
 Texel cache
 -----------
 
-The cache holds 32 KB in 512 lines of 64 bytes, in two groups by mip level parity. A trilinear probe reads one even and one odd level, so its two levels never compete for a bank. Each group has 8 data banks and 4 tag banks of 16 sets by 4 ways.
+The cache holds 32 KB in 512 lines of 64 bytes, in two groups by mip level parity. A trilinear probe reads one even and one odd level, so its two levels never compete for a tag bank or a data bank. Each group has 4 tag banks of 16 sets by 4 ways and 8 data banks.
 
-A line is a 4x4 block of 4-byte elements, 4x2 of 8-byte elements or 2x2 of 16-byte BC blocks. Word i of a line (64 bits) sits in data bank i of its group, in row {tag bank, set, way}. Any 2x2 element neighbourhood then lands in distinct banks. The tag bank of a line within its group is {ly[0], lx[0]} of its line coordinates, so the lines of a footprint use distinct tag banks. The set is lx[4:1] ^ {ly[2:1], ly[4:3]} ^ level ^ layer[3:0]. The stored tag is the full 34-bit line address, so descriptors that alias one buffer share lines correctly.
+A line is a 4x4 block of 4-byte elements, 4x2 of 8-byte elements or 2x2 of 16-byte BC blocks, so it has four element rows of 128 bits or two of 256 bits. Each tag bank owns two data banks, one for the even and one for the odd element rows of its lines. A data bank has 64 rows of 256 bits, row {set, way} holding one line. For 4-byte elements the even bank holds element rows 0 and 2 of the line (row 0 in bits 127:0) and the odd bank rows 1 and 3. For 8- and 16-byte elements the even bank holds element row 0 and the odd bank row 1. An element then sits in 32-bit column r[1] * 4 + c of its row for 4-byte elements (element row r, column c), 2c for 8-byte and 4c for 16-byte elements.
 
-Four lanes with disjoint footprints need up to 32 words a cycle. Each data bank is therefore kept as four identical copies, one read port per lane, each 256 x 64 bits in two ``fakeregfile_128x64`` macros. Fills write all four copies through their write ports, so fills never block reads. A fill is a two-beat burst and each beat writes four banks. Each tag bank has one lookup port per lane, and lanes that name the same line in one pass share one lookup and one reference. The per-lane copies cost area (128 macros for 32 KB) but make the hit timing independent of how the four footprints overlap.
+Placement
+~~~~~~~~~
+
+``cpt_addr`` places the lines of each lane and level. Natural placement puts a line in tag bank {ly[0], lx[0]} of its group, where (lx, ly) are its line coordinates. An interior 2x2 footprint then touches at most a 2x2 neighbourhood of lines in four distinct tag banks, and the two element rows that it reads from one line are adjacent, so they have opposite parity and come from the two data banks of that tag bank. The set is lx[4:1] ^ {ly[2:1], ly[4:3]} ^ level ^ layer[3:0]. The stored tag is the full line address plus the element-size class, because the row layout of a line depends on its element size.
+
+A repeat or mirror seam on a level whose size is not a multiple of the line, and a level narrower than two lines, can put two lines of one footprint in one tag bank, or two rows of one line at equal parity (element rows 2 and 0 of a 3-row level, for example). ``cpt_addr`` detects this among the texels that are read (non-zero weight, not border) and places that lane's level by corner instead: the line of corner k (0 top left, 1 top right, 2 bottom left, 3 bottom right) goes to tag bank k of the group. Each corner then has a tag bank and two data banks of its own, and nothing can collide. The rule is exact and is stated in the specification, because it decides which lines are fetched.
+
+A line can therefore be held in several tag banks at once. Lines are only read by the block, so the copies cannot disagree, an invalidate clears them all, and each copy is simply another line with its own fill and its own ``err`` bit. A hit is defined per placement, so the first corner-placed footprint after interior sampling misses in the corners whose lines are resident only in their natural tag banks. Seams are a small part of a texture, so copies cost little capacity.
+
+Ports and copies
+~~~~~~~~~~~~~~~~
+
+A lane reads at most one line per tag bank and at most one row per data bank in a pass, and four lanes with disjoint footprints need up to 32 elements in one cycle. Each data bank is therefore kept as four identical copies, one read port per lane, each copy a 64 x 256-bit one-read one-write memory of four ``fakeregfile_64x64`` columns behind ``cpt_ram_1r1w``. Each tag bank has one lookup port per lane. With these ports a pass never meets a bank conflict, so there is no conflict replay on the hit path and a probe cycle whose lines are all present leaves ``cpt_data`` in one cycle.
+
+A fill beat of 256 bits is written to all four copies through their write ports, by 64-bit column with the macro write mask, so fills never block reads and no fill needs a read-modify-write. A 4-byte beat b carries element rows 2b and 2b + 1, which are written to columns 2b and 2b + 1 of the even and the odd data bank. An 8- or 16-byte beat b carries element row b, the whole row of data bank b. ``cpt_data`` reads a row only after its line's ``pend`` bit has cleared, which ``cpt_tag`` does at the edge after the last beat is written, so a read never meets a write of its own row.
+
+In the read stage each lane reads, for every tag bank that one of its texels names, the row {set, way} of its line in the parity banks that its texels name. In the next cycle every texel picks its 256-bit row by tag bank and parity and its element from its column, and 4- and 8-byte elements are zero-extended to 128 bits.
 
 Every line has ``hit``, ``pend`` and ``err`` bits and an 8-bit reference count. The protocol between lookups, fills, releases and invalidation is described in the cache protocol chapter, with what its Murphi models check.
+
+Clamp to border
+~~~~~~~~~~~~~~~
+
+On a clamp-to-border axis ``cpt_addr_axis`` keeps the coordinate signed, clamped to [-1, 2) in normalised units and offset by one level size so that the product stays unsigned. A texel whose index falls outside the level reads nothing (no texel entry, no line) and sets its bit in ``SB_BFLAG``. ``cpt_fmt`` puts the border colour in its place with the texel's own weight.
 
 Descriptor caches
 -----------------
@@ -150,12 +173,15 @@ Storage
      - Size
      - Implementation
    * - Data banks
-     - 16 x 256 x 64, x4
-     - 128 ``fakeregfile_128x64``
+     - 16 x 64 x 256, four read copies
+     - 256 ``fakeregfile_64x64`` behind ``cpt_ram_1r1w``
    * - Pending queue
      - 192 passes
      - ``fakeregfile_128x64`` behind ``cpt_ram_1r1w``
-   * - Request, quad, pass and return queues
+   * - Pass queue
+     - 8 passes of about 2,140 bits
+     - ``fakeregfile_32x46`` macros behind ``cpt_ram_1r1w`` with a flop head
+   * - Request, quad and return queues
      - 8 to 16 entries
      - ``fakeregfile`` macros behind ``cpt_ram_1r1w`` with a flop head
    * - Texture descriptor cache
