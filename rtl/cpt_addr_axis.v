@@ -118,10 +118,10 @@ module cpt_addr_axis (
   localparam [M_W-1:0] BORDER_TOP = {2'b10, {FIX_W{1'b1}}};
   wire [FIX_W-1:0] selected_s1 = invert_s1 ? ~low_bits_s1 : low_bits_s1;
   wire [FIX_W-1:0] negated_s1 = selected_s1 + {{(FIX_W - 1) {1'b0}}, carry_s1};
-  wire [M_W-1:0] wrapped_s1 = force_zero_s1 ? {M_W{1'b0}} : full_s1 ? ONE : {2'b00, negated_s1};
+  wire [  M_W-1:0] wrapped_s1 = force_zero_s1 ? {M_W{1'b0}} : full_s1 ? ONE : {2'b00, negated_s1};
 
   // clamp to border keeps the sign, as U + 2^32 in [0, 3 * 2^32)
-  reg [M_W-1:0] border_s1;
+  reg  [  M_W-1:0] border_s1;
   always @(*) begin
     if (nan_s1) begin
       border_s1 = ONE;

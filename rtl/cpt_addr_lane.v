@@ -344,7 +344,7 @@ module cpt_addr_lane (
       wire y_used = (ROW == 0) || (fy != {FRAC_W{1'b0}}) || gauss_s4;
       wire level_used = (LV == 0) || blend_s4;
       wire weighted = active_s4 && weight_s4 && x_used && y_used && level_used;
-      assign tex_en[k] = weighted && !outside;
+      assign tex_en[k]   = weighted && !outside;
       assign bflag_s4[k] = weighted && outside;
     end
   endgenerate

@@ -151,7 +151,7 @@ module cpt_data (
 
   // element class
   wire [TC_FMT_W-1:0] data_fmt_s0 = data_head_s0[PD_SB_LSB+SB_FMT_LSB+:TC_FMT_W];
-  reg  [CPT_ECLASS_W-1:0] data_class_s0;
+  reg [CPT_ECLASS_W-1:0] data_class_s0;
 
   always @(*) begin
     case (data_fmt_s0)

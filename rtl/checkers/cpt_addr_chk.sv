@@ -111,10 +111,16 @@ module cpt_addr_chk (
   logic [ORDER_PTR_W-1:0] order_wr_q;
   logic [ORDER_PTR_W-1:0] order_rd_q;
   wire [ORDER_W-1:0] pc_order = {
-    pc_data[PC_LAST_BIT], pc_data[PC_FIRST_BIT], pc_data[PC_ERR_BIT], pc_data[PC_SLOT_LSB+:CPT_SLOT_W]
+    pc_data[PC_LAST_BIT],
+    pc_data[PC_FIRST_BIT],
+    pc_data[PC_ERR_BIT],
+    pc_data[PC_SLOT_LSB+:CPT_SLOT_W]
   };
   wire [ORDER_W-1:0] ps_order = {
-    ps_data[PS_QLAST_BIT], ps_data[PS_QFIRST_BIT], ps_data[PS_ERR_BIT], ps_data[PS_SLOT_LSB+:CPT_SLOT_W]
+    ps_data[PS_QLAST_BIT],
+    ps_data[PS_QFIRST_BIT],
+    ps_data[PS_ERR_BIT],
+    ps_data[PS_SLOT_LSB+:CPT_SLOT_W]
   };
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -262,8 +268,7 @@ module cpt_addr_chk (
   // two texels in one tag bank come from one line, and from opposite parities when their rows differ
   function automatic logic banks_clean(input logic [TEXELS-1:0] en,
                                        input logic [TEXELS*LINE_W-1:0] line,
-                                       input logic [TEXELS*2-1:0] row,
-                                       input logic [PS_W-1:0] pass);
+                                       input logic [TEXELS*2-1:0] row, input logic [PS_W-1:0] pass);
     logic ok = 1'b1;
     for (int lane = 0; lane < CPT_LANES; lane++) begin
       for (int a = 0; a < CPT_TEXELS; a++) begin
@@ -289,17 +294,17 @@ module cpt_addr_chk (
   endfunction
 
   // natural tag bank, or the corner under corner placement
-  function automatic logic placement_followed(input logic [TEXELS-1:0] en,
-                                              input logic [TEXELS*2-1:0] bank,
-                                              input logic [TEXELS*2*COORD_W-1:0] lxy,
-                                              input logic [CPT_LANES*LEVELS-1:0] corner);
+  function automatic logic placement_followed(
+      input logic [TEXELS-1:0] en, input logic [TEXELS*2-1:0] bank,
+      input logic [TEXELS*2*COORD_W-1:0] lxy, input logic [CPT_LANES*LEVELS-1:0] corner);
     logic ok = 1'b1;
     for (int t = 0; t < TEXELS; t++) begin
       automatic int lane = t / CPT_TEXELS;
       automatic int level = (t % CPT_TEXELS) / CORNERS;
       automatic logic [2*COORD_W-1:0] lxy_t = lxy[t*2*COORD_W+:2*COORD_W];
-      automatic logic [1:0] expected = corner[lane*LEVELS+level] ? 2'(t % CORNERS) :
-          {lxy_t[COORD_W], lxy_t[0]};
+      automatic
+      logic [1:0]
+      expected = corner[lane*LEVELS+level] ? 2'(t % CORNERS) : {lxy_t[COORD_W], lxy_t[0]};
       if (en[t] && (bank[t*2+:2] != expected)) ok = 1'b0;
     end
     return ok;
@@ -341,8 +346,9 @@ module cpt_addr_chk (
   c_border :
   cover property (ps_valid && (ps_data[PS_SB_LSB+SB_BFLAG_LSB+:TEXELS] != '0));
   c_border_and_texture :
-  cover property (ps_valid && (ps_data[PS_SB_LSB+SB_BFLAG_LSB+:CPT_TEXELS] != '0) &&
-                  tex_entry(ps_data, 0) [TE_EN_BIT]);
+  cover property (ps_valid && (ps_data[PS_SB_LSB+SB_BFLAG_LSB+:CPT_TEXELS] != '0) && tex_entry(
+      ps_data, 0
+  ) [TE_EN_BIT]);
   c_stall :
   cover property (ps_valid && !ps_ready);
 
@@ -361,7 +367,10 @@ bind cpt_addr cpt_addr_chk u_chk (
     .queue_full(addr_queue_full),
     .valid_s4(addr_valid_s4),
     .tex_en_s4({
-      g_lane[3].u_lane.tex_en, g_lane[2].u_lane.tex_en, g_lane[1].u_lane.tex_en, g_lane[0].u_lane.tex_en
+      g_lane[3].u_lane.tex_en,
+      g_lane[2].u_lane.tex_en,
+      g_lane[1].u_lane.tex_en,
+      g_lane[0].u_lane.tex_en
     }),
     .tex_line_s4({
       g_lane[3].u_lane.tex_line,
@@ -370,7 +379,10 @@ bind cpt_addr cpt_addr_chk u_chk (
       g_lane[0].u_lane.tex_line
     }),
     .tex_row_s4({
-      g_lane[3].u_lane.tex_row, g_lane[2].u_lane.tex_row, g_lane[1].u_lane.tex_row, g_lane[0].u_lane.tex_row
+      g_lane[3].u_lane.tex_row,
+      g_lane[2].u_lane.tex_row,
+      g_lane[1].u_lane.tex_row,
+      g_lane[0].u_lane.tex_row
     }),
     .tex_bank_s4({
       g_lane[3].u_lane.tex_bank,
@@ -379,7 +391,10 @@ bind cpt_addr cpt_addr_chk u_chk (
       g_lane[0].u_lane.tex_bank
     }),
     .tex_lxy_s4({
-      g_lane[3].u_lane.tex_lxy, g_lane[2].u_lane.tex_lxy, g_lane[1].u_lane.tex_lxy, g_lane[0].u_lane.tex_lxy
+      g_lane[3].u_lane.tex_lxy,
+      g_lane[2].u_lane.tex_lxy,
+      g_lane[1].u_lane.tex_lxy,
+      g_lane[0].u_lane.tex_lxy
     }),
     .corner_s4({
       g_lane[3].u_lane.corner_s4,

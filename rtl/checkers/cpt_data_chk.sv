@@ -90,7 +90,8 @@ module cpt_data_chk (
     return pass[PD_LINE_LSB+line*PL_W+:PL_W];
   endfunction
 
-  function automatic logic [CPT_SETWAY_W-1:0] line_setway(input logic [PD_W-1:0] pass, input int line);
+  function automatic logic [CPT_SETWAY_W-1:0] line_setway(input logic [PD_W-1:0] pass,
+                                                          input int line);
     int lsb = PD_LINE_LSB + line * PL_W;
     return {pass[lsb+PL_SET_LSB+:CPT_SET_W], pass[lsb+PL_WAY_LSB+:CPT_WAY_W]};
   endfunction
@@ -252,17 +253,17 @@ module cpt_data_chk (
   wire head_qfirst = head_data[PD_QFIRST_BIT];
 
   // bank reads and fill writes
-  function automatic logic read_hazard(input logic [LINES*PARITIES-1:0] reads,
-                                       input logic [PD_W-1:0] pass,
-                                       input logic [CPT_LINES-1:0] pend, input logic write,
-                                       input logic [CPT_TBANK_W-1:0] write_tbank,
-                                       input logic [CPT_SETWAY_W-1:0] write_setway);
+  function automatic logic read_hazard(
+      input logic [LINES*PARITIES-1:0] reads, input logic [PD_W-1:0] pass,
+      input logic [CPT_LINES-1:0] pend, input logic write,
+      input logic [CPT_TBANK_W-1:0] write_tbank, input logic [CPT_SETWAY_W-1:0] write_setway);
     logic hazard = 1'b0;
     for (int line = 0; line < LINES; line++) begin
       if (reads[line*PARITIES] || reads[line*PARITIES+1]) begin
         if (!line_entry(pass, line) [PL_VALID_BIT] || pend[state_index(pass, line)]) hazard = 1'b1;
-        if (write && (int'(write_tbank) == line % CPT_TBANKS) &&
-            (write_setway == line_setway(pass, line))) begin
+        if (write && (int'(write_tbank) == line % CPT_TBANKS) && (write_setway == line_setway(
+                pass, line
+            ))) begin
           hazard = 1'b1;
         end
       end
