@@ -133,7 +133,7 @@ Placement
 
 ``cpt_addr`` places the lines of each lane and level. Natural placement puts a line in tag bank {ly[0], lx[0]} of its group, where (lx, ly) are its line coordinates. An interior 2x2 footprint then touches at most a 2x2 neighbourhood of lines in four distinct tag banks, and the two element rows that it reads from one line are adjacent, so they have opposite parity and come from the two data banks of that tag bank. The set is lx[4:1] ^ {ly[2:1], ly[4:3]} ^ level ^ layer[3:0]. The stored tag is the full line address plus the element-size class, because the row layout of a line depends on its element size.
 
-A repeat or mirror seam on a level whose size is not a multiple of the line, and a level narrower than two lines, can put two lines of one footprint in one tag bank, or two rows of one line at equal parity (element rows 2 and 0 of a 3-row level, for example). ``cpt_addr`` detects this among the texels that are read (non-zero weight, not border) and places that lane's level by corner instead: the line of corner k (0 top left, 1 top right, 2 bottom left, 3 bottom right) goes to tag bank k of the group. Each corner then has a tag bank and two data banks of its own, and nothing can collide. The rule is exact and is stated in the specification, because it decides which lines are fetched.
+A repeat seam on a level whose width or height is an odd number of lines or not a whole number of lines can put two lines of one footprint in one tag bank, or two rows of one line at equal parity (element rows 2 and 0 of a 3-row level, for example). ``cpt_addr`` detects this among the texels that are read (non-zero weight, not border) and places that lane's level by corner instead: the line of corner k (0 top left, 1 top right, 2 bottom left, 3 bottom right) goes to tag bank k of the group. Each corner then has a tag bank and two data banks of its own, and nothing can collide. The rule is exact and is stated in the specification, because it decides which lines are fetched.
 
 A line can therefore be held in several tag banks at once. Lines are only read by the block, so the copies cannot disagree, an invalidate clears them all, and each copy is simply another line with its own fill and its own ``err`` bit. A hit is defined per placement, so the first corner-placed footprint after interior sampling misses in the corners whose lines are resident only in their natural tag banks. Seams are a small part of a texture, so copies cost little capacity.
 
