@@ -10,6 +10,7 @@ WAYS = 4
 TRACKERS = 96
 LINES = TBANKS * SETS * WAYS
 LINE_ADDR_BITS = 34
+TEXELS = 8
 
 
 def read_localparams(*paths):
@@ -38,6 +39,9 @@ def include_dir():
 
 
 P = read_localparams(include_dir() / "cpt_defs.vh", include_dir() / "cpt_rec.vh")
+TEX_BITS = LANES * TEXELS * P["TE_W"]
+FILLS_PER_CYCLE = 4
+ECLASSES = (P["CPT_ELEM_4B"], P["CPT_ELEM_8B"], P["CPT_ELEM_16B"])
 
 
 def bits(value, lsb, width):
@@ -59,11 +63,10 @@ class Pass:
     slot: int = 0
     err: bool = False
     qfirst: bool = True
-    plast: bool = True
     qlast: bool = True
+    eclass: int = 0
     lines: dict = field(default_factory=dict)
-    bank: int = 0
-    tmap: int = 0
+    tex: int = 0
     sideband: int = 0
     name: str = ""
     # address and set bits of entries whose valid bit is clear, (lane, tbank) -> (address, set)
@@ -78,8 +81,8 @@ class Pass:
         value = self.slot << P["PS_SLOT_LSB"]
         value |= int(self.err) << P["PS_ERR_BIT"]
         value |= int(self.qfirst) << P["PS_QFIRST_BIT"]
-        value |= int(self.plast) << P["PS_PLAST_BIT"]
         value |= int(self.qlast) << P["PS_QLAST_BIT"]
+        value |= self.eclass << P["PS_ECLASS_LSB"]
         for (lane, tbank), (address, set_index) in self.lines.items():
             entry = 1 << P["LE_VALID_BIT"]
             entry |= address << P["LE_ADDR_LSB"]
@@ -88,8 +91,7 @@ class Pass:
         for (lane, tbank), (address, set_index) in self.idle.items():
             entry = address << P["LE_ADDR_LSB"] | set_index << P["LE_SET_LSB"]
             value |= entry << (P["PS_LINE_LSB"] + (lane * TBANKS + tbank) * P["LE_W"])
-        value |= self.bank << P["PS_BANK_LSB"]
-        value |= self.tmap << P["PS_TMAP_LSB"]
+        value |= self.tex << P["PS_TEX_LSB"]
         value |= self.sideband << P["PS_SB_LSB"]
         return value
 
@@ -115,13 +117,11 @@ class Pending:
     slot: int
     err: bool
     qfirst: bool
-    plast: bool
     qlast: bool
     lines: dict
     sets: dict
     release: set
-    bank: int
-    tmap: int
+    tex: int
     sideband: int
 
     @classmethod
@@ -144,13 +144,11 @@ class Pending:
             slot=bits(value, P["PD_SLOT_LSB"], P["CPT_SLOT_W"]),
             err=bool(value >> P["PD_ERR_BIT"] & 1),
             qfirst=bool(value >> P["PD_QFIRST_BIT"] & 1),
-            plast=bool(value >> P["PD_PLAST_BIT"] & 1),
             qlast=bool(value >> P["PD_QLAST_BIT"] & 1),
             lines=lines,
             sets=sets,
             release=release,
-            bank=bits(value, P["PD_BANK_LSB"], 64 * P["BE_W"]),
-            tmap=bits(value, P["PD_TMAP_LSB"], 32 * P["TM_W"]),
+            tex=bits(value, P["PD_TEX_LSB"], TEX_BITS),
             sideband=bits(value, P["PD_SB_LSB"], P["SB_W"]),
         )
 
@@ -162,3 +160,5 @@ def check_layout():
     assert P["PL_W"] == 1 + P["CPT_SET_W"] + P["CPT_WAY_W"]
     assert P["CPT_TRACKERS"] == TRACKERS
     assert P["CPT_TBANKS"] == TBANKS and P["CPT_SETS"] == SETS and P["CPT_WAYS"] == WAYS
+    assert P["CPT_TEXELS"] == TEXELS and P["PS_SB_LSB"] == P["PS_TEX_LSB"] + TEX_BITS
+    assert P["CPT_SETWAY_W"] == P["CPT_SET_W"] + P["CPT_WAY_W"] and P["CPT_FILLS_PER_CYCLE"] == FILLS_PER_CYCLE

@@ -7,7 +7,7 @@ import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import Event, FallingEdge, ReadOnly, RisingEdge
 
-from records import LANES, SETS, TBANKS, P, Pass, Pending, check_layout, group_of, line_index
+from records import LANES, SETS, TBANKS, TEX_BITS, P, Pass, Pending, check_layout, line_index
 from tag_model import TagModel, Timing
 
 PERIOD_NS = 2.5
@@ -35,7 +35,7 @@ class Sample:
     NAMES = (
         "rst_n", "ps_valid", "ps_ready", "pd_valid", "pd_data", "pd_credit", "line_pend", "line_err",
         "rel_valid", "rel_setway", "fr_valid", "fr_ready", "fr_id", "fr_line", "fb_valid", "fb_id",
-        "fb_data", "fb_err", "fb_last", "fw_valid", "fw_group", "fw_half", "fw_row", "fw_data",
+        "fb_data", "fb_err", "fb_last", "fw_valid", "fw_tbank", "fw_setway", "fw_beat", "fw_eclass", "fw_data",
         "inv_texel", "err_fill",
     )
 
@@ -68,6 +68,8 @@ class Memory:
         self.rate = 1.0
         self.newest_first = False
         self.errors = lambda address, serial: (False, False)
+        # IDs whose next read fails on its first beat
+        self.error_ids = set()
         self.reads = {}
         self.forced = deque()
         self.requests = []
@@ -85,6 +87,9 @@ class Memory:
         low, high = self.latency
         read = Read(tracker, address, self.serial, cycle + self.rng.randint(low, high))
         read.err = tuple(bool(flag) for flag in self.errors(address, self.serial))
+        if tracker in self.error_ids:
+            self.error_ids.discard(tracker)
+            read.err = (True, False)
         self.serial += 1
         self.reads[tracker] = read
         self.requests.append((cycle, tracker, address))
@@ -181,11 +186,15 @@ class Consumer:
             if line_err is None or line_err >> index & 1:
                 continue
             address = ps.lines[key][0]
-            row = ((tbank & 3) << 6) | (set_index << 2) | way
+            setway = (set_index << 2) | way
             serials = set()
             for half in (0, 1):
-                data = self.bank.get((group_of(tbank), row, half))
+                data, eclass = self.bank.get((tbank, setway, half), (None, None))
                 source = self.bench.memory.data.get(data)
+                if eclass != ps.eclass:
+                    raise AssertionError(
+                        f"cycle {cycle}: pass {ps.name or ''} of class {ps.eclass} lane {lane} tag bank {tbank} "
+                        f"reads half {half} of set {set_index} way {way}, written with class {eclass}")
                 if source is None or source[1] != address or source[2] != half:
                     raise AssertionError(
                         f"cycle {cycle}: pass {ps.name or ''} lane {lane} tag bank {tbank} reads half {half} "
@@ -352,8 +361,8 @@ class TagBench:
             self.written += 1
         if sample.fr_valid and sample.fr_ready and sample.fr_id is not None:
             self.memory.request(sample.fr_id, sample.fr_line, sample.cycle)
-        if sample.fw_valid and sample.fw_row is not None:
-            self.consumer.bank[(sample.fw_group, sample.fw_row, sample.fw_half)] = sample.fw_data
+        if sample.fw_valid and sample.fw_setway is not None:
+            self.consumer.bank[(sample.fw_tbank, sample.fw_setway, sample.fw_beat)] = (sample.fw_data, sample.fw_eclass)
 
     # test controls
 
@@ -367,10 +376,9 @@ class TagBench:
             slot=fields.get("slot", self.rng.randrange(192)),
             err=err,
             qfirst=fields.get("qfirst", self.rng.random() < 0.5),
-            plast=fields.get("plast", self.rng.random() < 0.5),
             qlast=fields.get("qlast", self.rng.random() < 0.5),
-            bank=self.rng.getrandbits(64 * P["BE_W"]),
-            tmap=self.rng.getrandbits(32 * P["TM_W"]),
+            eclass=fields.get("eclass", 0),
+            tex=self.rng.getrandbits(TEX_BITS),
             sideband=self.rng.getrandbits(P["SB_W"]),
             name=name,
         )

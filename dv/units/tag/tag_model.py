@@ -1,10 +1,9 @@
 from collections import deque
 from dataclasses import dataclass, field
 
-from records import LANES, LINES, SETS, TBANKS, TRACKERS, WAYS, Pending, group_of, line_index
+from records import FILLS_PER_CYCLE, LANES, LINES, SETS, TBANKS, TRACKERS, WAYS, Pending, line_index
 
 CREDITS = 192
-SLOTS = 4
 COUNT_LIMIT = 193
 
 
@@ -32,7 +31,8 @@ class ModelError(AssertionError):
 
 @dataclass
 class Line:
-    tag: int = None
+    # (line address, element class)
+    tag: tuple = None
     hit: bool = False
     pend: bool = False
     err: bool = False
@@ -43,6 +43,7 @@ class Line:
 class Tracker:
     line: int
     address: int
+    eclass: int
     beats: int = 0
     err: bool = False
 
@@ -73,11 +74,6 @@ class Beat:
 
 def split(index):
     return index // (SETS * WAYS), index // WAYS % SETS, index % WAYS
-
-
-def slot_order(slot):
-    """Owner entries a slot considers, in priority order."""
-    return [(lane, tbank) for lane in range(LANES) for tbank in (slot, slot + SLOTS)]
 
 
 class TagModel:
@@ -190,7 +186,7 @@ class TagModel:
     def compare_pending(self, lookup, entry):
         ps = lookup.ps
         name = f"pass {lookup.index} ({ps.name})" if ps.name else f"pass {lookup.index}"
-        for field_name in ("slot", "err", "qfirst", "plast", "qlast", "bank", "tmap", "sideband"):
+        for field_name in ("slot", "err", "qfirst", "qlast", "tex", "sideband"):
             if getattr(entry, field_name) != getattr(ps, field_name):
                 self.fail(f"{name}: {field_name} not copied unchanged")
         for lane in range(LANES):
@@ -247,11 +243,11 @@ class TagModel:
             return None
         tracker = self.trackers[beat.tracker]
         tbank, set_index, way = split(tracker.line)
-        row = ((tbank & 3) << 6) | (set_index << 2) | way
-        got = (sample.fw_group, sample.fw_half, sample.fw_row)
-        expected = (group_of(tbank), int(beat.last), row)
+        got = (sample.fw_tbank, sample.fw_setway, sample.fw_beat, sample.fw_eclass)
+        expected = (tbank, (set_index << 2) | way, int(beat.last), tracker.eclass)
         if got != expected:
-            self.fail(f"bank write of tracker {beat.tracker}: group, half, row {got}, expected {expected}")
+            self.fail(f"bank write of tracker {beat.tracker}: tag bank, set and way, beat, class {got}, "
+                      f"expected {expected}")
         if sample.fw_data != beat.data:
             self.fail(f"bank write data of tracker {beat.tracker} differs from its beat")
         if beat.last and (tracker.err or beat.err):
@@ -270,11 +266,8 @@ class TagModel:
                 return index
         return None
 
-    def free_tracker(self, slot):
-        for tracker in range(slot, TRACKERS, SLOTS):
-            if tracker not in self.trackers:
-                return tracker
-        return None
+    def free_trackers(self):
+        return [tracker for tracker in range(TRACKERS) if tracker not in self.trackers][:FILLS_PER_CYCLE]
 
     def lookup(self, sample, after):
         increments = {}
@@ -284,13 +277,14 @@ class TagModel:
             head.first_cycle = sample.cycle
             if not head.ps.err:
                 head.owners = head.ps.owners()
+                eclass = head.ps.eclass
                 for key in sorted(set(head.owners.values())):
                     address, set_index = head.ps.lines[key]
                     found = [
                         line_index(key[1], set_index, way)
                         for way in range(WAYS)
                         if self.lines[line_index(key[1], set_index, way)].hit
-                        and self.lines[line_index(key[1], set_index, way)].tag == address
+                        and self.lines[line_index(key[1], set_index, way)].tag == (address, eclass)
                     ]
                     if len(found) > 1:
                         self.fail(f"model holds line {address:#x} in {len(found)} hitting ways")
@@ -302,29 +296,40 @@ class TagModel:
                         increments[found[0]] = increments.get(found[0], 0) + 1
                     else:
                         head.missed.add(key)
+                        self.note_copies(key, address, eclass)
                 self.count("lookups", len(set(head.owners.values())))
                 self.count("hits", len(head.ways))
 
-        # one allocation per slot, first entry with an eligible victim and a free tracker
+        # each tag bank offers its lowest-lane miss with a victim, and the first four
+        # offers in tag bank order take the four lowest free trackers in turn
         if head is not None and not head.ps.err:
-            for slot in range(SLOTS):
-                tracker = self.free_tracker(slot)
-                for key in slot_order(slot):
+            offers = []
+            for tbank in range(TBANKS):
+                for lane in range(LANES):
+                    key = (lane, tbank)
                     if key not in head.missed or key in head.ways:
                         continue
                     address, set_index = head.ps.lines[key]
-                    index = self.victim(key[1], set_index, head)
+                    index = self.victim(tbank, set_index, head)
                     if index is None:
                         self.count("misses without a victim")
                         continue
-                    if tracker is None:
-                        self.count("misses without a tracker")
-                    else:
-                        allocations.append((key, index, tracker, address))
-                        head.ways[key] = index
-                        if self.victim(key[1], set_index, head, honour_match=False) in head.matched:
-                            self.count("victims skipping a matched way")
+                    offers.append((key, index, address))
                     break
+            free = self.free_trackers()
+            for rank, (key, index, address) in enumerate(offers):
+                if rank >= FILLS_PER_CYCLE:
+                    self.count("offers beyond four in a cycle")
+                    break
+                if rank >= len(free):
+                    self.count("misses without a tracker")
+                    break
+                allocations.append((key, index, free[rank], address))
+                head.ways[key] = index
+                if self.victim(key[1], head.ps.lines[key][1], head, honour_match=False) in head.matched:
+                    self.count("victims skipping a matched way")
+            if allocations:
+                self.count(f"cycles with {len(allocations)} allocations")
 
         # the allocations show as pend rising in the next cycle
         if after.line_pend is None:
@@ -426,12 +431,12 @@ class TagModel:
         for key, index, tracker, address in allocations:
             tbank, set_index, way = split(index)
             line = self.lines[index]
-            line.tag = address
+            line.tag = (address, head.ps.eclass)
             line.hit = True
             line.count = 1
             self.set_state(index, True, False)
             self.pointer[tbank * SETS + set_index] = (way + 1) % WAYS
-            self.trackers[tracker] = Tracker(index, address)
+            self.trackers[tracker] = Tracker(index, address, head.ps.eclass)
             self.waiting.add(tracker)
             self.count("allocations")
 
@@ -445,6 +450,17 @@ class TagModel:
         if sample.ps_valid and sample.ps_ready:
             self.inputs.append(Lookup(index=self.accepted, ps=sample.ps, accept_cycle=cycle))
             self.accepted += 1
+
+    def note_copies(self, key, address, eclass):
+        """Coverage of a miss whose line is held elsewhere: in another tag bank, or with another class."""
+        lane, tbank = key
+        for index, line in enumerate(self.lines):
+            if not line.hit or line.tag is None or line.tag[0] != address:
+                continue
+            if line.tag[1] != eclass:
+                self.count("misses of a line held with another class")
+            elif split(index)[0] != tbank:
+                self.count("misses of a line held in another tag bank")
 
     def quiesced(self):
         problems = []

@@ -297,9 +297,27 @@ async def test_invalidate_in_flight(dut):
     tb.report()
 
 
+def misses_pass(tb, number, banks, first=1, name=None):
+    """One miss per lane in each tag bank of banks, every line new."""
+    lines = []
+    for lane in range(LANES):
+        for tbank in banks:
+            set_index = (number * LANES + lane) % 16
+            lines.append((lane, tbank, set_index, line_address(tbank, set_index, first + number * 64 + lane * 8 + tbank)))
+    return tb.make_pass(lines, name=name or f"misses {number}")
+
+
+def tracker_of(tb, address, tbank):
+    """Tracker of the request for address whose line sits in tbank, from the model's tracker table."""
+    found = [number for number, tracker in tb.model.trackers.items()
+             if tracker.address == address and tracker.line // 64 == tbank]
+    assert len(found) == 1, (address, tbank, found)
+    return found[0]
+
+
 @cocotb.test(timeout_time=6, timeout_unit="ms")
 async def test_tracker_exhaustion(dut):
-    """With all 96 trackers busy the next misses wait, and a freed tracker serves only its own pool."""
+    """With all 96 trackers busy the next misses wait, a freed tracker serves any tag bank, and the pool recovers."""
     tb = TagBench(dut, "tracker_exhaustion")
     await tb.start()
     tb.memory.hold = True
@@ -318,17 +336,144 @@ async def test_tracker_exhaustion(dut):
     assert tb.written == 24, f"{tb.written} passes written with every tracker busy"
     assert tb.model.live_fills() == 96
     assert sorted(entry[1] for entry in tb.memory.requests) == list(range(96))
+    assert tb.model.stats.get("cycles with 4 allocations", 0) == 24, tb.model.stats
 
-    # tracker 2 completes, so only the slot 2 miss of the waiting pass is placed
-    tb.memory.forced.extend([2, 2])
-    await tb.wait_until(lambda: len(tb.memory.requests) == 97, 50, "a 97th fill request")
-    await tb.cycles(20)
-    assert tb.memory.requests[-1][1] == 2, tb.memory.requests[-1]
-    assert len(tb.memory.requests) == 97 and tb.written == 24
+    # trackers that served tag banks 6, 5, 7 and 1 complete one by one, and each is taken
+    # by the waiting pass for tag banks 0, 1, 2 and 3 in turn
+    waiting = passes[24]
+    freed = [62, 5, 95, 33]
+    for rank, tracker in enumerate(freed):
+        assert tb.model.trackers[tracker].line // 64 == [6, 5, 7, 1][rank]
+        tb.memory.forced.extend([tracker, tracker])
+        await tb.wait_until(lambda: len(tb.memory.requests) == 97 + rank, 50, f"fill request {97 + rank}")
+        address = waiting.lines[(rank, rank)][0]
+        assert tb.memory.requests[-1][1:] == (tracker, address), tb.memory.requests[-1]
+        await tb.cycles(5)
+        assert tb.written == 24 + (rank == 3), f"{tb.written} passes written"
     for read in tb.memory.reads.values():
         read.ready = 0
     tb.memory.hold = False
     await tb.drain()
+
+    # recovery: the whole pool is free again and 96 new misses take every tracker
+    tb.memory.hold = True
+    first = len(tb.memory.requests)
+    tb.send(*[misses_pass(tb, number, [0, 1, 4, 5], first=5000, name=f"refill {number}") for number in range(6)])
+    await tb.wait_until(lambda: len(tb.memory.requests) == first + 96, 400, "96 more fill requests")
+    assert sorted(entry[1] for entry in tb.memory.requests[first:]) == list(range(96))
+    tb.memory.hold = False
+    await tb.drain()
+    tb.report()
+
+
+@cocotb.test(timeout_time=4, timeout_unit="ms")
+async def test_four_allocations_per_cycle(dut):
+    """Misses in eight tag banks allocate four per cycle, in tag bank order, to the lowest free trackers."""
+    tb = TagBench(dut, "four_allocations_per_cycle")
+    await tb.start()
+    tb.memory.hold = True
+    lines = [(tbank % LANES, tbank, tbank, line_address(tbank, tbank, 1)) for tbank in range(TBANKS)]
+    tb.send(tb.make_pass(lines, name="eight misses"))
+    await tb.wait_written(1, limit=20)
+    assert tb.history and tb.model.stats.get("cycles with 4 allocations") == 2, tb.model.stats
+    for tbank in range(TBANKS):
+        assert tracker_of(tb, line_address(tbank, tbank, 1), tbank) == tbank
+
+    # four corners of one footprint name one line: four copies, four trackers in one cycle
+    a = line_address(0, 9, 77)
+    tb.send(tb.make_pass([(2, tbank, 9, a) for tbank in range(4)], name="one line in four tag banks"))
+    await tb.wait_written(2, limit=20)
+    assert tb.model.stats.get("cycles with 4 allocations") == 3, tb.model.stats
+    assert [tracker_of(tb, a, tbank) for tbank in range(4)] == [8, 9, 10, 11]
+
+    # four misses in one tag bank take one cycle each
+    lines = [(lane, 3, 12, line_address(3, 12, 100 + lane)) for lane in range(LANES)]
+    tb.send(tb.make_pass(lines, name="four misses in one tag bank"))
+    await tb.wait_written(3, limit=20)
+    assert tb.model.stats.get("cycles with 1 allocations") == 4, tb.model.stats
+    assert tb.history[2][1].name == "four misses in one tag bank"
+    assert {tb.way_of(2, lane, 3) for lane in range(LANES)} == set(range(WAYS))
+    await tb.wait_until(lambda: len(tb.memory.requests) == 16, 40, "16 fill requests")
+    tb.memory.hold = False
+    await tb.drain()
+    tb.report()
+
+
+@cocotb.test(timeout_time=6, timeout_unit="ms")
+async def test_two_column_stream(dut):
+    """Misses in tag banks 0, 1, 4 and 5 only keep all 96 trackers busy, well above 48 fills in flight."""
+    tb = TagBench(dut, "two_column_stream")
+    await tb.start()
+    tb.memory.hold = True
+    tb.send(*[misses_pass(tb, number, [0, 1, 4, 5]) for number in range(7)])
+    await tb.wait_until(lambda: len(tb.memory.requests) == 96, 400, "96 fill requests")
+    peak = tb.model.live_fills()
+    assert peak == 96, f"{peak} fills in flight"
+    assert {tracker.line // 64 for tracker in tb.model.trackers.values()} == {0, 1, 4, 5}
+    assert tb.written == 6
+    tb.memory.hold = False
+    tb.memory.latency = (40, 80)
+    await tb.drain()
+    tb.log.info("two_column_stream: %d fills in flight with every line in tag banks 0, 1, 4 and 5", peak)
+    tb.report()
+
+
+@cocotb.test(timeout_time=4, timeout_unit="ms")
+async def test_line_in_two_tag_banks(dut):
+    """One line held in tag banks 0 and 1: two fills, two hits, both invalidated, and a failed fill on one copy only."""
+    tb = TagBench(dut, "line_in_two_tag_banks")
+    await tb.start()
+    a = line_address(0, 3, 1)
+    tb.send(tb.make_pass([(0, 0, 3, a)], name="natural"))
+    tb.send(tb.make_pass([(1, 1, 3, a)], name="corner placed"))
+    await tb.drain()
+    assert len(requests_for(tb, a)) == 2, tb.memory.requests
+    tb.send(tb.make_pass([(2, 0, 3, a), (3, 1, 3, a)], name="both copies"))
+    await tb.drain()
+    assert len(requests_for(tb, a)) == 2, "a copy missed although both are held"
+    assert tb.way_of(2, 2, 0) == tb.way_of(0, 0, 0) and tb.way_of(2, 3, 1) == tb.way_of(1, 1, 1)
+
+    # an invalidate clears both copies
+    await tb.invalidate()
+    tb.memory.hold = True
+    tb.send(tb.make_pass([(0, 0, 3, a), (1, 1, 3, a)], name="both after invalidate"))
+    await tb.wait_until(lambda: len(requests_for(tb, a)) == 4, 40, "two fills of a")
+
+    # the fill of the tag bank 0 copy fails on its first beat, the other copy stays good
+    failing = tracker_of(tb, a, 0)
+    tb.memory.reads[failing].err = (True, False)
+    tb.memory.hold = False
+    await tb.drain()
+    way0, way1 = tb.way_of(3, 0, 0), tb.way_of(3, 1, 1)
+    assert tb.err(0, 3, way0) and not tb.err(1, 3, way1), "the error did not stay with its own copy"
+    assert tb.model.stats.get("failed fills") == 1
+    tb.send(tb.make_pass([(2, 0, 3, a), (2, 1, 3, a)], name="after the failed copy"))
+    await tb.drain()
+    assert len(requests_for(tb, a)) == 5, "only the failed copy is fetched again"
+    assert tb.way_of(4, 2, 1) == way1 and tb.way_of(4, 2, 0) != way0
+    tb.report()
+
+
+@cocotb.test(timeout_time=4, timeout_unit="ms")
+async def test_class_match(dut):
+    """One address under two element classes is two lines, each filled and hit with its own class."""
+    tb = TagBench(dut, "class_match")
+    await tb.start()
+    tbank, set_index = 2, 5
+    a = line_address(tbank, set_index, 1)
+    tb.send(tb.make_pass([(0, tbank, set_index, a)], eclass=0, name="4-byte class"))
+    tb.send(tb.make_pass([(1, tbank, set_index, a)], eclass=1, name="8-byte class"))
+    await tb.drain()
+    assert len(requests_for(tb, a)) == 2, "the second class hit the first class's line"
+    way4, way8 = tb.way_of(0, 0, tbank), tb.way_of(1, 1, tbank)
+    assert way4 != way8
+    tb.send(tb.make_pass([(2, tbank, set_index, a)], eclass=1, name="8-byte again"))
+    tb.send(tb.make_pass([(3, tbank, set_index, a)], eclass=0, name="4-byte again"))
+    tb.send(tb.make_pass([(0, tbank, set_index, a)], eclass=2, name="16-byte class"))
+    await tb.drain()
+    assert tb.way_of(2, 2, tbank) == way8 and tb.way_of(3, 3, tbank) == way4
+    assert tb.way_of(4, 0, tbank) not in (way4, way8)
+    assert len(requests_for(tb, a)) == 3
     tb.report()
 
 
@@ -481,6 +626,8 @@ async def stress(dut, name, passes, cover, **options):
 
 COMMON = {
     "hits under miss": 50,
+    "misses of a line held in another tag bank": 5,
+    "misses of a line held with another class": 5,
     "misses without a victim": 20,
     "releases meeting a lookup": 5,
     "beats between the beats of another fill": 50,
@@ -505,7 +652,7 @@ async def test_stress_errors_and_invalidates(dut):
 @cocotb.test(timeout_time=60, timeout_unit="ms")
 async def test_stress_wide_and_resets(dut):
     """Random passes over many sets, with credit and memory stalls and resets in between."""
-    cover = dict(COMMON, **{"credit waits": 10, "misses without a tracker": 10})
+    cover = dict(COMMON, **{"credit waits": 10, "misses without a tracker": 10, "cycles with 4 allocations": 10})
     await stress(dut, "stress_wide_and_resets", 1500, cover, hot_sets=24, lines_per_set=6, resets=2, stalls=0.003)
 
 
@@ -559,7 +706,7 @@ async def test_counterexample_pend_clears_at_bank_write(dut):
     last = []
 
     def record(sample):
-        trace[sample.cycle] = (sample.fw_valid, sample.fw_half, sample.line_pend & 1)
+        trace[sample.cycle] = (sample.fw_valid, sample.fw_beat, sample.line_pend & 1)
         if sample.fb_valid and sample.fb_last:
             last.append(sample.cycle)
 
@@ -652,21 +799,21 @@ async def test_counterexample_invalidate_with_request(dut):
 
 @cocotb.test(timeout_time=2, timeout_unit="ms")
 async def test_counterexample_tracker_busy_until_last_beat(dut):
-    """A miss in the same tracker pool between the two beats of a fill gets another tracker."""
+    """A miss between the two beats of a fill gets another tracker."""
     tb = TagBench(dut, "counterexample_tracker_busy_until_last_beat")
     await tb.start()
     tb.memory.hold = True
     a = line_address(1, 4, 1)
     b = line_address(5, 4, 2)
-    tb.send(tb.make_pass([(0, 1, 4, a)], name="a on slot 1"))
+    tb.send(tb.make_pass([(0, 1, 4, a)], name="a"))
     await tb.wait_until(lambda: tb.memory.requests, 20, "fill request for a")
     tracker = tb.memory.requests[0][1]
-    assert tracker == 1, tb.memory.requests
+    assert tracker == 0, tb.memory.requests
     tb.memory.forced.append(tracker)
     await tb.cycles(3)
-    tb.send(tb.make_pass([(0, 5, 4, b)], name="b on slot 1"))
+    tb.send(tb.make_pass([(0, 5, 4, b)], name="b"))
     await tb.wait_until(lambda: len(tb.memory.requests) == 2, 20, "fill request for b")
-    assert tb.memory.requests[1][1:] == (5, b), tb.memory.requests
+    assert tb.memory.requests[1][1:] == (1, b), tb.memory.requests
     tb.memory.forced.append(tracker)
     await tb.cycles(4)
     assert not tb.pend(1, 4, tb.way_of(0, 0, 1)), "last beat of a did not clear its pend"

@@ -1,4 +1,4 @@
-from records import LANES, SETS, TBANKS
+from records import ECLASSES, LANES, SETS, TBANKS
 from tag_bench import line_address
 
 
@@ -6,7 +6,8 @@ class Traffic:
     """Random passes over a few crowded sets and a cold address space."""
 
     def __init__(self, tb, hot_sets=4, lines_per_set=6, cold=0.15, share=0.3, lane_rate=0.8,
-                 error_rate=0.0, invalidate=0.0, error_pass=0.0, resets=0, stalls=0.0):
+                 error_rate=0.0, invalidate=0.0, error_pass=0.0, resets=0, stalls=0.0, copies=0.1,
+                 class_mix=0.1):
         self.tb = tb
         self.rng = tb.rng
         self.cold = cold
@@ -17,6 +18,8 @@ class Traffic:
         self.error_pass = error_pass
         self.resets = resets
         self.stalls = stalls
+        self.copies = copies
+        self.class_mix = class_mix
         self.next_cold = 1 << 20
         self.recent = []
         self.reuse = 0.4
@@ -43,6 +46,12 @@ class Traffic:
     def line(self, used):
         """(tbank, set, address) in a tag bank not in used."""
         recent = [line for line in self.recent if line[0] not in used]
+        if self.recent and self.rng.random() < self.copies:
+            # corner placement: a recent line looked up in another tag bank of its group
+            tbank, set_index, address = self.rng.choice(self.recent)
+            others = [bank for bank in range(TBANKS) if bank // 4 == tbank // 4 and bank != tbank and bank not in used]
+            if others:
+                return self.rng.choice(others), set_index, address
         if recent and self.rng.random() < self.reuse:
             return self.rng.choice(recent)
         line = self.new_line(used)
@@ -83,7 +92,8 @@ class Traffic:
                 used.add(tbank)
                 chosen[(lane, tbank)] = (tbank, set_index, address)
                 lines.append((lane, tbank, set_index, address))
-        return self.tb.make_pass(lines, name=name)
+        eclass = self.rng.choice(ECLASSES) if self.rng.random() < self.class_mix else ECLASSES[0]
+        return self.tb.make_pass(lines, name=name, eclass=eclass)
 
     def passes(self, count):
         return [self.make() for _ in range(count)]
