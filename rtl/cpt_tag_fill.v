@@ -191,10 +191,10 @@ module cpt_tag_fill (
     end else begin
       tag_bw_valid_q <= tag_fb_known_s0;
       if (tag_fb_known_s0) begin
-        tag_bw_id_q   <= fb_id[CPT_TRK_W-1:0];
+        tag_bw_id_q <= fb_id[CPT_TRK_W-1:0];
         tag_bw_last_q <= fb_last;
-        tag_bw_err_q  <= fb_err;
-        tag_bw_row_q  <= tag_fb_row_s0;
+        tag_bw_err_q <= fb_err;
+        tag_bw_row_q <= tag_fb_row_s0;
         tag_bw_eclass_q <= tag_fb_eclass_s0;
       end
     end
@@ -206,12 +206,12 @@ module cpt_tag_fill (
     end
   end
 
-  assign fw_valid = tag_bw_valid_q;
-  assign fw_tbank = tag_bw_row_q[ROW_W-1:CPT_SETWAY_W];
+  assign fw_valid  = tag_bw_valid_q;
+  assign fw_tbank  = tag_bw_row_q[ROW_W-1:CPT_SETWAY_W];
   assign fw_setway = tag_bw_row_q[CPT_SETWAY_W-1:0];
-  assign fw_beat = tag_bw_last_q;
+  assign fw_beat   = tag_bw_last_q;
   assign fw_eclass = tag_bw_eclass_q;
-  assign fw_data = tag_bw_data_q;
+  assign fw_data   = tag_bw_data_q;
 
   // completion: an error on either beat fails the line
   wire tag_bw_done = tag_bw_valid_q & tag_bw_last_q;

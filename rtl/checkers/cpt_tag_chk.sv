@@ -117,14 +117,10 @@ module cpt_tag_chk (
   logic [1:0] order_rd;
   logic [2:0] order_count;
   wire [ORDER_W-1:0] order_in = {
-    ps_data[PS_SLOT_LSB+:CPT_SLOT_W],
-    ps_data[PS_QFIRST_BIT],
-    ps_data[PS_QLAST_BIT]
+    ps_data[PS_SLOT_LSB+:CPT_SLOT_W], ps_data[PS_QFIRST_BIT], ps_data[PS_QLAST_BIT]
   };
   wire [ORDER_W-1:0] order_out = {
-    pd_data[PD_SLOT_LSB+:CPT_SLOT_W],
-    pd_data[PD_QFIRST_BIT],
-    pd_data[PD_QLAST_BIT]
+    pd_data[PD_SLOT_LSB+:CPT_SLOT_W], pd_data[PD_QFIRST_BIT], pd_data[PD_QLAST_BIT]
   };
   wire ps_fire = ps_valid && ps_ready;
 
@@ -213,17 +209,29 @@ module cpt_tag_chk (
   a_alloc_per_bank :
   assert property (@(posedge clk) disable iff (!active) bank_multi == '0);
   a_write_pending :
-  assert property (@(posedge clk) disable iff (!active) fw_valid |-> line_pend[{fw_tbank, fw_setway}]);
+  assert property (@(posedge clk) disable iff (!active) fw_valid |-> line_pend[{
+    fw_tbank, fw_setway
+  }]);
 
   // trackers and credits
   a_tracker_once :
   assert property (@(posedge clk) disable iff (!active) (trk_alloc & trk_busy) == '0);
   a_alloc_limit :
-  assert property (@(posedge clk) disable iff (!active) $countones(trk_alloc) <= CPT_FILLS_PER_CYCLE);
+  assert property (@(posedge clk) disable iff (!active) $countones(
+      trk_alloc
+  ) <= CPT_FILLS_PER_CYCLE);
   a_alloc_tracker_per_line :
-  assert property (@(posedge clk) disable iff (!active) $countones(trk_alloc) == $countones(line_alloc));
+  assert property (@(posedge clk) disable iff (!active) $countones(
+      trk_alloc
+  ) == $countones(
+      line_alloc
+  ));
   a_busy_is_pending :
-  assert property (@(posedge clk) disable iff (!active) $countones(trk_busy) == $countones(line_pend));
+  assert property (@(posedge clk) disable iff (!active) $countones(
+      trk_busy
+  ) == $countones(
+      line_pend
+  ));
   a_credit_limit :
   assert property (@(posedge clk) disable iff (!active) credit <= CPT_PEND_DEPTH);
 
