@@ -412,12 +412,156 @@ For point, bilinear and trilinear filtering the LOD is the log2 of the longer de
 8. lod_c = min(max(lod, min LOD), min(max LOD, (levels - 1) * 256)).
 9. Point and bilinear filtering use level (lod_c + 128) >> 8 with blend fraction 0. Trilinear filtering uses level lod_c >> 8 and blend fraction lod_c & 255.
 
-Anisotropic filtering follows the Feline algorithm of the same paper and is specified in its own section when it is built. Until then a sampler in anisotropic mode filters as trilinear with one probe.
+
+Anisotropic filtering
+~~~~~~~~~~~~~~~~~~~~~
+
+An anisotropic lane is filtered by Simple Feline as Sections 3.1 to 3.3 of "Feline: Fast Elliptical Lines for Anisotropic Texture Mapping" describe it. The lane gets N trilinear probes (1 <= N <= maxProbes) on a line along the major axis of its footprint, spaced by a stepping vector and weighted by a Gaussian weight table. The setup runs at 8-bit precision, and only the centre and the step are fp32. Every value below is an integer unless stated. A right shift truncates toward minus infinity, and ``round(x)`` means floor(x + 1/2).
+
+A radius is a pair (E, R) with 256 <= R <= 511 and the value R * 2^(E - 8). E(X) and R(X) are the fields of a radius X, and radii are compared by E and then by R. ONE is (0, 256), one texel. The log2 of a radius in s.8 is 256 E + LOG2[R - 256], with LOG2 as in the LOD section. The parameter set named by the sampler gives lf (lengthFactor), bf (blurFactor) and af (aliasFactor), each an integer from 1 to 1023 whose value is that integer / 256, and the rule bit. P is maxProbes (sampler field plus one). For a factor f, t_f = floor(log2 f), M_f = floor(f * 2^(8 - t_f)) and log_f = 256 (t_f - 8) + LOG2[M_f - 256].
+
+The tables are defined for N from 1 to 16 and j from 0 to 255:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Table
+     - Definition
+   * - RCP[j]
+     - round(2^18 / (256 + j)), 513 to 1024
+   * - TW[N]
+     - round(2^17 / (N + 1)), which is 2 / (N + 1) with 16 fraction bits
+   * - INV[N]
+     - round(2^12 / (N - 1)) for N >= 2, INV[1] = 0
+   * - LTW[N]
+     - round(256 * log2(2 / (N + 1))), zero or negative
+
+Setup
+^^^^^
+
+1. The parts ax, bx, ay and by are formed and reduced to setup values (e, m) as in steps 1 and 2 of the LOD section. Each non-zero part also carries the sign bit of its fp32 derivative.
+2. The diagonal parts are us = ax + ay, vs = bx + by, ud = ax - ay and vd = bx - by, each a signed sum of two setup values. For a difference the sign of the second operand is inverted first. When both operands are zero the result is zero, and when one is zero the result is the other. Otherwise A is the operand with the larger (e, m) (the first operand on a tie) and B the other, b = mB >> (eA - eB) when eA - eB < 8 and b = 0 otherwise, and s = mA + b when the signs are equal and s = mA - b when they differ. The result is zero when s = 0. When s >= 256 it is (eA + 1, s >> 1), or (63, 255) when eA + 1 > 63. Otherwise it is (eA - k, s << k) with k = 7 - floor(log2 s), or zero when eA - k < -126. The result has the sign of A.
+3. The vectors x = (ax, bx), y = (ay, by), s = (us, vs) and d = (ud, vd) get their lengths (eA, L) by step 3 of the LOD section, with the signs ignored. A non-zero length becomes the radius (eA - 14 + p, L >> (p - 8)), where p = 15 when L >= 2^15 and 14 otherwise. A zero vector has no radius and compares below every radius.
+4. The major vector is x when its radius is at least that of y, and y otherwise. Its components (cu, cv) are the fp32 derivatives (du/dx, dv/dx) or (du/dy, dv/dy) of the lane as used by the LOD section. M0 is the larger of its radius and ONE.
+5. The minor radius m is the smallest of the radii of x, y, s and d, raised to ONE when it is smaller or when any of the four vectors is zero.
+6. lengthFactor is applied. With Q = R(M0) * lf and t = floor(log2 Q), MLF = (E(M0) + t - 16, Q >> (t - 8)). The major radius M is MLF when MLF > m and m otherwise.
+7. The ratio M / m is formed with 10 fraction bits. When M equals m it is 1024. Otherwise, with dE = E(M) - E(m), it is 2^17 - 1 when dE >= 8 and min(2^17 - 1, (R(M) * RCP[R(m) - 256] * 2^dE) >> 8) otherwise. The ratio is called Z below. Z >= 1024 always, and fProbes = Z / 512 - 1.
+
+Probe count
+^^^^^^^^^^^
+
+8. With rule bit 0 (round to nearest, Section 3.1), X = 2Z - 512, n0 = X >> 10 and iProbes = min(n0, P). The lane is widened when n0 > P or (X & 1023) > 512, which is when iProbes < fProbes.
+9. With rule bit 1 (ceiling form, Section 3.3), c is the number of k from 1 to 17 with k * bf * af < 128 Z, iProbes = min(max(c, 1), P), and the lane is clamped when c > P. Note that c = min(17, ceiling(2 (Z / 1024) / (blurFactor * aliasFactor)) - 1), the iProbes of Section 3.3 before its clamps, and that a set whose factors give c = 0 still gets one probe.
+
+Level of detail
+^^^^^^^^^^^^^^^
+
+10. With LM and Lm the log2 of M and m, the log2 of the widened minor radius is:
+
+    * rule 0, widened: LM + LTW[iProbes];
+    * rule 0, not widened: Lm;
+    * rule 1, clamped: LM + LTW[iProbes] - log_af;
+    * rule 1, not clamped: min(LM + LTW[iProbes], Lm + log_bf).
+
+11. lod_raw is this value saturated to [-8192, 8191]. Steps 6 to 8 of the LOD section then give lod and lod_c, and the lane uses level lod_c >> 8 with blend fraction lod_c & 255, as trilinear filtering does.
+12. The lane's probe count N is 1 when lod >= 256 * floor(log2(max(W, H))), the 1x1 level, and iProbes otherwise. The clamp to the last stored level in step 8 of the LOD section is separate and keeps N.
+
+Stepping vector
+^^^^^^^^^^^^^^^
+
+13. With RA = RCP[R(M) - 256] and dE = E(M) - E(m), r0 = (R(m) * RA) >> (2 + dE) and rb = (R(m) * bf * RA) >> (10 + dE). These are m / M and bf * m / M with 16 fraction bits.
+14. The ratio r of the widened minor radius to M, with 16 fraction bits, is:
+
+    * rule 0, widened: TW[iProbes];
+    * rule 0, not widened: r0;
+    * rule 1, clamped: (TW[P] * RCP[M_af - 256]) >> (2 + t_af);
+    * rule 1, not clamped: min(TW[iProbes], rb).
+
+15. The step factor is K = (lf * INV[iProbes] * max(0, 65536 - r)) >> 22, an unsigned value with 13 fraction bits below 8. It stands for 2 * lengthFactor * (1 - r) / (iProbes - 1), and is 0 when iProbes is 1.
+16. Each step component is formed from the major component c (cu for step_u, cv for step_v) and K. It is +0 when N = 1, when K = 0, or when c is zero or subnormal. It is 0x7FC00000 when c is a NaN, and the infinity of the sign of c when c is infinite. Otherwise, with c8 = 128 + (fraction field of c >> 16) and T = c8 * K, it is the exact value (-1)^sign(c) * T * 2^(e - 147), where e is the biased exponent field of c. T has at most 24 bits, so the value is exact in fp32. A magnitude below 2^-126 gives +0 and one of 2^128 or more gives the infinity of the sign of c.
+
+The step is in normalised units, so no division by the texture size is needed. Its length in texels is close to 2 (M - m') / (N - 1), where m' is the widened minor radius.
+
+Weight row
+^^^^^^^^^^
+
+17. With Z4 = (Z >> 7) - 4, which is fProbes truncated to two fraction bits and scaled by 4, the lane's weight row is min(max(Z4, 4 iProbes - 3), 4 iProbes) - 4, a number from 0 to 60. A lane with N = 1 uses row 0.
+
+The weight of probe n is WT[row][floor((\|n\| + 1) / 2)]. Row w belongs to the probe count N_w = 1 for w = 0 and (w + 7) >> 2 otherwise, and to the nominal fProbes F = (w + 4) / 4. For w > 0 the relative weight of column c is g_c = exp(-2 d^2) with d = \|n\| (F - 1) / ((F + 1)(N_w - 1)), where \|n\| = 2c for an odd N_w and 2c - 1 for an even one. This is the distance of Section 3.1 in units of the major radius for a footprint with M / m = (F + 1) / 2, with alpha = 2. S is the sum of g over all N_w probes, so the centre column of an odd count is counted once and every other column twice. The target of the centre column is 128 g_0 / S and that of every other column 256 g_c / S, so the targets sum to 128. Each column gets the floor of its target in units, and the units that remain go one each to the columns with the largest fractional parts, the lower column first on a tie. The weight of the centre column is twice its unit count and that of any other column is its unit count, so the weights of a row's N_w probes sum to exactly 256. Row 0 is the single probe with weight 256. The table is generated by ``scripts/gen_tables.py`` and reads as follows (row, N_w, then columns 0 upward; columns not listed are 0 and never used):
+
+.. code-block:: text
+
+    0   1  256
+    1   2    0 128
+    2   2    0 128
+    3   2    0 128
+    4   2    0 128
+    5   3  102  77
+    6   3  108  74
+    7   3  112  72
+    8   3  116  70
+    9   4    0  80  48
+   10   4    0  81  47
+   11   4    0  83  45
+   12   4    0  84  44
+   13   5   72  59  33
+   14   5   72  60  32
+   15   5   74  60  31
+   16   5   74  60  31
+   17   6    0  59  44  25
+   18   6    0  60  44  24
+   19   6    0  61  44  23
+   20   6    0  61  44  23
+   21   7   54  48  34  19
+   22   7   54  48  34  19
+   23   7   54  49  34  18
+   24   7   56  49  33  18
+   25   8    0  47  39  27  15
+   26   8    0  47  39  27  15
+   27   8    0  47  39  27  15
+   28   8    0  48  39  26  15
+   29   9   42  40  32  22  13
+   30   9   44  40  32  22  12
+   31   9   44  40  32  22  12
+   32   9   44  41  32  21  12
+   33  10    0  39  34  26  18  11
+   34  10    0  39  34  26  18  11
+   35  10    0  39  34  26  18  11
+   36  10    0  39  34  26  18  11
+   37  11   36  34  29  22  15  10
+   38  11   36  35  29  22  15   9
+   39  11   36  35  29  22  15   9
+   40  11   36  35  29  22  15   9
+   41  12    0  33  30  25  19  13   8
+   42  12    0  33  30  25  19  13   8
+   43  12    0  33  30  25  19  13   8
+   44  12    0  33  30  25  19  13   8
+   45  13   32  30  26  22  16  11   7
+   46  13   32  30  26  22  16  11   7
+   47  13   32  30  26  22  16  11   7
+   48  13   32  30  26  22  16  11   7
+   49  14    0  29  27  23  19  14  10   6
+   50  14    0  29  27  23  19  14  10   6
+   51  14    0  29  27  23  19  14  10   6
+   52  14    0  29  27  23  19  14  10   6
+   53  15   28  26  24  20  16  13   9   6
+   54  15   28  26  24  20  17  12   9   6
+   55  15   28  26  24  21  16  12   9   6
+   56  15   28  26  24  21  16  12   9   6
+   57  16    0  25  24  21  18  15  11   8   6
+   58  16    0  25  24  22  18  15  11   8   5
+   59  16    0  25  24  22  18  15  11   8   5
+   60  16    0  25  24  22  18  15  11   8   5
+
+Special cases
+^^^^^^^^^^^^^
+
+Derivatives that are all zero, or whose vectors are all shorter than one texel, give M0 = m = ONE. With lengthFactor at most 1, and under rule 1 with blurFactor at least 1 and blurFactor * aliasFactor at least 1, this gives Z = 1024, a single probe and lod_raw = 0, so magnification is one trilinear probe of the base level with no blur. A NaN derivative is a zero part, an infinite one a part of (63, 255). A quad whose lanes have different counts issues max(N) probe cycles, and a lane that has finished is masked. Point, bilinear and trilinear lanes have N = 1, row 0 and a zero step.
 
 Probe positions
 ~~~~~~~~~~~~~~~
 
-A lane with N probes places them at n = -(N - 1), -(N - 3), ..., N - 1, so n is odd for an even count and even for an odd count. Probe n is at u + (n / 2) * step_u and v + (n / 2) * step_v, each the exact value rounded once to fp32 with round to nearest even. A result below 2^-126 in magnitude becomes zero of its sign, a result of 2^128 or more becomes infinity, and an exact cancellation gives +0. When n is 0 or the step is zero or subnormal the position is the centre itself, with a subnormal centre read as zero. A NaN centre or a NaN step used by the probe gives 0x7FC00000. An infinite centre stays infinite unless the offset is the opposite infinity, which gives 0x7FC00000. A lane that has finished its probes while others continue contributes nothing to the later probe cycles. Every point, bilinear and trilinear lane has one probe at its centre.
+A lane with N probes places them at n = -(N - 1), -(N - 3), ..., N - 1, so n is odd for an even count and even for an odd count. Probe n is at u + (n / 2) * step_u and v + (n / 2) * step_v, each the exact value rounded once to fp32 with round to nearest even. A result below 2^-126 in magnitude becomes zero of its sign, a result of 2^128 or more becomes infinity, and an exact cancellation gives +0. When n is 0 or the step is zero or subnormal the position is the centre itself, with a subnormal centre read as zero. A NaN centre or a NaN step used by the probe gives 0x7FC00000. An infinite centre stays infinite unless the offset is the opposite infinity, which gives 0x7FC00000. A lane that has finished its probes while others continue contributes nothing to the later probe cycles. The step of an anisotropic lane is the stepping vector of step 16 of anisotropic filtering. Every point, bilinear and trilinear lane has one probe at its centre.
 
 Layer
 ~~~~~
@@ -445,7 +589,7 @@ The v axis gives y0, y1 and fy in the same way with H_j. Clamp to border is rese
 Weights
 ~~~~~~~
 
-A lane's probe reads up to eight texels. Texel k (0 to 7) lies in level j = k[2] at row y of index k[1] and column x of index k[0]. Its weight is the exact product wx * wy * wl * wp, where wx is fx_j when k[0] is set and 256 - fx_j otherwise, wy likewise with fy_j and k[1], wl is the blend fraction when k[2] is set and 256 minus it otherwise, and wp is the probe weight (256 for a single probe). The weights of one probe sum to exactly wp * 2^24, and the probe weights of a lane sum to 256, so the weights of a lane over all its probes sum to exactly 2^32. A texel whose weight is zero is not read, so it causes no memory access and no error.
+A lane's probe reads up to eight texels. Texel k (0 to 7) lies in level j = k[2] at row y of index k[1] and column x of index k[0]. Its weight is the exact product wx * wy * wl * wp, where wx is fx_j when k[0] is set and 256 - fx_j otherwise, wy likewise with fy_j and k[1], wl is the blend fraction when k[2] is set and 256 minus it otherwise, and wp is the probe weight, WT[row][floor((\|n\| + 1) / 2)] of the anisotropic weight row, which is 256 for a single probe. The weights of one probe sum to exactly wp * 2^24, and the probe weights of a lane sum to 256, so the weights of a lane over all its probes sum to exactly 2^32. A texel whose weight is zero is not read, so it causes no memory access and no error.
 
 Decode
 ~~~~~~
