@@ -56,22 +56,133 @@ def log2_table():
     )
 
 
-def probe_weight_table():
-    """Probe weight by weight row (6 bits) and column floor((|n|+1)/2) (4 bits).
+def rcp_value(index):
+    """Reciprocal of a 9-bit setup mantissa 256 + index, 2^18 / (256 + index) rounded half up."""
+    return (2 * (1 << 18) + 256 + index) // (2 * (256 + index))
 
-    Only row 0 is defined so far: a single probe with weight 1.0 (256).
+
+def rcp_table():
+    entries = {j: rcp_value(j) for j in range(256)}
+    assert all(513 <= value <= 1024 for value in entries.values())
+    return "cpt_aniso_rcp", case_module("cpt_aniso_rcp", [("mantissa", 8)], "reciprocal", 11, entries, 0)
+
+
+def two_over_value(count):
+    """2 / (count + 1) with 16 fraction bits, rounded half up."""
+    return (2 * (1 << 17) + count + 1) // (2 * (count + 1))
+
+
+def inv_value(count):
+    """1 / (count - 1) with 12 fraction bits, rounded half up, 0 for a single probe."""
+    if count < 2:
+        return 0
+    return (2 * (1 << 12) + count - 1) // (2 * (count - 1))
+
+
+def log_two_over_value(count):
+    """log2(2 / (count + 1)) in s.8, rounded half up."""
+    return math.floor(256 * math.log2(2 / (count + 1)) + 0.5)
+
+
+COUNTS = range(1, 17)
+
+
+def two_over_table():
+    entries = {i: two_over_value(i) for i in COUNTS}
+    return "cpt_aniso_two_over", case_module(
+        "cpt_aniso_two_over", [("count", 5)], "two_over", 17, entries, 0
+    )
+
+
+def inv_table():
+    entries = {i: inv_value(i) for i in COUNTS}
+    return "cpt_aniso_inv", case_module("cpt_aniso_inv", [("count", 5)], "inverse", 13, entries, 0)
+
+
+def log_two_over_table():
+    """Two's complement, 11 bits."""
+    entries = {i: log_two_over_value(i) & 0x7FF for i in COUNTS}
+    return "cpt_aniso_log_two_over", case_module(
+        "cpt_aniso_log_two_over", [("count", 5)], "log_two_over", 11, entries, 0
+    )
+
+
+def wide_step_table():
+    """INV[i] * (2^16 - TW[i]), the step factor of a lane whose minor radius is 2M / (i + 1)."""
+    entries = {i: inv_value(i) * ((1 << 16) - two_over_value(i)) for i in COUNTS}
+    assert max(entries.values()) < (1 << 29)
+    return "cpt_aniso_wide_step", case_module(
+        "cpt_aniso_wide_step", [("count", 5)], "factor", 29, entries, 0
+    )
+
+
+FELINE_ALPHA = 2.0
+WEIGHT_ROWS = 61
+WEIGHT_UNITS = 128
+
+
+def weight_row_count(row):
+    """Probe count of weight row ``row``, whose nominal fProbes is (row + 4) / 4."""
+    return 1 if row == 0 else (row + 7) >> 2
+
+
+def feline_weight_row(row):
+    """Probe weights of one row by column floor((|n| + 1) / 2), 8 fraction bits.
+
+    The relative weight of probe n is exp(-alpha d^2) with d = n/2 * |step| / majorRadius
+    for the row's nominal geometry, majorRadius / minorRadius = (fProbes + 1) / 2. Column
+    units (a centre column counts half) are rounded by largest remainder to sum to 128, so
+    the weights of the row's probes sum to exactly 256.
     """
-    rows = {0: [256]}
+    count = weight_row_count(row)
+    if count == 1:
+        return [256]
+    f_probes = (row + 4) / 4
+    spacing = (f_probes - 1) / ((f_probes + 1) * (count - 1))
+    odd = count % 2 == 1
+    columns = range(0, (count - 1) // 2 + 1) if odd else range(1, count // 2 + 1)
+    relative = {}
+    for column in columns:
+        n = 2 * column if odd else 2 * column - 1
+        relative[column] = math.exp(-FELINE_ALPHA * (n * spacing) ** 2)
+    total = sum(value if column == 0 else 2 * value for column, value in relative.items())
+    targets = {
+        column: WEIGHT_UNITS * (value if column == 0 else 2 * value) / total
+        for column, value in relative.items()
+    }
+    units = {column: math.floor(target) for column, target in targets.items()}
+    spare = WEIGHT_UNITS - sum(units.values())
+    by_remainder = sorted(targets, key=lambda column: (-(targets[column] - units[column]), column))
+    for column in by_remainder[:spare]:
+        units[column] += 1
+    weights = [0] * (max(columns) + 1)
+    for column, unit in units.items():
+        weights[column] = 2 * unit if column == 0 else unit
+    weight_sum = sum(weight if column == 0 else 2 * weight for column, weight in enumerate(weights))
+    assert weight_sum == 256, (row, weights)
+    return weights
+
+
+def probe_weight_table():
+    """Feline probe weight by weight row (6 bits) and column (4 bits)."""
     entries = {}
-    for row, weights in rows.items():
-        for column, weight in enumerate(weights):
+    for row in range(WEIGHT_ROWS):
+        for column, weight in enumerate(feline_weight_row(row)):
             entries[(row << 4) | column] = weight
     return "cpt_probe_weight", case_module(
         "cpt_probe_weight", [("row", 6), ("column", 4)], "weight", 9, entries, 0
     )
 
 
-TABLES = [log2_table, probe_weight_table]
+TABLES = [
+    log2_table,
+    rcp_table,
+    two_over_table,
+    inv_table,
+    log_two_over_table,
+    wide_step_table,
+    probe_weight_table,
+]
 
 
 def main():
