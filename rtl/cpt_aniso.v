@@ -31,7 +31,29 @@ module cpt_aniso (
   localparam LAYER_W = QA_LAYER_W;
   localparam LEVEL_W = QA_LEVEL_W;
   localparam LFRAC_W = QA_LFRAC_W;
-  localparam [QA_NPROBE_W-1:0] ONE_PROBE = 1;
+  localparam COUNT_W = QA_NPROBE_W;
+  localparam ROW_W = QA_WROW_W;
+  localparam FACTOR_IN_W = 10;
+  localparam PRODUCT_W = 2 * FACTOR_IN_W;
+  localparam LOG_W = 18;
+  localparam RCP_W = 11;
+  localparam TWO_W = 17;
+  localparam INV_W = 13;
+  localparam LTW_W = 11;
+  localparam CLAMP_RATIO_W = 28;
+  localparam ONE_MINUS_W = 17;
+  localparam LC_W = FACTOR_IN_W + INV_W;
+  localparam STEP_W = 16;
+  localparam STEP_SHIFT = 22;
+  localparam THRESH_N = 17;
+  localparam THRESH_W = 25;
+  localparam [ONE_MINUS_W-1:0] UNIT = 17'h10000;
+
+  // parameter set fields
+  localparam PARAM_LENGTH_LSB = 0;
+  localparam PARAM_BLUR_LSB = 10;
+  localparam PARAM_ALIAS_LSB = 20;
+  localparam PARAM_RULE_BIT = 31;
 
   // quad fields that only wait for the setup result
   localparam DL_SLOT_LSB = 0;
@@ -76,13 +98,15 @@ module cpt_aniso (
   end
 
   // s1: quad fields
-  wire [SIZE_W-1:0] width_s1 = {1'b0, qd_tctx[TC_WM1_LSB+:TC_WM1_W]} + 15'd1;
-  wire [SIZE_W-1:0] height_s1 = {1'b0, qd_tctx[TC_HM1_LSB+:TC_HM1_W]} + 15'd1;
-  wire [SC_PSET_W-1:0] pset_s1 = qd_sctx[SC_PSET_LSB+:SC_PSET_W];
+  wire [SIZE_W-1:0] width_s0 = {1'b0, qd_tctx[TC_WM1_LSB+:TC_WM1_W]} + 15'd1;
+  wire [SIZE_W-1:0] height_s0 = {1'b0, qd_tctx[TC_HM1_LSB+:TC_HM1_W]} + 15'd1;
+  wire [SIZE_W-1:0] larger_s0 = (width_s0 >= height_s0) ? width_s0 : height_s0;
+  wire [SC_PSET_W-1:0] pset_s0 = qd_sctx[SC_PSET_LSB+:SC_PSET_W];
+  // one register read per quad, so a parameter write never splits a set
+  wire [PARAM_W-1:0] param_s0 = reg_param[pset_s0*PARAM_W+:PARAM_W];
+  wire [SC_FILTER_W-1:0] filter_s0 = qd_sctx[SC_FILTER_LSB+:SC_FILTER_W];
 
-  reg [SIZE_W-1:0] width_s1_q;
   reg [SIZE_LOG_W-1:0] width_log_s1_q;
-  reg [SIZE_W-1:0] height_s1_q;
   reg [SIZE_LOG_W-1:0] height_log_s1_q;
   reg is_array_s1_q;
   reg [LAYER_W-1:0] layer_max_s1_q;
@@ -91,18 +115,12 @@ module cpt_aniso (
   reg [CLAMP_W-1:0] lod_min_s1_q;
   reg [CLAMP_W-1:0] lod_max_s1_q;
   reg [TC_LEVELS_W-1:0] levels_s1_q;
-  // one register read per quad, so a parameter write never splits a set; the
-  // anisotropic setup that consumes it is not built yet
-  /* verilator lint_off UNUSEDSIGNAL */
-  reg [PARAM_W-1:0] param_s1_q;
-  /* verilator lint_on UNUSEDSIGNAL */
+  reg [FACTOR_IN_W-1:0] alias_s1_q;
 
   always @(posedge clk) begin
     if (qd_valid) begin
-      width_s1_q <= width_s1;
-      width_log_s1_q <= floor_log2(width_s1);
-      height_s1_q <= height_s1;
-      height_log_s1_q <= floor_log2(height_s1);
+      width_log_s1_q <= floor_log2(width_s0);
+      height_log_s1_q <= floor_log2(height_s0);
       is_array_s1_q <= (qd_tctx[TC_TYPE_LSB+:TC_TYPE_W] == CPT_TYPE_ARRAY);
       layer_max_s1_q <= qd_tctx[TC_LAYM1_LSB+:TC_LAYM1_W];
       lod_req_s1_q <= qd_req[QR_LOD_LSB+:QR_LOD_W];
@@ -110,7 +128,7 @@ module cpt_aniso (
       lod_min_s1_q <= qd_sctx[SC_MINLOD_LSB+:SC_CLAMP_W];
       lod_max_s1_q <= qd_sctx[SC_MAXLOD_LSB+:SC_CLAMP_W];
       levels_s1_q <= qd_tctx[TC_LEVELS_LSB+:TC_LEVELS_W];
-      param_s1_q <= reg_param[pset_s1*PARAM_W+:PARAM_W];
+      alias_s1_q <= param_s0[PARAM_ALIAS_LSB+:FACTOR_IN_W];
     end
   end
 
@@ -143,19 +161,30 @@ module cpt_aniso (
 
   // per-quad carries, indexed by stage
   reg error_q[1:9];
-  reg lod_explicit_q[1:6];
+  reg lod_explicit_q[1:8];
   reg nearest_q[1:8];
-  reg [OFFSET_W-1:0] lod_offset_q[2:6];
-  reg [CLAMP_W-1:0] lod_min_q[2:7];
-  reg [CLAMP_W-1:0] lod_high_q[2:7];
+  reg aniso_q[1:8];
+  reg [SIZE_LOG_W-1:0] top_level_q[1:8];
+  reg [FACTOR_IN_W-1:0] length_factor_q[1:7];
+  reg [FACTOR_IN_W-1:0] blur_q[1:4];
+  reg rule_q[1:7];
+  reg [COUNT_W-1:0] max_probes_q[1:6];
+  reg [OFFSET_W-1:0] lod_offset_q[2:8];
+  reg [CLAMP_W-1:0] lod_min_q[2:8];
+  reg [CLAMP_W-1:0] lod_high_q[2:8];
   integer stage;
 
   always @(posedge clk) begin
     if (qd_valid) begin
       error_q[1] <= qd_data[QD_ERR_BIT];
       lod_explicit_q[1] <= qd_req[QR_LODEXP_BIT];
-      nearest_q[1] <= (qd_sctx[SC_FILTER_LSB+:SC_FILTER_W] == CPT_FILTER_POINT) ||
-          (qd_sctx[SC_FILTER_LSB+:SC_FILTER_W] == CPT_FILTER_BILINEAR);
+      nearest_q[1] <= (filter_s0 == CPT_FILTER_POINT) || (filter_s0 == CPT_FILTER_BILINEAR);
+      aniso_q[1] <= (filter_s0 == CPT_FILTER_ANISO);
+      top_level_q[1] <= floor_log2(larger_s0);
+      length_factor_q[1] <= param_s0[PARAM_LENGTH_LSB+:FACTOR_IN_W];
+      blur_q[1] <= param_s0[PARAM_BLUR_LSB+:FACTOR_IN_W];
+      rule_q[1] <= param_s0[PARAM_RULE_BIT];
+      max_probes_q[1] <= {1'b0, qd_sctx[SC_MAXP_LSB+:SC_MAXP_W]} + 5'd1;
     end
     if (valid_q[1]) begin
       lod_offset_q[2] <= lod_offset_s2;
@@ -165,27 +194,189 @@ module cpt_aniso (
     for (stage = 2; stage <= STAGES; stage = stage + 1) begin
       if (valid_q[stage-1]) begin
         error_q[stage] <= error_q[stage-1];
-        if (stage <= 6) begin
-          lod_explicit_q[stage] <= lod_explicit_q[stage-1];
-        end
         if (stage <= 8) begin
+          lod_explicit_q[stage] <= lod_explicit_q[stage-1];
           nearest_q[stage] <= nearest_q[stage-1];
+          aniso_q[stage] <= aniso_q[stage-1];
+          top_level_q[stage] <= top_level_q[stage-1];
         end
-        if ((stage >= 3) && (stage <= 6)) begin
+        if (stage <= 7) begin
+          length_factor_q[stage] <= length_factor_q[stage-1];
+          rule_q[stage] <= rule_q[stage-1];
+        end
+        if (stage <= 6) begin
+          max_probes_q[stage] <= max_probes_q[stage-1];
+        end
+        if (stage <= 4) begin
+          blur_q[stage] <= blur_q[stage-1];
+        end
+        if (stage >= 3) begin
           lod_offset_q[stage] <= lod_offset_q[stage-1];
-        end
-        if ((stage >= 3) && (stage <= 7)) begin
-          lod_min_q[stage]  <= lod_min_q[stage-1];
+          lod_min_q[stage] <= lod_min_q[stage-1];
           lod_high_q[stage] <= lod_high_q[stage-1];
         end
       end
     end
   end
 
+  // s2: logs of the blur and alias factors, reciprocal of the alias factor
+  reg [3:0] alias_lead_s2;
+  reg [3:0] blur_lead_s2;
+  integer bit_index;
+
+  always @(*) begin
+    alias_lead_s2 = 4'd0;
+    blur_lead_s2  = 4'd0;
+    for (bit_index = 1; bit_index < FACTOR_IN_W; bit_index = bit_index + 1) begin
+      if (alias_s1_q[bit_index]) begin
+        alias_lead_s2 = bit_index[3:0];
+      end
+      if (blur_q[1][bit_index]) begin
+        blur_lead_s2 = bit_index[3:0];
+      end
+    end
+  end
+
+  // only the bits below the leading one are looked up
+  // verilator lint_off UNUSEDSIGNAL
+  wire [17:0] alias_wide_s2 = {alias_s1_q, 8'b0} >> alias_lead_s2;
+  wire [17:0] blur_wide_s2 = {blur_q[1], 8'b0} >> blur_lead_s2;
+  // verilator lint_on UNUSEDSIGNAL
+  wire [7:0] alias_log_frac_s2;
+  wire [7:0] blur_log_frac_s2;
+  wire [RCP_W-1:0] alias_rcp_s2;
+
+  cpt_aniso_log2 u_alias_log (
+      .fraction(alias_wide_s2[7:0]),
+      .log2_fraction(alias_log_frac_s2)
+  );
+
+  cpt_aniso_log2 u_blur_log (
+      .fraction(blur_wide_s2[7:0]),
+      .log2_fraction(blur_log_frac_s2)
+  );
+
+  cpt_aniso_rcp u_alias_rcp (
+      .mantissa  (alias_wide_s2[7:0]),
+      .reciprocal(alias_rcp_s2)
+  );
+
+  reg [PRODUCT_W-1:0] blur_alias_q[2:5];
+  reg [LOG_W-1:0] alias_log_s2_q;
+  reg [LOG_W-1:0] blur_log_q[2:7];
+  reg [RCP_W-1:0] alias_rcp_s2_q;
+  reg [3:0] alias_lead_s2_q;
+
+  always @(posedge clk) begin
+    if (valid_q[1]) begin
+      blur_alias_q[2] <= {{FACTOR_IN_W{1'b0}}, blur_q[1]} * {{FACTOR_IN_W{1'b0}}, alias_s1_q};
+      alias_log_s2_q  <= {{6{1'b0}}, alias_lead_s2, 8'b0} - 18'd2048 + {10'b0, alias_log_frac_s2};
+      blur_log_q[2]   <= {{6{1'b0}}, blur_lead_s2, 8'b0} - 18'd2048 + {10'b0, blur_log_frac_s2};
+      alias_rcp_s2_q  <= alias_rcp_s2;
+      alias_lead_s2_q <= alias_lead_s2;
+    end
+    for (stage = 3; stage <= 7; stage = stage + 1) begin
+      if (valid_q[stage-1]) begin
+        blur_log_q[stage] <= blur_log_q[stage-1];
+        if (stage <= 5) begin
+          blur_alias_q[stage] <= blur_alias_q[stage-1];
+        end
+      end
+    end
+  end
+
+  // s3: widened minor of a clamped ceiling count, from maxProbes and aliasFactor alone
+  wire [TWO_W-1:0] clamp_two_over_s3;
+  wire [LTW_W-1:0] clamp_log_two_over_s3;
+
+  cpt_aniso_two_over u_clamp_two_over (
+      .count(max_probes_q[2]),
+      .two_over(clamp_two_over_s3)
+  );
+
+  cpt_aniso_log_two_over u_clamp_log_two_over (
+      .count(max_probes_q[2]),
+      .log_two_over(clamp_log_two_over_s3)
+  );
+
+  wire [CLAMP_RATIO_W-1:0] clamp_product_s3 = {{RCP_W{1'b0}}, clamp_two_over_s3} *
+      {{TWO_W{1'b0}}, alias_rcp_s2_q};
+  wire [CLAMP_RATIO_W-1:0] clamp_ratio_s3 = clamp_product_s3 >> (alias_lead_s2_q + 4'd2);
+
+  reg [CLAMP_RATIO_W-1:0] clamp_ratio_s3_q;
+  reg [LOG_W-1:0] clamp_log_q[3:7];
+
+  always @(posedge clk) begin
+    if (valid_q[2]) begin
+      clamp_ratio_s3_q <= clamp_ratio_s3;
+      clamp_log_q[3] <= {{(LOG_W - LTW_W) {clamp_log_two_over_s3[LTW_W-1]}},
+                         clamp_log_two_over_s3} - alias_log_s2_q;
+    end
+    for (stage = 4; stage <= 7; stage = stage + 1) begin
+      if (valid_q[stage-1]) begin
+        clamp_log_q[stage] <= clamp_log_q[stage-1];
+      end
+    end
+  end
+
+  // s4 and s5: step factor of a clamped ceiling count
+  wire [INV_W-1:0] clamp_inverse_s4;
+
+  cpt_aniso_inv u_clamp_inverse (
+      .count  (max_probes_q[3]),
+      .inverse(clamp_inverse_s4)
+  );
+
+  reg [ONE_MINUS_W-1:0] clamp_left_s4_q;
+  reg [LC_W-1:0] clamp_part_s4_q;
+  reg [STEP_W-1:0] clamp_factor_q[5:7];
+  // verilator lint_off UNUSEDSIGNAL
+  wire [LC_W+ONE_MINUS_W-1:0] clamp_step_s5 = {{ONE_MINUS_W{1'b0}}, clamp_part_s4_q} *
+      {{LC_W{1'b0}}, clamp_left_s4_q};
+  // verilator lint_on UNUSEDSIGNAL
+
+  always @(posedge clk) begin
+    if (valid_q[3]) begin
+      clamp_left_s4_q <= (clamp_ratio_s3_q >= {11'b0, UNIT}) ? {ONE_MINUS_W{1'b0}} :
+          UNIT - clamp_ratio_s3_q[ONE_MINUS_W-1:0];
+      clamp_part_s4_q <= {{INV_W{1'b0}}, length_factor_q[3]} *
+          {{FACTOR_IN_W{1'b0}}, clamp_inverse_s4};
+    end
+    if (valid_q[4]) begin
+      clamp_factor_q[5] <= clamp_step_s5[STEP_SHIFT+:STEP_W];
+    end
+    for (stage = 6; stage <= 7; stage = stage + 1) begin
+      if (valid_q[stage-1]) begin
+        clamp_factor_q[stage] <= clamp_factor_q[stage-1];
+      end
+    end
+  end
+
+  // s6: ceiling thresholds k * blurFactor * aliasFactor, k = 1 to 17
+  reg [THRESH_N*THRESH_W-1:0] thresholds_s6_q;
+  genvar multiple;
+
+  generate
+    for (multiple = 0; multiple < THRESH_N; multiple = multiple + 1) begin : g_threshold
+      localparam [4:0] MULTIPLE = multiple + 1;
+
+      always @(posedge clk) begin
+        if (valid_q[5]) begin
+          thresholds_s6_q[multiple*THRESH_W+:THRESH_W] <=
+              {{(THRESH_W - PRODUCT_W) {1'b0}}, blur_alias_q[5]} * {20'b0, MULTIPLE};
+        end
+      end
+    end
+  endgenerate
+
   // lanes
   wire [LEVEL_W-1:0] level_s9[0:CPT_LANES-1];
   wire [LFRAC_W-1:0] lfrac_s9[0:CPT_LANES-1];
   wire [LAYER_W-1:0] layer_s9[0:CPT_LANES-1];
+  wire [COUNT_W-1:0] count_s9[0:CPT_LANES-1];
+  wire [ROW_W-1:0] row_s9[0:CPT_LANES-1];
+  wire [FP32_W-1:0] step_u_s9[0:CPT_LANES-1];
+  wire [FP32_W-1:0] step_v_s9[0:CPT_LANES-1];
 
   genvar lane;
   generate
@@ -198,21 +389,38 @@ module cpt_aniso (
           .dudy(qd_req[QR_DUDY_LSB+lane*FP32_W+:FP32_W]),
           .dvdy(qd_req[QR_DVDY_LSB+lane*FP32_W+:FP32_W]),
           .coord_r(qd_req[QR_R_LSB+lane*FP32_W+:FP32_W]),
-          .width_s1(width_s1_q),
+          .width(width_s0),
+          .height(height_s0),
           .width_log_s1(width_log_s1_q),
-          .height_s1(height_s1_q),
           .height_log_s1(height_log_s1_q),
           .is_array_s1(is_array_s1_q),
           .layer_max_s1(layer_max_s1_q),
-          .lod_offset_s6(lod_offset_q[6]),
-          .lod_explicit_s6(lod_explicit_q[6]),
-          .lod_min_s7(lod_min_q[7]),
-          .lod_max_s7(lod_high_q[7]),
+          .length_factor_s3(length_factor_q[3]),
+          .blur_s4(blur_q[4]),
+          .length_factor_s6(length_factor_q[6]),
+          .rule_s6(rule_q[6]),
+          .max_probes_s6(max_probes_q[6]),
+          .thresholds_s6(thresholds_s6_q),
+          .length_factor_s7(length_factor_q[7]),
+          .rule_s7(rule_q[7]),
+          .log_blur_s7(blur_log_q[7]),
+          .clamp_log_s7(clamp_log_q[7]),
+          .clamp_factor_s7(clamp_factor_q[7]),
+          .aniso_s8(aniso_q[8]),
+          .top_level_s8(top_level_q[8]),
+          .lod_offset_s8(lod_offset_q[8]),
+          .lod_explicit_s8(lod_explicit_q[8]),
+          .lod_min_s8(lod_min_q[8]),
+          .lod_max_s8(lod_high_q[8]),
           .nearest_s8(nearest_q[8]),
           .error_s8(error_q[8]),
           .level_s9(level_s9[lane]),
           .lfrac_s9(lfrac_s9[lane]),
-          .layer_s9(layer_s9[lane])
+          .layer_s9(layer_s9[lane]),
+          .count_s9(count_s9[lane]),
+          .row_s9(row_s9[lane]),
+          .step_u_s9(step_u_s9[lane]),
+          .step_v_s9(step_v_s9[lane])
       );
     end
   endgenerate
@@ -261,8 +469,6 @@ module cpt_aniso (
   assign qa_data[QA_ERR_BIT] = error_s9;
   assign qa_data[QA_U_LSB+:LANE_VEC_W] = error_s9 ? lane_zero : delay_rd_data[DL_U_LSB+:LANE_VEC_W];
   assign qa_data[QA_V_LSB+:LANE_VEC_W] = error_s9 ? lane_zero : delay_rd_data[DL_V_LSB+:LANE_VEC_W];
-  assign qa_data[QA_STEPU_LSB+:LANE_VEC_W] = lane_zero;
-  assign qa_data[QA_STEPV_LSB+:LANE_VEC_W] = lane_zero;
   assign qa_data[QA_REF_LSB+:LANE_VEC_W] = error_s9 ? lane_zero :
       delay_rd_data[DL_REF_LSB+:LANE_VEC_W];
   assign qa_data[QA_TCTX_LSB+:TC_W] = delay_rd_data[DL_TCTX_LSB+:TC_W];
@@ -274,8 +480,10 @@ module cpt_aniso (
       assign qa_data[QA_FACE_LSB+lane*QA_FACE_W+:QA_FACE_W] = {QA_FACE_W{1'b0}};
       assign qa_data[QA_LEVEL_LSB+lane*LEVEL_W+:LEVEL_W] = level_s9[lane];
       assign qa_data[QA_LFRAC_LSB+lane*LFRAC_W+:LFRAC_W] = lfrac_s9[lane];
-      assign qa_data[QA_NPROBE_LSB+lane*QA_NPROBE_W+:QA_NPROBE_W] = ONE_PROBE;
-      assign qa_data[QA_WROW_LSB+lane*QA_WROW_W+:QA_WROW_W] = {QA_WROW_W{1'b0}};
+      assign qa_data[QA_NPROBE_LSB+lane*QA_NPROBE_W+:QA_NPROBE_W] = count_s9[lane];
+      assign qa_data[QA_WROW_LSB+lane*QA_WROW_W+:QA_WROW_W] = row_s9[lane];
+      assign qa_data[QA_STEPU_LSB+lane*FP32_W+:FP32_W] = step_u_s9[lane];
+      assign qa_data[QA_STEPV_LSB+lane*FP32_W+:FP32_W] = step_v_s9[lane];
     end
   endgenerate
 

@@ -6,21 +6,38 @@ module cpt_aniso_lane (
     dudy,
     dvdy,
     coord_r,
-    width_s1,
+    width,
+    height,
     width_log_s1,
-    height_s1,
     height_log_s1,
     is_array_s1,
     layer_max_s1,
-    lod_offset_s6,
-    lod_explicit_s6,
-    lod_min_s7,
-    lod_max_s7,
+    length_factor_s3,
+    blur_s4,
+    length_factor_s6,
+    rule_s6,
+    max_probes_s6,
+    thresholds_s6,
+    length_factor_s7,
+    rule_s7,
+    log_blur_s7,
+    clamp_log_s7,
+    clamp_factor_s7,
+    aniso_s8,
+    top_level_s8,
+    lod_offset_s8,
+    lod_explicit_s8,
+    lod_min_s8,
+    lod_max_s8,
     nearest_s8,
     error_s8,
     level_s9,
     lfrac_s9,
-    layer_s9
+    layer_s9,
+    count_s9,
+    row_s9,
+    step_u_s9,
+    step_v_s9
 );
 
   `include "cpt_defs.vh"
@@ -33,22 +50,35 @@ module cpt_aniso_lane (
   localparam SIZE_LOG_W = 4;
   localparam PROD_W = MANT_W + SIZE_W;
   localparam SETUP_W = 8;
-  localparam LEN_W = 16;
-  localparam LOG2_W = 17;
+  localparam RADIUS_W = 9;
+  localparam VECTORS = 4;
+  localparam FACTOR_IN_W = 10;
+  localparam SCALED_W = RADIUS_W + FACTOR_IN_W;
+  localparam COMP_W = 17;
+  localparam LOG_W = 18;
+  localparam THRESH_N = 17;
+  localparam THRESH_W = 25;
+  localparam STEP_W = 16;
   localparam OFFSET_W = 15;
   localparam LOD_SUM_W = 16;
   localparam CLAMP_W = SC_CLAMP_W;
   localparam LAYER_W = QA_LAYER_W;
   localparam LEVEL_W = QA_LEVEL_W;
   localparam LFRAC_W = QA_LFRAC_W;
+  localparam COUNT_W = QA_NPROBE_W;
+  localparam ROW_W = QA_WROW_W;
   localparam PARTS = 4;
 
-  // setup exponents are held with a bias of 128, and 0 marks a zero magnitude
+  // setup and radius exponents are held with a bias of 128, and 0 marks a zero value
   localparam [SETUP_W-1:0] SETUP_EXP_BIAS = 8'd128;
   localparam [SETUP_W-1:0] SETUP_EXP_SAT = 8'd191;
   localparam [SETUP_W-1:0] SETUP_MANT_SAT = 8'd255;
+  localparam [RADIUS_W-1:0] RADIUS_ONE = 9'd256;
+  localparam [LOG_W-1:0] LOG_LOW = -18'sd8192;
+  localparam [LOG_W-1:0] LOG_HIGH = 18'sd8191;
   localparam [LOD_SUM_W-1:0] LOD_LOW = -16'sd8192;
   localparam [LOD_SUM_W-1:0] LOD_HIGH = 16'sd8191;
+  localparam [COUNT_W-1:0] ONE_PROBE = 1;
 
   input clk;
   input [STAGES-1:0] stage_load;
@@ -57,66 +87,113 @@ module cpt_aniso_lane (
   input [FP32_W-1:0] dudy;
   input [FP32_W-1:0] dvdy;
   input [FP32_W-1:0] coord_r;
-  input [SIZE_W-1:0] width_s1;
+  input [SIZE_W-1:0] width;
+  input [SIZE_W-1:0] height;
   input [SIZE_LOG_W-1:0] width_log_s1;
-  input [SIZE_W-1:0] height_s1;
   input [SIZE_LOG_W-1:0] height_log_s1;
   input is_array_s1;
   input [LAYER_W-1:0] layer_max_s1;
-  input [OFFSET_W-1:0] lod_offset_s6;
-  input lod_explicit_s6;
-  input [CLAMP_W-1:0] lod_min_s7;
-  input [CLAMP_W-1:0] lod_max_s7;
+  input [FACTOR_IN_W-1:0] length_factor_s3;
+  input [FACTOR_IN_W-1:0] blur_s4;
+  input [FACTOR_IN_W-1:0] length_factor_s6;
+  input rule_s6;
+  input [COUNT_W-1:0] max_probes_s6;
+  input [THRESH_N*THRESH_W-1:0] thresholds_s6;
+  input [FACTOR_IN_W-1:0] length_factor_s7;
+  input rule_s7;
+  input [LOG_W-1:0] log_blur_s7;
+  input [LOG_W-1:0] clamp_log_s7;
+  input [STEP_W-1:0] clamp_factor_s7;
+  input aniso_s8;
+  input [SIZE_LOG_W-1:0] top_level_s8;
+  input [OFFSET_W-1:0] lod_offset_s8;
+  input lod_explicit_s8;
+  input [CLAMP_W-1:0] lod_min_s8;
+  input [CLAMP_W-1:0] lod_max_s8;
   input nearest_s8;
   input error_s8;
   output [LEVEL_W-1:0] level_s9;
   output [LFRAC_W-1:0] lfrac_s9;
   output [LAYER_W-1:0] layer_s9;
+  output [COUNT_W-1:0] count_s9;
+  output [ROW_W-1:0] row_s9;
+  output [FP32_W-1:0] step_u_s9;
+  output [FP32_W-1:0] step_v_s9;
 
   integer part;
+  integer stage;
 
-  // s1: capture
-  reg [FP32_W-1:0] deriv_s1_q[0:PARTS-1];
+  // s1: texel-space products, parts ax, bx, ay, by
+  wire [FP32_W-1:0] deriv[0:PARTS-1];
+
+  assign deriv[0] = dudx;
+  assign deriv[1] = dvdx;
+  assign deriv[2] = dudy;
+  assign deriv[3] = dvdy;
+
+  reg [PROD_W-1:0] prod_s1_q[0:PARTS-1];
+  reg [7:0] exp_s1_q[0:PARTS-1];
+  reg sign_s1_q[0:PARTS-1];
+  reg zero_s1_q[0:PARTS-1];
+  reg inf_s1_q[0:PARTS-1];
+  reg [COMP_W-1:0] comp_s1_q[0:PARTS-1];
   reg [FP32_W-1:0] coord_r_s1_q;
 
   always @(posedge clk) begin
     if (stage_load[0]) begin
-      deriv_s1_q[0] <= dudx;
-      deriv_s1_q[1] <= dvdx;
-      deriv_s1_q[2] <= dudy;
-      deriv_s1_q[3] <= dvdy;
-      coord_r_s1_q  <= coord_r;
+      for (part = 0; part < PARTS; part = part + 1) begin
+        prod_s1_q[part] <= {{SIZE_W{1'b0}}, 1'b1, deriv[part][22:0]} *
+            {{MANT_W{1'b0}}, ((part % 2 == 0) ? width : height)};
+        exp_s1_q[part] <= deriv[part][30:23];
+        sign_s1_q[part] <= deriv[part][31];
+        zero_s1_q[part] <= (deriv[part][30:23] == 8'd0) ||
+            ((deriv[part][30:23] == 8'd255) && (deriv[part][22:0] != 23'd0));
+        inf_s1_q[part] <= (deriv[part][30:23] == 8'd255) && (deriv[part][22:0] == 23'd0);
+        comp_s1_q[part] <= {deriv[part][31:16], (deriv[part][15:0] != 16'd0)};
+      end
+      coord_r_s1_q <= coord_r;
     end
   end
 
-  // s2: texel-space magnitudes, parts ax, bx, ay, by
-  reg [PROD_W-1:0] prod_s2[0:PARTS-1];
-  reg zero_s2[0:PARTS-1];
-  reg inf_s2[0:PARTS-1];
-  reg [PROD_W-1:0] prod_s2_q[0:PARTS-1];
-  reg [7:0] exp_s2_q[0:PARTS-1];
-  reg zero_s2_q[0:PARTS-1];
-  reg inf_s2_q[0:PARTS-1];
-  reg [SIZE_LOG_W-1:0] size_log_s2_q[0:PARTS-1];
+  // s2: setup precision values
+  // the product's leading one sits at bit 23 + log2(size) or one above
+  reg [PROD_W-17:0] setup_shift_s2[0:PARTS-1];
+  reg [8:0] setup_top_s2[0:PARTS-1];
+  reg [9:0] setup_exp_s2[0:PARTS-1];
+  reg [SETUP_W-1:0] setup_e_s2[0:PARTS-1];
+  reg [SETUP_W-1:0] setup_m_s2[0:PARTS-1];
+  reg [SETUP_W-1:0] setup_e_s2_q[0:PARTS-1];
+  reg [SETUP_W-1:0] setup_m_s2_q[0:PARTS-1];
+  reg setup_sign_s2_q[0:PARTS-1];
+  reg [SIZE_LOG_W-1:0] size_log[0:PARTS-1];
 
   always @(*) begin
     for (part = 0; part < PARTS; part = part + 1) begin
-      prod_s2[part] = {{SIZE_W{1'b0}}, 1'b1, deriv_s1_q[part][22:0]} *
-          {{MANT_W{1'b0}}, ((part % 2 == 0) ? width_s1 : height_s1)};
-      zero_s2[part] = (deriv_s1_q[part][30:23] == 8'd0) ||
-          ((deriv_s1_q[part][30:23] == 8'd255) && (deriv_s1_q[part][22:0] != 23'd0));
-      inf_s2[part] = (deriv_s1_q[part][30:23] == 8'd255) && (deriv_s1_q[part][22:0] == 23'd0);
+      size_log[part] = (part % 2 == 0) ? width_log_s1 : height_log_s1;
+      setup_shift_s2[part] = prod_s1_q[part][PROD_W-1:16] >> size_log[part];
+      setup_top_s2[part] = setup_shift_s2[part][8:0];
+      setup_exp_s2[part] = {2'b0, exp_s1_q[part]} + {6'b0, size_log[part]} +
+          {9'b0, setup_top_s2[part][8]} + 10'd1;
+      if (zero_s1_q[part]) begin
+        setup_e_s2[part] = 8'd0;
+        setup_m_s2[part] = 8'd0;
+      end else if (inf_s1_q[part] || (setup_exp_s2[part] > {2'b0, SETUP_EXP_SAT})) begin
+        setup_e_s2[part] = SETUP_EXP_SAT;
+        setup_m_s2[part] = SETUP_MANT_SAT;
+      end else begin
+        setup_e_s2[part] = setup_exp_s2[part][SETUP_W-1:0];
+        setup_m_s2[part] = setup_top_s2[part][8] ? setup_top_s2[part][8:1] :
+            setup_top_s2[part][7:0];
+      end
     end
   end
 
   always @(posedge clk) begin
     if (stage_load[1]) begin
       for (part = 0; part < PARTS; part = part + 1) begin
-        prod_s2_q[part] <= prod_s2[part];
-        exp_s2_q[part] <= deriv_s1_q[part][30:23];
-        zero_s2_q[part] <= zero_s2[part];
-        inf_s2_q[part] <= inf_s2[part];
-        size_log_s2_q[part] <= (part % 2 == 0) ? width_log_s1 : height_log_s1;
+        setup_e_s2_q[part] <= setup_e_s2[part];
+        setup_m_s2_q[part] <= setup_m_s2[part];
+        setup_sign_s2_q[part] <= sign_s1_q[part];
       end
     end
   end
@@ -144,7 +221,6 @@ module cpt_aniso_lane (
   end
 
   reg [LAYER_W-1:0] layer_q[2:9];
-  integer stage;
 
   always @(posedge clk) begin
     if (stage_load[1]) begin
@@ -160,213 +236,253 @@ module cpt_aniso_lane (
     end
   end
 
-  // s3: setup precision values
-  // the product's leading one sits at bit 23 + log2(size) or one above
-  reg [PROD_W-17:0] setup_shift_s3[0:PARTS-1];
-  reg [8:0] setup_top_s3[0:PARTS-1];
-  reg [9:0] setup_exp_s3[0:PARTS-1];
-  reg [SETUP_W-1:0] setup_e_s3[0:PARTS-1];
-  reg [SETUP_W-1:0] setup_m_s3[0:PARTS-1];
-  reg [SETUP_W-1:0] setup_e_s3_q[0:PARTS-1];
-  reg [SETUP_W-1:0] setup_m_s3_q[0:PARTS-1];
+  // major components wait for the major vector
+  reg [COMP_W-1:0] comp_q[2:3][0:PARTS-1];
 
-  always @(*) begin
+  always @(posedge clk) begin
     for (part = 0; part < PARTS; part = part + 1) begin
-      setup_shift_s3[part] = prod_s2_q[part][PROD_W-1:16] >> size_log_s2_q[part];
-      setup_top_s3[part] = setup_shift_s3[part][8:0];
-      setup_exp_s3[part] = {2'b0, exp_s2_q[part]} + {6'b0, size_log_s2_q[part]} +
-          {9'b0, setup_top_s3[part][8]} + 10'd1;
-      if (zero_s2_q[part]) begin
-        setup_e_s3[part] = 8'd0;
-        setup_m_s3[part] = 8'd0;
-      end else if (inf_s2_q[part] || (setup_exp_s3[part] > {2'b0, SETUP_EXP_SAT})) begin
-        setup_e_s3[part] = SETUP_EXP_SAT;
-        setup_m_s3[part] = SETUP_MANT_SAT;
-      end else begin
-        setup_e_s3[part] = setup_exp_s3[part][SETUP_W-1:0];
-        setup_m_s3[part] = setup_top_s3[part][8] ? setup_top_s3[part][8:1] :
-            setup_top_s3[part][7:0];
+      if (stage_load[1]) begin
+        comp_q[2][part] <= comp_s1_q[part];
+      end
+      if (stage_load[2]) begin
+        comp_q[3][part] <= comp_q[2][part];
       end
     end
   end
 
-  always @(posedge clk) begin
-    if (stage_load[2]) begin
-      for (part = 0; part < PARTS; part = part + 1) begin
-        setup_e_s3_q[part] <= setup_e_s3[part];
-        setup_m_s3_q[part] <= setup_m_s3[part];
-      end
-    end
-  end
+  // s3: lengths of the x and y vectors
+  wire [SETUP_W-1:0] radius_exp_s3[0:1];
+  wire [RADIUS_W-1:0] radius_mant_s3[0:1];
 
-  // s4: order the parts of each vector
-  reg [SETUP_W-1:0] major_e_s4[0:1];
-  reg [SETUP_W-1:0] major_m_s4[0:1];
-  reg [SETUP_W-1:0] minor_e_s4[0:1];
-  reg [SETUP_W-1:0] minor_m_s4[0:1];
-  reg [SETUP_W-1:0] exp_gap_s4[0:1];
-  reg [SETUP_W-1:0] minor_b_s4[0:1];
-  reg [SETUP_W-1:0] major_e_s4_q[0:1];
-  reg [SETUP_W-1:0] major_m_s4_q[0:1];
-  reg [SETUP_W-1:0] minor_b_s4_q[0:1];
-  integer vec;
-
-  always @(*) begin
-    for (vec = 0; vec < 2; vec = vec + 1) begin
-      if ({setup_e_s3_q[2*vec], setup_m_s3_q[2*vec]} >=
-          {setup_e_s3_q[2*vec+1], setup_m_s3_q[2*vec+1]}) begin
-        major_e_s4[vec] = setup_e_s3_q[2*vec];
-        major_m_s4[vec] = setup_m_s3_q[2*vec];
-        minor_e_s4[vec] = setup_e_s3_q[2*vec+1];
-        minor_m_s4[vec] = setup_m_s3_q[2*vec+1];
-      end else begin
-        major_e_s4[vec] = setup_e_s3_q[2*vec+1];
-        major_m_s4[vec] = setup_m_s3_q[2*vec+1];
-        minor_e_s4[vec] = setup_e_s3_q[2*vec];
-        minor_m_s4[vec] = setup_m_s3_q[2*vec];
-      end
-      exp_gap_s4[vec] = major_e_s4[vec] - minor_e_s4[vec];
-      if ((minor_m_s4[vec] == 8'd0) || (exp_gap_s4[vec] >= 8'd8)) begin
-        minor_b_s4[vec] = 8'd0;
-      end else begin
-        minor_b_s4[vec] = minor_m_s4[vec] >> exp_gap_s4[vec][2:0];
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    if (stage_load[3]) begin
-      for (vec = 0; vec < 2; vec = vec + 1) begin
-        major_e_s4_q[vec] <= major_e_s4[vec];
-        major_m_s4_q[vec] <= major_m_s4[vec];
-        minor_b_s4_q[vec] <= minor_b_s4[vec];
-      end
-    end
-  end
-
-  // s5: two-part linear length
-  reg [LEN_W-1:0] length_s5[0:1];
-  reg [SETUP_W-1:0] major_e_s5_q[0:1];
-  reg [LEN_W-1:0] length_s5_q[0:1];
-
-  always @(*) begin
-    for (vec = 0; vec < 2; vec = vec + 1) begin
-      if ({minor_b_s4_q[vec], 3'b0} < ({3'b0, major_m_s4_q[vec]} * 11'd3)) begin
-        length_s5[vec] = {1'b0, major_m_s4_q[vec], 7'b0} + {8'b0, minor_b_s4_q[vec]} * 16'd20;
-      end else begin
-        length_s5[vec] = {8'b0, major_m_s4_q[vec]} * 16'd109 + {8'b0, minor_b_s4_q[vec]} * 16'd70;
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    if (stage_load[4]) begin
-      for (vec = 0; vec < 2; vec = vec + 1) begin
-        major_e_s5_q[vec] <= major_e_s4_q[vec];
-        length_s5_q[vec]  <= length_s5[vec];
-      end
-    end
-  end
-
-  // s6: log2 of each length
-  wire [7:0] log2_index_s6[0:1];
-  wire [7:0] log2_fraction_s6[0:1];
-  reg signed [LOG2_W-1:0] log2_s6_q[0:1];
-  reg zero_s6_q[0:1];
+  // s3: diagonal parts us, vs, ud, vd
+  wire [SETUP_W-1:0] diag_e_s3[0:PARTS-1];
+  wire [SETUP_W-1:0] diag_m_s3[0:PARTS-1];
 
   genvar gvec;
   generate
-    for (gvec = 0; gvec < 2; gvec = gvec + 1) begin : g_log2
-      assign log2_index_s6[gvec] = length_s5_q[gvec][15] ? length_s5_q[gvec][14:7] :
-          length_s5_q[gvec][13:6];
+    for (gvec = 0; gvec < 2; gvec = gvec + 1) begin : g_xy
+      cpt_aniso_length u_length (
+          .first_exp  (setup_e_s2_q[2*gvec]),
+          .first_mant (setup_m_s2_q[2*gvec]),
+          .second_exp (setup_e_s2_q[2*gvec+1]),
+          .second_mant(setup_m_s2_q[2*gvec+1]),
+          .radius_exp (radius_exp_s3[gvec]),
+          .radius_mant(radius_mant_s3[gvec])
+      );
+    end
 
-      cpt_aniso_log2 u_log2 (
-          .fraction(log2_index_s6[gvec]),
-          .log2_fraction(log2_fraction_s6[gvec])
+    // part index: 0 us, 1 vs, 2 ud, 3 vd; the u parts pair ax with ay, the v parts bx with by
+    for (gvec = 0; gvec < PARTS; gvec = gvec + 1) begin : g_diag
+      cpt_aniso_diag u_diag (
+          .first_sign(setup_sign_s2_q[gvec%2]),
+          .first_exp(setup_e_s2_q[gvec%2]),
+          .first_mant(setup_m_s2_q[gvec%2]),
+          .second_sign(setup_sign_s2_q[gvec%2+2]),
+          .second_exp(setup_e_s2_q[gvec%2+2]),
+          .second_mant(setup_m_s2_q[gvec%2+2]),
+          .subtract(gvec >= 2),
+          .sum_exp(diag_e_s3[gvec]),
+          .sum_mant(diag_m_s3[gvec])
       );
     end
   endgenerate
 
+  reg [SETUP_W-1:0] radius_exp_s3_q[0:1];
+  reg [RADIUS_W-1:0] radius_mant_s3_q[0:1];
+  reg [SETUP_W-1:0] diag_e_s3_q[0:PARTS-1];
+  reg [SETUP_W-1:0] diag_m_s3_q[0:PARTS-1];
+  integer vec;
+
   always @(posedge clk) begin
-    if (stage_load[5]) begin
+    if (stage_load[2]) begin
       for (vec = 0; vec < 2; vec = vec + 1) begin
-        log2_s6_q[vec] <= {{(LOG2_W - 8) {1'b0}}, log2_fraction_s6[vec]} +
-            {({1'b0, major_e_s5_q[vec]} - {1'b0, SETUP_EXP_BIAS} + length_s5_q[vec][15]), 8'b0};
-        zero_s6_q[vec] <= (major_e_s5_q[vec] == 8'd0);
+        radius_exp_s3_q[vec]  <= radius_exp_s3[vec];
+        radius_mant_s3_q[vec] <= radius_mant_s3[vec];
+      end
+      for (part = 0; part < PARTS; part = part + 1) begin
+        diag_e_s3_q[part] <= diag_e_s3[part];
+        diag_m_s3_q[part] <= diag_m_s3[part];
       end
     end
   end
 
-  // s7: raw LOD, then bias
-  reg signed [LOG2_W-1:0] lod_raw_s7;
-  reg signed [LOD_SUM_W-1:0] lod_raw_sat_s7;
-  reg signed [LOD_SUM_W-1:0] lod_sum_s7;
-  reg signed [LOD_SUM_W-1:0] lod_s7;
-  reg signed [LOD_SUM_W-1:0] lod_s7_q;
+  // s4: lengths of the diagonals
+  wire [ SETUP_W-1:0] radius_exp_s4 [0:1];
+  wire [RADIUS_W-1:0] radius_mant_s4[0:1];
+
+  generate
+    for (gvec = 0; gvec < 2; gvec = gvec + 1) begin : g_sd
+      cpt_aniso_length u_length (
+          .first_exp  (diag_e_s3_q[2*gvec]),
+          .first_mant (diag_m_s3_q[2*gvec]),
+          .second_exp (diag_e_s3_q[2*gvec+1]),
+          .second_mant(diag_m_s3_q[2*gvec+1]),
+          .radius_exp (radius_exp_s4[gvec]),
+          .radius_mant(radius_mant_s4[gvec])
+      );
+    end
+  endgenerate
+
+  // s4: major vector, x on a tie, then raised to one texel and scaled by lengthFactor
+  wire x_major_s4 = {radius_exp_s3_q[0], radius_mant_s3_q[0]} >=
+      {radius_exp_s3_q[1], radius_mant_s3_q[1]};
+  wire [SETUP_W-1:0] major_exp_s4 = x_major_s4 ? radius_exp_s3_q[0] : radius_exp_s3_q[1];
+  wire [RADIUS_W-1:0] major_mant_s4 = x_major_s4 ? radius_mant_s3_q[0] : radius_mant_s3_q[1];
+  wire major_small_s4 = {major_exp_s4, major_mant_s4} < {SETUP_EXP_BIAS, RADIUS_ONE};
+  wire [SETUP_W-1:0] major_one_exp_s4 = major_small_s4 ? SETUP_EXP_BIAS : major_exp_s4;
+  wire [RADIUS_W-1:0] major_one_mant_s4 = major_small_s4 ? RADIUS_ONE : major_mant_s4;
+
+  reg [VECTORS*SETUP_W-1:0] radius_exp_s4_q;
+  reg [VECTORS*RADIUS_W-1:0] radius_mant_s4_q;
+  reg [SETUP_W-1:0] major_exp_s4_q;
+  // the leading one is implied
+  // verilator lint_off UNUSEDSIGNAL
+  reg [RADIUS_W-1:0] major_mant_s4_q;
+  // verilator lint_on UNUSEDSIGNAL
+  reg [SETUP_W-1:0] major_one_exp_s4_q;
+  reg [SCALED_W-1:0] scaled_major_s4_q;
+  reg [COMP_W-1:0] comp_u_s4_q;
+  reg [COMP_W-1:0] comp_v_s4_q;
+
+  always @(posedge clk) begin
+    if (stage_load[3]) begin
+      radius_exp_s4_q <= {
+        radius_exp_s4[1], radius_exp_s4[0], radius_exp_s3_q[1], radius_exp_s3_q[0]
+      };
+      radius_mant_s4_q <= {
+        radius_mant_s4[1], radius_mant_s4[0], radius_mant_s3_q[1], radius_mant_s3_q[0]
+      };
+      major_exp_s4_q <= major_exp_s4;
+      major_mant_s4_q <= major_mant_s4;
+      major_one_exp_s4_q <= major_one_exp_s4;
+      scaled_major_s4_q <= {{FACTOR_IN_W{1'b0}}, major_one_mant_s4} *
+          {{RADIUS_W{1'b0}}, length_factor_s3};
+      comp_u_s4_q <= x_major_s4 ? comp_q[3][0] : comp_q[3][2];
+      comp_v_s4_q <= x_major_s4 ? comp_q[3][1] : comp_q[3][3];
+    end
+  end
+
+  // s5: log2 of the major vector, the LOD of the other filters
+  wire [7:0] major_log_frac_s5;
+
+  cpt_aniso_log2 u_major_log (
+      .fraction(major_mant_s4_q[7:0]),
+      .log2_fraction(major_log_frac_s5)
+  );
+
+  wire signed [LOG_W-1:0] major_log_s5 = {
+    ({2'b0, major_exp_s4_q} - {2'b0, SETUP_EXP_BIAS}), major_log_frac_s5
+  };
+  reg [LOG_W-1:0] major_lod_s5;
 
   // a zero vector counts as minus infinity
-  wire x_longer_s7 = zero_s6_q[1] || (!zero_s6_q[0] && (log2_s6_q[0] >= log2_s6_q[1]));
-
   always @(*) begin
-    if (zero_s6_q[0] && zero_s6_q[1]) begin
-      lod_raw_s7 = -17'sd8192;
-    end else if (x_longer_s7) begin
-      lod_raw_s7 = log2_s6_q[0];
+    if ((major_exp_s4_q == 8'd0) || (major_log_s5 < $signed(LOG_LOW))) begin
+      major_lod_s5 = LOG_LOW;
+    end else if (major_log_s5 > $signed(LOG_HIGH)) begin
+      major_lod_s5 = LOG_HIGH;
     end else begin
-      lod_raw_s7 = log2_s6_q[1];
-    end
-    if (lod_raw_s7 < -17'sd8192) begin
-      lod_raw_sat_s7 = LOD_LOW;
-    end else if (lod_raw_s7 > 17'sd8191) begin
-      lod_raw_sat_s7 = LOD_HIGH;
-    end else begin
-      lod_raw_sat_s7 = lod_raw_s7[LOD_SUM_W-1:0];
-    end
-    lod_sum_s7 = {lod_offset_s6[OFFSET_W-1], lod_offset_s6} +
-        (lod_explicit_s6 ? 16'sd0 : lod_raw_sat_s7);
-    if (lod_sum_s7 < -16'sd8192) begin
-      lod_s7 = LOD_LOW;
-    end else if (lod_sum_s7 > 16'sd8191) begin
-      lod_s7 = LOD_HIGH;
-    end else begin
-      lod_s7 = lod_sum_s7;
+      major_lod_s5 = major_log_s5;
     end
   end
+
+  reg [LOG_W-1:0] major_lod_q[5:8];
+  reg [COMP_W-1:0] comp_u_q[5:8];
+  reg [COMP_W-1:0] comp_v_q[5:8];
 
   always @(posedge clk) begin
-    if (stage_load[6]) begin
-      lod_s7_q <= lod_s7;
+    if (stage_load[4]) begin
+      major_lod_q[5] <= major_lod_s5;
+      comp_u_q[5] <= comp_u_s4_q;
+      comp_v_q[5] <= comp_v_s4_q;
+    end
+    for (stage = 6; stage <= 8; stage = stage + 1) begin
+      if (stage_load[stage-1]) begin
+        major_lod_q[stage] <= major_lod_q[stage-1];
+        comp_u_q[stage] <= comp_u_q[stage-1];
+        comp_v_q[stage] <= comp_v_q[stage-1];
+      end
     end
   end
 
-  // s8: clamp to the sampler and level range
-  reg signed [LOD_SUM_W-1:0] lod_floor_s8;
-  reg [CLAMP_W-1:0] lod_clamped_s8;
-  reg [CLAMP_W-1:0] lod_clamped_s8_q;
+  // s5 to s8: Feline radii, probe count, row and step factor
+  wire [CPT_LOD_W-1:0] feline_lod_s8;
+  wire [COUNT_W-1:0] feline_count_s8;
+  wire [ROW_W-1:0] feline_row_s8;
+  wire [STEP_W-1:0] feline_factor_s8;
 
-  always @(*) begin
-    if (lod_s7_q < $signed({4'b0, lod_min_s7})) begin
-      lod_floor_s8 = {4'b0, lod_min_s7};
-    end else begin
-      lod_floor_s8 = lod_s7_q;
-    end
-    if (lod_floor_s8 > $signed({4'b0, lod_max_s7})) begin
-      lod_clamped_s8 = lod_max_s7;
-    end else begin
-      lod_clamped_s8 = lod_floor_s8[CLAMP_W-1:0];
-    end
-  end
+  cpt_aniso_count u_count (
+      .clk(clk),
+      .load_s5(stage_load[4]),
+      .load_s6(stage_load[5]),
+      .load_s7(stage_load[6]),
+      .load_s8(stage_load[7]),
+      .radius_exp_s4(radius_exp_s4_q),
+      .radius_mant_s4(radius_mant_s4_q),
+      .major_exp_s4(major_one_exp_s4_q),
+      .scaled_major_s4(scaled_major_s4_q),
+      .blur_s4(blur_s4),
+      .length_factor_s6(length_factor_s6),
+      .rule_s6(rule_s6),
+      .max_probes_s6(max_probes_s6),
+      .thresholds_s6(thresholds_s6),
+      .length_factor_s7(length_factor_s7),
+      .rule_s7(rule_s7),
+      .log_blur_s7(log_blur_s7),
+      .clamp_log_s7(clamp_log_s7),
+      .clamp_factor_s7(clamp_factor_s7),
+      .lod_raw_s8(feline_lod_s8),
+      .count_s8(feline_count_s8),
+      .row_s8(feline_row_s8),
+      .factor_s8(feline_factor_s8)
+  );
 
-  always @(posedge clk) begin
-    if (stage_load[7]) begin
-      lod_clamped_s8_q <= lod_clamped_s8;
-    end
-  end
+  // s9: bias, then the sampler and level clamps
+  wire signed [LOD_SUM_W-1:0] lod_raw_s9 = aniso_s8 ?
+      {{(LOD_SUM_W - CPT_LOD_W) {feline_lod_s8[CPT_LOD_W-1]}}, feline_lod_s8} :
+      major_lod_q[8][LOD_SUM_W-1:0];
+  wire signed [LOD_SUM_W-1:0] lod_sum_s9 = {lod_offset_s8[OFFSET_W-1], lod_offset_s8} +
+      (lod_explicit_s8 ? 16'sd0 : lod_raw_s9);
+  wire signed [LOD_SUM_W-1:0] lod_s9 = (lod_sum_s9 < $signed(
+      LOD_LOW
+  )) ? LOD_LOW : ((lod_sum_s9 > $signed(
+      LOD_HIGH
+  )) ? LOD_HIGH : lod_sum_s9);
+  wire signed [LOD_SUM_W-1:0] lod_floor_s9 = (lod_s9 < $signed(
+      {4'b0, lod_min_s8}
+  )) ? $signed(
+      {4'b0, lod_min_s8}
+  ) : lod_s9;
+  wire [CLAMP_W-1:0] lod_clamped_s9 = (lod_floor_s9 > $signed(
+      {4'b0, lod_max_s8}
+  )) ? lod_max_s8 : lod_floor_s9[CLAMP_W-1:0];
+  wire [LEVEL_W-1:0] level_nearest_s9 = lod_clamped_s9[CLAMP_W-1:8] + {3'b0, lod_clamped_s9[7]};
 
-  // s9: level and blend fraction
-  wire [LEVEL_W-1:0] level_nearest_s9 = lod_clamped_s8_q[CLAMP_W-1:8] + {3'b0, lod_clamped_s8_q[7]};
+  // s9: one probe once the LOD reaches the 1x1 level
+  wire single_s9 = !aniso_s8 || error_s8 || (lod_s9 >= $signed({4'b0, top_level_s8, 8'b0}));
+
+  // s9: step components, cleared at the end for a single probe
+  wire [FP32_W-1:0] step_u_full;
+  wire [FP32_W-1:0] step_v_full;
+
+  cpt_aniso_step u_step_u (
+      .component(comp_u_q[8]),
+      .factor(feline_factor_s8),
+      .step(step_u_full)
+  );
+
+  cpt_aniso_step u_step_v (
+      .component(comp_v_q[8]),
+      .factor(feline_factor_s8),
+      .step(step_v_full)
+  );
+
   reg [LEVEL_W-1:0] level_s9_q;
   reg [LFRAC_W-1:0] lfrac_s9_q;
+  reg [COUNT_W-1:0] count_s9_q;
+  reg [  ROW_W-1:0] row_s9_q;
+  reg [ FP32_W-1:0] step_u_s9_q;
+  reg [ FP32_W-1:0] step_v_s9_q;
 
   always @(posedge clk) begin
     if (stage_load[8]) begin
@@ -377,14 +493,22 @@ module cpt_aniso_lane (
         level_s9_q <= level_nearest_s9;
         lfrac_s9_q <= {LFRAC_W{1'b0}};
       end else begin
-        level_s9_q <= lod_clamped_s8_q[CLAMP_W-1:8];
-        lfrac_s9_q <= lod_clamped_s8_q[7:0];
+        level_s9_q <= lod_clamped_s9[CLAMP_W-1:8];
+        lfrac_s9_q <= lod_clamped_s9[7:0];
       end
+      count_s9_q <= single_s9 ? ONE_PROBE : feline_count_s8;
+      row_s9_q <= single_s9 ? {ROW_W{1'b0}} : feline_row_s8;
+      step_u_s9_q <= single_s9 ? {FP32_W{1'b0}} : step_u_full;
+      step_v_s9_q <= single_s9 ? {FP32_W{1'b0}} : step_v_full;
     end
   end
 
   assign level_s9 = level_s9_q;
   assign lfrac_s9 = lfrac_s9_q;
   assign layer_s9 = layer_q[9];
+  assign count_s9 = count_s9_q;
+  assign row_s9 = row_s9_q;
+  assign step_u_s9 = step_u_s9_q;
+  assign step_v_s9 = step_v_s9_q;
 
 endmodule

@@ -6,8 +6,17 @@ ${CPT_ROOT}/rtl/common/cpt_fifo_ram.v
 ${CPT_ROOT}/rtl/cpt_fp32_sub.v
 ${CPT_ROOT}/rtl/cpt_req.v
 ${CPT_ROOT}/rtl/cpt_desc.v
-${CPT_ROOT}/rtl/cpt_aniso_lane.v
 ${CPT_ROOT}/rtl/cpt_aniso_log2.v
+${CPT_ROOT}/rtl/cpt_aniso_rcp.v
+${CPT_ROOT}/rtl/cpt_aniso_two_over.v
+${CPT_ROOT}/rtl/cpt_aniso_inv.v
+${CPT_ROOT}/rtl/cpt_aniso_log_two_over.v
+${CPT_ROOT}/rtl/cpt_aniso_wide_step.v
+${CPT_ROOT}/rtl/cpt_aniso_length.v
+${CPT_ROOT}/rtl/cpt_aniso_diag.v
+${CPT_ROOT}/rtl/cpt_aniso_step.v
+${CPT_ROOT}/rtl/cpt_aniso_count.v
+${CPT_ROOT}/rtl/cpt_aniso_lane.v
 ${CPT_ROOT}/rtl/cpt_aniso.v
 ${CPT_ROOT}/rtl/cpt_probe_pos.v
 ${CPT_ROOT}/rtl/cpt_probe_weight.v
