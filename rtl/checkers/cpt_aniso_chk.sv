@@ -49,6 +49,10 @@ module cpt_aniso_chk (
   logic [CPT_LANES-1:0] layer_ok;
   logic [CPT_LANES-1:0] count_ok;
   logic [CPT_LANES-1:0] lane_zero;
+  logic [CPT_LANES-1:0] max_ok;
+  logic [CPT_LANES-1:0] row_ok;
+  logic [CPT_LANES-1:0] single_ok;
+  logic [CPT_LANES-1:0] lane_single;
 
   always_comb begin
     for (int lane = 0; lane < CPT_LANES; lane++) begin
@@ -60,6 +64,18 @@ module cpt_aniso_chk (
            (qa_data[QA_LAYER_LSB+lane*QA_LAYER_W+:QA_LAYER_W] == 0));
       count_ok[lane] = (qa_data[QA_NPROBE_LSB+lane*QA_NPROBE_W+:QA_NPROBE_W] >= 1) &&
           (qa_data[QA_NPROBE_LSB+lane*QA_NPROBE_W+:QA_NPROBE_W] <= 16);
+      max_ok[lane] = qa_data[QA_NPROBE_LSB+lane*QA_NPROBE_W+:QA_NPROBE_W] <=
+          QA_NPROBE_W'(qa_sctx[SC_MAXP_LSB+:SC_MAXP_W]) + 1'b1;
+      // a row belongs to one probe count, row 0 to the single probe
+      row_ok[lane] = (qa_data[QA_WROW_LSB+lane*QA_WROW_W+:QA_WROW_W] <= 60) &&
+          ((qa_data[QA_NPROBE_LSB+lane*QA_NPROBE_W+:QA_NPROBE_W] == 1) ?
+           (qa_data[QA_WROW_LSB+lane*QA_WROW_W+:QA_WROW_W] == 0) :
+           ((7'(qa_data[QA_WROW_LSB+lane*QA_WROW_W+:QA_WROW_W]) + 7'd7) >> 2 ==
+            7'(qa_data[QA_NPROBE_LSB+lane*QA_NPROBE_W+:QA_NPROBE_W])));
+      single_ok[lane] = (qa_data[QA_NPROBE_LSB+lane*QA_NPROBE_W+:QA_NPROBE_W] != 1) ||
+          ((qa_data[QA_STEPU_LSB+lane*32+:32] == 0) && (qa_data[QA_STEPV_LSB+lane*32+:32] == 0));
+      lane_single[lane] = (qa_data[QA_NPROBE_LSB+lane*QA_NPROBE_W+:QA_NPROBE_W] == 1) &&
+          (qa_data[QA_WROW_LSB+lane*QA_WROW_W+:QA_WROW_W] == 0);
       lane_zero[lane] = (qa_data[QA_LAYER_LSB+lane*QA_LAYER_W+:QA_LAYER_W] == 0) &&
           (qa_data[QA_FACE_LSB+lane*QA_FACE_W+:QA_FACE_W] == 0) &&
           (qa_data[QA_LEVEL_LSB+lane*QA_LEVEL_W+:QA_LEVEL_W] == 0) &&
@@ -109,6 +125,16 @@ module cpt_aniso_chk (
   a_count_range :
   assert property (qa_valid |-> &count_ok);
 
+  // probe counts and weight rows
+  a_count_max :
+  assert property (qa_valid && !qa_error |-> &max_ok);
+  a_row_count :
+  assert property (qa_valid |-> &row_ok);
+  a_single_no_step :
+  assert property (qa_valid |-> &single_ok);
+  a_other_filters_single :
+  assert property (qa_valid && (qa_filter != CPT_FILTER_ANISO) |-> &lane_single);
+
   // an error quad carries no lane data and one probe
   a_error_lanes :
   assert property (qa_valid && qa_error |-> &lane_zero &&
@@ -120,6 +146,11 @@ module cpt_aniso_chk (
   cover property (qa_valid [* 4]);
   c_error :
   cover property (qa_valid && qa_error);
+  c_aniso_many :
+  cover property (qa_valid && !qa_error && (qa_filter == CPT_FILTER_ANISO) &&
+                  qa_data[QA_NPROBE_LSB+:QA_NPROBE_W] > 1);
+  c_aniso_sixteen :
+  cover property (qa_valid && !qa_error && qa_data[QA_NPROBE_LSB+:QA_NPROBE_W] == 16);
   c_trilinear :
   cover property (qa_valid && !qa_error && !qa_nearest && qa_data[QA_LFRAC_LSB+:QA_LFRAC_W] != 0);
 

@@ -62,6 +62,29 @@ module cpt_probe_chk (
   logic in_quad;
   logic [CPT_LANES-1:0] last_mask;
 
+  // probe weights of each lane over the quad so far
+  logic [9:0] weight_sum[CPT_LANES];
+  logic [9:0] weight_total[CPT_LANES];
+  logic [CPT_LANES-1:0] weight_one;
+  logic [CPT_LANES-1:0] weight_active;
+
+  always_comb begin
+    for (int lane = 0; lane < CPT_LANES; lane++) begin
+      weight_total[lane] = (pc_first ? 10'd0 : weight_sum[lane]) +
+          10'(pc_data[PC_PW_LSB+lane*PC_PW_W+:PC_PW_W]);
+      weight_one[lane] = (weight_total[lane] == 10'd256);
+      weight_active[lane] = !pc_mask[lane] || (pc_data[PC_PW_LSB+lane*PC_PW_W+:PC_PW_W] != 0);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (pc_valid) begin
+      for (int lane = 0; lane < CPT_LANES; lane++) begin
+        weight_sum[lane] <= weight_total[lane];
+      end
+    end
+  end
+
   // credit shadows
   logic [5:0] quads_held;
   logic [CREDIT_W:0] pq_model;
@@ -149,6 +172,16 @@ module cpt_probe_chk (
   assert property (pc_valid && !pc_first |-> (pc_mask & ~last_mask) == '0);
   a_error_single :
   assert property (pc_valid && pc_error |-> pc_first && pc_last && pc_mask == '0);
+
+  // probe weights of a lane sum to one over its probes
+  a_weight_sum :
+  assert property (pc_valid && pc_last && !pc_error |-> &weight_one);
+  a_weight_active :
+  assert property (pc_valid |-> &weight_active);
+  a_weight_masked :
+  assert property (pc_valid |-> (pc_data[PC_PW_LSB+:CPT_LANES*PC_PW_W] & {
+      {PC_PW_W{!pc_mask[3]}}, {PC_PW_W{!pc_mask[2]}}, {PC_PW_W{!pc_mask[1]}}, {PC_PW_W{!pc_mask[0]}}
+  }) == 0);
 
   // latency through an empty queue and no bubble between probe cycles
   a_empty_latency :
