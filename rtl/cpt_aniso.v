@@ -100,12 +100,13 @@ module cpt_aniso (
   // s1: quad fields
   wire [SIZE_W-1:0] width_s0 = {1'b0, qd_tctx[TC_WM1_LSB+:TC_WM1_W]} + 15'd1;
   wire [SIZE_W-1:0] height_s0 = {1'b0, qd_tctx[TC_HM1_LSB+:TC_HM1_W]} + 15'd1;
-  wire [SIZE_W-1:0] larger_s0 = (width_s0 >= height_s0) ? width_s0 : height_s0;
   wire [SC_PSET_W-1:0] pset_s0 = qd_sctx[SC_PSET_LSB+:SC_PSET_W];
   // one register read per quad, so a parameter write never splits a set
   wire [PARAM_W-1:0] param_s0 = reg_param[pset_s0*PARAM_W+:PARAM_W];
   wire [SC_FILTER_W-1:0] filter_s0 = qd_sctx[SC_FILTER_LSB+:SC_FILTER_W];
 
+  reg [SIZE_W-1:0] width_s1_q;
+  reg [SIZE_W-1:0] height_s1_q;
   reg [SIZE_LOG_W-1:0] width_log_s1_q;
   reg [SIZE_LOG_W-1:0] height_log_s1_q;
   reg is_array_s1_q;
@@ -119,6 +120,8 @@ module cpt_aniso (
 
   always @(posedge clk) begin
     if (qd_valid) begin
+      width_s1_q <= width_s0;
+      height_s1_q <= height_s0;
       width_log_s1_q <= floor_log2(width_s0);
       height_log_s1_q <= floor_log2(height_s0);
       is_array_s1_q <= (qd_tctx[TC_TYPE_LSB+:TC_TYPE_W] == CPT_TYPE_ARRAY);
@@ -164,7 +167,7 @@ module cpt_aniso (
   reg lod_explicit_q[1:8];
   reg nearest_q[1:8];
   reg aniso_q[1:8];
-  reg [SIZE_LOG_W-1:0] top_level_q[1:8];
+  reg [SIZE_LOG_W-1:0] top_level_q[2:8];
   reg [FACTOR_IN_W-1:0] length_factor_q[1:7];
   reg [FACTOR_IN_W-1:0] blur_q[1:4];
   reg rule_q[1:7];
@@ -180,13 +183,13 @@ module cpt_aniso (
       lod_explicit_q[1] <= qd_req[QR_LODEXP_BIT];
       nearest_q[1] <= (filter_s0 == CPT_FILTER_POINT) || (filter_s0 == CPT_FILTER_BILINEAR);
       aniso_q[1] <= (filter_s0 == CPT_FILTER_ANISO);
-      top_level_q[1] <= floor_log2(larger_s0);
       length_factor_q[1] <= param_s0[PARAM_LENGTH_LSB+:FACTOR_IN_W];
       blur_q[1] <= param_s0[PARAM_BLUR_LSB+:FACTOR_IN_W];
       rule_q[1] <= param_s0[PARAM_RULE_BIT];
       max_probes_q[1] <= {1'b0, qd_sctx[SC_MAXP_LSB+:SC_MAXP_W]} + 5'd1;
     end
     if (valid_q[1]) begin
+      top_level_q[2] <= (width_log_s1_q >= height_log_s1_q) ? width_log_s1_q : height_log_s1_q;
       lod_offset_q[2] <= lod_offset_s2;
       lod_min_q[2] <= lod_min_s1_q;
       lod_high_q[2] <= lod_high_s2;
@@ -198,7 +201,9 @@ module cpt_aniso (
           lod_explicit_q[stage] <= lod_explicit_q[stage-1];
           nearest_q[stage] <= nearest_q[stage-1];
           aniso_q[stage] <= aniso_q[stage-1];
-          top_level_q[stage] <= top_level_q[stage-1];
+          if (stage >= 3) begin
+            top_level_q[stage] <= top_level_q[stage-1];
+          end
         end
         if (stage <= 7) begin
           length_factor_q[stage] <= length_factor_q[stage-1];
@@ -389,8 +394,8 @@ module cpt_aniso (
           .dudy(qd_req[QR_DUDY_LSB+lane*FP32_W+:FP32_W]),
           .dvdy(qd_req[QR_DVDY_LSB+lane*FP32_W+:FP32_W]),
           .coord_r(qd_req[QR_R_LSB+lane*FP32_W+:FP32_W]),
-          .width(width_s0),
-          .height(height_s0),
+          .width_s1(width_s1_q),
+          .height_s1(height_s1_q),
           .width_log_s1(width_log_s1_q),
           .height_log_s1(height_log_s1_q),
           .is_array_s1(is_array_s1_q),

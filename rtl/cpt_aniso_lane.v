@@ -6,8 +6,8 @@ module cpt_aniso_lane (
     dudy,
     dvdy,
     coord_r,
-    width,
-    height,
+    width_s1,
+    height_s1,
     width_log_s1,
     height_log_s1,
     is_array_s1,
@@ -87,8 +87,8 @@ module cpt_aniso_lane (
   input [FP32_W-1:0] dudy;
   input [FP32_W-1:0] dvdy;
   input [FP32_W-1:0] coord_r;
-  input [SIZE_W-1:0] width;
-  input [SIZE_W-1:0] height;
+  input [SIZE_W-1:0] width_s1;
+  input [SIZE_W-1:0] height_s1;
   input [SIZE_LOG_W-1:0] width_log_s1;
   input [SIZE_LOG_W-1:0] height_log_s1;
   input is_array_s1;
@@ -123,7 +123,7 @@ module cpt_aniso_lane (
   integer part;
   integer stage;
 
-  // s1: texel-space products, parts ax, bx, ay, by
+  // s1: capture, parts ax, bx, ay, by
   wire [FP32_W-1:0] deriv[0:PARTS-1];
 
   assign deriv[0] = dudx;
@@ -131,7 +131,7 @@ module cpt_aniso_lane (
   assign deriv[2] = dudy;
   assign deriv[3] = dvdy;
 
-  reg [PROD_W-1:0] prod_s1_q[0:PARTS-1];
+  reg [22:0] frac_s1_q[0:PARTS-1];
   reg [7:0] exp_s1_q[0:PARTS-1];
   reg sign_s1_q[0:PARTS-1];
   reg zero_s1_q[0:PARTS-1];
@@ -142,8 +142,7 @@ module cpt_aniso_lane (
   always @(posedge clk) begin
     if (stage_load[0]) begin
       for (part = 0; part < PARTS; part = part + 1) begin
-        prod_s1_q[part] <= {{SIZE_W{1'b0}}, 1'b1, deriv[part][22:0]} *
-            {{MANT_W{1'b0}}, ((part % 2 == 0) ? width : height)};
+        frac_s1_q[part] <= deriv[part][22:0];
         exp_s1_q[part] <= deriv[part][30:23];
         sign_s1_q[part] <= deriv[part][31];
         zero_s1_q[part] <= (deriv[part][30:23] == 8'd0) ||
@@ -155,8 +154,9 @@ module cpt_aniso_lane (
     end
   end
 
-  // s2: setup precision values
+  // s2: texel-space products reduced to setup precision
   // the product's leading one sits at bit 23 + log2(size) or one above
+  reg [PROD_W-1:0] prod_s2[0:PARTS-1];
   reg [PROD_W-17:0] setup_shift_s2[0:PARTS-1];
   reg [8:0] setup_top_s2[0:PARTS-1];
   reg [9:0] setup_exp_s2[0:PARTS-1];
@@ -170,7 +170,9 @@ module cpt_aniso_lane (
   always @(*) begin
     for (part = 0; part < PARTS; part = part + 1) begin
       size_log[part] = (part % 2 == 0) ? width_log_s1 : height_log_s1;
-      setup_shift_s2[part] = prod_s1_q[part][PROD_W-1:16] >> size_log[part];
+      prod_s2[part] = {{SIZE_W{1'b0}}, 1'b1, frac_s1_q[part]} *
+          {{MANT_W{1'b0}}, ((part % 2 == 0) ? width_s1 : height_s1)};
+      setup_shift_s2[part] = prod_s2[part][PROD_W-1:16] >> size_log[part];
       setup_top_s2[part] = setup_shift_s2[part][8:0];
       setup_exp_s2[part] = {2'b0, exp_s1_q[part]} + {6'b0, size_log[part]} +
           {9'b0, setup_top_s2[part][8]} + 10'd1;
