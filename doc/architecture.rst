@@ -153,9 +153,9 @@ Every lane runs the same nine stages in ``cpt_aniso_lane`` and ``cpt_aniso_count
    * - Stage
      - Work per lane
    * - 1
-     - texel-space products of the four derivatives with the level 0 size
+     - derivatives, sizes and parameter set registered
    * - 2
-     - reduction to setup values, array layer
+     - texel-space products with the level 0 size, reduced to setup values, array layer
    * - 3
      - lengths of the x and y vectors, signed sums for the two diagonals
    * - 4
