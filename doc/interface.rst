@@ -447,10 +447,16 @@ Weights
 
 A lane's probe reads up to eight texels. Texel k (0 to 7) lies in level j = k[2] at row y of index k[1] and column x of index k[0]. Its weight is the exact product wx * wy * wl * wp, where wx is fx_j when k[0] is set and 256 - fx_j otherwise, wy likewise with fy_j and k[1], wl is the blend fraction when k[2] is set and 256 minus it otherwise, and wp is the probe weight (256 for a single probe). The weights of one probe sum to exactly wp * 2^24, and the probe weights of a lane sum to 256, so the weights of a lane over all its probes sum to exactly 2^32. A texel whose weight is zero is not read, so it causes no memory access and no error.
 
+The sampler's probe filter selects the axis weights. The rule above is the bilinear probe filter. With the Gaussian probe filter, and for bilinear, trilinear and anisotropic filtering, wx is G[fx_j] when k[0] is clear and 256 - G[fx_j] when it is set, and wy is G[fy_j] when k[1] is clear and 256 - G[fy_j] when it is set. Point filtering ignores the probe filter. G is the Gaussian e^(-2 d^2), with the constant 2 that Section 1 of "Feline: Fast Elliptical Lines for Anisotropic Texture Mapping" uses for its pixel filter and d in texels, truncated to the two texels of the axis and normalised. With d = f / 256 the distance from the centre of column 0, e^(-2 d^2) / (e^(-2 d^2) + e^(-2 (1 - d)^2)) = 1 / (1 + e^(-2 (1 - 2d))), so for f = 0 to 255
+
+   G[f] = floor(256 / (1 + e^(-2 (1 - f / 128))) + 0.5)
+
+No entry lies within 0.002 of a rounding tie, so double precision evaluation gives the table exactly. G[0] is 225, G[128] is 128, G[255] is 31 and G[256 - f] = 256 - G[f]. Every axis weight is at least 31, so with the Gaussian probe filter all four texels of each level in use are read. The two weights of an axis sum to 256, so the weights of a probe still sum to exactly wp * 2^24, and the two levels are blended by wl as with bilinear probes.
+
 Decode
 ~~~~~~
 
-Every texel is decoded to four fp16 channels, rounding to nearest even:
+Every texel is decoded to four fp16 channels R, G, B and A, each the exact value of its code rounded to nearest even. R32F is the exception and keeps its fp32 value.
 
 .. list-table::
    :header-rows: 1
@@ -470,14 +476,133 @@ Every texel is decoded to four fp16 channels, rounding to nearest even:
    * - RGBA16F
      - as stored
    * - R32F
-     - one fp32 channel, filtered and returned in fp32
-   * - BC1 to BC5
-     - standard block decode
+     - R is the stored fp32 value, a subnormal read as zero of its sign, G, B and A are not used
+   * - BC1, BC3
+     - R, G, B and A are block codes c (below), each c / 255
+   * - BC4
+     - R is a block code c over 255, G = B = 0, A = 1.0
+   * - BC5
+     - R and G are block codes c over 255, B = 0, A = 1.0
+
+Block formats
+^^^^^^^^^^^^^
+
+A BC element is one 4x4 block of texels, read as a little-endian integer B of 64 bits (BC1, BC4) or 128 bits (BC3, BC5). Texel (x, y) has index i = 4 (y & 3) + (x & 3) in its block. The block decode gives 8-bit codes c by integer arithmetic, and each code becomes c / 255 exactly as for RGBA8 unorm. Only the unsigned BC4 and BC5 forms are supported.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Format
+     - Bits of B
+   * - BC1
+     - colour block B[63:0] gives R, G, B and A
+   * - BC3
+     - channel block B[63:0] gives A, colour block B[127:64] gives R, G and B (its alpha code is not used)
+   * - BC4
+     - channel block B[63:0] gives R
+   * - BC5
+     - channel block B[63:0] gives R, channel block B[127:64] gives G
+
+A colour block C (64 bits) holds the endpoints c0 = C[15:0] and c1 = C[31:16] and the 2-bit selector s = C[33 + 2i : 32 + 2i] of texel i. An endpoint holds red in bits 15:11, green in bits 10:5 and blue in bits 4:0, and is expanded by bit replication to r = (r5 << 3) | (r5 >> 2), g = (g6 << 2) | (g6 >> 4) and b = (b5 << 3) | (b5 >> 2). With e0 and e1 the expanded endpoints, each of R, G and B is:
+
+.. list-table::
+   :header-rows: 1
+
+   * - s
+     - Four-colour mode
+     - Three-colour mode
+   * - 0
+     - e0, alpha 255
+     - e0, alpha 255
+   * - 1
+     - e1, alpha 255
+     - e1, alpha 255
+   * - 2
+     - floor((2 e0 + e1 + 1) / 3), alpha 255
+     - floor((e0 + e1 + 1) / 2), alpha 255
+   * - 3
+     - floor((e0 + 2 e1 + 1) / 3), alpha 255
+     - 0, alpha 0
+
+BC1 uses the four-colour mode when c0 > c1 as unsigned 16-bit integers and the three-colour mode otherwise. The colour block of BC3 always uses the four-colour mode.
+
+A channel block D (64 bits) holds the endpoints a0 = D[7:0] and a1 = D[15:8] and the 3-bit selector s = D[18 + 3i : 16 + 3i] of texel i. Its code is:
+
+.. list-table::
+   :header-rows: 1
+
+   * - s
+     - a0 > a1
+     - a0 <= a1
+   * - 0
+     - a0
+     - a0
+   * - 1
+     - a1
+     - a1
+   * - 2 to 5
+     - floor(((8 - s) a0 + (s - 1) a1 + 3) / 7)
+     - floor(((6 - s) a0 + (s - 1) a1 + 2) / 5)
+   * - 6
+     - floor((2 a0 + 5 a1 + 3) / 7)
+     - 0
+   * - 7
+     - floor((a0 + 6 a1 + 3) / 7)
+     - 255
+
+The means over 3, 5 and 7 are thus rounded to the nearest integer and never fall on a tie, and the mean of two rounds a half up.
+
+Border colour
+^^^^^^^^^^^^^
+
+A texel that clamp to border places outside the level takes the sampler's border colour instead of memory data. The colour is converted for the texture's format as below, and is then compared and filtered like a decoded texel.
+
+1. Each fp32 channel is rounded to fp16 with round to nearest even. An fp32 subnormal is read as zero of its sign, fp16 subnormal results are kept, a result beyond the fp16 range gives infinity of its sign, and NaN gives 0x7E00.
+2. For RGBA8 unorm and sRGB, RGB10A2, RG16, BC1, BC3, BC4 and BC5 each channel is clamped to [0, 1]. NaN, -0 and every negative value give +0, and every value above 1.0 gives 1.0.
+3. For RGBA8 snorm each channel is clamped to [-1, 1]. NaN gives +0, every value below -1.0 gives -1.0 and every value above 1.0 gives 1.0. Other values, -0 included, are kept.
+4. RGBA16F keeps the rounded channels.
+5. Channels that the format lacks take the values its decode gives them: B = 0 and A = 1.0 for RG16 and BC5, G = B = 0 and A = 1.0 for BC4.
+6. R32F takes the R channel as fp32, a subnormal read as zero of its sign.
+
+The sRGB curve is not applied to the border colour, and the BC1 alpha is not reduced to 0 or 1. A border colour equal to a decoded colour of the format passes unchanged, so a constant texture with that border colour returns its colour exactly in every wrap mode.
+
+Depth compare
+~~~~~~~~~~~~~
+
+When the sampler enables depth compare, every texel that is read is replaced by the outcome of a compare before it is filtered. The compared value D is the texel's decoded R channel at its exact fp16 value, or the fp32 value for R32F. A border texel compares the R channel of its converted border colour. The reference is the lane's ``req_ref`` (fp32), with a subnormal read as zero of its sign. The sampler's compare function decides whether the texel passes:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Function
+     - Passes when
+   * - 0 never
+     - never
+   * - 1 less
+     - ref < D
+   * - 2 equal
+     - ref = D
+   * - 3 less or equal
+     - ref <= D
+   * - 4 greater
+     - ref > D
+   * - 5 not equal
+     - ref != D
+   * - 6 greater or equal
+     - ref >= D
+   * - 7 always
+     - always
+
+The compare is of real values, so -0 equals +0 and the infinities are the extreme values. When ref or D is NaN, functions 1, 2, 3, 4 and 6 fail and function 5 passes. A passing texel becomes R = G = B = A = 1.0 and a failing one R = G = B = +0 with A = 1.0, in fp16, or 1.0 and +0 in fp32 for R32F. These texels are then filtered as in Filter, so bilinear, trilinear and anisotropic filtering return the weighted fraction of passing texels. The lane returns this visibility in R, G and B with A = 1.0, or in bits 31:0 for R32F. A texel with zero weight is not read and takes no part.
 
 Filter
 ~~~~~~
 
-For each lane and channel the block forms the exact sum S of weight times texel over every texel of every probe of the quad and returns S / 2^32 rounded once to fp16 with round to nearest even. Subnormal results are kept, and a sum of exactly zero returns +0. A constant texture therefore returns its exact colour in every mode (a constant -0 returns +0). The border colour, once built, enters the filter as four fp16 values rounded to nearest even from its fp32 channels, with fp32 subnormals read as zero, overflow giving infinity and NaN giving 0x7E00. When a texel with a non-zero weight holds a NaN, or both infinities occur, the channel is 0x7E00. Otherwise an infinity returns that infinity. R32F results are rounded once to fp32, a subnormal result is flushed to zero, and the lane returns the value in bits 31:0 with bits 63:32 zero.
+For each lane and channel the block forms the exact sum S of weight times texel over every texel of every probe of the quad and returns S / 2^32 rounded once. A constant texture therefore returns its exact colour in every mode (a constant -0 returns +0). Only texels with a non-zero weight take part.
+
+For the fp16 formats S / 2^32 is rounded to fp16 with round to nearest even. Subnormal results are kept, and a sum of exactly zero returns +0. When a texel holds a NaN, or both infinities occur, the channel is 0x7E00. Otherwise an infinity returns that infinity.
+
+For R32F S / 2^32 is rounded once to 24 significant bits with round to nearest even. A rounded magnitude below 2^-126 returns +0, and a sum of exactly zero returns +0. When a texel holds a NaN, or both infinities occur, the result is 0x7FC00000, and otherwise an infinity returns that infinity. The lane returns the value in bits 31:0 with bits 63:32 zero.
 
 Ordering
 --------
