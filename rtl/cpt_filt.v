@@ -13,6 +13,8 @@ module cpt_filt (
   localparam CHANNELS = 4;
   localparam LANE_TEXELS = CPT_LANES * CPT_TEXELS;
   localparam RESULT_W = CPT_LANES * CPT_TEXEL_W;
+  localparam FP32_W = 32;
+  localparam FMT_W = 5;
 
   input clk;
   input rst_n;
@@ -29,6 +31,7 @@ module cpt_filt (
   reg s1_qlast_q;
   reg s1_err_q;
   reg [CPT_SLOT_W-1:0] s1_slot_q;
+  reg s1_single_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) s1_valid_q <= 1'b0;
@@ -39,6 +42,7 @@ module cpt_filt (
     s1_qlast_q <= fi_data[FI_QLAST_BIT];
     s1_err_q   <= fi_data[FI_ERR_BIT];
     s1_slot_q  <= fi_data[FI_SLOT_LSB+:CPT_SLOT_W];
+    s1_single_q <= fi_data[FI_FMT_LSB+:FMT_W] == CPT_FMT_R32F;
   end
 
   // stage 2, accumulation over the probe cycles of a quad
@@ -46,6 +50,7 @@ module cpt_filt (
   reg s2_done_q;
   reg s2_err_q;
   reg [CPT_SLOT_W-1:0] s2_slot_q;
+  reg s2_single_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -62,16 +67,21 @@ module cpt_filt (
   end
 
   always @(posedge clk) begin
-    if (s1_valid_q) s2_slot_q <= s1_slot_q;
+    if (s1_valid_q) begin
+      s2_slot_q   <= s1_slot_q;
+      s2_single_q <= s1_single_q;
+    end
   end
 
   // stages 3 and 4
   reg s3_valid_q;
   reg s3_err_q;
   reg [CPT_SLOT_W-1:0] s3_slot_q;
+  reg s3_single_q;
   reg s4_valid_q;
   reg s4_err_q;
   reg [CPT_SLOT_W-1:0] s4_slot_q;
+  reg s4_single_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -86,12 +96,15 @@ module cpt_filt (
   always @(posedge clk) begin
     s3_err_q  <= s2_err_q;
     s3_slot_q <= s2_slot_q;
+    s3_single_q <= s2_single_q;
     s4_err_q  <= s3_err_q;
     s4_slot_q <= s3_slot_q;
+    s4_single_q <= s3_single_q;
   end
 
-  // one accumulator per lane and channel
+  // one accumulator per lane and channel, and one per lane for r32f
   wire [RESULT_W-1:0] result_s4;
+  wire [RESULT_W-1:0] single_s4;
 
   genvar lane;
   genvar channel;
@@ -116,6 +129,24 @@ module cpt_filt (
             .half(result_s4[lane*CPT_TEXEL_W+channel*CPT_FP16_W+:CPT_FP16_W])
         );
       end
+
+      wire [CPT_TEXELS*FP32_W-1:0] lane_singles;
+
+      for (texel = 0; texel < CPT_TEXELS; texel = texel + 1) begin : g_single
+        assign lane_singles[texel*FP32_W+:FP32_W] =
+            texels[(lane*CPT_TEXELS+texel)*CPT_TEXEL_W+:FP32_W];
+      end
+
+      cpt_filt_single u_single (
+          .clk(clk),
+          .acc_en(s1_valid_q),
+          .acc_start(start_q),
+          .texel(lane_singles),
+          .weight(weights[lane*CPT_TEXELS*CPT_CWT_W+:CPT_TEXELS*CPT_CWT_W]),
+          .single(single_s4[lane*CPT_TEXEL_W+:FP32_W])
+      );
+
+      assign single_s4[lane*CPT_TEXEL_W+FP32_W+:FP32_W] = {FP32_W{1'b0}};
     end
   endgenerate
 
@@ -131,7 +162,8 @@ module cpt_filt (
   always @(posedge clk) begin
     rs_data_q[RS_SLOT_LSB+:CPT_SLOT_W] <= s4_slot_q;
     rs_data_q[RS_ERR_BIT] <= s4_err_q;
-    rs_data_q[RS_DATA_LSB+:RESULT_W] <= s4_err_q ? {RESULT_W{1'b0}} : result_s4;
+    rs_data_q[RS_DATA_LSB+:RESULT_W] <= s4_err_q ? {RESULT_W{1'b0}} :
+        s4_single_q ? single_s4 : result_s4;
   end
 
   assign rs_valid = rs_valid_q;

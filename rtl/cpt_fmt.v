@@ -17,9 +17,13 @@ module cpt_fmt (
   localparam PART_W = 17;
   localparam FMT_W = 5;
   localparam CMPF_W = 3;
-  localparam REF_W = 128;
   localparam FP32_W = 32;
+  localparam CODE_W = 8;
+  localparam KEY32_W = 31;
+  localparam KEY16_W = 15;
   localparam [CPT_WT_W-1:0] WEIGHT_ONE = 9'd256;
+  localparam [CPT_FP16_W-1:0] HALF_ONE = 16'h3c00;
+  localparam [FP32_W-1:0] SINGLE_ONE = 32'h3f800000;
 
   input clk;
   input rst_n;
@@ -33,6 +37,7 @@ module cpt_fmt (
   wire [FMT_W-1:0] format = sideband[SB_FMT_LSB+:FMT_W];
   wire [LANE_TEXELS-1:0] texel_valid = tx_data[TX_TVALID_LSB+:LANE_TEXELS];
   wire [LANE_TEXELS-1:0] border_flag = sideband[SB_BFLAG_LSB+:LANE_TEXELS];
+  wire gaussian = sideband[SB_PFILT_BIT];
 
   // decode, one decoder per texel
   wire [LANE_TEXELS*CPT_TEXEL_W-1:0] decoded_s0;
@@ -60,16 +65,33 @@ module cpt_fmt (
   // border colour, once per probe cycle
   wire [CPT_TEXEL_W-1:0] border_s0;
 
+  cpt_fmt_border u_border (
+      .format(format),
+      .color (sideband[SB_BCOL_LSB+:CHANNELS*FP32_W]),
+      .texel (border_s0)
+  );
+
+  // shadow reference keys, once per lane
+  wire [CPT_LANES-1:0] ref_negative_s0;
+  wire [CPT_LANES-1:0] ref_nan_s0;
+  wire [CPT_LANES*KEY32_W-1:0] ref_single_s0;
+  wire [CPT_LANES*KEY16_W-1:0] ref_half_s0;
+  wire [CPT_LANES-1:0] ref_inexact_s0;
+
   generate
-    for (channel = 0; channel < CHANNELS; channel = channel + 1) begin : g_border
-      cpt_fmt_half u_half (
-          .single(sideband[SB_BCOL_LSB+channel*FP32_W+:FP32_W]),
-          .half  (border_s0[channel*CPT_FP16_W+:CPT_FP16_W])
+    for (lane = 0; lane < CPT_LANES; lane = lane + 1) begin : g_ref
+      cpt_fmt_ref u_ref (
+          .ref_value(sideband[SB_REF_LSB+lane*FP32_W+:FP32_W]),
+          .ref_negative(ref_negative_s0[lane]),
+          .ref_nan(ref_nan_s0[lane]),
+          .ref_single(ref_single_s0[lane*KEY32_W+:KEY32_W]),
+          .ref_half(ref_half_s0[lane*KEY16_W+:KEY16_W]),
+          .ref_inexact(ref_inexact_s0[lane])
       );
     end
   endgenerate
 
-  // partial weights: bilinear per level, blend times probe weight per level
+  // partial weights: axis weights per level, blend times probe weight per level
   wire [LANE_TEXELS*PART_W-1:0] bilinear_s0;
   wire [CPT_LANES*LEVELS*PART_W-1:0] blend_s0;
 
@@ -85,13 +107,29 @@ module cpt_fmt (
       for (level = 0; level < LEVELS; level = level + 1) begin : g_level
         wire [CPT_FRAC_W-1:0] fx = sideband[SB_FX_LSB+(lane*LEVELS+level)*CPT_FRAC_W+:CPT_FRAC_W];
         wire [CPT_FRAC_W-1:0] fy = sideband[SB_FY_LSB+(lane*LEVELS+level)*CPT_FRAC_W+:CPT_FRAC_W];
+        wire [CPT_FRAC_W-1:0] gauss_x;
+        wire [CPT_FRAC_W-1:0] gauss_y;
+
+        cpt_fmt_gauss_table u_gauss_x (
+            .fraction(fx),
+            .weight  (gauss_x)
+        );
+
+        cpt_fmt_gauss_table u_gauss_y (
+            .fraction(fy),
+            .weight  (gauss_y)
+        );
+
+        // column 0 takes the table entry or 256 - f, column 1 the rest of 256
+        wire [CPT_WT_W-1:0] near_x = gaussian ? {1'b0, gauss_x} : WEIGHT_ONE - {1'b0, fx};
+        wire [CPT_WT_W-1:0] near_y = gaussian ? {1'b0, gauss_y} : WEIGHT_ONE - {1'b0, fy};
         wire [CPT_WT_W-1:0] weight_x[0:1];
         wire [CPT_WT_W-1:0] weight_y[0:1];
 
-        assign weight_x[0] = WEIGHT_ONE - {1'b0, fx};
-        assign weight_x[1] = {1'b0, fx};
-        assign weight_y[0] = WEIGHT_ONE - {1'b0, fy};
-        assign weight_y[1] = {1'b0, fy};
+        assign weight_x[0] = near_x;
+        assign weight_x[1] = WEIGHT_ONE - near_x;
+        assign weight_y[0] = near_y;
+        assign weight_y[1] = WEIGHT_ONE - near_y;
 
         assign blend_s0[(lane*LEVELS+level)*PART_W+:PART_W] =
             {8'd0, blend_weight[level]} * {8'd0, probe_weight};
@@ -111,9 +149,15 @@ module cpt_fmt (
   reg s1_qlast_q;
   reg [CPT_LANES-1:0] s1_lmask_q;
   reg [FMT_W-1:0] s1_fmt_q;
+  reg s1_single_q;
+  reg s1_block_q;
   reg s1_cmpen_q;
   reg [CMPF_W-1:0] s1_cmpf_q;
-  reg [REF_W-1:0] s1_ref_q;
+  reg [CPT_LANES-1:0] s1_ref_negative_q;
+  reg [CPT_LANES-1:0] s1_ref_nan_q;
+  reg [CPT_LANES*KEY32_W-1:0] s1_ref_single_q;
+  reg [CPT_LANES*KEY16_W-1:0] s1_ref_half_q;
+  reg [CPT_LANES-1:0] s1_ref_inexact_q;
   reg [CPT_TEXEL_W-1:0] s1_border_q;
   reg [LANE_TEXELS-1:0] s1_bflag_q;
   reg [LANE_TEXELS-1:0] s1_used_q;
@@ -132,9 +176,15 @@ module cpt_fmt (
     s1_qlast_q <= tx_data[TX_QLAST_BIT];
     s1_lmask_q <= lane_mask;
     s1_fmt_q <= format;
+    s1_single_q <= format == CPT_FMT_R32F;
+    s1_block_q <= format >= CPT_FMT_BC1;
     s1_cmpen_q <= sideband[SB_CMPEN_BIT];
     s1_cmpf_q <= sideband[SB_CMPF_LSB+:CMPF_W];
-    s1_ref_q <= sideband[SB_REF_LSB+:REF_W];
+    s1_ref_negative_q <= ref_negative_s0;
+    s1_ref_nan_q <= ref_nan_s0;
+    s1_ref_single_q <= ref_single_s0;
+    s1_ref_half_q <= ref_half_s0;
+    s1_ref_inexact_q <= ref_inexact_s0;
     s1_border_q <= border_s0;
     s1_bflag_q <= border_flag;
     s1_used_q <= used_s0;
@@ -143,20 +193,54 @@ module cpt_fmt (
     s1_blend_q <= blend_s0;
   end
 
-  // border injection and combined weights
+  // block codes to fp16, border injection, depth compare and combined weights
   wire [LANE_TEXELS*CPT_TEXEL_W-1:0] texel_s1;
-  wire [  LANE_TEXELS*CPT_CWT_W-1:0] weight_s1;
+  wire [LANE_TEXELS*CPT_CWT_W-1:0] weight_s1;
+  wire [LANE_TEXELS-1:0] pass_s1;
 
   generate
     for (texel = 0; texel < LANE_TEXELS; texel = texel + 1) begin : g_weight
-      localparam BLEND = (texel / CPT_TEXELS) * LEVELS + (texel / CORNERS) % LEVELS;
+      localparam LANE = texel / CPT_TEXELS;
+      localparam BLEND = LANE * LEVELS + (texel / CORNERS) % LEVELS;
       wire [PART_W-1:0] bilinear = s1_bilinear_q[texel*PART_W+:PART_W];
       wire [PART_W-1:0] blend = s1_blend_q[BLEND*PART_W+:PART_W];
       wire [CPT_CWT_W-1:0] product = {16'd0, bilinear} * {16'd0, blend};
+      wire [CPT_TEXEL_W-1:0] stored = s1_texel_q[texel*CPT_TEXEL_W+:CPT_TEXEL_W];
+      wire [CPT_TEXEL_W-1:0] block_texel;
+
+      for (channel = 0; channel < CHANNELS; channel = channel + 1) begin : g_code
+        wire [CODE_W-1:0] code = stored[channel*CODE_W+:CODE_W];
+
+        cpt_fmt_norm u_norm (
+            .fraction({4{code}}),
+            .negative(1'b0),
+            .half(block_texel[channel*CPT_FP16_W+:CPT_FP16_W])
+        );
+      end
+
+      wire [CPT_TEXEL_W-1:0] decoded = s1_block_q ? block_texel : stored;
+      wire [CPT_TEXEL_W-1:0] source = s1_bflag_q[texel] ? s1_border_q : decoded;
+
+      cpt_fmt_compare u_compare (
+          .single(s1_single_q),
+          .func(s1_cmpf_q),
+          .value(source[FP32_W-1:0]),
+          .ref_negative(s1_ref_negative_q[LANE]),
+          .ref_nan(s1_ref_nan_q[LANE]),
+          .ref_single(s1_ref_single_q[LANE*KEY32_W+:KEY32_W]),
+          .ref_half(s1_ref_half_q[LANE*KEY16_W+:KEY16_W]),
+          .ref_inexact(s1_ref_inexact_q[LANE]),
+          .pass(pass_s1[texel])
+      );
+
+      wire [CPT_FP16_W-1:0] visible_half = pass_s1[texel] ? HALF_ONE : {CPT_FP16_W{1'b0}};
+      wire [FP32_W-1:0] visible_single = pass_s1[texel] ? SINGLE_ONE : {FP32_W{1'b0}};
+      wire [CPT_TEXEL_W-1:0] compared = s1_single_q ? {{FP32_W{1'b0}}, visible_single} :
+          {HALF_ONE, visible_half, visible_half, visible_half};
 
       assign weight_s1[texel*CPT_CWT_W+:CPT_CWT_W] = s1_used_q[texel] ? product : {CPT_CWT_W{1'b0}};
       assign texel_s1[texel*CPT_TEXEL_W+:CPT_TEXEL_W] = !s1_used_q[texel] ? {CPT_TEXEL_W{1'b0}} :
-          s1_bflag_q[texel] ? s1_border_q : s1_texel_q[texel*CPT_TEXEL_W+:CPT_TEXEL_W];
+          s1_cmpen_q ? compared : source;
     end
   endgenerate
 
@@ -175,9 +259,6 @@ module cpt_fmt (
     s2_data_q[FI_QLAST_BIT] <= s1_qlast_q;
     s2_data_q[FI_LMASK_LSB+:CPT_LANES] <= s1_lmask_q;
     s2_data_q[FI_FMT_LSB+:FMT_W] <= s1_fmt_q;
-    s2_data_q[FI_CMPEN_BIT] <= s1_cmpen_q;
-    s2_data_q[FI_CMPF_LSB+:CMPF_W] <= s1_cmpf_q;
-    s2_data_q[FI_REF_LSB+:REF_W] <= s1_ref_q;
     s2_data_q[FI_TEXEL_LSB+:LANE_TEXELS*CPT_TEXEL_W] <= texel_s1;
     s2_data_q[FI_WEIGHT_LSB+:LANE_TEXELS*CPT_CWT_W] <= weight_s1;
   end

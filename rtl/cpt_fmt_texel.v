@@ -17,11 +17,8 @@ module cpt_fmt_texel (
   localparam [CPT_FP16_W-1:0] HALF_ONE = 16'h3c00;
 
   input [FMT_W-1:0] format;
-  // block formats need the upper element half and the texel position in the block
-  // verilator lint_off UNUSEDSIGNAL
   input [CPT_ELEM_W-1:0] element;
   input [SB_SUB_W-1:0] subtexel;
-  // verilator lint_on UNUSEDSIGNAL
   output reg [CPT_TEXEL_W-1:0] texel;
 
   function [FRAC_W-1:0] snorm_fraction;
@@ -147,7 +144,40 @@ module cpt_fmt_texel (
       .half(srgb_b)
   );
 
-  // format select, r32f and the block formats decode to zero
+  // block formats
+  localparam BLOCK_W = 64;
+  localparam CODE_W = 8;
+  localparam [CODE_W-1:0] CODE_ONE = 8'd255;
+
+  wire [4*CODE_W-1:0] color_code;
+  wire [CODE_W-1:0] channel_code0;
+  wire [CODE_W-1:0] channel_code1;
+  wire color_upper = format == CPT_FMT_BC3;
+
+  cpt_fmt_bc_color u_color (
+      .block(color_upper ? element[CPT_ELEM_W-1:BLOCK_W] : element[BLOCK_W-1:0]),
+      .index(subtexel),
+      .four_only(color_upper),
+      .code(color_code)
+  );
+
+  cpt_fmt_bc_channel u_channel0 (
+      .block(element[BLOCK_W-1:0]),
+      .index(subtexel),
+      .code (channel_code0)
+  );
+
+  cpt_fmt_bc_channel u_channel1 (
+      .block(element[CPT_ELEM_W-1:BLOCK_W]),
+      .index(subtexel),
+      .code (channel_code1)
+  );
+
+  // r32f, subnormals read as zero
+  wire [31:0] single = element[30:23] == 8'd0 ? {element[31], 31'd0} : element[31:0];
+
+  // format select, the block formats leave their four 8-bit codes in the low
+  // word and cpt_fmt converts them in the next stage to keep this one short
   always @(*) begin
     case (format)
       CPT_FMT_RGBA8_UNORM, CPT_FMT_RGBA8_SNORM, CPT_FMT_RGB10A2: begin
@@ -156,6 +186,11 @@ module cpt_fmt_texel (
       CPT_FMT_RGBA8_SRGB: texel = {norm_a, srgb_b, srgb_g, srgb_r};
       CPT_FMT_RG16: texel = {HALF_ONE, HALF_ZERO, norm_g, norm_r};
       CPT_FMT_RGBA16F: texel = element[CPT_TEXEL_W-1:0];
+      CPT_FMT_R32F: texel = {32'd0, single};
+      CPT_FMT_BC1: texel = {32'd0, color_code};
+      CPT_FMT_BC3: texel = {32'd0, channel_code0, color_code[3*CODE_W-1:0]};
+      CPT_FMT_BC4: texel = {32'd0, CODE_ONE, 16'd0, channel_code0};
+      CPT_FMT_BC5: texel = {32'd0, CODE_ONE, 8'd0, channel_code1, channel_code0};
       default: texel = {CPT_TEXEL_W{1'b0}};
     endcase
   end

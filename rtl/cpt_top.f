@@ -23,10 +23,17 @@ ${CPT_ROOT}/rtl/cpt_data.v
 ${CPT_ROOT}/rtl/cpt_fmt_half.v
 ${CPT_ROOT}/rtl/cpt_fmt_norm.v
 ${CPT_ROOT}/rtl/cpt_fmt_srgb_table.v
+${CPT_ROOT}/rtl/cpt_fmt_bc_color.v
+${CPT_ROOT}/rtl/cpt_fmt_bc_channel.v
 ${CPT_ROOT}/rtl/cpt_fmt_texel.v
+${CPT_ROOT}/rtl/cpt_fmt_border.v
+${CPT_ROOT}/rtl/cpt_fmt_ref.v
+${CPT_ROOT}/rtl/cpt_fmt_compare.v
+${CPT_ROOT}/rtl/cpt_fmt_gauss_table.v
 ${CPT_ROOT}/rtl/cpt_fmt.v
 ${CPT_ROOT}/rtl/cpt_filt_chan.v
 ${CPT_ROOT}/rtl/cpt_filt_csa.v
+${CPT_ROOT}/rtl/cpt_filt_single.v
 ${CPT_ROOT}/rtl/cpt_filt.v
 ${CPT_ROOT}/rtl/cpt_ret.v
 ${CPT_ROOT}/rtl/cpt_apb_regs.v

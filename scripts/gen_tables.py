@@ -83,5 +83,26 @@ def main():
             handle.write(text)
 
 
+def gaussian_weight_table():
+    """Column 0 weight of the Gaussian probe filter by the 8-bit fraction.
+
+    The Gaussian e^(-2 d^2) truncated to two texels and normalised to 256,
+    rounded half up; no entry lies near a tie.
+    """
+    entries = {}
+    for fraction in range(256):
+        exact = 256 / (1 + math.exp(-2 * (1 - fraction / 128)))
+        assert abs(exact - math.floor(exact) - 0.5) > 1e-3
+        entries[fraction] = math.floor(exact + 0.5)
+    assert entries[0] == 225 and entries[128] == 128 and entries[255] == 31
+    assert all(entries[256 - f] == 256 - entries[f] for f in range(1, 256))
+    return "cpt_fmt_gauss_table", case_module(
+        "cpt_fmt_gauss_table", [("fraction", 8)], "weight", 8, entries, 0
+    )
+
+
+TABLES.append(gaussian_weight_table)
+
+
 if __name__ == "__main__":
     main()

@@ -31,12 +31,22 @@ module cpt_filt_chk (
   wire fi_qlast = fi_data[FI_QLAST_BIT];
   wire fi_err = fi_data[FI_ERR_BIT];
   wire [CPT_SLOT_W-1:0] fi_slot = fi_data[FI_SLOT_LSB+:CPT_SLOT_W];
+  wire fi_single = fi_data[FI_FMT_LSB+:5] == CPT_FMT_R32F;
+
+  logic [CPT_LANES-1:0] single_upper_zero;
+
+  always_comb begin
+    for (int lane = 0; lane < CPT_LANES; lane++) begin
+      single_upper_zero[lane] = rs_data[RS_DATA_LSB+lane*CPT_TEXEL_W+32+:32] == '0;
+    end
+  end
 
   // the open quad
   logic open_q;
   logic err_q;
   logic [CPT_SLOT_W-1:0] slot_q;
   logic [COUNT_W-1:0] count_q;
+  logic single_q;
   logic [CPT_LANES-1:0][SUM_W-1:0] weight_q;
 
   logic [CPT_LANES-1:0][SUM_W-1:0] weight_next;
@@ -60,12 +70,14 @@ module cpt_filt_chk (
       open_q <= 1'b0;
       err_q <= 1'b0;
       slot_q <= '0;
+      single_q <= 1'b0;
       count_q <= '0;
       weight_q <= '0;
     end else if (fi_valid) begin
       open_q <= !fi_qlast;
       err_q <= quad_err;
       slot_q <= fi_slot;
+      single_q <= fi_single;
       count_q <= open_q ? count_q + 1'b1 : COUNT_W'(1);
       weight_q <= weight_next;
     end
@@ -95,6 +107,10 @@ module cpt_filt_chk (
   assert property (rs_valid |-> rs_data[RS_SLOT_LSB+:CPT_SLOT_W] == $past(fi_slot, LATENCY));
   a_error :
   assert property (rs_valid |-> rs_data[RS_ERR_BIT] == $past(quad_err, LATENCY));
+  a_single_upper :
+  assert property (rs_valid && $past(fi_single, LATENCY) |-> &single_upper_zero);
+  a_format_held :
+  assert property (fi_valid && open_q |-> fi_single == single_q);
   a_error_zero :
   assert property (rs_valid && rs_data[RS_ERR_BIT] |-> rs_data[RS_DATA_LSB+:RESULT_W] == '0);
 

@@ -15,6 +15,8 @@ module cpt_fmt_chk (
   localparam int SUM_W = CPT_CWT_W + 3;
   localparam int PROBE_SHIFT = 24;
   localparam logic [CPT_WT_W-1:0] PROBE_ONE = 9'd256;
+  localparam logic [CPT_FP16_W-1:0] HALF_ONE = 16'h3c00;
+  localparam logic [31:0] SINGLE_ONE = 32'h3f800000;
 
   input logic clk;
   input logic rst_n;
@@ -28,12 +30,15 @@ module cpt_fmt_chk (
   default disable iff (!rst_n);
 
   wire [SB_W-1:0] sideband = tx_data[TX_SB_LSB+:SB_W];
+  wire gaussian = sideband[SB_PFILT_BIT];
+  wire [4:0] format = sideband[SB_FMT_LSB+:5];
 
   // expected lane sums from the input sideband
   logic [CPT_LANES-1:0][SUM_W-1:0] expect_in;
   logic [CPT_LANES-1:0] complete_in;
   logic [CPT_LANES-1:0] probe_weight_ok;
   logic [TEXELS-1:0] used_in;
+  logic [TEXELS-1:0] weighted_in;
 
   always_comb begin
     for (int lane = 0; lane < CPT_LANES; lane++) begin
@@ -56,9 +61,10 @@ module cpt_fmt_chk (
         level = k / 4;
         fx = sideband[SB_FX_LSB+(lane*2+level)*CPT_FRAC_W+:CPT_FRAC_W];
         fy = sideband[SB_FY_LSB+(lane*2+level)*CPT_FRAC_W+:CPT_FRAC_W];
-        // 256 - f is never zero, so only the fraction factors can vanish
-        weighted = active && probe_weight != '0 && (k % 2 == 0 || fx != '0)
-            && ((k / 2) % 2 == 0 || fy != '0) && (level == 0 || lfrac != '0);
+        // 256 - f and the gaussian weights are never zero, so only bilinear fractions can vanish
+        weighted = active && probe_weight != '0 && (k % 2 == 0 || fx != '0 || gaussian)
+            && ((k / 2) % 2 == 0 || fy != '0 || gaussian) && (level == 0 || lfrac != '0);
+        weighted_in[texel] = weighted;
         used_in[texel] = active && (tx_data[TX_TVALID_LSB+texel] || sideband[SB_BFLAG_LSB+texel]);
         if (weighted && !used_in[texel]) complete_in[lane] = 1'b0;
       end
@@ -72,8 +78,16 @@ module cpt_fmt_chk (
   logic [CPT_LANES-1:0] complete_d2;
   logic [TEXELS-1:0] used_d1;
   logic [TEXELS-1:0] used_d2;
+  logic compare_d1;
+  logic compare_d2;
+  logic [4:0] format_d1;
+  logic [4:0] format_d2;
 
   always_ff @(posedge clk) begin
+    compare_d1 <= sideband[SB_CMPEN_BIT];
+    compare_d2 <= compare_d1;
+    format_d1 <= format;
+    format_d2 <= format_d1;
     expect_d1 <= expect_in;
     expect_d2 <= expect_d1;
     complete_d1 <= complete_in;
@@ -87,8 +101,29 @@ module cpt_fmt_chk (
   logic [CPT_LANES-1:0] sum_bounded;
   logic [CPT_LANES-1:0] sum_exact;
   logic [TEXELS-1:0] unused_clear;
+  logic [TEXELS-1:0] compare_binary;
+  logic [TEXELS-1:0] block_channels;
 
   always_comb begin
+    for (int texel = 0; texel < TEXELS; texel++) begin
+      logic [CPT_TEXEL_W-1:0] value;
+      logic [CPT_FP16_W-1:0] red;
+      value = fi_data[FI_TEXEL_LSB+texel*CPT_TEXEL_W+:CPT_TEXEL_W];
+      red = value[CPT_FP16_W-1:0];
+      if (!used_d2[texel] || !compare_d2) compare_binary[texel] = 1'b1;
+      else if (format_d2 == CPT_FMT_R32F)
+        compare_binary[texel] = value[63:32] == '0 && (value[31:0] == '0 || value[31:0] == SINGLE_ONE);
+      else
+        compare_binary[texel] = (red == '0 || red == HALF_ONE) && value[31:16] == red
+            && value[47:32] == red && value[63:48] == HALF_ONE;
+      if (!used_d2[texel] || compare_d2) block_channels[texel] = 1'b1;
+      else if (format_d2 == CPT_FMT_BC4)
+        block_channels[texel] = value[47:16] == '0 && value[63:48] == HALF_ONE;
+      else if (format_d2 == CPT_FMT_BC5)
+        block_channels[texel] = value[47:32] == '0 && value[63:48] == HALF_ONE;
+      else if (format_d2 == CPT_FMT_R32F) block_channels[texel] = value[63:32] == '0;
+      else block_channels[texel] = 1'b1;
+    end
     for (int lane = 0; lane < CPT_LANES; lane++) begin
       sum_out[lane] = '0;
       for (int k = 0; k < CPT_TEXELS; k++) begin
@@ -130,6 +165,16 @@ module cpt_fmt_chk (
   ) && fi_data[FI_LMASK_LSB+:CPT_LANES] == $past(
       sideband[SB_LMASK_LSB+:CPT_LANES], LATENCY
   ));
+
+  // every texel with a weight is read or bordered
+  a_weighted_read :
+  assert property (tx_valid && !tx_data[TX_ERR_BIT] |-> (weighted_in & ~used_in) == '0);
+
+  // compare results are 0 or 1.0, and block and r32f texels fill their missing channels
+  a_compare_binary :
+  assert property (fi_valid |-> &compare_binary);
+  a_missing_channels :
+  assert property (fi_valid |-> &block_channels);
 
   // combined weights
   a_weight_bounded :

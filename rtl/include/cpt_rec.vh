@@ -198,17 +198,15 @@ localparam TX_DATA_LSB = TX_TVALID_LSB + 32;
 localparam TX_SB_LSB = TX_DATA_LSB + 32 * 128;
 localparam TX_W = TX_SB_LSB + SB_W;
 
-// decoded texels and weights, cpt_fmt to cpt_filt
+// decoded and compared texels and weights, cpt_fmt to cpt_filt
+// r32f texels sit in bits 31:0 of their field
 // texel k of a lane at (lane * 8 + k) * 64, weight at (lane * 8 + k) * 33
 localparam FI_SLOT_LSB = 0;
 localparam FI_ERR_BIT = FI_SLOT_LSB + 8;
 localparam FI_QLAST_BIT = FI_ERR_BIT + 1;
 localparam FI_LMASK_LSB = FI_QLAST_BIT + 1;
 localparam FI_FMT_LSB = FI_LMASK_LSB + 4;
-localparam FI_CMPEN_BIT = FI_FMT_LSB + 5;
-localparam FI_CMPF_LSB = FI_CMPEN_BIT + 1;
-localparam FI_REF_LSB = FI_CMPF_LSB + 3;
-localparam FI_TEXEL_LSB = FI_REF_LSB + 128;
+localparam FI_TEXEL_LSB = FI_FMT_LSB + 5;
 localparam FI_WEIGHT_LSB = FI_TEXEL_LSB + 32 * 64;
 localparam FI_W = FI_WEIGHT_LSB + 32 * 33;
 

@@ -1,0 +1,311 @@
+module cpt_filt_single (
+    clk,
+    acc_en,
+    acc_start,
+    texel,
+    weight,
+    single
+);
+
+  // most shared definitions are unused here
+  // verilator lint_off UNUSEDPARAM
+  `include "cpt_defs.vh"
+  // verilator lint_on UNUSEDPARAM
+
+  localparam TERMS = CPT_TEXELS;
+  localparam FP32_W = 32;
+  localparam SIG_W = 24;
+  localparam EXP_W = 8;
+  localparam MANT_W = 23;
+  localparam SHIFT_W = 8;
+  localparam PRODUCT_W = SIG_W + CPT_CWT_W;
+  // the sum is kept in units of 2^-149 (fp32 lsb at the lowest normal exponent) times
+  // the weight lsb, and because the weights of a lane sum to at most one and no texel
+  // reaches 2^128 it stays below 2^309, so 311 bits are exact
+  localparam ACC_W = 311;
+  localparam MAG_W = ACC_W - 1;
+  localparam COUNT_W = 4;
+  // a leading one below bit 54 is under 2^-127 and flushes to zero even after rounding
+  localparam NORM_MAX = 255;
+  localparam [FP32_W-1:0] SINGLE_NAN = 32'h7fc00000;
+  localparam [FP32_W-2:0] SINGLE_INF = 31'h7f800000;
+
+  input clk;
+  input acc_en;
+  input acc_start;
+  input [TERMS*FP32_W-1:0] texel;
+  input [TERMS*CPT_CWT_W-1:0] weight;
+  output [FP32_W-1:0] single;
+
+  genvar term;
+  integer i;
+
+  // significand times weight, specials kept aside
+  wire [TERMS*PRODUCT_W-1:0] product_s0;
+  wire [TERMS*SHIFT_W-1:0] shift_s0;
+  wire [TERMS-1:0] negative_s0;
+  wire [TERMS-1:0] nan_s0;
+  wire [TERMS-1:0] pinf_s0;
+  wire [TERMS-1:0] ninf_s0;
+
+  generate
+    for (term = 0; term < TERMS; term = term + 1) begin : g_term
+      wire [FP32_W-1:0] value = texel[term*FP32_W+:FP32_W];
+      wire [CPT_CWT_W-1:0] term_weight = weight[term*CPT_CWT_W+:CPT_CWT_W];
+      wire [EXP_W-1:0] exponent = value[FP32_W-2-:EXP_W];
+      wire special = &exponent;
+      wire subnormal = exponent == {EXP_W{1'b0}};
+      wire live = |term_weight;
+      wire infinite = special & live & ~|value[MANT_W-1:0];
+      wire [SIG_W-1:0] significand = (special | subnormal) ? {SIG_W{1'b0}} :
+          {1'b1, value[MANT_W-1:0]};
+
+      assign product_s0[term*PRODUCT_W+:PRODUCT_W] =
+          {{CPT_CWT_W{1'b0}}, significand} * {{SIG_W{1'b0}}, term_weight};
+      assign shift_s0[term*SHIFT_W+:SHIFT_W] = subnormal ? {SHIFT_W{1'b0}} : exponent - 8'd1;
+      assign negative_s0[term] = value[FP32_W-1];
+      assign nan_s0[term] = special & live & (|value[MANT_W-1:0]);
+      assign pinf_s0[term] = infinite & ~value[FP32_W-1];
+      assign ninf_s0[term] = infinite & value[FP32_W-1];
+    end
+  endgenerate
+
+  // stage 1
+  reg [TERMS*PRODUCT_W-1:0] s1_product_q;
+  reg [TERMS*SHIFT_W-1:0] s1_shift_q;
+  reg [TERMS-1:0] s1_negative_q;
+  reg s1_nan_q;
+  reg s1_pinf_q;
+  reg s1_ninf_q;
+
+  always @(posedge clk) begin
+    s1_product_q <= product_s0;
+    s1_shift_q <= shift_s0;
+    s1_negative_q <= negative_s0;
+    s1_nan_q <= |nan_s0;
+    s1_pinf_q <= |pinf_s0;
+    s1_ninf_q <= |ninf_s0;
+  end
+
+  // align and apply the sign
+  wire [TERMS*ACC_W-1:0] term_s1;
+
+  generate
+    for (term = 0; term < TERMS; term = term + 1) begin : g_align
+      wire [PRODUCT_W-1:0] product = s1_product_q[term*PRODUCT_W+:PRODUCT_W];
+      wire [SHIFT_W-1:0] shift = s1_shift_q[term*SHIFT_W+:SHIFT_W];
+      wire [ACC_W-1:0] aligned = {{(ACC_W - PRODUCT_W) {1'b0}}, product} << shift;
+
+      assign term_s1[term*ACC_W+:ACC_W] = s1_negative_q[term] ? ~aligned : aligned;
+    end
+  endgenerate
+
+  // each inverted term still owes its +1, added here as one count
+  reg [COUNT_W-1:0] negatives_s1;
+
+  always @(*) begin
+    negatives_s1 = {COUNT_W{1'b0}};
+    for (i = 0; i < TERMS; i = i + 1) begin
+      negatives_s1 = negatives_s1 + {{(COUNT_W - 1) {1'b0}}, s1_negative_q[i]};
+    end
+  end
+
+  wire [ACC_W-1:0] count_s1 = {{(ACC_W - COUNT_W) {1'b0}}, negatives_s1};
+
+  // carry-save tree, nine operands to two
+  wire [ACC_W-1:0] l1_sum0;
+  wire [ACC_W-1:0] l1_carry0;
+  wire [ACC_W-1:0] l1_sum1;
+  wire [ACC_W-1:0] l1_carry1;
+  wire [ACC_W-1:0] l1_sum2;
+  wire [ACC_W-1:0] l1_carry2;
+  wire [ACC_W-1:0] l2_sum0;
+  wire [ACC_W-1:0] l2_carry0;
+  wire [ACC_W-1:0] l2_sum1;
+  wire [ACC_W-1:0] l2_carry1;
+  wire [ACC_W-1:0] l3_sum;
+  wire [ACC_W-1:0] l3_carry;
+  wire [ACC_W-1:0] tree_sum;
+  wire [ACC_W-1:0] tree_carry;
+
+  cpt_filt_csa #(
+      .WIDTH(ACC_W)
+  ) u_l1_0 (
+      .in_a (term_s1[0*ACC_W+:ACC_W]),
+      .in_b (term_s1[1*ACC_W+:ACC_W]),
+      .in_c (term_s1[2*ACC_W+:ACC_W]),
+      .sum  (l1_sum0),
+      .carry(l1_carry0)
+  );
+
+  cpt_filt_csa #(
+      .WIDTH(ACC_W)
+  ) u_l1_1 (
+      .in_a (term_s1[3*ACC_W+:ACC_W]),
+      .in_b (term_s1[4*ACC_W+:ACC_W]),
+      .in_c (term_s1[5*ACC_W+:ACC_W]),
+      .sum  (l1_sum1),
+      .carry(l1_carry1)
+  );
+
+  cpt_filt_csa #(
+      .WIDTH(ACC_W)
+  ) u_l1_2 (
+      .in_a (term_s1[6*ACC_W+:ACC_W]),
+      .in_b (term_s1[7*ACC_W+:ACC_W]),
+      .in_c (count_s1),
+      .sum  (l1_sum2),
+      .carry(l1_carry2)
+  );
+
+  cpt_filt_csa #(
+      .WIDTH(ACC_W)
+  ) u_l2_0 (
+      .in_a (l1_sum0),
+      .in_b (l1_carry0),
+      .in_c (l1_sum1),
+      .sum  (l2_sum0),
+      .carry(l2_carry0)
+  );
+
+  cpt_filt_csa #(
+      .WIDTH(ACC_W)
+  ) u_l2_1 (
+      .in_a (l1_carry1),
+      .in_b (l1_sum2),
+      .in_c (l1_carry2),
+      .sum  (l2_sum1),
+      .carry(l2_carry1)
+  );
+
+  cpt_filt_csa #(
+      .WIDTH(ACC_W)
+  ) u_l3 (
+      .in_a (l2_sum0),
+      .in_b (l2_carry0),
+      .in_c (l2_sum1),
+      .sum  (l3_sum),
+      .carry(l3_carry)
+  );
+
+  cpt_filt_csa #(
+      .WIDTH(ACC_W)
+  ) u_l4 (
+      .in_a (l3_sum),
+      .in_b (l3_carry),
+      .in_c (l2_carry1),
+      .sum  (tree_sum),
+      .carry(tree_carry)
+  );
+
+  // stage 2, the accumulator in carry-save form
+  reg [ACC_W-1:0] acc_sum_q;
+  reg [ACC_W-1:0] acc_carry_q;
+  reg acc_nan_q;
+  reg acc_pinf_q;
+  reg acc_ninf_q;
+
+  wire [ACC_W-1:0] base_sum = acc_start ? {ACC_W{1'b0}} : acc_sum_q;
+  wire [ACC_W-1:0] base_carry = acc_start ? {ACC_W{1'b0}} : acc_carry_q;
+  wire [ACC_W-1:0] merge_sum;
+  wire [ACC_W-1:0] merge_carry;
+  wire [ACC_W-1:0] next_sum;
+  wire [ACC_W-1:0] next_carry;
+
+  cpt_filt_csa #(
+      .WIDTH(ACC_W)
+  ) u_merge (
+      .in_a (tree_sum),
+      .in_b (tree_carry),
+      .in_c (base_sum),
+      .sum  (merge_sum),
+      .carry(merge_carry)
+  );
+
+  cpt_filt_csa #(
+      .WIDTH(ACC_W)
+  ) u_acc (
+      .in_a (merge_sum),
+      .in_b (merge_carry),
+      .in_c (base_carry),
+      .sum  (next_sum),
+      .carry(next_carry)
+  );
+
+  always @(posedge clk) begin
+    if (acc_en) begin
+      acc_sum_q   <= next_sum;
+      acc_carry_q <= next_carry;
+      acc_nan_q   <= (acc_nan_q & ~acc_start) | s1_nan_q;
+      acc_pinf_q  <= (acc_pinf_q & ~acc_start) | s1_pinf_q;
+      acc_ninf_q  <= (acc_ninf_q & ~acc_start) | s1_ninf_q;
+    end
+  end
+
+  // stage 3, carry resolve and magnitude
+  wire [ACC_W-1:0] total_s2 = acc_sum_q + acc_carry_q;
+  // verilator lint_off UNUSEDSIGNAL
+  wire [ACC_W-1:0] negated_s2 = ~acc_sum_q + ~acc_carry_q + {{(ACC_W - 2) {1'b0}}, 2'd2};
+  // verilator lint_on UNUSEDSIGNAL
+
+  reg [MAG_W-1:0] s3_magnitude_q;
+  reg s3_negative_q;
+  reg s3_nan_q;
+  reg s3_pinf_q;
+  reg s3_ninf_q;
+
+  always @(posedge clk) begin
+    s3_magnitude_q <= total_s2[ACC_W-1] ? negated_s2[MAG_W-1:0] : total_s2[MAG_W-1:0];
+    s3_negative_q <= total_s2[ACC_W-1];
+    s3_nan_q <= acc_nan_q;
+    s3_pinf_q <= acc_pinf_q;
+    s3_ninf_q <= acc_ninf_q;
+  end
+
+  // normalize, with the shift capped below the smallest normal result
+  reg [SHIFT_W-1:0] norm_shift_s3;
+
+  always @(*) begin
+    norm_shift_s3 = NORM_MAX[SHIFT_W-1:0];
+    for (i = NORM_MAX - 1; i >= 0; i = i - 1) begin
+      if (s3_magnitude_q[MAG_W-1-i]) norm_shift_s3 = i[SHIFT_W-1:0];
+    end
+  end
+
+  wire [MAG_W-1:0] normalized_s3 = s3_magnitude_q << norm_shift_s3;
+  wire [EXP_W-1:0] exponent_s3 = 8'd255 - norm_shift_s3;
+
+  reg s4_live_q;
+  reg [EXP_W-1:0] s4_exponent_q;
+  reg [MANT_W-1:0] s4_mantissa_q;
+  reg s4_guard_q;
+  reg s4_sticky_q;
+  reg s4_negative_q;
+  reg s4_nan_q;
+  reg s4_pinf_q;
+  reg s4_ninf_q;
+
+  always @(posedge clk) begin
+    s4_live_q <= normalized_s3[MAG_W-1];
+    s4_exponent_q <= exponent_s3;
+    s4_mantissa_q <= normalized_s3[MAG_W-2-:MANT_W];
+    s4_guard_q <= normalized_s3[MAG_W-2-MANT_W];
+    s4_sticky_q <= |normalized_s3[MAG_W-3-MANT_W:0];
+    s4_negative_q <= s3_negative_q;
+    s4_nan_q <= s3_nan_q;
+    s4_pinf_q <= s3_pinf_q;
+    s4_ninf_q <= s3_ninf_q;
+  end
+
+  // round to nearest even, flush below the normal range, then the special values
+  wire round_up = s4_guard_q & (s4_sticky_q | s4_mantissa_q[0]);
+  wire [EXP_W+MANT_W-1:0] rounded = {s4_exponent_q, s4_mantissa_q} +
+      {{(EXP_W + MANT_W - 1) {1'b0}}, round_up};
+  wire flushed = !s4_live_q || rounded[EXP_W+MANT_W-1-:EXP_W] == {EXP_W{1'b0}};
+
+  assign single = s4_nan_q | (s4_pinf_q & s4_ninf_q) ? SINGLE_NAN :
+      s4_pinf_q ? {1'b0, SINGLE_INF} :
+      s4_ninf_q ? {1'b1, SINGLE_INF} :
+      flushed ? {FP32_W{1'b0}} : {s4_negative_q, rounded};
+
+endmodule
