@@ -55,11 +55,11 @@ Units
      - 1 pass/clk
      - 2
    * - cpt_fmt
-     - 32 texel decoders, combined weight per texel
+     - 32 texel decoders (BC blocks reach 8-bit codes in the first stage and fp16 in the second), border colour, depth compare, bilinear or Gaussian axis weights, combined weight per texel. The compare sits in the second stage, beside the weight product, rather than ahead of the multipliers of cpt_filt.
      - 1 probe cycle/clk
      - 2
    * - cpt_filt
-     - exact per-lane accumulation over all probes, one final rounding
+     - exact per-lane accumulation over all probes, one final rounding, with four fp16 channel accumulators and one 311-bit fp32 accumulator per lane for R32F
      - 1 probe cycle/clk
      - 5
    * - cpt_ret

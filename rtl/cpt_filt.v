@@ -40,8 +40,8 @@ module cpt_filt (
 
   always @(posedge clk) begin
     s1_qlast_q <= fi_data[FI_QLAST_BIT];
-    s1_err_q   <= fi_data[FI_ERR_BIT];
-    s1_slot_q  <= fi_data[FI_SLOT_LSB+:CPT_SLOT_W];
+    s1_err_q <= fi_data[FI_ERR_BIT];
+    s1_slot_q <= fi_data[FI_SLOT_LSB+:CPT_SLOT_W];
     s1_single_q <= fi_data[FI_FMT_LSB+:FMT_W] == CPT_FMT_R32F;
   end
 
@@ -94,10 +94,10 @@ module cpt_filt (
   end
 
   always @(posedge clk) begin
-    s3_err_q  <= s2_err_q;
+    s3_err_q <= s2_err_q;
     s3_slot_q <= s2_slot_q;
     s3_single_q <= s2_single_q;
-    s4_err_q  <= s3_err_q;
+    s4_err_q <= s3_err_q;
     s4_slot_q <= s3_slot_q;
     s4_single_q <= s3_single_q;
   end

@@ -24,20 +24,10 @@ module cpt_fmt_bc_color (
   wire [15:0] color0 = block[15:0];
   wire [15:0] color1 = block[31:16];
   wire [3*CODE_W-1:0] end0 = {
-    color0[4:0],
-    color0[4:2],
-    color0[10:5],
-    color0[10:9],
-    color0[15:11],
-    color0[15:13]
+    color0[4:0], color0[4:2], color0[10:5], color0[10:9], color0[15:11], color0[15:13]
   };
   wire [3*CODE_W-1:0] end1 = {
-    color1[4:0],
-    color1[4:2],
-    color1[10:5],
-    color1[10:9],
-    color1[15:11],
-    color1[15:13]
+    color1[4:0], color1[4:2], color1[10:5], color1[10:9], color1[15:11], color1[15:13]
   };
 
   wire four_color = four_only | (color0 > color1);

@@ -15,6 +15,9 @@ module cpt_fmt_texel (
   localparam FRAC_W = 32;
   localparam [CPT_FP16_W-1:0] HALF_ZERO = 16'h0000;
   localparam [CPT_FP16_W-1:0] HALF_ONE = 16'h3c00;
+  localparam BLOCK_W = 64;
+  localparam CODE_W = 8;
+  localparam [CODE_W-1:0] CODE_ONE = 8'd255;
 
   input [FMT_W-1:0] format;
   input [CPT_ELEM_W-1:0] element;
@@ -145,10 +148,6 @@ module cpt_fmt_texel (
   );
 
   // block formats
-  localparam BLOCK_W = 64;
-  localparam CODE_W = 8;
-  localparam [CODE_W-1:0] CODE_ONE = 8'd255;
-
   wire [4*CODE_W-1:0] color_code;
   wire [CODE_W-1:0] channel_code0;
   wire [CODE_W-1:0] channel_code1;
