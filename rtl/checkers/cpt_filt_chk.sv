@@ -34,10 +34,13 @@ module cpt_filt_chk (
   wire fi_single = fi_data[FI_FMT_LSB+:5] == CPT_FMT_R32F;
 
   logic [CPT_LANES-1:0] single_upper_zero;
+  logic [CPT_LANES-1:0] single_flushed;
 
   always_comb begin
     for (int lane = 0; lane < CPT_LANES; lane++) begin
       single_upper_zero[lane] = rs_data[RS_DATA_LSB+lane*CPT_TEXEL_W+32+:32] == '0;
+      single_flushed[lane] = rs_data[RS_DATA_LSB+lane*CPT_TEXEL_W+23+:8] != '0
+          || rs_data[RS_DATA_LSB+lane*CPT_TEXEL_W+:32] == '0;
     end
   end
 
@@ -109,6 +112,8 @@ module cpt_filt_chk (
   assert property (rs_valid |-> rs_data[RS_ERR_BIT] == $past(quad_err, LATENCY));
   a_single_upper :
   assert property (rs_valid && $past(fi_single, LATENCY) |-> &single_upper_zero);
+  a_single_no_subnormal :
+  assert property (rs_valid && $past(fi_single, LATENCY) |-> &single_flushed);
   a_format_held :
   assert property (fi_valid && open_q |-> fi_single == single_q);
   a_error_zero :
