@@ -192,11 +192,30 @@ def pack(quad, index):
     return data
 
 
-@cocotb.test(timeout_time=5, timeout_unit="ms")
-async def test_exact_accumulation(dut):
-    """R32F and RGBA16F quads of one to eight probe cycles against the exact sum."""
-    rng = random.Random("exact accumulation")
-    quads = [random_quad(rng, slot & 0xFF) for slot in range(300)]
+def power_of_two_quad(rng, slot):
+    """R32F quads whose lane sums have few significant bits, most of them negative."""
+    probes = rng.choice([1, 2])
+    first = [2**32 if probes == 1 else 2 ** rng.randint(20, 31) for _ in range(LANES)]
+    cycles = []
+    for probe in range(probes):
+        texels, weights = [], []
+        for t in range(LANE_TEXELS):
+            lane, k = divmod(t, TEXELS)
+            if probe == 0 and k == 0:
+                weights.append(first[lane])
+            elif probe == 1 and k == 1:
+                weights.append(2**32 - first[lane])
+            else:
+                weights.append(0)
+            sign = 1 if rng.random() < 0.8 else 0
+            mantissa = rng.choice([0, 1 << 22, rng.getrandbits(23), (1 << 23) - 1])
+            texels.append((sign << 31) | (rng.randint(1, 254) << 23) | mantissa)
+        cycles.append((texels, weights))
+    return {"slot": slot, "fmt": FORMAT_R32F, "cycles": cycles}
+
+
+async def run(dut, quads, seed_name):
+    rng = random.Random(seed_name)
     cocotb.start_soon(Clock(dut.clk, 2, unit="ns").start())
     dut.fi_valid.value = 0
     dut.fi_data.value = 0
@@ -244,3 +263,17 @@ async def test_exact_accumulation(dut):
     assert not mismatches, f"{len(mismatches)} lane mismatches"
     assert checked == len(quads), f"checked {checked} of {len(quads)}"
     dut._log.info("%d quads checked, every lane matched", checked)
+
+
+@cocotb.test(timeout_time=5, timeout_unit="ms")
+async def test_exact_accumulation(dut):
+    """R32F and RGBA16F quads of one to eight probe cycles against the exact sum."""
+    rng = random.Random("exact accumulation")
+    await run(dut, [random_quad(rng, slot & 0xFF) for slot in range(300)], "exact accumulation drive")
+
+
+@cocotb.test(timeout_time=5, timeout_unit="ms")
+async def test_short_negative_sums(dut):
+    """Negative R32F sums with few significant bits, where the owed one reaches the mantissa."""
+    rng = random.Random("short negative sums")
+    await run(dut, [power_of_two_quad(rng, slot & 0xFF) for slot in range(200)], "short negative drive")
