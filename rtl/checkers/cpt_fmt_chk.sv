@@ -107,9 +107,9 @@ module cpt_fmt_chk (
   always_comb begin
     for (int texel = 0; texel < TEXELS; texel++) begin
       logic [CPT_TEXEL_W-1:0] value;
-      logic [CPT_FP16_W-1:0] red;
+      logic [ CPT_FP16_W-1:0] red;
       value = fi_data[FI_TEXEL_LSB+texel*CPT_TEXEL_W+:CPT_TEXEL_W];
-      red = value[CPT_FP16_W-1:0];
+      red   = value[CPT_FP16_W-1:0];
       if (!used_d2[texel] || !compare_d2) compare_binary[texel] = 1'b1;
       else if (format_d2 == CPT_FMT_R32F)
         compare_binary[texel] = value[63:32] == '0 && (value[31:0] == '0 || value[31:0] == SINGLE_ONE);
