@@ -170,7 +170,6 @@ class QuadTrace:
     texture: TextureDescriptor = None
     sampler: SamplerDescriptor = None
     lanes: list = field(default_factory=list)
-    passes: int = 1
     notes: list = field(default_factory=list)
 
     @property
@@ -185,42 +184,18 @@ def implicit_derivatives(c):
     return dx, dy
 
 
-def quad_passes(texture, reads):
-    """Cache passes of a probe cycle, from the bank layout of the texel cache.
-
-    A lane's pass can use one line per tag bank and one row per data bank of
-    each level-parity group, so the count is the largest number of distinct
-    lines that one lane needs from one tag bank or one data bank.
-    """
-    passes = 1
-    per_lane = {}
-    for read in reads:
-        lx, ly = texture.line_coordinates(read.x, read.y)
-        group = read.level & 1
-        line = read.address // LINE_BYTES
-        tag_bank = (group, ly & 1, lx & 1)
-        first_word = (read.address % LINE_BYTES) // 8
-        word_count = max(1, element_size(texture.fmt) // 8)
-        banks = per_lane.setdefault(read.lane, {})
-        banks.setdefault(("tag",) + tag_bank, set()).add(line)
-        for word in range(first_word, first_word + word_count):
-            banks.setdefault(("data", group, word), set()).add(line)
-    for banks in per_lane.values():
-        for lines in banks.values():
-            passes = max(passes, len(lines))
-    return passes
-
-
 class CptModel:
     """Transaction-level reference of Capraia-TMU.
 
     The model processes requests in acceptance order. Its descriptor caches
     follow the specification (64 entries, direct mapped on index bits 5:0,
     cleared by invalidation and reset) because a cached descriptor decides
-    whether a descriptor read, and so a read error, happens. The texel cache is
-    not modelled: texel reads see the memory image, so a test that injects a
-    fill error on a line that the block may still hold must invalidate texels
-    first.
+    whether a descriptor read, and so a read error, happens. Texel reads see
+    the memory image. Every probe cycle is one cache pass, so timing needs no
+    cache state. Which quads see a fill error on one copy of a line depends on
+    placement and residency, which ``cache.Residency`` predicts for tests that
+    need it. Other tests that inject a fill error on a line that the block may
+    still hold must invalidate texels first.
     """
 
     def __init__(self, memory=None):
@@ -383,7 +358,6 @@ class CptModel:
                     info.texels.append(read)
                     reads.append(read)
             result.lanes.append(info)
-        result.passes = quad_passes(texture, reads)
 
         if any(self.memory.range_has_error((read.address // LINE_BYTES) * LINE_BYTES, LINE_BYTES) for read in reads):
             result.error = True

@@ -3,6 +3,7 @@ import cocotb
 from cases import textures
 from cpt_tb import CptTb
 from model import Request
+from model.cache import footprints
 from model.descriptors import FILTER_ANISOTROPIC, FILTER_BILINEAR, FILTER_POINT, FILTER_TRILINEAR
 from model.formats import (
     FORMAT_RG16,
@@ -125,11 +126,9 @@ async def test_wrap_seams_non_tile_multiple(dut):
                 step = tb.rng.choice([0.25, 1.0, 1.6])
                 tb.send(quad(seam_u, seam_v, (step / width, 0.0), (0.0, step / height), tex=tex, smp=smp))
     await tb.finish()
-    counts = {}
-    for done in tb.scoreboard.completed:
-        counts[done.trace.passes] = counts.get(done.trace.passes, 0) + 1
-    tb.log.info("seam quads by model pass count: %s", counts)
-    assert max(counts) > 1, "no seam quad needed a second pass, the case does not reach its target"
+    corner_placed = sum(1 for done in tb.scoreboard.completed if any(f.corner_placed for f in footprints(done.trace)))
+    tb.log.info("%d of %d seam quads corner-placed in the model", corner_placed, len(tb.scoreboard.completed))
+    assert corner_placed > 0, "no seam quad was corner-placed, the case does not reach its target"
 
 
 @cocotb.test(timeout_time=5, timeout_unit="ms")

@@ -1,0 +1,116 @@
+import pytest
+
+from model import CptModel, Memory, NotBuilt, Request, SamplerDescriptor, TextureDescriptor
+from model.cache import EvictionError, Residency, footprints
+from model.descriptors import FILTER_BILINEAR, FILTER_TRILINEAR
+from model.texel import WRAP_MIRROR, WRAP_REPEAT
+
+RGBA8 = 0
+RGBA16F = 5
+BC3 = 8
+
+
+def model_with(width, height, fmt=RGBA8, levels=1, wrap=WRAP_REPEAT, filter_mode=FILTER_BILINEAR):
+    memory = Memory()
+    model = CptModel(memory)
+    model.tex_base, model.smp_base = 0x10, 0x20
+    texture = TextureDescriptor(width=width, height=height, fmt=fmt, levels=levels, base=0x1000)
+    offset = 0
+    for level in range(levels):
+        texture.level_offsets[level] = offset
+        offset += (texture.level_bytes(level) + 255) // 256
+    texture.level_offsets[0] = 0
+    memory.write(model.texture_address(0), texture.pack())
+    memory.write(model.sampler_address(0), SamplerDescriptor(filter=filter_mode, wrap_u=wrap, wrap_v=wrap).pack())
+    return model
+
+
+def texel_quad(x, y, width, height, step=0.25):
+    """Quad whose top-left lane sits at texel position (x, y), lanes ``step`` texels apart."""
+    us = [x / width, (x + step) / width, x / width, (x + step) / width]
+    vs = [y / height, y / height, (y + step) / height, (y + step) / height]
+    return Request.from_floats(us, vs)
+
+
+def trace_at(model, x, y, width, height, step=0.25):
+    model.sample(texel_quad(x, y, width, height, step))
+    return model.last_trace
+
+
+@pytest.mark.parametrize("fmt", [RGBA8, RGBA16F, pytest.param(BC3, marks=pytest.mark.xfail(raises=NotBuilt, reason="BC3 decode is not built in the model"))])
+def test_interior_footprints_are_naturally_placed(fmt):
+    width = height = 64
+    model = model_with(width, height, fmt)
+    for y in range(1, height - 1):
+        for x in range(1, width - 1):
+            for footprint in footprints(trace_at(model, x + 0.7, y + 0.3, width, height)):
+                assert not footprint.corner_placed, (fmt, x, y)
+                banks = {copy.tag_bank for copy in footprint.copies.values()}
+                lines = {copy.line for copy in footprint.copies.values()}
+                assert len(banks) == len(lines)
+
+
+@pytest.mark.parametrize("fmt", [RGBA8, RGBA16F])
+@pytest.mark.parametrize("size", [3, 5, 9, 12, 13])
+def test_repeat_seam_corner_placement(fmt, size):
+    model = model_with(size, 16, fmt)
+    seam = [f for f in footprints(trace_at(model, 0.2, 7.4, size, 16)) if f.lane == 0][0]
+    # x0 = size - 1 and x1 = 0 collide when their lines differ and share the column parity
+    left, right = (size - 1) // 4, 0
+    expected = left != right and (left & 1) == (right & 1)
+    assert seam.corner_placed == expected
+    if seam.corner_placed:
+        assert sorted(copy.tag_bank for copy in seam.copies.values()) == [0, 1, 2, 3]
+
+
+def test_short_level_rows_collide_on_parity():
+    # a 3-row level wraps rows 2 and 0 of one line, both even
+    model = model_with(8, 3)
+    seam = [f for f in footprints(trace_at(model, 2.7, 0.2, 8, 3)) if f.lane == 0][0]
+    assert seam.corner_placed
+
+
+def test_interior_warm_up_then_seam_misses_per_placement():
+    width, height = 9, 8
+    model = model_with(width, height)
+    cache = Residency()
+    for y in (1.6, 5.6):
+        for x in (1.6, 5.6, 7.6):
+            cache.access(trace_at(model, x, y, width, height))
+    assert len(cache.copies) == 6
+    access = cache.access(trace_at(model, 8.7, 1.6, width, height))
+    assert len(access.hits) == 1 and len(access.fills) == 3
+    # the seam's own copies hit afterwards
+    assert cache.access(trace_at(model, 8.7, 1.6, width, height)).all_hit
+
+
+def test_failed_copy_flags_readers_until_settled():
+    width, height = 9, 8
+    model = model_with(width, height)
+    cache = Residency()
+    cache.access(trace_at(model, 4.5, 1.5, width, height, step=2.0))
+    seam = trace_at(model, 8.7, 1.6, width, height)
+    line = footprints(seam)[0].copies[1].line
+    cache.fail_next_fill(line)
+    assert cache.access(seam).error
+    assert cache.access(seam).error
+    cache.settle()
+    refetch = cache.access(seam)
+    assert not refetch.error and refetch.fills
+
+
+def test_fifth_way_raises():
+    model = model_with(512, 512)
+    cache = Residency()
+    with pytest.raises(EvictionError):
+        # line coordinates that are multiples of 32 share tag bank 0 and set 0
+        for index in range(8):
+            cache.access(trace_at(model, 128.0 * (index % 4) + 0.5, 128.0 * (index // 4) + 0.5, 512, 512, step=0.0))
+
+
+def test_mirror_seams_never_collide():
+    for size in (3, 5, 9, 12, 13):
+        model = model_with(size, size, wrap=WRAP_MIRROR, filter_mode=FILTER_TRILINEAR, levels=2)
+        for x, y in ((0.2, 0.2), (size - 0.2, size - 0.2), (0.2, size - 0.2)):
+            for footprint in footprints(trace_at(model, x, y, size, size)):
+                assert not footprint.corner_placed
