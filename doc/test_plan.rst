@@ -14,7 +14,7 @@ Built features
    * - Filtering and numerics
      - ``test_constant.test_constant_colour_every_mode``, ``test_textures`` (checkerboard, curved lines, bricks, text, odd sizes, magnification, mirror corner, seams, LOD controls, array layers, special coordinates, formats), ``test_edges`` (LOD edge values, large textures, address wrap)
    * - Texel cache
-     - ``test_cache`` (cold footprints across tile corners, hit under miss, four ways of a set, slot table and pending queue full, descriptor miss then back-to-back requests, output backpressure, AXI backpressure and interleave), ``dv/units/tag``
+     - ``test_cache`` (cold footprints across tile corners, hit under miss, four ways of a set, slot table and pending queue full, descriptor miss then back-to-back requests, output backpressure, AXI backpressure and interleave, RGBA8 and RGBA16F descriptors aliasing one buffer, random traffic over odd and non-tile-multiple sizes with repeat and mirror wrapping), ``test_placement`` (a fill error on one copy of a line after an interior warm-up, checked per quad against the placement model, and the lines fetched by seam quads of every size pair compared with the placement model), ``dv/units/tag``, and the placement model's own tests in ``dv/model/tests``
    * - Errors
      - ``test_errors`` (descriptor checks, descriptor read errors, fill errors on either beat)
    * - Ordering
@@ -22,7 +22,7 @@ Built features
    * - Registers and reset
      - ``test_registers``, ``test_reset`` (every port offered an access in every cycle from reset release, reset in mid-traffic)
    * - Performance
-     - ``test_perf`` (hit latency, hit throughput, seam pass cost, streaming trilinear in block and scanline order)
+     - ``test_perf`` (hit latency and throughput in the interior and at repeat seams of sizes 3, 5, 9, 12 and 13 in RGBA8 and RGBA16F, 16-probe footprints on the u seam, streaming trilinear in 8x8-quad tiles and in scanline order 512 and 2048 texels wide)
 
 Features not built yet
 ----------------------

@@ -4,6 +4,10 @@ from cases import textures
 from cpt_tb import CptTb, signal_int
 from model import INVALIDATE_SAMPLERS, INVALIDATE_TEXELS, INVALIDATE_TEXTURES, REG_STATUS
 from axi_memory import SAMPLER_ID, TEXTURE_ID
+from model.cache import footprints
+from model.descriptors import FILTER_BILINEAR, FILTER_POINT, FILTER_TRILINEAR
+from model.formats import FORMAT_RGBA16F, FORMAT_RGBA8_UNORM
+from model.texel import WRAP_MIRROR, WRAP_REPEAT
 from quads import point_quad, quad, random_quad
 
 
@@ -129,12 +133,12 @@ async def test_slot_table_and_pending_queue_full(dut):
     assert busy == 1 and ready_low > 0
     assert slots == accepted == 192, f"slot table stalled at {accepted} quads (STATUS {slots}), expected 192"
 
-    # two-pass quads on the repeat seam of a 12-texel texture: more passes than pending queue entries
+    # corner-placed quads on the repeat seam of a 12-texel texture, more of them than pending queue entries
     requests = [quad(tb.rng.uniform(-0.3, 0.3) / 12, tb.rng.uniform(1.5, 2.5) / 12, (0.2 / 12, 0.0), (0.0, 0.2 / 12), tex=1)
                 for _ in range(300)]
     slots, busy, accepted, fills, ready_low = await stalled_phase(tb, requests)
     tb.log.info("seam quads: STATUS %d slots, %d quads accepted, %d fills pending, req_ready low %d cycles", slots, accepted, fills, ready_low)
-    assert ready_low > 0 and accepted > 96, f"only {accepted} two-pass quads were accepted with memory stalled"
+    assert ready_low > 0 and accepted > 96, f"only {accepted} seam quads were accepted with memory stalled"
 
     # distinct lines over all tag banks: fill trackers run out
     requests = [quad(*centre(4 * (index % 16) + 1, 4 * (index // 16) + 129, width, height), (0.5 / width, 0.0), (0.0, 0.5 / height))
@@ -222,3 +226,91 @@ async def test_axi_backpressure_and_interleave(dut):
     for _ in range(200):
         tb.send(random_quad(tb.rng, width, height, smp=tb.rng.randrange(2), levels=7))
     await tb.finish()
+
+
+@cocotb.test(timeout_time=10, timeout_unit="ms")
+async def test_aliased_element_sizes(dut):
+    """An RGBA8 and an RGBA16F descriptor on one buffer, quads interleaved so that each size looks up lines the other is filling."""
+    tb = CptTb(dut, "aliased_element_sizes", latency=160)
+    await tb.start()
+    tb.axi.reorder = True
+    wide = tb.add_texture(0, 16, 16, textures.noise64("aliased_element_sizes"), fmt=FORMAT_RGBA16F, levels=1)
+    narrow = tb.add_texture(1, 32, 16, None, fmt=FORMAT_RGBA8_UNORM, levels=1, write=False, base=wide.base * 256)
+    tb.add_sampler(0, filter=FILTER_BILINEAR)
+    tb.add_sampler(1, filter=FILTER_POINT)
+    sizes = {0: (16, 16), 1: (32, 16)}
+    shared = 0
+    for round_index in range(4):
+        await tb.invalidate(INVALIDATE_TEXELS)
+        lines = {0: {}, 1: {}}
+        for index in range(48):
+            tex = index % 2
+            width, height = sizes[tex]
+            # the first quads of a round sit on line (0, 0) of both layouts
+            if index < 8:
+                x, y = tb.rng.uniform(0.6, 2.4), tb.rng.uniform(0.6, 1.4)
+            else:
+                x, y = tb.rng.uniform(0.6, width - 1.6), tb.rng.uniform(0.6, height - 1.6)
+            request = tb.send(quad(x / width, y / height, (0.5 / width, 0.0), (0.0, 0.5 / height), tex=tex, smp=round_index % 2))
+            twin = tb.model.clone()
+            twin.sample(request)
+            for footprint in footprints(twin.last_trace):
+                for copy in footprint.copies.values():
+                    lines[tex][(copy.tag_bank, copy.set, copy.line)] = copy.element_bytes
+        await tb.drain()
+        shared += len(set(lines[0]) & set(lines[1]))
+    tb.log.info("%d lines named with the same tag bank, set and address by both element sizes", shared)
+    await tb.finish()
+    assert shared > 0, "the two descriptors never met on one tag bank, set and line"
+
+
+ODD_SIZES = (3, 5, 6, 7, 9, 10, 12, 13)
+
+
+@cocotb.test(timeout_time=40, timeout_unit="ms")
+async def test_random_odd_sizes(dut):
+    """Random quads over odd and non-tile-multiple sizes with repeat and mirror wrapping, point to trilinear, under backpressure."""
+    tb = CptTb(dut, "random_odd_sizes", latency=120)
+    await tb.start()
+    tb.driver.gap_probability = 0.2
+    tb.monitor.ready_probability = 0.6
+    tb.axi.interleave = True
+    tb.axi.jitter = 60
+    shapes = []
+    for index in range(12):
+        width, height = tb.rng.choice(ODD_SIZES), tb.rng.choice(ODD_SIZES)
+        fmt = FORMAT_RGBA16F if index % 3 == 2 else FORMAT_RGBA8_UNORM
+        codes = textures.noise64(f"random_odd_{index}") if fmt == FORMAT_RGBA16F else textures.noise(f"random_odd_{index}")
+        tb.add_texture(index, width, height, codes, fmt=fmt)
+        shapes.append((index, width, height))
+    samplers = []
+    for filter_mode in (FILTER_POINT, FILTER_BILINEAR, FILTER_TRILINEAR):
+        for wrap_u, wrap_v in ((WRAP_REPEAT, WRAP_REPEAT), (WRAP_MIRROR, WRAP_MIRROR), (WRAP_REPEAT, WRAP_MIRROR), (WRAP_MIRROR, WRAP_REPEAT)):
+            tb.add_sampler(len(samplers), filter=filter_mode, wrap_u=wrap_u, wrap_v=wrap_v)
+            samplers.append(len(samplers))
+    corner_placed = 0
+    for round_index in range(4):
+        for _ in range(150):
+            tex, width, height = tb.rng.choice(shapes)
+            smp = tb.rng.choice(samplers)
+            levels = max(width, height).bit_length()
+            if tb.rng.random() < 0.5:
+                request = random_quad(tb.rng, width, height, tex=tex, smp=smp, scale_log2=(-3.0, 2.0), levels=levels)
+            else:
+                # lane 0 within half a texel of a seam on one or both axes
+                seam = tb.rng.choice(["u", "v", "both"])
+                u = tb.rng.choice([0.0, 1.0, -1.0]) + tb.rng.uniform(-0.6, 0.6) / width if seam != "v" else tb.rng.random()
+                v = tb.rng.choice([0.0, 1.0, -1.0]) + tb.rng.uniform(-0.6, 0.6) / height if seam != "u" else tb.rng.random()
+                step = tb.rng.choice([0.25, 0.5, 1.0, 1.6])
+                request = quad(u, v, (step / width, 0.0), (0.0, step / height), tex=tex, smp=smp,
+                               lod=tb.rng.uniform(-0.5, 2.0), lod_explicit=tb.rng.random() < 0.5)
+            tb.send(request)
+            twin = tb.model.clone()
+            twin.sample(request)
+            corner_placed += any(footprint.corner_placed for footprint in footprints(twin.last_trace))
+        await tb.cycles(tb.rng.randrange(50, 400))
+        if round_index == 1:
+            await tb.invalidate(INVALIDATE_TEXELS)
+    await tb.finish()
+    tb.log.info("%d responses, %d quads with a corner-placed footprint", len(tb.scoreboard.completed), corner_placed)
+    assert corner_placed > 50, f"only {corner_placed} quads reached a corner-placed footprint"

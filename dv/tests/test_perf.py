@@ -1,30 +1,80 @@
+import time
+
 import cocotb
 
 from cases import textures
 from cpt_tb import CptTb, report_target
+from model import INVALIDATE_TEXELS, Request
+from model.cache import Residency
 from model.descriptors import FILTER_ANISOTROPIC, FILTER_BILINEAR, FILTER_POINT, FILTER_TRILINEAR
+from model.formats import FORMAT_NAMES, FORMAT_RGBA16F, FORMAT_RGBA8_UNORM
 from model.texel import WRAP_REPEAT
 from quads import quad
 
 HIT_LATENCY_LIMIT = 32
+
+# BC3 and BC5 join this line once their decode is built
+SEAM_FORMATS = (FORMAT_RGBA8_UNORM, FORMAT_RGBA16F)
+SEAM_SIZES = (3, 5, 9, 12, 13)
+PARAMETER_SET_UNIT = 2
 
 
 def centre(x, y, width, height):
     return (x + 0.5) / width, (y + 0.5) / height
 
 
-async def warm_then_measure(tb, requests, back_to_back):
+def probe_count(trace):
+    """Nmax of a quad in the model (one probe per lane until the anisotropic path is built)."""
+    return max([getattr(lane, "probes", 1) for lane in trace.lanes] or [1])
+
+
+def duplicate(request):
+    return Request(**{**request.__dict__})
+
+
+def texture_codes(fmt, seed):
+    return textures.noise64(seed) if fmt == FORMAT_RGBA16F else textures.noise(seed)
+
+
+def stream_rate(entries):
+    accept_span = entries[-1].accept_cycle - entries[0].accept_cycle
+    response_span = entries[-1].transfer_cycle - entries[0].transfer_cycle
+    return (len(entries) - 1) / max(accept_span, response_span, 1)
+
+
+async def warm_then_measure(tb, requests, repeats=4):
+    """Warm the cache with ``requests``, then measure each alone and all of them back to back.
+
+    The residency model checks that the warm-up evicts nothing and that every
+    measured quad hits per placement, and the test fails when the block
+    fetches a line during the measurement.
+    """
+    residency = Residency()
     for request in requests:
         tb.send(request)
     await tb.drain()
-    first = len(tb.scoreboard.completed)
+    for entry in tb.scoreboard.completed[-len(requests):]:
+        residency.access(entry.trace)
+    fills = len(tb.axi.fills())
+
+    singles = []
     for request in requests:
-        tb.send(request.__class__(**{**request.__dict__}))
-        if not back_to_back:
-            await tb.drain()
-            await tb.cycles(3)
+        tb.send(duplicate(request))
+        await tb.drain()
+        await tb.cycles(3)
+        entry = tb.scoreboard.completed[-1]
+        assert residency.access(entry.trace).all_hit, "a measured quad misses in the residency model"
+        singles.append(entry)
+
+    first = len(tb.scoreboard.completed)
+    for _ in range(repeats):
+        for request in requests:
+            tb.send(duplicate(request))
     await tb.drain()
-    return tb.scoreboard.completed[first:]
+    stream = tb.scoreboard.completed[first:]
+    refetched = len(tb.axi.fills()) - fills
+    assert refetched == 0, f"{refetched} lines were fetched while warmed quads were measured"
+    return singles, stream
 
 
 def hitting_quads(tb, width, height, samplers, count):
@@ -50,13 +100,12 @@ async def test_hit_latency(dut):
     tb = CptTb(dut, "hit_latency", latency=160)
     await tb.start()
     samplers = set_up_hits(tb)
-    done = await warm_then_measure(tb, hitting_quads(tb, 16, 16, samplers, 24), back_to_back=False)
-    passes = max(entry.trace.passes for entry in done)
+    done, _ = await warm_then_measure(tb, hitting_quads(tb, 16, 16, samplers, 24), repeats=1)
+    failures = [entry for entry in done if entry.first_valid_cycle - entry.accept_cycle > HIT_LATENCY_LIMIT + probe_count(entry.trace) - 1]
     latencies = [entry.first_valid_cycle - entry.accept_cycle for entry in done]
-    limit = HIT_LATENCY_LIMIT + passes - 1
-    report_target("hit_latency", cycles=max(latencies), min_cycles=min(latencies), limit=limit, passes=passes)
+    report_target("hit_latency", cycles=max(latencies), min_cycles=min(latencies), limit=HIT_LATENCY_LIMIT)
     await tb.finish()
-    assert max(latencies) <= limit, f"hit latency {max(latencies)} cycles, limit {limit}"
+    assert not failures, f"{len(failures)} hitting quads over the latency limit, worst {max(latencies)} cycles"
 
 
 @cocotb.test(timeout_time=5, timeout_unit="ms")
@@ -64,61 +113,155 @@ async def test_hit_throughput(dut):
     tb = CptTb(dut, "hit_throughput", latency=160)
     await tb.start()
     samplers = set_up_hits(tb)
-    done = await warm_then_measure(tb, hitting_quads(tb, 16, 16, samplers, 200), back_to_back=True)
-    passes = max(entry.trace.passes for entry in done)
-    accept_span = done[-1].accept_cycle - done[0].accept_cycle
-    response_span = done[-1].transfer_cycle - done[0].transfer_cycle
-    rate = (len(done) - 1) / max(accept_span, response_span)
-    limit = 1.0 / passes
-    report_target("hit_throughput", quads_per_cycle=f"{rate:.3f}", limit=f"{limit:.3f}", passes=passes)
+    _, stream = await warm_then_measure(tb, hitting_quads(tb, 16, 16, samplers, 50), repeats=4)
+    rate = stream_rate(stream)
+    report_target("hit_throughput", quads_per_cycle=f"{rate:.3f}", limit="1.000", quads=len(stream))
     await tb.finish()
-    assert rate >= limit, f"hitting stream ran at {rate:.3f} quads per cycle, limit {limit:.3f}"
+    assert rate >= 1.0, f"hitting stream ran at {rate:.3f} quads per cycle, limit 1.000"
 
 
-@cocotb.test(timeout_time=5, timeout_unit="ms")
-async def test_seam_pass_cost(dut):
-    """Repeat seams of a 12-texel texture split a probe cycle; each extra pass may add one cycle of latency and interval."""
-    tb = CptTb(dut, "seam_pass_cost", latency=160)
-    await tb.start()
-    width = height = 12
-    tb.add_texture(0, width, height, textures.noise("seam_pass_cost"), levels=1)
-    tb.add_sampler(0, filter=FILTER_BILINEAR, wrap_u=WRAP_REPEAT, wrap_v=WRAP_REPEAT)
+def seam_positions(tb, width, height):
+    """Top-left lane positions in texels on the u seam, the v seam and the corner of both, lanes a quarter texel apart."""
+    def on_seam():
+        return tb.rng.uniform(-0.45, 0.2)
+
+    def inside(size):
+        # one texel pair that stays clear of the seam for every lane
+        return tb.rng.uniform(0.5, max(0.5, size - 0.8))
+
+    return {
+        "u_seam": (on_seam(), inside(height)),
+        "v_seam": (inside(width), on_seam()),
+        "corner": (on_seam(), on_seam()),
+    }
+
+
+def seam_quads(tb, width, height, tex, samplers):
     requests = []
-    for index in range(40):
-        # top-left lane on the u seam, the quad a quarter texel wide
-        u = tb.rng.uniform(-0.4, 0.4) / width
-        v = (tb.rng.uniform(1, height - 2) if index % 2 else tb.rng.uniform(-0.4, 0.4)) / height
-        requests.append(quad(u, v, (0.25 / width, 0.0), (0.0, 0.25 / height)))
-    single = await warm_then_measure(tb, requests, back_to_back=False)
-    by_passes = {}
-    for entry in single:
-        by_passes.setdefault(entry.trace.passes, []).append(entry.first_valid_cycle - entry.accept_cycle)
+    for smp, lod in samplers:
+        for kind, (x, y) in seam_positions(tb, width, height).items():
+            request = quad(x / width, y / height, (0.25 / width, 0.0), (0.0, 0.25 / height), tex=tex, smp=smp,
+                           lod=lod, lod_explicit=True)
+            requests.append((kind, request))
+    return requests
+
+
+async def seam_grid(tb, samplers, levels, limit_of, name):
+    """Every size pair and format of the seam grid: warm with the measured quads, then time them."""
+    rows = []
+    tex = 0
+    for fmt in SEAM_FORMATS:
+        for width in SEAM_SIZES:
+            for height in SEAM_SIZES:
+                tb.add_texture(tex, width, height, texture_codes(fmt, f"{name}_{width}x{height}_{fmt}"), fmt=fmt, levels=levels)
+                labelled = seam_quads(tb, width, height, tex, samplers)
+                await tb.invalidate(INVALIDATE_TEXELS)
+                singles, stream = await warm_then_measure(tb, [request for _, request in labelled])
+                for (kind, _), entry in zip(labelled, singles):
+                    rows.append((fmt, width, height, kind, entry.first_valid_cycle - entry.accept_cycle, limit_of(entry.trace)))
+                nmax = max(probe_count(entry.trace) for entry in stream)
+                rows.append((fmt, width, height, "stream", stream_rate(stream), 1.0 / nmax))
+                tex += 1
+    return rows
+
+
+def report_grid(name, rows):
     failures = []
-    for passes, latencies in sorted(by_passes.items()):
-        limit = HIT_LATENCY_LIMIT + passes - 1
-        report_target("seam_latency", cycles=max(latencies), limit=limit, passes=passes, quads=len(latencies))
-        if max(latencies) > limit:
-            failures.append(f"{passes}-pass seam quads took {max(latencies)} cycles, limit {limit}")
-    for passes in sorted(by_passes):
-        group = [request for request, entry in zip(requests, single) if entry.trace.passes == passes]
-        stream = await warm_then_measure(tb, group * 4, back_to_back=True)
-        span = max(stream[-1].accept_cycle - stream[0].accept_cycle, stream[-1].transfer_cycle - stream[0].transfer_cycle)
-        rate = (len(stream) - 1) / span
-        report_target("seam_throughput", quads_per_cycle=f"{rate:.3f}", limit=f"{1.0 / passes:.3f}", passes=passes, quads=len(stream))
-        if rate < 1.0 / passes:
-            failures.append(f"{passes}-pass seam quads ran at {rate:.3f} quads per cycle")
+    for fmt in SEAM_FORMATS:
+        label = FORMAT_NAMES[fmt]
+        latency = [row for row in rows if row[0] == fmt and row[3] != "stream"]
+        rate = [row for row in rows if row[0] == fmt and row[3] == "stream"]
+        worst = max(latency, key=lambda row: row[4] - row[5])
+        slowest = min(rate, key=lambda row: row[4] - row[5])
+        report_target(f"{name}_latency", format=label, cycles=max(row[4] for row in latency), limit=worst[5],
+                      worst=f"{worst[1]}x{worst[2]}_{worst[3]}", quads=len(latency))
+        report_target(f"{name}_throughput", format=label, quads_per_cycle=f"{min(row[4] for row in rate):.3f}",
+                      limit=f"{slowest[5]:.3f}", worst=f"{slowest[1]}x{slowest[2]}", streams=len(rate))
+        for fmt_, width, height, kind, figure, limit in latency:
+            if figure > limit:
+                failures.append(f"{label} {width}x{height} {kind}: {figure} cycles, limit {limit}")
+        for fmt_, width, height, kind, figure, limit in rate:
+            if figure < limit - 1e-9:
+                failures.append(f"{label} {width}x{height}: {figure:.3f} quads per cycle, limit {limit:.3f}")
+    return failures
+
+
+@cocotb.test(timeout_time=200, timeout_unit="ms")
+async def test_seam_hits(dut):
+    """Repeat seams of odd and non-tile-multiple sizes, bilinear and trilinear, one probe: every hitting quad in 32 cycles, one per cycle."""
+    tb = CptTb(dut, "seam_hits", latency=160)
+    await tb.start()
+    tb.add_sampler(0, filter=FILTER_BILINEAR, wrap_u=WRAP_REPEAT, wrap_v=WRAP_REPEAT)
+    tb.add_sampler(1, filter=FILTER_TRILINEAR, wrap_u=WRAP_REPEAT, wrap_v=WRAP_REPEAT)
+    started = time.monotonic()
+    rows = await seam_grid(tb, ((0, 0.0), (1, 0.5)), 2, lambda trace: HIT_LATENCY_LIMIT + probe_count(trace) - 1, "seam")
+    failures = report_grid("seam", rows)
+    tb.log.info("seam grid of %d rows in %.0f s", len(rows), time.monotonic() - started)
     await tb.finish()
-    assert max(by_passes) > 1, "no seam quad needed a second pass"
-    assert not failures, "; ".join(failures)
+    assert not failures, f"{len(failures)} seam figures over their limits, first: {failures[0]}"
 
 
-async def streaming(tb, name, pixels):
-    """Stream 1:1 trilinear quads at the given top-left pixels and report the steady rate."""
-    width = height = 256
-    tb.add_texture(0, width, height, textures.noise(name), levels=3)
+def sixteen_probe_sampler(tb, index):
+    tb.add_sampler(index, filter=FILTER_ANISOTROPIC, max_probes=16, parameter_set=PARAMETER_SET_UNIT,
+                   wrap_u=WRAP_REPEAT, wrap_v=WRAP_REPEAT)
+
+
+def vertical_footprint(x, y, width, height, tex, smp, texels=16.0):
+    """A quad at texel (x, y) whose footprint is one texel wide and ``texels`` tall."""
+    u, v = x / width, y / height
+    return Request.from_floats([u] * 4, [v] * 4, dudx=1.0 / width, dvdx=0.0, dudy=0.0, dvdy=texels / height, tex=tex, smp=smp)
+
+
+@cocotb.test(timeout_time=50, timeout_unit="ms")
+async def test_seam_sixteen_probes(dut):
+    """16-probe vertical footprints on the u seam, including the 12-wide repeat case that must return in 47 cycles."""
+    tb = CptTb(dut, "seam_sixteen_probes", latency=160)
+    await tb.start()
+    sixteen_probe_sampler(tb, 0)
+    failures = []
+    latencies = {}
+    rates = {}
+    tex = 0
+    for fmt in SEAM_FORMATS:
+        for width in SEAM_SIZES:
+            height = 64
+            tb.add_texture(tex, width, height, texture_codes(fmt, f"sixteen_probes_{width}_{fmt}"), fmt=fmt, levels=1)
+            requests = [vertical_footprint(tb.rng.uniform(-0.45, 0.2), tb.rng.uniform(0, height), width, height, tex, 0) for _ in range(3)]
+            await tb.invalidate(INVALIDATE_TEXELS)
+            singles, stream = await warm_then_measure(tb, requests, repeats=2)
+            for entry in singles:
+                nmax = probe_count(entry.trace)
+                if nmax != 16:
+                    failures.append(f"{FORMAT_NAMES[fmt]} width {width}: the model gives {nmax} probes, the case needs 16")
+                cycles = entry.first_valid_cycle - entry.accept_cycle
+                latencies.setdefault(fmt, []).append((cycles, width))
+                if cycles > HIT_LATENCY_LIMIT + nmax - 1:
+                    failures.append(f"{FORMAT_NAMES[fmt]} width {width}: {cycles} cycles, limit {HIT_LATENCY_LIMIT + nmax - 1}")
+            rate = stream_rate(stream)
+            nmax = max(probe_count(entry.trace) for entry in stream)
+            rates.setdefault(fmt, []).append((rate, width))
+            if rate < 1.0 / nmax - 1e-9:
+                failures.append(f"{FORMAT_NAMES[fmt]} width {width}: {rate:.4f} quads per cycle, limit {1.0 / nmax:.4f}")
+            tex += 1
+    for fmt in SEAM_FORMATS:
+        named = max(cycles for cycles, width in latencies[fmt] if width == 12)
+        report_target("seam_sixteen_probes_latency", format=FORMAT_NAMES[fmt], cycles=max(c for c, _ in latencies[fmt]),
+                      width12_cycles=named, limit=HIT_LATENCY_LIMIT + 15)
+        report_target("seam_sixteen_probes_throughput", format=FORMAT_NAMES[fmt], quads_per_cycle=f"{min(r for r, _ in rates[fmt]):.4f}",
+                      limit=f"{1 / 16:.4f}")
+    await tb.finish()
+    assert not failures, f"{len(failures)} sixteen-probe seam figures missed, first: {failures[0]}"
+
+
+async def streaming(tb, name, pixels, width, height, levels=3, limit="0.900"):
+    """Stream 1:1 trilinear RGBA8 quads at the given top-left pixels against the 160-cycle memory."""
+    started = time.monotonic()
+    tb.add_texture(0, width, height, textures.noise(name), levels=levels)
     tb.add_sampler(0, filter=FILTER_TRILINEAR, wrap_u=WRAP_REPEAT, wrap_v=WRAP_REPEAT)
+    # warm the descriptors on a far corner, then start cold on the texels
     tb.send(quad(0.999, 0.999, (1.0 / width, 0.0), (0.0, 1.0 / height), lod=0.5))
     await tb.drain()
+    await tb.invalidate(INVALIDATE_TEXELS)
     first = len(tb.scoreboard.completed)
     fills_before = len(tb.axi.fills())
     for px, py in pixels:
@@ -128,37 +271,59 @@ async def streaming(tb, name, pixels):
     await tb.drain()
     done = tb.scoreboard.completed[first:]
     fills = len(tb.axi.fills()) - fills_before
-    passes = max(entry.trace.passes for entry in done)
     start = len(done) // 4
     steady = (len(done) - 1 - start) / (done[-1].transfer_cycle - done[start].transfer_cycle)
     overall = len(done) / (done[-1].transfer_cycle - done[0].accept_cycle)
-    report_target(name, quads_per_cycle=f"{steady:.3f}", overall=f"{overall:.3f}", limit="0.900", passes=passes,
-                  quads=len(done), bytes_per_quad=f"{64 * fills / len(done):.1f}")
+    cold = done[0].first_valid_cycle - done[0].accept_cycle
+    report_target(name, quads_per_cycle=f"{steady:.3f}", overall=f"{overall:.3f}", first_response_cycles=cold, limit=limit,
+                  quads=len(done), bytes_per_quad=f"{64 * fills / len(done):.1f}", wall_seconds=f"{time.monotonic() - started:.0f}")
     await tb.finish()
     return steady
 
 
+def tiled_walk(width, quad_rows, tile=8):
+    """Quads in 8x8-quad tiles, tiles in row order, quads in row order within a tile."""
+    pixels = []
+    tiles_across = width // (2 * tile)
+    for tile_row in range(quad_rows // tile):
+        for tile_column in range(tiles_across):
+            for index in range(tile * tile):
+                qx = tile_column * tile + index % tile
+                qy = tile_row * tile + index // tile
+                pixels.append((2 * qx, 2 * qy))
+    return pixels
+
+
+def scanline_walk(width, quad_rows):
+    return [(2 * (index % (width // 2)), 2 * (index // (width // 2))) for index in range(quad_rows * width // 2)]
+
+
 @cocotb.test(timeout_time=60, timeout_unit="ms")
 async def test_streaming_trilinear_throughput(dut):
-    """1:1 trilinear RGBA8 in 8x8-pixel blocks over fresh texels (about 20 new bytes per quad) against a 160-cycle memory."""
+    """1:1 trilinear RGBA8 in 8x8-quad tiles against a 160-cycle memory."""
     tb = CptTb(dut, "streaming_trilinear", latency=160)
     await tb.start()
-    pixels = []
-    # 8x8-pixel blocks in row order, the 16 quads of a block in 2x2 tile order
-    for block in range(128):
-        block_x, block_y = (block % 32) * 8, (block // 32) * 8
-        for index in range(16):
-            tile = index // 4
-            pixels.append((block_x + (tile % 2) * 4 + (index % 2) * 2, block_y + (tile // 2) * 4 + ((index // 2) % 2) * 2))
-    steady = await streaming(tb, "streaming_trilinear", pixels)
-    assert steady >= 0.9, f"streaming ran at {steady:.3f} quads per cycle, target 0.9"
+    steady = await streaming(tb, "streaming_trilinear", tiled_walk(256, 16), 256, 256)
+    assert steady >= 0.9, f"tiled streaming ran at {steady:.3f} quads per cycle, target 0.9"
 
 
 @cocotb.test(timeout_time=60, timeout_unit="ms")
 async def test_streaming_trilinear_scanline_throughput(dut):
-    """The same 1:1 trilinear stream with quads in scanline order, so each row of quads stays in one row of tiles."""
+    """The same stream in scanline order over a 512-texel-wide level 0."""
     tb = CptTb(dut, "streaming_trilinear_scanline", latency=160)
     await tb.start()
-    pixels = [(2 * (index % 128), 2 * (index // 128)) for index in range(2048)]
-    steady = await streaming(tb, "streaming_trilinear_scanline", pixels)
+    steady = await streaming(tb, "streaming_trilinear_scanline", scanline_walk(512, 8), 512, 64)
     assert steady >= 0.9, f"scanline streaming ran at {steady:.3f} quads per cycle, target 0.9"
+
+
+@cocotb.test(timeout_time=100, timeout_unit="ms")
+async def test_streaming_trilinear_scanline_wide(dut):
+    """Scanline order over a 2048-texel-wide level 0, reported without a target.
+
+    A level's group holds 256 lines, fewer than the 512 level-0 lines of one
+    line row, so lines are fetched again for the second quad row of each line
+    row and the AXI port sets the rate. Responses are still checked bit for bit.
+    """
+    tb = CptTb(dut, "streaming_trilinear_scanline_wide", latency=160)
+    await tb.start()
+    await streaming(tb, "streaming_trilinear_scanline_wide", scanline_walk(2048, 4), 2048, 16, limit="none")

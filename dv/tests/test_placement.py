@@ -1,0 +1,156 @@
+from collections import Counter
+
+import cocotb
+
+from cases import textures
+from cpt_tb import CptTb
+from model import ERROR_FILL, INVALIDATE_TEXELS, REG_ERROR
+from model.cache import Residency, footprints
+from model.descriptors import FILTER_BILINEAR, FILTER_TRILINEAR
+from model.formats import FORMAT_RGBA16F, FORMAT_RGBA8_UNORM
+from model.memory import LINE_BYTES
+from model.texel import WRAP_MIRROR, WRAP_REPEAT
+from quads import quad
+
+SEAM_SIZES = (3, 5, 9, 12, 13)
+
+
+def at_texel(x, y, width, height, step=0.25, **fields):
+    """Quad whose top-left lane sits at texel position (x, y), lanes ``step`` texels apart."""
+    return quad(x / width, y / height, (step / width, 0.0), (0.0, step / height), **fields)
+
+
+def sample_now(tb, request):
+    """Model trace of a request without touching the scoreboard's model state."""
+    twin = tb.model.clone()
+    twin.sample(request)
+    return twin.last_trace
+
+
+def line_of(tb, texture, x, y):
+    return texture.texel_address(0, 0, x, y) // LINE_BYTES
+
+
+@cocotb.test(timeout_time=5, timeout_unit="ms")
+async def test_fill_error_on_one_copy(dut):
+    """An interior warm-up leaves every line of a 9x8 texture in its natural tag bank. The seam's refetch of
+    line (2, 0) into tag bank 2 fails, so only quads that read that copy see the error."""
+    tb = CptTb(dut, "fill_error_on_one_copy", latency=160)
+    await tb.start()
+    width, height = 9, 8
+    texture = tb.add_texture(0, width, height, textures.noise("fill_error_on_one_copy"), levels=1)
+    tb.add_sampler(0, filter=FILTER_BILINEAR, wrap_u=WRAP_REPEAT, wrap_v=WRAP_REPEAT)
+    await tb.invalidate(INVALIDATE_TEXELS)
+    residency = Residency()
+
+    # interior warm-up, every line once in its natural tag bank
+    fills_before = len(tb.axi.fills())
+    for y in (1.6, 5.6):
+        for x in (1.6, 5.6, 7.6):
+            request = tb.send(at_texel(x, y, width, height))
+            residency.access(sample_now(tb, request))
+    await tb.drain()
+    assert len(residency.copies) == 6
+    warm_fills = [entry[2] // LINE_BYTES for entry in tb.axi.fills()[fills_before:]]
+    assert Counter(warm_fills) == Counter(copy.line for copy in residency.fill_log), f"warm-up fetched {warm_fills}"
+
+    # the next fill of line (2, 0) fails; its natural copy in tag bank 0 is already resident
+    failing = line_of(tb, texture, 8, 0)
+    tb.axi.inject(failing * LINE_BYTES, beat=1)
+    residency.fail_next_fill(failing)
+    cases = [
+        ("u seam in line row 0", (8.7, 1.6), True),
+        ("v seam inside", (4.6, 7.7), False),
+        ("u seam in line row 1", (8.7, 5.6), False),
+        ("u seam in line row 0 again", (8.6, 2.6), True),
+        ("corner of both seams", (8.7, 7.7), True),
+        ("u seam across line rows", (8.7, 3.6), False),
+        ("interior beside the seam", (7.6, 1.6), False),
+    ]
+    logged = len(residency.fill_log)
+    fills_before = len(tb.axi.fills())
+    for name, (x, y), expected_error in cases:
+        request = at_texel(x, y, width, height)
+        predicted = residency.access(sample_now(tb, request)).error
+        assert predicted == expected_error, f"{name}: the placement model predicts error={predicted}"
+        tb.send(request, expect="error" if predicted else None)
+    await tb.drain()
+    seen = [entry[2] // LINE_BYTES for entry in tb.axi.fills()[fills_before:]]
+    expected = [copy.line for copy in residency.fill_log[logged:]]
+    assert Counter(seen) == Counter(expected), f"seam quads fetched lines {seen}, placement model {expected}"
+    error_bits = await tb.apb_read(REG_ERROR)
+    assert error_bits & ERROR_FILL, "ERROR does not show the texel fill error"
+    await tb.apb_write(REG_ERROR, ERROR_FILL)
+
+    # the failed copy is refetched once and every quad returns data
+    residency.settle()
+    logged = len(residency.fill_log)
+    fills_before = len(tb.axi.fills())
+    for name, (x, y), _ in cases:
+        request = at_texel(x, y, width, height)
+        assert not residency.access(sample_now(tb, request)).error
+        tb.send(request)
+    await tb.drain()
+    seen = [entry[2] // LINE_BYTES for entry in tb.axi.fills()[fills_before:]]
+    expected = [copy.line for copy in residency.fill_log[logged:]]
+    assert expected == [failing]
+    assert Counter(seen) == Counter(expected), f"after the failed fill the block fetched {seen}, expected {expected}"
+    await tb.finish()
+
+
+def full_footprints(trace):
+    """True when every bilinear footprint of the quad reads four texels, so placement does not depend on zero weights."""
+    return all(len(f.copies) == 4 for f in footprints(trace))
+
+
+@cocotb.test(timeout_time=50, timeout_unit="ms")
+async def test_fills_per_placement(dut):
+    """Interior warm-up then seam quads on every size pair, format, filter and wrap: the block fetches exactly the
+    copies that the placement model names, each once, with quads back to back."""
+    tb = CptTb(dut, "fills_per_placement", latency=100)
+    await tb.start()
+    tb.axi.reorder = True
+    samplers = []
+    for filter_mode, lod in ((FILTER_BILINEAR, 0.0), (FILTER_TRILINEAR, 0.5)):
+        for wrap_u, wrap_v in ((WRAP_REPEAT, WRAP_REPEAT), (WRAP_MIRROR, WRAP_REPEAT), (WRAP_REPEAT, WRAP_MIRROR)):
+            tb.add_sampler(len(samplers), filter=filter_mode, wrap_u=wrap_u, wrap_v=wrap_v)
+            samplers.append((len(samplers), lod))
+    corner_placed = 0
+    mismatches = []
+    tex = 0
+    for fmt in (FORMAT_RGBA8_UNORM, FORMAT_RGBA16F):
+        for width in SEAM_SIZES:
+            for height in SEAM_SIZES:
+                codes = textures.noise64 if fmt == FORMAT_RGBA16F else textures.noise
+                tb.add_texture(tex, width, height, codes(f"fills_per_placement_{width}x{height}_{fmt}"), fmt=fmt, levels=2)
+                await tb.invalidate(INVALIDATE_TEXELS)
+                residency = Residency()
+                fills_before = len(tb.axi.fills())
+                requests = []
+                while len(requests) < 10:
+                    smp, lod = tb.rng.choice(samplers)
+                    # interior first, then the seams
+                    near_seam = len(requests) >= 4
+                    x = tb.rng.uniform(-0.45, 0.2) if near_seam and tb.rng.random() < 0.7 else tb.rng.uniform(0.5, max(0.5, width - 0.8))
+                    y = tb.rng.uniform(-0.45, 0.2) if near_seam and tb.rng.random() < 0.7 else tb.rng.uniform(0.5, max(0.5, height - 0.8))
+                    request = at_texel(x, y, width, height, tex=tex, smp=smp, lod=lod, lod_explicit=True)
+                    trace = sample_now(tb, request)
+                    if not full_footprints(trace):
+                        continue
+                    corner_placed += sum(1 for f in footprints(trace) if f.corner_placed)
+                    residency.access(trace)
+                    requests.append(request)
+                for request in requests:
+                    tb.send(request)
+                await tb.drain()
+                seen = Counter(entry[2] // LINE_BYTES for entry in tb.axi.fills()[fills_before:])
+                expected = Counter(copy.line for copy in residency.fill_log)
+                if seen != expected:
+                    mismatches.append(f"format {fmt} {width}x{height}: fetched {dict(seen)}, placement model {dict(expected)}")
+                tex += 1
+    tb.log.info("%d corner-placed footprints, %d size pairs with other fetches than the model", corner_placed, len(mismatches))
+    for text in mismatches[:10]:
+        tb.log.error(text)
+    await tb.finish()
+    assert corner_placed > 0, "no footprint was corner-placed"
+    assert not mismatches, f"{len(mismatches)} size pairs fetched other lines than the placement model, first: {mismatches[0]}"

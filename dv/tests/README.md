@@ -19,11 +19,14 @@ Tests listed in `xfail.txt` (one `module.test` a line) are expected failures: th
 
 ## Targets
 
-Performance tests print lines such as `TARGET hit_latency cycles=32 min_cycles=32 limit=32 passes=1`, collected again at the end of the run. Each fails when its figure misses the limit of the specification.
+Performance tests print lines such as `TARGET hit_latency cycles=32 min_cycles=32 limit=32`, collected again at the end of the run. Each fails when its figure misses the limit of the specification: 32 + (Nmax - 1) cycles from the request transfer to the first cycle with `resp_valid` for a quad that hits, one quad per Nmax cycles for hitting quads back to back, and 0.9 quads per cycle for the streaming workload. Hit tests warm the cache with the measured quads themselves, because a hit is defined per placement. The residency model (`model/cache.py`) checks that the warm-up evicts nothing, and a test fails when the block fetches a line during its measurement.
 
 | Test | Figure |
 | --- | --- |
-| `test_hit_latency` | cycles from the request transfer to the first cycle with `resp_valid`, all hits |
-| `test_hit_throughput` | quads per cycle of a back-to-back hitting stream |
-| `test_seam_pass_cost` | latency and rate of quads split into 2 and 4 passes at repeat seams of a 12-texel texture |
-| `test_streaming_trilinear_throughput` | quads per cycle of 1:1 trilinear RGBA8 over fresh texels against a 160-cycle memory, with the fetched bytes per quad |
+| `test_hit_latency` | latency of interior quads in every filter mode |
+| `test_hit_throughput` | quads per cycle of a back-to-back interior stream |
+| `test_seam_hits` | worst latency and lowest rate per format of quads on the u seam, the v seam and the corner of both, repeat wrapping, widths and heights 3, 5, 9, 12 and 13, bilinear and trilinear, RGBA8 and RGBA16F |
+| `test_seam_sixteen_probes` | the same for vertical 16-probe footprints on the u seam (limit 47 cycles and one quad per 16 cycles), including the 12-wide case |
+| `test_streaming_trilinear_throughput` | steady quads per cycle of 1:1 trilinear RGBA8 in 8x8-quad tiles against the 160-cycle memory, the rate including the cold start, the cycles to the first response and the bytes fetched per quad |
+| `test_streaming_trilinear_scanline_throughput` | the same in scanline order over a level 0 512 texels wide |
+| `test_streaming_trilinear_scanline_wide` | the same 2048 texels wide, reported without a target: a level's group holds 256 lines, fewer than one line row of that level 0, so lines are fetched again and the AXI port sets the rate |
