@@ -25,6 +25,7 @@ class Copy:
 @dataclass
 class Footprint:
     lane: int
+    probe: int
     level: int
     corner_placed: bool
     copies: dict
@@ -69,24 +70,25 @@ def collides(texture, corners):
 
 
 def footprints(trace):
-    """Placement of every lane and level footprint of a quad trace, in lane and level order."""
+    """Placement of every footprint of a quad trace, in lane, probe and level order."""
     texture = trace.texture
     result = []
     if trace.error and not trace.lanes:
         return result
     esize = element_size(texture.fmt)
     for lane, info in enumerate(trace.lanes):
-        by_level = {}
+        by_probe_level = {}
         for read in info.texels:
-            by_level.setdefault(read.level, {})[read.k & 3] = (read.x, read.y, read.address)
-        for level, corners in sorted(by_level.items()):
+            key = (getattr(read, "probe", 0), read.level)
+            by_probe_level.setdefault(key, {})[read.k & 3] = (read.x, read.y, read.address)
+        for (probe, level), corners in sorted(by_probe_level.items()):
             corner_placed = collides(texture, corners)
             copies = {}
             for corner, (x, y, address) in corners.items():
                 lx, ly = texture.line_coordinates(x, y)
                 bank = corner if corner_placed else natural_tag_bank(lx, ly)
                 copies[corner] = Copy(level & 1, bank, set_index(lx, ly, level, info.layer), address // LINE_BYTES, esize)
-            result.append(Footprint(lane, level, corner_placed, copies))
+            result.append(Footprint(lane, probe, level, corner_placed, copies))
     return result
 
 
