@@ -8,7 +8,7 @@ from model import ERROR_FILL, INVALIDATE_TEXELS, REG_ERROR
 from model.cache import Residency, footprints
 from model.descriptors import FILTER_BILINEAR, FILTER_TRILINEAR
 from model.formats import FORMAT_RGBA16F, FORMAT_RGBA8_UNORM
-from model.memory import LINE_BYTES
+from model.memory import LINE_BYTES, RESP_DECERR
 from model.texel import WRAP_MIRROR, WRAP_REPEAT
 from quads import quad
 
@@ -34,7 +34,8 @@ def line_of(tb, texture, x, y):
 @cocotb.test(timeout_time=5, timeout_unit="ms")
 async def test_fill_error_on_one_copy(dut):
     """An interior warm-up leaves every line of a 9x8 texture in its natural tag bank. The seam's refetch of
-    line (2, 0) into tag bank 2 fails, so only quads that read that copy see the error."""
+    line (2, 0) into tag bank 2 fails, so only quads that read that copy see the error. Then the natural copy
+    of line (0, 0) fails while its seam copies are held."""
     tb = CptTb(dut, "fill_error_on_one_copy", latency=160)
     await tb.start()
     width, height = 9, 8
@@ -95,6 +96,24 @@ async def test_fill_error_on_one_copy(dut):
     expected = [copy.line for copy in residency.fill_log[logged:]]
     assert expected == [failing]
     assert Counter(seen) == Counter(expected), f"after the failed fill the block fetched {seen}, expected {expected}"
+
+    # the other way round: seam copies of line (0, 0) first, then its natural copy fails
+    await tb.invalidate(INVALIDATE_TEXELS)
+    residency = Residency()
+    seam = at_texel(8.7, 1.6, width, height)
+    residency.access(sample_now(tb, seam))
+    tb.send(seam)
+    await tb.drain()
+    failing = line_of(tb, texture, 0, 0)
+    tb.axi.inject(failing * LINE_BYTES, beat=0, response=RESP_DECERR)
+    residency.fail_next_fill(failing)
+    for name, (x, y), expected_error in (("interior on line (0, 0)", (1.6, 1.6), True), ("u seam in line row 0", (8.6, 2.6), False),
+                                         ("interior on line (0, 0) again", (2.6, 0.6), True)):
+        request = at_texel(x, y, width, height)
+        predicted = residency.access(sample_now(tb, request)).error
+        assert predicted == expected_error, f"{name}: the placement model predicts error={predicted}"
+        tb.send(request, expect="error" if predicted else None)
+    await tb.drain()
     await tb.finish()
 
 
