@@ -135,6 +135,7 @@ async def test_fills_per_placement(dut):
             tb.add_sampler(len(samplers), filter=filter_mode, wrap_u=wrap_u, wrap_v=wrap_v)
             samplers.append((len(samplers), lod))
     corner_placed = 0
+    partial = 0
     mismatches = []
     tex = 0
     for fmt in (FORMAT_RGBA8_UNORM, FORMAT_RGBA16F):
@@ -159,6 +160,13 @@ async def test_fills_per_placement(dut):
                     corner_placed += sum(1 for f in footprints(trace) if f.corner_placed)
                     residency.access(trace)
                     requests.append(request)
+                # texel centres on the seam column or row, so the texels across the seam have zero weight and are not read
+                for x, y in ((width - 0.5 + 0.5 / 256, tb.rng.uniform(0.5, height)), (tb.rng.uniform(0.5, width), height - 0.5 + 0.5 / 256)):
+                    request = at_texel(x, y, width, height, step=1.0, tex=tex, smp=0, lod=0.0, lod_explicit=True)
+                    trace = sample_now(tb, request)
+                    partial += sum(1 for f in footprints(trace) if len(f.copies) < 4)
+                    residency.access(trace)
+                    requests.append(request)
                 for request in requests:
                     tb.send(request)
                 await tb.drain()
@@ -167,9 +175,11 @@ async def test_fills_per_placement(dut):
                 if seen != expected:
                     mismatches.append(f"format {fmt} {width}x{height}: fetched {dict(seen)}, placement model {dict(expected)}")
                 tex += 1
-    tb.log.info("%d corner-placed footprints, %d size pairs with other fetches than the model", corner_placed, len(mismatches))
+    tb.log.info("%d corner-placed footprints, %d footprints with texels of zero weight, %d size pairs with other fetches than the model",
+                corner_placed, partial, len(mismatches))
     for text in mismatches[:10]:
         tb.log.error(text)
     await tb.finish()
     assert corner_placed > 0, "no footprint was corner-placed"
+    assert partial > 0, "no footprint had texels of zero weight"
     assert not mismatches, f"{len(mismatches)} size pairs fetched other lines than the placement model, first: {mismatches[0]}"
