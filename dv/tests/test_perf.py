@@ -8,7 +8,7 @@ from model import INVALIDATE_TEXELS, Request
 from model.cache import Residency
 from model.descriptors import FILTER_ANISOTROPIC, FILTER_BILINEAR, FILTER_POINT, FILTER_TRILINEAR
 from model.formats import FORMAT_NAMES, FORMAT_RGBA16F, FORMAT_RGBA8_UNORM
-from model.texel import WRAP_REPEAT
+from model.texel import WRAP_MIRROR, WRAP_REPEAT
 from quads import quad
 
 HIT_LATENCY_LIMIT = 32
@@ -188,13 +188,14 @@ def report_grid(name, rows):
 
 @cocotb.test(timeout_time=200, timeout_unit="ms")
 async def test_seam_hits(dut):
-    """Repeat seams of odd and non-tile-multiple sizes, bilinear and trilinear, one probe: every hitting quad in 32 cycles, one per cycle."""
+    """Repeat seams of odd and non-tile-multiple sizes, bilinear and trilinear, and mirror edges, one probe: every hitting quad in 32 cycles, one per cycle."""
     tb = CptTb(dut, "seam_hits", latency=160)
     await tb.start()
     tb.add_sampler(0, filter=FILTER_BILINEAR, wrap_u=WRAP_REPEAT, wrap_v=WRAP_REPEAT)
     tb.add_sampler(1, filter=FILTER_TRILINEAR, wrap_u=WRAP_REPEAT, wrap_v=WRAP_REPEAT)
+    tb.add_sampler(2, filter=FILTER_BILINEAR, wrap_u=WRAP_MIRROR, wrap_v=WRAP_MIRROR)
     started = time.monotonic()
-    rows = await seam_grid(tb, ((0, 0.0), (1, 0.5)), 2, lambda trace: HIT_LATENCY_LIMIT + probe_count(trace) - 1, "seam")
+    rows = await seam_grid(tb, ((0, 0.0), (1, 0.5), (2, 0.0)), 2, lambda trace: HIT_LATENCY_LIMIT + probe_count(trace) - 1, "seam")
     failures = report_grid("seam", rows)
     tb.log.info("seam grid of %d rows in %.0f s", len(rows), time.monotonic() - started)
     await tb.finish()

@@ -68,6 +68,7 @@ async def test_fill_error_on_one_copy(dut):
         ("u seam across line rows", (8.7, 3.6), False),
         ("interior beside the seam", (7.6, 1.6), False),
     ]
+    # the seven quads look up long before the failed fill returns, so every quad holding the copy shares its error
     logged = len(residency.fill_log)
     fills_before = len(tb.axi.fills())
     for name, (x, y), expected_error in cases:

@@ -25,7 +25,7 @@ Performance tests print lines such as `TARGET hit_latency cycles=32 min_cycles=3
 | --- | --- |
 | `test_hit_latency` | latency of interior quads in every filter mode |
 | `test_hit_throughput` | quads per cycle of a back-to-back interior stream |
-| `test_seam_hits` | worst latency and lowest rate per format of quads on the u seam, the v seam and the corner of both, repeat wrapping, widths and heights 3, 5, 9, 12 and 13, bilinear and trilinear, RGBA8 and RGBA16F |
+| `test_seam_hits` | worst latency and lowest rate per format of quads on the u seam, the v seam and the corner of both, repeat and mirror wrapping, widths and heights 3, 5, 9, 12 and 13, bilinear and trilinear, RGBA8 and RGBA16F |
 | `test_seam_sixteen_probes` | the same for vertical 16-probe footprints on the u seam (limit 47 cycles and one quad per 16 cycles), including the 12-wide case |
 | `test_streaming_trilinear_throughput` | steady quads per cycle of 1:1 trilinear RGBA8 in 8x8-quad tiles against the 160-cycle memory, the rate including the cold start, the cycles to the first response and the bytes fetched per quad |
 | `test_streaming_trilinear_scanline_throughput` | the same in scanline order over a level 0 512 texels wide |
