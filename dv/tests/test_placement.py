@@ -1,3 +1,4 @@
+import copy
 from collections import Counter
 
 import cocotb
@@ -8,7 +9,7 @@ from model import ERROR_FILL, INVALIDATE_TEXELS, REG_ERROR
 from model.cache import Residency, footprints
 from model.descriptors import FILTER_BILINEAR, FILTER_TRILINEAR
 from model.formats import FORMAT_RGBA16F, FORMAT_RGBA8_UNORM
-from model.memory import LINE_BYTES, RESP_DECERR
+from model.memory import LINE_BYTES, RESP_DECERR, RESP_SLVERR
 from model.texel import WRAP_MIRROR, WRAP_REPEAT
 from quads import quad
 
@@ -53,7 +54,7 @@ async def test_fill_error_on_one_copy(dut):
     await tb.drain()
     assert len(residency.copies) == 6
     warm_fills = [entry[2] // LINE_BYTES for entry in tb.axi.fills()[fills_before:]]
-    assert Counter(warm_fills) == Counter(copy.line for copy in residency.fill_log), f"warm-up fetched {warm_fills}"
+    assert Counter(warm_fills) == Counter(entry.line for entry in residency.fill_log), f"warm-up fetched {warm_fills}"
 
     # the next fill of line (2, 0) fails; its natural copy in tag bank 0 is already resident
     failing = line_of(tb, texture, 8, 0)
@@ -78,7 +79,7 @@ async def test_fill_error_on_one_copy(dut):
         tb.send(request, expect="error" if predicted else None)
     await tb.drain()
     seen = [entry[2] // LINE_BYTES for entry in tb.axi.fills()[fills_before:]]
-    expected = [copy.line for copy in residency.fill_log[logged:]]
+    expected = [entry.line for entry in residency.fill_log[logged:]]
     assert Counter(seen) == Counter(expected), f"seam quads fetched lines {seen}, placement model {expected}"
     error_bits = await tb.apb_read(REG_ERROR)
     assert error_bits & ERROR_FILL, "ERROR does not show the texel fill error"
@@ -94,7 +95,7 @@ async def test_fill_error_on_one_copy(dut):
         tb.send(request)
     await tb.drain()
     seen = [entry[2] // LINE_BYTES for entry in tb.axi.fills()[fills_before:]]
-    expected = [copy.line for copy in residency.fill_log[logged:]]
+    expected = [entry.line for entry in residency.fill_log[logged:]]
     assert expected == [failing]
     assert Counter(seen) == Counter(expected), f"after the failed fill the block fetched {seen}, expected {expected}"
 
@@ -172,7 +173,7 @@ async def test_fills_per_placement(dut):
                     tb.send(request)
                 await tb.drain()
                 seen = Counter(entry[2] // LINE_BYTES for entry in tb.axi.fills()[fills_before:])
-                expected = Counter(copy.line for copy in residency.fill_log)
+                expected = Counter(entry.line for entry in residency.fill_log)
                 if seen != expected:
                     mismatches.append(f"format {fmt} {width}x{height}: fetched {dict(seen)}, placement model {dict(expected)}")
                 tex += 1
@@ -184,3 +185,66 @@ async def test_fills_per_placement(dut):
     assert corner_placed > 0, "no footprint was corner-placed"
     assert partial > 0, "no footprint had texels of zero weight"
     assert not mismatches, f"{len(mismatches)} size pairs fetched other lines than the placement model, first: {mismatches[0]}"
+
+
+@cocotb.test(timeout_time=50, timeout_unit="ms")
+async def test_random_fill_errors_per_copy(dut):
+    """Bursts of seam and interior quads on odd sizes, each burst with a failed fill of one copy that the burst fetches
+    once: data and error flag per quad, and the lines fetched, against the placement model."""
+    tb = CptTb(dut, "random_fill_errors_per_copy", latency=160)
+    await tb.start()
+    tb.axi.reorder = True
+    shapes = [(9, 8, FORMAT_RGBA8_UNORM), (12, 5, FORMAT_RGBA8_UNORM), (13, 9, FORMAT_RGBA16F), (5, 12, FORMAT_RGBA16F)]
+    texture_list = []
+    for index, (width, height, fmt) in enumerate(shapes):
+        codes = textures.noise64 if fmt == FORMAT_RGBA16F else textures.noise
+        texture_list.append(tb.add_texture(index, width, height, codes(f"random_fill_errors_{index}"), fmt=fmt, levels=2))
+    samplers = [(0, 0.0), (1, 0.5), (2, 0.0)]
+    tb.add_sampler(0, filter=FILTER_BILINEAR, wrap_u=WRAP_REPEAT, wrap_v=WRAP_REPEAT)
+    tb.add_sampler(1, filter=FILTER_TRILINEAR, wrap_u=WRAP_REPEAT, wrap_v=WRAP_REPEAT)
+    tb.add_sampler(2, filter=FILTER_BILINEAR, wrap_u=WRAP_MIRROR, wrap_v=WRAP_REPEAT)
+    residency = Residency()
+    injected = 0
+    error_quads = 0
+    for burst in range(32):
+        # one texture per phase of four bursts keeps the working set inside the ways
+        if burst % 4 == 0:
+            await tb.invalidate(INVALIDATE_TEXELS)
+            residency.invalidate()
+            tex = (burst // 4) % len(shapes)
+        width, height, _ = shapes[tex]
+        requests = []
+        for _ in range(8):
+            smp, lod = tb.rng.choice(samplers)
+            x = tb.rng.uniform(-0.45, 0.2) if tb.rng.random() < 0.5 else tb.rng.uniform(0.5, max(0.5, width - 0.8))
+            y = tb.rng.uniform(-0.45, 0.2) if tb.rng.random() < 0.5 else tb.rng.uniform(0.5, max(0.5, height - 0.8))
+            requests.append(at_texel(x, y, width, height, step=tb.rng.choice([0.25, 1.0]), tex=tex, smp=smp, lod=lod, lod_explicit=True))
+        traces = [sample_now(tb, request) for request in requests]
+
+        # fail a line that this burst fetches exactly once, so the block and the model agree on which copy fails
+        plan = copy.deepcopy(residency)
+        for trace in traces:
+            plan.access(trace)
+        fetched = Counter(entry.line for entry in plan.fill_log[len(residency.fill_log):])
+        once = sorted(line for line, count in fetched.items() if count == 1)
+        if once and tb.rng.random() < 0.8:
+            line = tb.rng.choice(once)
+            tb.axi.inject(line * LINE_BYTES, beat=tb.rng.randrange(2), response=tb.rng.choice([RESP_SLVERR, RESP_DECERR]))
+            residency.fail_next_fill(line)
+            injected += 1
+
+        logged = len(residency.fill_log)
+        fills_before = len(tb.axi.fills())
+        for request, trace in zip(requests, traces):
+            predicted = residency.access(trace).error
+            error_quads += predicted
+            tb.send(request, expect="error" if predicted else None)
+        await tb.drain()
+        seen = Counter(entry[2] // LINE_BYTES for entry in tb.axi.fills()[fills_before:])
+        expected = Counter(entry.line for entry in residency.fill_log[logged:])
+        assert seen == expected, f"burst {burst}: fetched {dict(seen)}, placement model {dict(expected)}"
+        residency.settle()
+    assert not tb.axi.injections, "an injected fill error was never used"
+    tb.log.info("%d failed fills, %d quads predicted to see one", injected, error_quads)
+    await tb.finish()
+    assert injected > 10, f"only {injected} bursts had a line fetched once to fail"
