@@ -42,12 +42,11 @@ def stream_rate(entries):
     return (len(entries) - 1) / max(accept_span, response_span, 1)
 
 
-async def warm_then_measure(tb, requests, repeats=4):
-    """Warm the cache with ``requests``, then measure each alone and all of them back to back.
+async def warm(tb, requests):
+    """Send ``requests`` once and drain, returning the residency model after them and the fill count.
 
-    The residency model checks that the warm-up evicts nothing and that every
-    measured quad hits per placement, and the test fails when the block
-    fetches a line during the measurement.
+    The model raises when the warm-up would evict, so a measurement never
+    rests on lines that the block may have dropped.
     """
     residency = Residency()
     for request in requests:
@@ -55,25 +54,49 @@ async def warm_then_measure(tb, requests, repeats=4):
     await tb.drain()
     for entry in tb.scoreboard.completed[-len(requests):]:
         residency.access(entry.trace)
-    fills = len(tb.axi.fills())
+    return residency, len(tb.axi.fills())
 
-    singles = []
+
+def check_hits(tb, residency, fills, entries):
+    for entry in entries:
+        assert residency.access(entry.trace).all_hit, "a measured quad misses in the residency model"
+    refetched = len(tb.axi.fills()) - fills
+    assert refetched == 0, f"{refetched} lines were fetched while warmed quads were measured"
+
+
+async def send_alone(tb, requests):
+    entries = []
     for request in requests:
         tb.send(duplicate(request))
         await tb.drain()
         await tb.cycles(3)
-        entry = tb.scoreboard.completed[-1]
-        assert residency.access(entry.trace).all_hit, "a measured quad misses in the residency model"
-        singles.append(entry)
+        entries.append(tb.scoreboard.completed[-1])
+    return entries
 
+
+async def send_back_to_back(tb, requests, repeats=1):
     first = len(tb.scoreboard.completed)
     for _ in range(repeats):
         for request in requests:
             tb.send(duplicate(request))
     await tb.drain()
-    stream = tb.scoreboard.completed[first:]
-    refetched = len(tb.axi.fills()) - fills
-    assert refetched == 0, f"{refetched} lines were fetched while warmed quads were measured"
+    return tb.scoreboard.completed[first:]
+
+
+async def warm_then_measure(tb, requests, back_to_back):
+    """Warm the cache with ``requests``, then send them again alone or back to back, all hitting per placement."""
+    residency, fills = await warm(tb, requests)
+    entries = await (send_back_to_back(tb, requests) if back_to_back else send_alone(tb, requests))
+    check_hits(tb, residency, fills, entries)
+    return entries
+
+
+async def warm_then_time(tb, requests, repeats=4):
+    """Warm the cache with ``requests``, then measure each alone and all of them ``repeats`` times back to back."""
+    residency, fills = await warm(tb, requests)
+    singles = await send_alone(tb, requests)
+    stream = await send_back_to_back(tb, requests, repeats)
+    check_hits(tb, residency, fills, singles + stream)
     return singles, stream
 
 
@@ -100,10 +123,11 @@ async def test_hit_latency(dut):
     tb = CptTb(dut, "hit_latency", latency=160)
     await tb.start()
     samplers = set_up_hits(tb)
-    done, _ = await warm_then_measure(tb, hitting_quads(tb, 16, 16, samplers, 24), repeats=1)
+    done = await warm_then_measure(tb, hitting_quads(tb, 16, 16, samplers, 24), back_to_back=False)
     failures = [entry for entry in done if entry.first_valid_cycle - entry.accept_cycle > HIT_LATENCY_LIMIT + probe_count(entry.trace) - 1]
     latencies = [entry.first_valid_cycle - entry.accept_cycle for entry in done]
-    report_target("hit_latency", cycles=max(latencies), min_cycles=min(latencies), limit=HIT_LATENCY_LIMIT)
+    limit = max(HIT_LATENCY_LIMIT + probe_count(entry.trace) - 1 for entry in done)
+    report_target("hit_latency", cycles=max(latencies), min_cycles=min(latencies), limit=limit)
     await tb.finish()
     assert not failures, f"{len(failures)} hitting quads over the latency limit, worst {max(latencies)} cycles"
 
@@ -113,7 +137,10 @@ async def test_hit_throughput(dut):
     tb = CptTb(dut, "hit_throughput", latency=160)
     await tb.start()
     samplers = set_up_hits(tb)
-    _, stream = await warm_then_measure(tb, hitting_quads(tb, 16, 16, samplers, 50), repeats=4)
+    requests = hitting_quads(tb, 16, 16, samplers, 50)
+    residency, fills = await warm(tb, requests)
+    stream = await send_back_to_back(tb, requests, 4)
+    check_hits(tb, residency, fills, stream)
     rate = stream_rate(stream)
     report_target("hit_throughput", quads_per_cycle=f"{rate:.3f}", limit="1.000", quads=len(stream))
     await tb.finish()
@@ -156,7 +183,7 @@ async def seam_grid(tb, samplers, levels, limit_of, name):
                 tb.add_texture(tex, width, height, texture_codes(fmt, f"{name}_{width}x{height}_{fmt}"), fmt=fmt, levels=levels)
                 labelled = seam_quads(tb, width, height, tex, samplers)
                 await tb.invalidate(INVALIDATE_TEXELS)
-                singles, stream = await warm_then_measure(tb, [request for _, request in labelled])
+                singles, stream = await warm_then_time(tb, [request for _, request in labelled])
                 for (kind, _), entry in zip(labelled, singles):
                     rows.append((fmt, width, height, kind, entry.first_valid_cycle - entry.accept_cycle, limit_of(entry.trace)))
                 nmax = max(probe_count(entry.trace) for entry in stream)
@@ -229,7 +256,7 @@ async def test_seam_sixteen_probes(dut):
             tb.add_texture(tex, width, height, texture_codes(fmt, f"sixteen_probes_{width}_{fmt}"), fmt=fmt, levels=1)
             requests = [vertical_footprint(tb.rng.uniform(-0.45, 0.2), tb.rng.uniform(0, height), width, height, tex, 0) for _ in range(3)]
             await tb.invalidate(INVALIDATE_TEXELS)
-            singles, stream = await warm_then_measure(tb, requests, repeats=2)
+            singles, stream = await warm_then_time(tb, requests, repeats=2)
             for entry in singles:
                 nmax = probe_count(entry.trace)
                 if nmax != 16:
