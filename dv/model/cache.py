@@ -3,10 +3,7 @@ from dataclasses import dataclass, field
 from .formats import element_size
 from .memory import LINE_BYTES
 
-TAG_BANKS = 4
-SETS = 16
 WAYS = 4
-CORNERS = 4
 
 
 class EvictionError(Exception):
