@@ -24,7 +24,9 @@ from .fp import (
     f16_from_float,
     fp32_sub,
 )
+from .feline import anisotropic_setup
 from .lod import final_lod, raw_lod, select_level
+from .probe import PROBE_GAUSSIAN, axis_weights, probe_position
 from .memory import LINE_BYTES, Memory
 from .texel import axis_texels, layer_index
 
@@ -150,6 +152,7 @@ class TexelRead:
     address: int
     weight: int
     channels: tuple = ()
+    probe: int = 0
 
 
 @dataclass
@@ -161,6 +164,11 @@ class LaneTrace:
     blend: int = 0
     layer: int = 0
     texels: list = field(default_factory=list)
+    feline: object = None
+
+    @property
+    def probes(self):
+        return 1 if self.feline is None else self.feline.probes
 
 
 @dataclass
@@ -171,6 +179,8 @@ class QuadTrace:
     sampler: SamplerDescriptor = None
     lanes: list = field(default_factory=list)
     passes: int = 1
+    probe_cycles: int = 1
+    pass_counts: list = field(default_factory=lambda: [1])
     notes: list = field(default_factory=list)
 
     @property
@@ -209,6 +219,39 @@ def quad_passes(texture, reads):
         for lines in banks.values():
             passes = max(passes, len(lines))
     return passes
+
+
+def lane_probes(u, v, feline):
+    """(u, v, probe weight) of each probe of a lane, in probe-cycle order."""
+    if feline is None or feline.probes == 1:
+        return [(u, v, 256)]
+    probes = []
+    for index, n in enumerate(range(-(feline.probes - 1), feline.probes, 2)):
+        probes.append((probe_position(u, feline.step_u, n), probe_position(v, feline.step_v, n), feline.weights[index]))
+    return probes
+
+
+def probe_reads(texture, sampler, info, lane, probe, u, v, probe_weight, point):
+    """Texel reads of one probe with non-zero weight, in texel order k."""
+    reads = []
+    gaussian = sampler.probe_filter == PROBE_GAUSSIAN and not point
+    for j in range(2 if info.blend else 1):
+        level = info.level + j
+        width, height = texture.level_size(level)
+        x0, x1, fx = axis_texels(u, width, sampler.wrap_u, point)
+        y0, y1, fy = axis_texels(v, height, sampler.wrap_v, point)
+        weights_x = axis_weights(fx, gaussian)
+        weights_y = axis_weights(fy, gaussian)
+        level_weight = info.blend if j else 256 - info.blend
+        for k in range(4):
+            weight = weights_x[k & 1] * weights_y[(k >> 1) & 1] * level_weight * probe_weight
+            if weight == 0:
+                continue
+            x = x1 if k & 1 else x0
+            y = y1 if k & 2 else y0
+            address = texture.texel_address(level, info.layer, x, y)
+            reads.append(TexelRead(lane, k + 4 * j, level, x, y, address, weight, probe=probe))
+    return reads
 
 
 class CptModel:
@@ -341,9 +384,6 @@ class CptModel:
             raise NotBuilt("cube maps are not built yet")
         if sampler.compare:
             raise NotBuilt("depth compare is not built yet")
-        if sampler.filter == FILTER_ANISOTROPIC:
-            # anisotropic filters as trilinear with one probe until Feline is built
-            result.notes.append("anisotropic sampled as trilinear")
         trilinear = sampler.filter in (FILTER_TRILINEAR, FILTER_ANISOTROPIC)
         point = sampler.filter == FILTER_POINT
 
@@ -357,6 +397,11 @@ class CptModel:
         for lane in range(LANES):
             info = LaneTrace()
             info.lod_raw = raw_lod(dudx[lane], dvdx[lane], dudy[lane], dvdy[lane], texture.width, texture.height)
+            if sampler.filter == FILTER_ANISOTROPIC:
+                info.feline = anisotropic_setup(dudx[lane], dvdx[lane], dudy[lane], dvdy[lane], texture, sampler,
+                                                self.params[sampler.parameter_set])
+                if info.feline is not None:
+                    info.lod_raw = info.feline.lod_raw
             info.lod, info.lod_clamped = final_lod(info.lod_raw, request.lod, request.lod_explicit, sampler.lod_bias,
                                                    sampler.min_lod, sampler.max_lod, texture.levels)
             info.level, info.blend = select_level(info.lod_clamped, trilinear)
@@ -364,26 +409,15 @@ class CptModel:
                 info.layer = layer_index(request.r[lane], texture.layers)
             else:
                 info.layer = 0
-            for j in range(2 if info.blend else 1):
-                level = info.level + j
-                width, height = texture.level_size(level)
-                x0, x1, fx = axis_texels(request.u[lane], width, sampler.wrap_u, point)
-                y0, y1, fy = axis_texels(request.v[lane], height, sampler.wrap_v, point)
-                level_weight = info.blend if j else 256 - info.blend
-                for k in range(4):
-                    wx = fx if k & 1 else 256 - fx
-                    wy = fy if k & 2 else 256 - fy
-                    weight = wx * wy * level_weight * 256
-                    if weight == 0:
-                        continue
-                    x = x1 if k & 1 else x0
-                    y = y1 if k & 2 else y0
-                    address = texture.texel_address(level, info.layer, x, y)
-                    read = TexelRead(lane, k + 4 * j, level, x, y, address, weight)
+            for probe, (u, v, probe_weight) in enumerate(lane_probes(request.u[lane], request.v[lane], info.feline)):
+                for read in probe_reads(texture, sampler, info, lane, probe, u, v, probe_weight, point):
                     info.texels.append(read)
                     reads.append(read)
             result.lanes.append(info)
-        result.passes = quad_passes(texture, reads)
+        result.probe_cycles = max(lane.probes for lane in result.lanes)
+        result.pass_counts = [quad_passes(texture, [read for read in reads if read.probe == probe])
+                              for probe in range(result.probe_cycles)]
+        result.passes = max(result.pass_counts)
 
         if any(self.memory.range_has_error((read.address // LINE_BYTES) * LINE_BYTES, LINE_BYTES) for read in reads):
             result.error = True

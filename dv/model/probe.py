@@ -1,5 +1,7 @@
 from fractions import Fraction
 
+from .formats import NotBuilt
+
 from .fp import (
     F32_QNAN,
     f32_daz,
@@ -40,3 +42,15 @@ def probe_position(centre, step, n):
     if abs(exact) < Fraction(2) ** -126:
         return 0x80000000 if exact < 0 else 0
     return fp32_round_fraction(exact)
+
+
+PROBE_BILINEAR = 0
+PROBE_GAUSSIAN = 1
+
+
+def axis_weights(fraction, gaussian):
+    """Weights (w0, w1) of the two texels of one axis for a fraction in 1/256, summing to 256."""
+    if gaussian:
+        # stand-in until the weight tables are specified
+        return 256 - fraction, fraction
+    return 256 - fraction, fraction

@@ -1,7 +1,10 @@
+import functools
 import math
 
 import numpy as np
+import pytest
 
+from aniso_scenes import LEVELS, PATTERNS, PROBE_FILTERS, PARAMETER_SETS, SIZE, footprints, model_samples, scene_model, textures
 from model.ewa import ewa_sample
 
 
@@ -18,3 +21,44 @@ def test_ewa_averages_along_the_major_axis():
     stripes[:, ::2, 0] = 1.0
     result = ewa_sample([stripes], 0.5, 0.5, 16 / 64, 0.0, 0.0, 1 / 64)
     assert abs(result[0] - 0.5) < 0.05
+
+
+# mean error of the anisotropic modes against the float reference
+
+BOUNDS = {"high quality": 0.02, "high efficiency": 0.03, "custom nearest": 0.03, "custom ceiling": 0.03}
+
+# modes that miss their bound, with the figure measured when the bound was set
+MISSES = {}
+
+
+@functools.lru_cache(maxsize=None)
+def scene(pattern):
+    chain = textures.box_chain(PATTERNS[pattern], SIZE, SIZE, LEVELS)
+    levels = [textures.rgba8_float(codes) for codes in chain]
+    points = footprints(f"ewa_points_{pattern}")
+    reference = np.array([ewa_sample(levels, *point) for point in points])
+    return chain, points, reference
+
+
+def mode_cases():
+    for preset in BOUNDS:
+        for probe_filter in PROBE_FILTERS:
+            marks = []
+            if (preset, probe_filter) in MISSES:
+                marks.append(pytest.mark.xfail(strict=True, reason=MISSES[(preset, probe_filter)]))
+            yield pytest.param(preset, probe_filter, marks=marks, id=f"{preset.replace(' ', '_')}-{probe_filter}")
+
+
+@pytest.mark.parametrize("preset,probe_filter", list(mode_cases()))
+def test_mean_error_against_ewa(preset, probe_filter, ewa_table):
+    parameter_set = PARAMETER_SETS[preset][0]
+    smp = 4 * PROBE_FILTERS[probe_filter] + parameter_set
+    errors = []
+    for pattern in PATTERNS:
+        chain, points, reference = scene(pattern)
+        results = model_samples(scene_model(chain), smp, points)
+        errors.append(np.abs(results - reference))
+    mean = np.concatenate(errors).mean(axis=0)
+    bound = BOUNDS[preset]
+    ewa_table.append((preset, probe_filter, mean, bound))
+    assert mean.max() <= bound, f"{preset} {probe_filter}: mean absolute error {np.round(mean, 4)} above {bound}"

@@ -121,3 +121,37 @@ def text(message="CAPRAIA TMU 012", ink=rgba(0, 0, 0), paper=rgba(255, 250, 230)
                     result[y, x] = ink
         return result
     return generate
+
+
+def box_chain(generator, width, height, levels, layer=0):
+    """RGBA8 mip chain whose level 0 comes from ``generator`` and whose other levels are 2x2 box averages, rounded."""
+    chain = [np.asarray(generator(0, layer, width, height), dtype=np.uint32)]
+    for _ in range(1, levels):
+        previous = chain[-1]
+        level_height, level_width = previous.shape
+        new_height, new_width = max(1, level_height // 2), max(1, level_width // 2)
+        ys = np.minimum(np.arange(new_height)[:, None] * 2 + np.array([0, 1])[None, :], level_height - 1)
+        xs = np.minimum(np.arange(new_width)[:, None] * 2 + np.array([0, 1])[None, :], level_width - 1)
+        level = np.zeros((new_height, new_width), dtype=np.uint32)
+        for shift in (0, 8, 16, 24):
+            channel = ((previous >> shift) & 0xFF).astype(np.float64)
+            block = channel[ys[:, :, None, None], xs[None, None, :, :]]
+            mean = block.mean(axis=(1, 3))
+            level |= np.rint(mean).astype(np.uint32) << shift
+        chain.append(level)
+    return chain
+
+
+def box_mipmapped(generator, width, height, levels):
+    """Generator that serves a box-filtered chain (layer 0 only), for comparisons with the float reference."""
+    chain = box_chain(generator, width, height, levels)
+
+    def generate(level, layer, level_width, level_height):
+        return chain[level]
+    return generate
+
+
+def rgba8_float(codes):
+    """RGBA8 unorm codes [h, w] as float channels [h, w, 4] in [0, 1]."""
+    codes = np.asarray(codes, dtype=np.uint32)
+    return np.stack([((codes >> shift) & 0xFF) / 255.0 for shift in (0, 8, 16, 24)], axis=-1)
