@@ -1,6 +1,5 @@
+import math
 from fractions import Fraction
-
-from .formats import NotBuilt
 
 from .fp import (
     F32_QNAN,
@@ -47,10 +46,12 @@ def probe_position(centre, step, n):
 PROBE_BILINEAR = 0
 PROBE_GAUSSIAN = 1
 
+# weight of column 0 for a fraction f in 1/256, the two-texel Gaussian exp(-2 d^2) normalised
+GAUSSIAN_TABLE = tuple(math.floor(256 / (1 + math.exp(-2 * (1 - f / 128))) + 0.5) for f in range(256))
+
 
 def axis_weights(fraction, gaussian):
     """Weights (w0, w1) of the two texels of one axis for a fraction in 1/256, summing to 256."""
     if gaussian:
-        # stand-in until the weight tables are specified
-        return 256 - fraction, fraction
+        return GAUSSIAN_TABLE[fraction], 256 - GAUSSIAN_TABLE[fraction]
     return 256 - fraction, fraction

@@ -1,7 +1,10 @@
+import math
+
 import cocotb
 
 from cases import textures
 from cpt_tb import CptTb, report_target
+from model import REG_PARAM, Request
 from model.descriptors import FILTER_ANISOTROPIC, FILTER_BILINEAR, FILTER_POINT, FILTER_TRILINEAR
 from model.texel import WRAP_REPEAT
 from quads import quad
@@ -162,3 +165,97 @@ async def test_streaming_trilinear_scanline_throughput(dut):
     pixels = [(2 * (index % 128), 2 * (index // 128)) for index in range(2048)]
     steady = await streaming(tb, "streaming_trilinear_scanline", pixels)
     assert steady >= 0.9, f"scanline streaming ran at {steady:.3f} quads per cycle, target 0.9"
+
+
+# anisotropic quads
+
+ANISO_SIZE = 32
+ANISO_MIXES = {"nmax_1": (1, 1, 1, 1), "nmax_2": (2, 2, 2, 2), "nmax_8": (8, 8, 8, 8), "nmax_16": (16, 16, 16, 16),
+               "mixed_1_4_9_16": (1, 4, 9, 16), "mixed_2_3_5_8": (2, 3, 5, 8)}
+
+
+def aniso_lane_request(tb, lanes, **fields):
+    """Request with explicit derivatives per lane, ``lanes`` as (x, y, major, angle) in texels of the 64x64 texture."""
+    size = ANISO_SIZE
+    return Request.from_floats(
+        [x / size for x, _, _, _ in lanes], [y / size for _, y, _, _ in lanes],
+        dudx=[major * math.cos(angle) / size for _, _, major, angle in lanes],
+        dvdx=[major * math.sin(angle) / size for _, _, major, angle in lanes],
+        dudy=[-math.sin(angle) / size for _, _, _, angle in lanes],
+        dvdy=[math.cos(angle) / size for _, _, _, angle in lanes], **fields)
+
+
+def major_for_count(tb, count, angle):
+    """Major radius in texels for which the model gives ``count`` probes under the nearest rule with factors 1.0."""
+    for scale in (1.0, 1.01, 0.99, 1.03, 0.97, 1.06, 0.94):
+        major = (count + 1) / 2 * scale
+        probe = tb.model.clone()
+        probe.sample(aniso_lane_request(tb, [(16.0, 16.0, major, angle)] * 4))
+        if probe.last_trace.lanes[0].probes == count:
+            return major
+    raise AssertionError(f"no footprint near {(count + 1) / 2} texels gives {count} probes in the model")
+
+
+def aniso_quads(tb, counts, number):
+    requests = []
+    for _ in range(number):
+        lanes = []
+        for count in counts:
+            angle = tb.rng.choice([0.0, math.pi / 2, math.pi / 4, 2.0])
+            lanes.append((tb.rng.uniform(12, 20), tb.rng.uniform(12, 20), major_for_count(tb, count, angle), angle))
+        requests.append(aniso_lane_request(tb, lanes))
+    return requests
+
+
+async def set_up_aniso(tb):
+    tb.add_texture(0, ANISO_SIZE, ANISO_SIZE, textures.brick(seed="perf_aniso"))
+    await tb.apb_write(REG_PARAM + 8, 0x10040100)
+    tb.add_sampler(0, filter=FILTER_ANISOTROPIC, probe_filter=1, max_probes=16, parameter_set=2, wrap_u=WRAP_REPEAT,
+                   wrap_v=WRAP_REPEAT)
+
+
+@cocotb.test(timeout_time=20, timeout_unit="ms")
+async def test_aniso_hit_latency(dut):
+    """Hitting anisotropic quads alone: latency against 32 + (Nmax - 1) cycles plus any extra passes."""
+    tb = CptTb(dut, "aniso_hit_latency", latency=160)
+    await tb.start()
+    await set_up_aniso(tb)
+    failures = []
+    for name, counts in ANISO_MIXES.items():
+        done = await warm_then_measure(tb, aniso_quads(tb, counts, 8), back_to_back=False)
+        nmax = max(entry.trace.probe_cycles for entry in done)
+        extra = max(sum(entry.trace.pass_counts) - entry.trace.probe_cycles for entry in done)
+        latencies = [entry.first_valid_cycle - entry.accept_cycle for entry in done]
+        limit = HIT_LATENCY_LIMIT + nmax - 1 + extra
+        report_target(f"aniso_latency_{name}", cycles=max(latencies), min_cycles=min(latencies), limit=limit, nmax=nmax,
+                      extra_passes=extra)
+        if nmax != max(counts):
+            failures.append(f"{name}: model Nmax {nmax}, the case needs {max(counts)}")
+        if max(latencies) > limit:
+            failures.append(f"{name}: {max(latencies)} cycles, limit {limit}")
+    await tb.finish()
+    assert not failures, "; ".join(failures)
+
+
+@cocotb.test(timeout_time=40, timeout_unit="ms")
+async def test_aniso_hit_throughput(dut):
+    """Back-to-back hitting anisotropic quads: one quad per Nmax cycles plus any extra passes."""
+    tb = CptTb(dut, "aniso_hit_throughput", latency=160)
+    await tb.start()
+    await set_up_aniso(tb)
+    failures = []
+    for name, counts in ANISO_MIXES.items():
+        done = await warm_then_measure(tb, aniso_quads(tb, counts, 48 if max(counts) < 8 else 16), back_to_back=True)
+        nmax = max(entry.trace.probe_cycles for entry in done)
+        cycles_per_quad = max(sum(entry.trace.pass_counts) for entry in done)
+        span = max(done[-1].accept_cycle - done[0].accept_cycle, done[-1].transfer_cycle - done[0].transfer_cycle)
+        rate = (len(done) - 1) / span
+        limit = 1.0 / cycles_per_quad
+        report_target(f"aniso_throughput_{name}", quads_per_cycle=f"{rate:.4f}", limit=f"{limit:.4f}", nmax=nmax,
+                      extra_passes=cycles_per_quad - nmax)
+        if nmax != max(counts):
+            failures.append(f"{name}: model Nmax {nmax}, the case needs {max(counts)}")
+        if rate < limit * 0.999:
+            failures.append(f"{name}: {rate:.4f} quads per cycle, limit {limit:.4f}")
+    await tb.finish()
+    assert not failures, "; ".join(failures)

@@ -1,5 +1,7 @@
+from decimal import Decimal, getcontext
+
 from model.fp import f32_bits
-from model.probe import probe_offsets, probe_position
+from model.probe import GAUSSIAN_TABLE, axis_weights, probe_offsets, probe_position
 
 
 def test_offsets():
@@ -26,3 +28,31 @@ def test_positions():
     assert probe_position(0x7F800000, 0xFF800000, 1) == 0x7FC00000
     assert probe_position(0x7FC00001, f32_bits(1.0), 1) == 0x7FC00000
     assert probe_position(f32_bits(1.0), 0x7F800000, -1) == 0xFF800000
+
+
+def test_gaussian_table_against_high_precision():
+    getcontext().prec = 40
+    for f in range(256):
+        exact = Decimal(256) / (1 + (Decimal(-2) * (1 - Decimal(f) / 128)).exp())
+        nearest = int((exact + Decimal("0.5")).to_integral_value(rounding="ROUND_FLOOR"))
+        assert GAUSSIAN_TABLE[f] == nearest, f
+        # no entry near a rounding tie, so the double evaluation is safe
+        assert abs(exact - int(exact) - Decimal("0.5")) > Decimal("0.002"), f
+
+
+def test_gaussian_table_shape():
+    assert (GAUSSIAN_TABLE[0], GAUSSIAN_TABLE[128], GAUSSIAN_TABLE[255]) == (225, 128, 31)
+    for f in range(1, 256):
+        assert GAUSSIAN_TABLE[256 - f] == 256 - GAUSSIAN_TABLE[f]
+    assert list(GAUSSIAN_TABLE) == sorted(GAUSSIAN_TABLE, reverse=True)
+    assert min(GAUSSIAN_TABLE) == 31
+
+
+def test_axis_weights_sum_to_one():
+    for f in range(256):
+        for gaussian in (False, True):
+            first, second = axis_weights(f, gaussian)
+            assert first + second == 256
+            assert min(first, second) >= (31 if gaussian else 0)
+    assert axis_weights(0, False) == (256, 0)
+    assert axis_weights(64, True) == (GAUSSIAN_TABLE[64], 256 - GAUSSIAN_TABLE[64])

@@ -1,0 +1,352 @@
+import math
+
+import cocotb
+
+from cases import textures
+from cpt_tb import CptTb
+from model import REG_PARAM, Request
+from model.descriptors import FILTER_ANISOTROPIC, FILTER_BILINEAR, FILTER_POINT, FILTER_TRILINEAR
+from model.formats import (
+    FORMAT_RG16,
+    FORMAT_RGB10A2,
+    FORMAT_RGBA16F,
+    FORMAT_RGBA8_SNORM,
+    FORMAT_RGBA8_SRGB,
+    FORMAT_RGBA8_UNORM,
+    decode_texel,
+    element_size,
+)
+from model.texel import WRAP_CLAMP_EDGE, WRAP_MIRROR, WRAP_REPEAT
+from quads import quad
+
+PRESETS = (0, 1)
+PROBE_FILTERS = (0, 1)
+PARAM_NEAREST_UNIT = 0x10040100
+
+
+def param_value(length_factor, blur_factor, alias_factor, ceiling):
+    """PARAM register image from factors in 1/256."""
+    return (int(ceiling) << 31) | (alias_factor << 20) | (blur_factor << 10) | length_factor
+
+
+def aniso_request(lanes, width, height, **fields):
+    """Request with explicit per-lane derivatives. ``lanes`` holds (x, y, (dudx, dvdx), (dudy, dvdy)) in texels."""
+    lanes = list(lanes) + [lanes[-1]] * (4 - len(lanes))
+    return Request.from_floats(
+        [x / width for x, _, _, _ in lanes], [y / height for _, y, _, _ in lanes],
+        dudx=[dx[0] / width for _, _, dx, _ in lanes], dvdx=[dx[1] / height for _, _, dx, _ in lanes],
+        dudy=[dy[0] / width for _, _, _, dy in lanes], dvdy=[dy[1] / height for _, _, _, dy in lanes],
+        **fields)
+
+
+def lane_counts(entry):
+    return [lane.probes for lane in entry.trace.lanes]
+
+
+def stress(tb):
+    tb.driver.gap_probability = 0.3
+    tb.monitor.ready_probability = 0.7
+    tb.axi.reorder = True
+    tb.axi.jitter = 40
+
+
+def add_preset_samplers(tb, first=0, max_probes=16, wrap=WRAP_REPEAT, parameter_sets=PRESETS):
+    """One anisotropic sampler per parameter set and probe filter, returned as {(set, probe filter): index}."""
+    placed = {}
+    index = first
+    for parameter_set in parameter_sets:
+        for probe_filter in PROBE_FILTERS:
+            tb.add_sampler(index, filter=FILTER_ANISOTROPIC, probe_filter=probe_filter, max_probes=max_probes,
+                           parameter_set=parameter_set, wrap_u=wrap, wrap_v=wrap)
+            placed[(parameter_set, probe_filter)] = index
+            index += 1
+    return placed
+
+
+@cocotb.test(timeout_time=10, timeout_unit="ms")
+async def test_derivatives_13_0_12_5(dut):
+    """The (13,0) and (12,5) footprint on 64x64 with one level and with a full chain, both presets and probe filters."""
+    tb = CptTb(dut, "aniso_13_0_12_5", latency=60)
+    await tb.start()
+    tb.monitor.ready_probability = 0.8
+    tb.add_texture(0, 64, 64, textures.brick(seed="aniso_13_0_12_5"), levels=1)
+    tb.add_texture(1, 64, 64, textures.brick(seed="aniso_13_0_12_5"))
+    samplers = add_preset_samplers(tb)
+    scaled = {}
+    for (parameter_set, probe_filter), smp in samplers.items():
+        for tex in (0, 1):
+            for scale in (1.0, 32.0):
+                for _ in range(3):
+                    lanes = []
+                    for lane in range(4):
+                        x, y = tb.rng.uniform(0, 64), tb.rng.uniform(0, 64)
+                        first, second = (13 * scale, 0.0), (12 * scale, 5 * scale)
+                        if lane & 1:
+                            first, second = second, first
+                        if lane & 2:
+                            first, second = (-first[0], -first[1]), second
+                        lanes.append((x, y, first, second))
+                    request = tb.send(aniso_request(lanes, 64, 64, tex=tex, smp=smp))
+                    scaled[id(request)] = (parameter_set, tex, scale)
+    await tb.finish()
+
+    checked = 0
+    for done in tb.scoreboard.completed:
+        parameter_set, tex, scale = scaled[id(done.request)]
+        counts = lane_counts(done)
+        # the high-quality preset gives three probes whether or not the LOD is past the stored levels
+        if parameter_set == 0 and scale == 1.0:
+            assert counts == [3] * 4, f"tex {tex}: model probe counts {counts}, three expected at LOD 2.58"
+            assert all(lane.level == 0 for lane in done.trace.lanes) or tex == 1
+            checked += 1
+        # a full chain whose LOD passes the 1x1 level takes a single probe
+        if tex == 1 and scale == 32.0:
+            assert counts == [1] * 4, f"model probe counts {counts} past the 1x1 level"
+            checked += 1
+        if tex == 0 and scale == 32.0:
+            assert max(counts) > 1, f"one stored level: model probe counts {counts}, the clamp must keep the count"
+            checked += 1
+    assert checked == 3 * 2 * 2 + 3 * 4 * 2
+
+
+@cocotb.test(timeout_time=10, timeout_unit="ms")
+async def test_max_probes_clamp(dut):
+    """Long footprints clamped to maxProbes 1, 2, 7 and 16 in both presets and the nearest rule, widened to match."""
+    tb = CptTb(dut, "aniso_max_probes_clamp", latency=60)
+    await tb.start()
+    stress(tb)
+    tb.add_texture(0, 128, 64, textures.curved_line(thickness=2.0))
+    await tb.apb_write(REG_PARAM + 8, PARAM_NEAREST_UNIT)
+    samplers = {}
+    index = 0
+    for max_probes in (1, 2, 7, 16):
+        for parameter_set in (0, 1, 2):
+            for probe_filter in PROBE_FILTERS:
+                tb.add_sampler(index, filter=FILTER_ANISOTROPIC, probe_filter=probe_filter, max_probes=max_probes,
+                               parameter_set=parameter_set, wrap_u=WRAP_REPEAT, wrap_v=WRAP_MIRROR)
+                samplers[index] = max_probes
+                index += 1
+    for smp in samplers:
+        for _ in range(4):
+            lanes = []
+            for lane in range(4):
+                angle = tb.rng.uniform(0, math.pi)
+                major = tb.rng.uniform(24.0, 60.0)
+                minor = tb.rng.uniform(0.5, 1.5)
+                x = (major * math.cos(angle), major * math.sin(angle))
+                y = (-minor * math.sin(angle), minor * math.cos(angle))
+                lanes.append((tb.rng.uniform(0, 128), tb.rng.uniform(0, 64), x, y))
+            tb.send(aniso_request(lanes, 128, 64, smp=smp))
+    await tb.finish()
+    for done in tb.scoreboard.completed:
+        max_probes = samplers[done.request.smp]
+        assert lane_counts(done) == [max_probes] * 4, f"maxProbes {max_probes}: model probe counts {lane_counts(done)}"
+
+
+@cocotb.test(timeout_time=10, timeout_unit="ms")
+async def test_magnification_both_axes(dut):
+    """Footprints below one texel on both axes take one probe at level 0."""
+    tb = CptTb(dut, "aniso_magnification", latency=60)
+    await tb.start()
+    stress(tb)
+    tb.add_texture(0, 16, 8, textures.text())
+    samplers = add_preset_samplers(tb, parameter_sets=(0, 1, 2, 3))
+    for smp in samplers.values():
+        for _ in range(8):
+            lanes = []
+            for lane in range(4):
+                angle = tb.rng.uniform(0, 2 * math.pi)
+                major = 2.0 ** tb.rng.uniform(-8, -0.2)
+                minor = major * 2.0 ** tb.rng.uniform(-6, 0)
+                x = (major * math.cos(angle), major * math.sin(angle))
+                y = (-minor * math.sin(angle), minor * math.cos(angle))
+                lanes.append((tb.rng.uniform(-4, 20), tb.rng.uniform(-4, 12), x, y))
+            tb.send(aniso_request(lanes, 16, 8, smp=smp))
+        # implicit derivatives from a magnified quad
+        tb.send(quad(tb.rng.random(), tb.rng.random(), (0.3 / 16, 0.05 / 8), (-0.02 / 16, 0.6 / 8), smp=smp))
+    await tb.finish()
+    for done in tb.scoreboard.completed:
+        assert lane_counts(done) == [1] * 4, f"model probe counts {lane_counts(done)} under magnification"
+        assert all(lane.level == 0 for lane in done.trace.lanes)
+
+
+@cocotb.test(timeout_time=10, timeout_unit="ms")
+async def test_parameter_set_below_one_probe(dut):
+    """Ceiling-rule sets whose blurFactor times aliasFactor is 2 or more still give one probe, and every quad answers."""
+    tb = CptTb(dut, "aniso_below_one_probe", latency=60)
+    await tb.start()
+    tb.add_texture(0, 32, 32, textures.brick(seed="below_one_probe"))
+    await tb.apb_write(REG_PARAM + 8, param_value(256, 384, 384, True))
+    await tb.apb_write(REG_PARAM + 12, param_value(256, 512, 256, True))
+    samplers = add_preset_samplers(tb, parameter_sets=(2, 3))
+    isotropic = set()
+    for smp in samplers.values():
+        for shape in range(12):
+            lanes = []
+            for lane in range(4):
+                size = 2.0 ** tb.rng.uniform(-1, 4)
+                angle = tb.rng.uniform(0, math.pi)
+                stretch = 1.0 if shape < 8 else tb.rng.uniform(1.0, 4.0)
+                x = (size * stretch * math.cos(angle), size * stretch * math.sin(angle))
+                y = (-size * math.sin(angle), size * math.cos(angle))
+                lanes.append((tb.rng.uniform(0, 32), tb.rng.uniform(0, 32), x, y))
+            request = tb.send(aniso_request(lanes, 32, 32, smp=smp))
+            if shape < 8:
+                isotropic.add(id(request))
+    await tb.finish()
+    seen = 0
+    for done in tb.scoreboard.completed:
+        if id(done.request) in isotropic:
+            assert lane_counts(done) == [1] * 4, f"isotropic footprint: model probe counts {lane_counts(done)}"
+            seen += 1
+    assert seen == 8 * len(samplers)
+
+
+@cocotb.test(timeout_time=20, timeout_unit="ms")
+async def test_odd_and_even_counts(dut):
+    """Every probe count from 1 to 16 under the nearest rule, lanes of one quad with different counts."""
+    tb = CptTb(dut, "aniso_odd_even_counts", latency=60)
+    await tb.start()
+    tb.monitor.ready_probability = 0.8
+    tb.add_texture(0, 64, 64, textures.noise("odd_even_counts"))
+    await tb.apb_write(REG_PARAM + 8, PARAM_NEAREST_UNIT)
+    samplers = add_preset_samplers(tb, parameter_sets=(2,))
+    for smp in samplers.values():
+        for count in range(1, 17):
+            lanes = []
+            for lane in range(4):
+                major = (count + 1) / 2 * (1.0 + 0.02 * (lane - 1.5))
+                angle = tb.rng.uniform(0, 2 * math.pi)
+                x = (major * math.cos(angle), major * math.sin(angle))
+                y = (-math.sin(angle), math.cos(angle))
+                lanes.append((tb.rng.uniform(0, 64), tb.rng.uniform(0, 64), x, y))
+            tb.send(aniso_request(lanes, 64, 64, smp=smp))
+    await tb.finish()
+    counts = set()
+    for done in tb.scoreboard.completed:
+        counts.update(lane_counts(done))
+    assert counts == set(range(1, 17)), f"model probe counts reached {sorted(counts)}"
+
+
+CONSTANT_FORMATS = (
+    (FORMAT_RGBA8_UNORM, 0x80FF4010),
+    (FORMAT_RGBA8_SNORM, 0x7F81C033),
+    (FORMAT_RGBA8_SRGB, 0x40A0E0FF),
+    (FORMAT_RGB10A2, 0xC00FF3FF),
+    (FORMAT_RG16, 0xFFFF1234),
+    (FORMAT_RGBA16F, 0x3C00_B800_0001_7BFF),
+)
+
+
+@cocotb.test(timeout_time=20, timeout_unit="ms")
+async def test_constant_colour_every_preset(dut):
+    """Constant textures return their exact colour in every filter mode, parameter set and probe filter."""
+    tb = CptTb(dut, "aniso_constant_colour", latency=40)
+    await tb.start()
+    stress(tb)
+    await tb.apb_write(REG_PARAM + 8, PARAM_NEAREST_UNIT)
+    await tb.apb_write(REG_PARAM + 12, param_value(200, 300, 420, True))
+    colours = {}
+    sizes = ((64, 64), (33, 17), (5, 40), (1, 1))
+    tex = 0
+    for width, height in sizes:
+        for fmt, code in CONSTANT_FORMATS:
+            tb.add_texture(tex, width, height, textures.constant(code) if element_size(fmt) == 4 else constant64(code),
+                           fmt=fmt)
+            colours[tex] = (decode_texel(fmt, code.to_bytes(element_size(fmt), "little")), width, height)
+            tex += 1
+    smp = 0
+    for filter_mode in (FILTER_POINT, FILTER_BILINEAR, FILTER_TRILINEAR, FILTER_ANISOTROPIC):
+        for parameter_set in range(4):
+            for probe_filter in PROBE_FILTERS:
+                tb.add_sampler(smp, filter=filter_mode, probe_filter=probe_filter, parameter_set=parameter_set,
+                               max_probes=1 + (smp * 5) % 16, wrap_u=smp % 3, wrap_v=(smp + 1) % 3)
+                smp += 1
+    for _ in range(256):
+        index = tb.rng.randrange(tex)
+        _, width, height = colours[index]
+        lanes = []
+        for lane in range(4):
+            angle = tb.rng.uniform(0, 2 * math.pi)
+            major = 2.0 ** tb.rng.uniform(-3, 7)
+            minor = major * 2.0 ** tb.rng.uniform(-5, 0)
+            x = (major * math.cos(angle), major * math.sin(angle))
+            y = (-minor * math.sin(angle), minor * math.cos(angle))
+            lanes.append((tb.rng.uniform(-width, 2 * width), tb.rng.uniform(-height, 2 * height), x, y))
+        tb.send(aniso_request(lanes, width, height, tex=index, smp=tb.rng.randrange(smp), lod=tb.rng.choice([0.0, 0.0, -1.5, 2.25])))
+    await tb.finish()
+    wrong = 0
+    multi = 0
+    for done in tb.scoreboard.completed:
+        colour = colours[done.request.tex][0]
+        multi += max(lane_counts(done)) > 1
+        if done.response.error or any(lane != colour for lane in done.response.lanes):
+            wrong += 1
+            if wrong < 5:
+                tb.log.error("constant texture %d returned %s, colour %s", done.request.tex, done.response.describe(), colour)
+    assert wrong == 0, f"{wrong} responses differ from the constant colour"
+    assert multi > 40, f"only {multi} quads took more than one probe"
+
+
+def constant64(code):
+    import numpy as np
+
+    def generate(level, layer, width, height):
+        return np.full((height, width), code, dtype=np.uint64)
+    return generate
+
+
+@cocotb.test(timeout_time=40, timeout_unit="ms")
+async def test_random_aniso_traffic(dut):
+    """Random anisotropic quads over pattern textures, every parameter set and probe filter, with backpressure."""
+    tb = CptTb(dut, "aniso_random_traffic", latency=100)
+    await tb.start()
+    stress(tb)
+    tb.axi.interleave = True
+    await tb.apb_write(REG_PARAM + 8, PARAM_NEAREST_UNIT)
+    await tb.apb_write(REG_PARAM + 12, param_value(230, 280, 300, True))
+    shapes = [
+        (0, 64, 64, textures.checkerboard(cell=2)),
+        (1, 48, 32, textures.curved_line()),
+        (2, 64, 32, textures.brick(seed="aniso_random")),
+        (3, 48, 40, textures.text()),
+        (4, 20, 13, textures.noise("aniso_random_odd")),
+    ]
+    for index, width, height, generator in shapes:
+        tb.add_texture(index, width, height, generator)
+    samplers = []
+    for smp in range(24):
+        tb.add_sampler(smp, filter=FILTER_ANISOTROPIC, probe_filter=smp % 2, parameter_set=(smp // 2) % 4,
+                       max_probes=1 + (smp * 7) % 16, wrap_u=(smp // 8) % 3, wrap_v=(smp // 3) % 3,
+                       lod_bias=(smp * 41) % 300 - 150)
+        samplers.append(smp)
+    tb.add_sampler(30, filter=FILTER_TRILINEAR, probe_filter=1)
+    tb.add_sampler(31, filter=FILTER_BILINEAR, probe_filter=1, wrap_u=WRAP_CLAMP_EDGE)
+    samplers += [30, 31]
+    for _ in range(300):
+        index, width, height, _ = tb.rng.choice(shapes)
+        if tb.rng.random() < 0.25:
+            scale = 2.0 ** tb.rng.uniform(-2, 5)
+            stretch = 2.0 ** tb.rng.uniform(0, 4)
+            angle = tb.rng.uniform(0, 2 * math.pi)
+            dx = (scale * stretch * math.cos(angle) / width, scale * stretch * math.sin(angle) / height)
+            dy = (-scale * math.sin(angle) / width, scale * math.cos(angle) / height)
+            tb.send(quad(tb.rng.uniform(-1, 2), tb.rng.uniform(-1, 2), dx, dy, tex=index, smp=tb.rng.choice(samplers)))
+            continue
+        lanes = []
+        for lane in range(4):
+            angle = tb.rng.uniform(0, 2 * math.pi)
+            major = 2.0 ** tb.rng.uniform(-2, 7)
+            minor = major * 2.0 ** tb.rng.uniform(-5, 0)
+            skew = tb.rng.uniform(-0.5, 0.5)
+            x = (major * math.cos(angle), major * math.sin(angle))
+            y = (-minor * math.sin(angle) + skew * x[0], minor * math.cos(angle) + skew * x[1])
+            lanes.append((tb.rng.uniform(-width, 2 * width), tb.rng.uniform(-height, 2 * height), x, y))
+        tb.send(aniso_request(lanes, width, height, tex=index, smp=tb.rng.choice(samplers),
+                              lod=tb.rng.choice([0.0, 0.0, 0.75, -1.25])))
+    await tb.finish()
+    counts = {}
+    for done in tb.scoreboard.completed:
+        counts[max(lane_counts(done))] = counts.get(max(lane_counts(done)), 0) + 1
+    tb.log.info("quads by model Nmax: %s", dict(sorted(counts.items())))
+    assert len(counts) >= 8, f"random traffic reached only Nmax {sorted(counts)}"
