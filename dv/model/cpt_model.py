@@ -24,7 +24,7 @@ from .fp import (
     f16_from_float,
     fp32_sub,
 )
-from .feline import anisotropic_setup
+from .feline import anisotropic_setup, single_probe
 from .lod import final_lod, raw_lod, select_level
 from .probe import PROBE_GAUSSIAN, axis_weights, probe_position
 from .memory import LINE_BYTES, Memory
@@ -400,10 +400,11 @@ class CptModel:
             if sampler.filter == FILTER_ANISOTROPIC:
                 info.feline = anisotropic_setup(dudx[lane], dvdx[lane], dudy[lane], dvdy[lane], texture, sampler,
                                                 self.params[sampler.parameter_set])
-                if info.feline is not None:
-                    info.lod_raw = info.feline.lod_raw
+                info.lod_raw = info.feline.lod_raw
             info.lod, info.lod_clamped = final_lod(info.lod_raw, request.lod, request.lod_explicit, sampler.lod_bias,
                                                    sampler.min_lod, sampler.max_lod, texture.levels)
+            if info.feline is not None:
+                single_probe(info.feline, info.lod, texture.width, texture.height)
             info.level, info.blend = select_level(info.lod_clamped, trilinear)
             if texture.kind == TYPE_2D_ARRAY:
                 info.layer = layer_index(request.r[lane], texture.layers)

@@ -1,23 +1,79 @@
 import math
 from dataclasses import dataclass, field
+from fractions import Fraction
 
-from .fp import f32_bits, f32_value
+from .fp import (
+    F32_QNAN,
+    f32_is_inf,
+    f32_is_nan,
+    f32_is_subnormal,
+    f32_is_zero,
+    f32_sign,
+    fp32_round_fraction,
+    saturate,
+)
+from .lod import LOD_MAX, LOD_MIN, LOG2_TABLE, setup_value, vector_length
 
 RULE_NEAREST = 0
 RULE_CEILING = 1
+
+ONE = (0, 256)
+SETUP_LIMIT = (63, 255)
+Z_MAX = (1 << 17) - 1
+
+
+def round_half_up(value):
+    return math.floor(value + Fraction(1, 2))
+
+
+RCP = tuple(round_half_up(Fraction(1 << 18, 256 + j)) for j in range(256))
+TW = (0,) + tuple(round_half_up(Fraction(1 << 17, n + 1)) for n in range(1, 17))
+INV = (0, 0) + tuple(round_half_up(Fraction(1 << 12, n - 1)) for n in range(2, 17))
+LTW = (0,) + tuple(math.floor(256 * math.log2(2 / (n + 1)) + 0.5) for n in range(1, 17))
+
+
+def weight_row(row):
+    """Probe weights of row ``row`` by column, from the Gaussian of Section 3.1 with alpha = 2."""
+    if row == 0:
+        return [256]
+    count = (row + 7) >> 2
+    nominal = (row + 4) / 4
+    odd = count & 1
+    columns = range(0 if odd else 1, (count + 1) // 2 + (0 if odd else 1))
+    gains = {}
+    for column in columns:
+        n = 2 * column if odd else 2 * column - 1
+        distance = n * (nominal - 1) / ((nominal + 1) * (count - 1))
+        gains[column] = math.exp(-2 * distance * distance)
+    total = sum(gains[c] * (1 if odd and c == 0 else 2) for c in columns)
+    targets = {c: (128 if odd and c == 0 else 256) * gains[c] / total for c in columns}
+    units = {c: math.floor(targets[c]) for c in columns}
+    remaining = 128 - sum(units.values())
+    for column in sorted(columns, key=lambda c: (-(targets[c] - units[c]), c))[:remaining]:
+        units[column] += 1
+    weights = [0] * ((count + 1) // 2 + (0 if odd else 1))
+    for column in columns:
+        weights[column] = 2 * units[column] if odd and column == 0 else units[column]
+    return weights
+
+
+WT = tuple(tuple(weight_row(row)) for row in range(61))
 
 
 @dataclass
 class FelineLane:
     probes: int = 1
+    i_probes: int = 1
     lod_raw: int = 0
     step_u: int = 0
     step_v: int = 0
+    row: int = 0
     weights: list = field(default_factory=lambda: [256])
-    major: float = 0.0
-    minor: float = 0.0
-    f_probes: float = 1.0
-    single: bool = False
+    major: tuple = ONE
+    minor: tuple = ONE
+    ratio: int = 1024
+    widened: bool = False
+    step_factor: int = 0
 
 
 def parameter_fields(value):
@@ -76,13 +132,181 @@ def float_setup(dudx, dvdx, dudy, dvdy, width, height, max_probes, parameters):
     return probes, f_probes, major, minor, lod, single, step, [w / total for w in weights]
 
 
+def signed_part(bits, size):
+    """Setup value of |fp32| * size with the sign of the derivative, or None."""
+    value = setup_value(bits, size)
+    if value is None:
+        return None
+    return (f32_sign(bits),) + value
+
+
+def signed_sum(first, second, subtract):
+    """Diagonal part: signed sum of two setup values at setup precision."""
+    if second is not None and subtract:
+        second = (second[0] ^ 1,) + second[1:]
+    if first is None:
+        return second
+    if second is None:
+        return first
+    if first[1:] >= second[1:]:
+        a, b = first, second
+    else:
+        a, b = second, first
+    sign, e_a, m_a = a
+    shift = e_a - b[1]
+    b_value = b[2] >> shift if shift < 8 else 0
+    total = m_a + b_value if sign == b[0] else m_a - b_value
+    if total == 0:
+        return None
+    if total >= 256:
+        if e_a + 1 > 63:
+            return (sign,) + SETUP_LIMIT
+        return (sign, e_a + 1, total >> 1)
+    k = 7 - (total.bit_length() - 1)
+    if e_a - k < -126:
+        return None
+    return (sign, e_a - k, total << k)
+
+
+def radius_of(p, q):
+    """Radius (E, R) of a vector of two signed setup values, or None for a zero vector."""
+    length = vector_length(None if p is None else p[1:], None if q is None else q[1:])
+    if length is None:
+        return None
+    e_a, value = length
+    shift = 15 if value >= (1 << 15) else 14
+    return (e_a - 14 + shift, value >> (shift - 8))
+
+
+def radius_log2(radius):
+    return 256 * radius[0] + LOG2_TABLE[radius[1] - 256]
+
+
+def factor_log2(factor):
+    """(t_f, M_f, log_f) of a factor in 1/256."""
+    t = factor.bit_length() - 1
+    mantissa = factor << (8 - t) if t <= 8 else factor >> (t - 8)
+    return t, mantissa, 256 * (t - 8) + LOG2_TABLE[mantissa - 256]
+
+
+def step_component(c, step_factor, probes):
+    """fp32 bits of one stepping-vector component from the major component c."""
+    if probes == 1 or step_factor == 0 or f32_is_zero(c) or f32_is_subnormal(c):
+        return 0
+    if f32_is_nan(c):
+        return F32_QNAN
+    if f32_is_inf(c):
+        return c & 0x80000000 | 0x7F800000
+    exponent = (c >> 23) & 0xFF
+    mantissa8 = 128 + ((c & 0x7FFFFF) >> 16)
+    magnitude = Fraction(mantissa8 * step_factor) * Fraction(2) ** (exponent - 147)
+    if magnitude < Fraction(2) ** -126:
+        return 0
+    if magnitude >= Fraction(2) ** 128:
+        return c & 0x80000000 | 0x7F800000
+    return fp32_round_fraction(-magnitude if f32_sign(c) else magnitude)
+
+
+def feline_setup(dudx, dvdx, dudy, dvdy, width, height, max_probes, parameters):
+    """Steps 1 to 10 and 13 to 17 of the anisotropic filtering rules for one lane.
+
+    Returns a FelineLane whose ``probes`` is iProbes before the single-probe rule
+    of step 12, which needs the final LOD.
+    """
+    length_factor = parameters & 0x3FF
+    blur_factor = (parameters >> 10) & 0x3FF
+    alias_factor = (parameters >> 20) & 0x3FF
+    rule = (parameters >> 31) & 1
+
+    # parts and diagonals
+    ax, bx = signed_part(dudx, width), signed_part(dvdx, height)
+    ay, by = signed_part(dudy, width), signed_part(dvdy, height)
+    us, vs = signed_sum(ax, ay, False), signed_sum(bx, by, False)
+    ud, vd = signed_sum(ax, ay, True), signed_sum(bx, by, True)
+
+    # radii
+    x_radius, y_radius = radius_of(ax, bx), radius_of(ay, by)
+    s_radius, d_radius = radius_of(us, vs), radius_of(ud, vd)
+    x_major = y_radius is None or (x_radius is not None and x_radius >= y_radius)
+    major_u, major_v = (dudx, dvdx) if x_major else (dudy, dvdy)
+    major0 = x_radius if x_major else y_radius
+    major0 = ONE if major0 is None or major0 < ONE else major0
+    radii = (x_radius, y_radius, s_radius, d_radius)
+    if any(radius is None for radius in radii):
+        minor = ONE
+    else:
+        minor = max(min(radii), ONE)
+
+    # lengthFactor
+    scaled = major0[1] * length_factor
+    t = scaled.bit_length() - 1
+    major_scaled = (major0[0] + t - 16, scaled >> (t - 8))
+    major = major_scaled if major_scaled > minor else minor
+
+    # ratio with 10 fraction bits
+    exponent_gap = major[0] - minor[0]
+    if major == minor:
+        ratio = 1024
+    elif exponent_gap >= 8:
+        ratio = Z_MAX
+    else:
+        ratio = min(Z_MAX, (major[1] * RCP[minor[1] - 256] << exponent_gap) >> 8)
+
+    # probe count
+    if rule == RULE_NEAREST:
+        extended = 2 * ratio - 512
+        nearest = extended >> 10
+        i_probes = min(nearest, max_probes)
+        widened = nearest > max_probes or (extended & 1023) > 512
+    else:
+        count = sum(1 for k in range(1, 18) if k * blur_factor * alias_factor < 128 * ratio)
+        i_probes = min(max(count, 1), max_probes)
+        widened = count > max_probes
+
+    # level of detail of the widened minor radius
+    major_log, minor_log = radius_log2(major), radius_log2(minor)
+    alias_t, alias_mantissa, alias_log = factor_log2(alias_factor)
+    if rule == RULE_NEAREST:
+        lod = major_log + LTW[i_probes] if widened else minor_log
+    elif widened:
+        lod = major_log + LTW[i_probes] - alias_log
+    else:
+        lod = min(major_log + LTW[i_probes], minor_log + factor_log2(blur_factor)[2])
+
+    # stepping vector
+    reciprocal = RCP[major[1] - 256]
+    ratio_plain = (minor[1] * reciprocal) >> (2 + exponent_gap)
+    ratio_blurred = (minor[1] * blur_factor * reciprocal) >> (10 + exponent_gap)
+    if rule == RULE_NEAREST:
+        minor_ratio = TW[i_probes] if widened else ratio_plain
+    elif widened:
+        minor_ratio = (TW[max_probes] * RCP[alias_mantissa - 256]) >> (2 + alias_t)
+    else:
+        minor_ratio = min(TW[i_probes], ratio_blurred)
+    step_factor = (length_factor * INV[i_probes] * max(0, 65536 - minor_ratio)) >> 22
+
+    # weight row
+    quarter = (ratio >> 7) - 4
+    row = min(max(quarter, 4 * i_probes - 3), 4 * i_probes) - 4
+
+    lane = FelineLane(probes=i_probes, i_probes=i_probes, lod_raw=saturate(lod, LOD_MIN, LOD_MAX), row=row,
+                      major=major, minor=minor, ratio=ratio, widened=widened, step_factor=step_factor)
+    lane.major_components = (major_u, major_v)
+    return lane
+
+
+def single_probe(lane, lod, width, height):
+    """Step 12: one probe once the LOD reaches the 1x1 level, then the step and weights of the final count."""
+    if lod >= 256 * (max(width, height).bit_length() - 1):
+        lane.probes = 1
+        lane.row = 0
+    lane.step_u = step_component(lane.major_components[0], lane.step_factor, lane.probes)
+    lane.step_v = step_component(lane.major_components[1], lane.step_factor, lane.probes)
+    row = WT[lane.row]
+    lane.weights = [row[(abs(n) + 1) // 2] for n in range(-(lane.probes - 1), lane.probes, 2)]
+    return lane
+
+
 def anisotropic_setup(dudx, dvdx, dudy, dvdy, texture, sampler, parameters):
-    """Feline setup of one lane (fp32 derivative bits in, FelineLane out)."""
-    width, height = texture.width, texture.height
-    probes, f_probes, major, minor, lod, single, step, weights = float_setup(
-        f32_value(dudx), f32_value(dvdx), f32_value(dudy), f32_value(dvdy), width, height, sampler.max_probes, parameters)
-    fixed = [int(round(w * 256)) for w in weights]
-    fixed[len(fixed) // 2] += 256 - sum(fixed)
-    return FelineLane(probes=probes, lod_raw=max(-8192, min(8191, int(math.floor(lod * 256)))),
-                      step_u=f32_bits(step[0] / width), step_v=f32_bits(step[1] / height), weights=fixed,
-                      major=major, minor=minor, f_probes=f_probes, single=single)
+    """Feline setup of one lane before the single-probe rule (fp32 derivative bits in)."""
+    return feline_setup(dudx, dvdx, dudy, dvdy, texture.width, texture.height, sampler.max_probes, parameters)
