@@ -23,6 +23,8 @@ Built features
      - ``test_registers``, ``test_reset`` (every port offered an access in every cycle from reset release, reset in mid-traffic)
    * - Performance
      - ``test_perf`` (hit latency, hit throughput, seam pass cost, streaming trilinear in block and scanline order)
+   * - Anisotropic filtering and probe filters
+     - ``test_aniso`` (derivatives (13,0) and (12,5) on 64x64 with one level, three probes at level 0 with the high-quality preset, and with a full chain past the 1x1 level, one probe, both presets and both probe filters; iProbes clamped to maxProbes 1, 2, 7 and 16 with widening; magnification below one texel on both axes; ceiling-rule sets whose blurFactor times aliasFactor is 2 or more; every probe count from 1 to 16; constant colour in every filter mode, parameter set and probe filter; the Gaussian probe filter in point, bilinear and trilinear filtering; random anisotropic traffic with backpressure), ``test_perf`` (hit latency and throughput of anisotropic quads with Nmax 1, 2, 8 and 16 and with mixed lane counts), model tests ``dv/model/tests/test_feline.py`` (constant tables against the specification, rows summing to one, clamps, ceiling rule, agreement with the double-precision Feline equations) and ``test_ewa.py`` (mean error of each parameter set and probe filter against the float EWA reference)
 
 Features not built yet
 ----------------------
@@ -34,8 +36,6 @@ Each case below has its rule in the specification and becomes a test when its fe
 
    * - Feature
      - Planned tests
-   * - Feline setup
-     - derivatives (13,0) and (12,5) on a 64x64 texture with one level (three probes at level 0) and with a full chain past the 1x1 level (one probe); iProbes clamped to maxProbes with widening; a parameter set whose blurFactor times aliasFactor is 2 or more (probe count clamped to 1); the (16,0)/(0,1) 16-probe quad in one pass per probe cycle; the float EWA reference bounding the mean error of both presets
    * - Cube maps
      - a derivative parallel to the direction (zero after the quotient rule in fp32); a 64x64-face cube with an anisotropic lane reaching 88 texels past the face edge, checked to fold once and clamp to the adjacent face; footprints across face edges and corners; cube seams with invalidation in flight
    * - Clamp to border and depth compare

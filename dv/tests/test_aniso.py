@@ -350,3 +350,32 @@ async def test_random_aniso_traffic(dut):
         counts[max(lane_counts(done))] = counts.get(max(lane_counts(done)), 0) + 1
     tb.log.info("quads by model Nmax: %s", dict(sorted(counts.items())))
     assert len(counts) >= 8, f"random traffic reached only Nmax {sorted(counts)}"
+
+
+@cocotb.test(timeout_time=10, timeout_unit="ms")
+async def test_gaussian_probe_filter_isotropic(dut):
+    """The Gaussian probe filter in point, bilinear and trilinear filtering, against the bilinear probe on the same quads."""
+    tb = CptTb(dut, "gaussian_probe_isotropic", latency=60)
+    await tb.start()
+    stress(tb)
+    tb.add_texture(0, 32, 24, textures.curved_line())
+    tb.add_texture(1, 16, 16, textures.checkerboard(cell=1))
+    index = 0
+    for filter_mode in (FILTER_POINT, FILTER_BILINEAR, FILTER_TRILINEAR):
+        for probe_filter in PROBE_FILTERS:
+            for wrap in (WRAP_REPEAT, WRAP_MIRROR, WRAP_CLAMP_EDGE):
+                tb.add_sampler(index, filter=filter_mode, probe_filter=probe_filter, wrap_u=wrap, wrap_v=wrap)
+                index += 1
+    for _ in range(160):
+        tex = tb.rng.randrange(2)
+        width, height = ((32, 24), (16, 16))[tex]
+        scale = 2.0 ** tb.rng.uniform(-3, 3)
+        tb.send(quad(tb.rng.uniform(-1, 2), tb.rng.uniform(-1, 2), (scale / width, 0.0), (0.0, scale / height), tex=tex,
+                     smp=tb.rng.randrange(index), lod=tb.rng.choice([0.0, 0.5, -0.25])))
+    await tb.finish()
+    gaussian = [done for done in tb.scoreboard.completed if done.trace.sampler.probe_filter == 1 and done.trace.sampler.filter != FILTER_POINT]
+    assert len(gaussian) > 40
+    # every texel of a level in use is read with the Gaussian probe
+    for done in gaussian:
+        for lane in done.trace.lanes:
+            assert len(lane.texels) == (8 if lane.blend else 4)

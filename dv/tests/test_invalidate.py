@@ -119,7 +119,7 @@ async def test_table_base_write_under_traffic(dut):
 
 @cocotb.test(timeout_time=10, timeout_unit="ms")
 async def test_parameter_write_under_traffic(dut):
-    """Parameter sets are rewritten while quads that select them are in flight; results do not depend on them in this build."""
+    """Parameter sets are rewritten while quads that select them are in flight; quads accepted before a write completes may use either value."""
     tb = CptTb(dut, "parameter_write_under_traffic", latency=100)
     await tb.start()
     tb.driver.gap_probability = 0.2
@@ -131,7 +131,10 @@ async def test_parameter_write_under_traffic(dut):
     values = [0x9264A4F8, 0x10040100, 0x8FF3FCFF, 0x00100401]
     for step in range(12):
         await tb.cycles(tb.rng.randrange(5, 30))
-        await tb.apb_write(REG_PARAM + 4 * (step % 4), values[step % 4])
+        address, value = REG_PARAM + 4 * (step % 4), values[step % 4]
+        tb.scoreboard.open_window(0, register_change=lambda model, address=address, value=value: model.apb_write(address, value))
+        await tb.apb_write(address, value)
+        tb.scoreboard.close_window(0)
     await tb.drain()
     for index in range(4):
         await tb.apb_read(REG_PARAM + 4 * index, tb.model.params[index])

@@ -171,7 +171,7 @@ async def test_streaming_trilinear_scanline_throughput(dut):
 
 ANISO_SIZE = 32
 ANISO_MIXES = {"nmax_1": (1, 1, 1, 1), "nmax_2": (2, 2, 2, 2), "nmax_8": (8, 8, 8, 8), "nmax_16": (16, 16, 16, 16),
-               "mixed_1_4_9_16": (1, 4, 9, 16), "mixed_2_3_5_8": (2, 3, 5, 8)}
+               "mixed_1_4_9_16": (1, 4, 9, 16), "mixed_2_3_5_8": (2, 3, 5, 8), "review_16_0_0_1": (16, 16, 16, 16)}
 
 
 def aniso_lane_request(tb, lanes, **fields):
@@ -196,11 +196,15 @@ def major_for_count(tb, count, angle):
     raise AssertionError(f"no footprint near {(count + 1) / 2} texels gives {count} probes in the model")
 
 
-def aniso_quads(tb, counts, number):
+def aniso_quads(tb, name, counts, number):
     requests = []
     for _ in range(number):
         lanes = []
         for count in counts:
+            if name == "review_16_0_0_1":
+                # derivatives (16,0) and (0,1), clamped to 16 probes
+                lanes.append((tb.rng.uniform(12, 20), tb.rng.uniform(12, 20), 16.0, 0.0))
+                continue
             angle = tb.rng.choice([0.0, math.pi / 2, math.pi / 4, 2.0])
             lanes.append((tb.rng.uniform(12, 20), tb.rng.uniform(12, 20), major_for_count(tb, count, angle), angle))
         requests.append(aniso_lane_request(tb, lanes))
@@ -222,7 +226,7 @@ async def test_aniso_hit_latency(dut):
     await set_up_aniso(tb)
     failures = []
     for name, counts in ANISO_MIXES.items():
-        done = await warm_then_measure(tb, aniso_quads(tb, counts, 8), back_to_back=False)
+        done = await warm_then_measure(tb, aniso_quads(tb, name, counts, 8), back_to_back=False)
         nmax = max(entry.trace.probe_cycles for entry in done)
         extra = max(sum(entry.trace.pass_counts) - entry.trace.probe_cycles for entry in done)
         latencies = [entry.first_valid_cycle - entry.accept_cycle for entry in done]
@@ -245,7 +249,7 @@ async def test_aniso_hit_throughput(dut):
     await set_up_aniso(tb)
     failures = []
     for name, counts in ANISO_MIXES.items():
-        done = await warm_then_measure(tb, aniso_quads(tb, counts, 48 if max(counts) < 8 else 16), back_to_back=True)
+        done = await warm_then_measure(tb, aniso_quads(tb, name, counts, 48 if max(counts) < 8 else 16), back_to_back=True)
         nmax = max(entry.trace.probe_cycles for entry in done)
         cycles_per_quad = max(sum(entry.trace.pass_counts) for entry in done)
         span = max(done[-1].accept_cycle - done[0].accept_cycle, done[-1].transfer_cycle - done[0].transfer_cycle)
