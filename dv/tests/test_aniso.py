@@ -75,7 +75,7 @@ async def test_derivatives_13_0_12_5(dut):
     scaled = {}
     for (parameter_set, probe_filter), smp in samplers.items():
         for tex in (0, 1):
-            for scale in (1.0, 32.0):
+            for scale in (1.0, 4.0, 32.0):
                 for _ in range(3):
                     lanes = []
                     for lane in range(4):
@@ -88,7 +88,7 @@ async def test_derivatives_13_0_12_5(dut):
                         lanes.append((x, y, first, second))
                     request = tb.send(aniso_request(lanes, 64, 64, tex=tex, smp=smp))
                     scaled[id(request)] = (parameter_set, tex, scale)
-    await tb.finish()
+    await tb.drain()
 
     checked = 0
     for done in tb.scoreboard.completed:
@@ -99,14 +99,17 @@ async def test_derivatives_13_0_12_5(dut):
             assert counts == [3] * 4, f"tex {tex}: model probe counts {counts}, three expected at LOD 2.58"
             assert all(lane.level == 0 for lane in done.trace.lanes) or tex == 1
             checked += 1
-        # a full chain whose LOD passes the 1x1 level takes a single probe
-        if tex == 1 and scale == 32.0:
-            assert counts == [1] * 4, f"model probe counts {counts} past the 1x1 level"
+        # an LOD past the 1x1 level of the level 0 size takes a single probe, whatever the stored levels
+        if scale == 32.0:
+            assert counts == [1] * 4, f"tex {tex}: model probe counts {counts} past the 1x1 level"
             checked += 1
-        if tex == 0 and scale == 32.0:
-            assert max(counts) > 1, f"one stored level: model probe counts {counts}, the clamp must keep the count"
+        # past the last stored level but short of the 1x1 level, the clamp keeps the count
+        if tex == 0 and scale == 4.0:
+            assert min(counts) > 1 and all(lane.level == 0 for lane in done.trace.lanes), \
+                f"one stored level: model probe counts {counts}, the clamp must keep the count"
             checked += 1
-    assert checked == 3 * 2 * 2 + 3 * 4 * 2
+    assert checked == 3 * 2 * 2 + 3 * 4 * 2 + 3 * 4
+    await tb.finish()
 
 
 @cocotb.test(timeout_time=10, timeout_unit="ms")
@@ -137,10 +140,11 @@ async def test_max_probes_clamp(dut):
                 y = (-minor * math.sin(angle), minor * math.cos(angle))
                 lanes.append((tb.rng.uniform(0, 128), tb.rng.uniform(0, 64), x, y))
             tb.send(aniso_request(lanes, 128, 64, smp=smp))
-    await tb.finish()
+    await tb.drain()
     for done in tb.scoreboard.completed:
         max_probes = samplers[done.request.smp]
         assert lane_counts(done) == [max_probes] * 4, f"maxProbes {max_probes}: model probe counts {lane_counts(done)}"
+    await tb.finish()
 
 
 @cocotb.test(timeout_time=10, timeout_unit="ms")
@@ -164,10 +168,11 @@ async def test_magnification_both_axes(dut):
             tb.send(aniso_request(lanes, 16, 8, smp=smp))
         # implicit derivatives from a magnified quad
         tb.send(quad(tb.rng.random(), tb.rng.random(), (0.3 / 16, 0.05 / 8), (-0.02 / 16, 0.6 / 8), smp=smp))
-    await tb.finish()
+    await tb.drain()
     for done in tb.scoreboard.completed:
         assert lane_counts(done) == [1] * 4, f"model probe counts {lane_counts(done)} under magnification"
         assert all(lane.level == 0 for lane in done.trace.lanes)
+    await tb.finish()
 
 
 @cocotb.test(timeout_time=10, timeout_unit="ms")
@@ -193,13 +198,14 @@ async def test_parameter_set_below_one_probe(dut):
             request = tb.send(aniso_request(lanes, 32, 32, smp=smp))
             if shape < 8:
                 isotropic.add(id(request))
-    await tb.finish()
+    await tb.drain()
     seen = 0
     for done in tb.scoreboard.completed:
         if id(done.request) in isotropic:
             assert lane_counts(done) == [1] * 4, f"isotropic footprint: model probe counts {lane_counts(done)}"
             seen += 1
     assert seen == 8 * len(samplers)
+    await tb.finish()
 
 
 @cocotb.test(timeout_time=20, timeout_unit="ms")
@@ -221,11 +227,12 @@ async def test_odd_and_even_counts(dut):
                 y = (-math.sin(angle), math.cos(angle))
                 lanes.append((tb.rng.uniform(0, 64), tb.rng.uniform(0, 64), x, y))
             tb.send(aniso_request(lanes, 64, 64, smp=smp))
-    await tb.finish()
+    await tb.drain()
     counts = set()
     for done in tb.scoreboard.completed:
         counts.update(lane_counts(done))
     assert counts == set(range(1, 17)), f"model probe counts reached {sorted(counts)}"
+    await tb.finish()
 
 
 CONSTANT_FORMATS = (
@@ -344,12 +351,13 @@ async def test_random_aniso_traffic(dut):
             lanes.append((tb.rng.uniform(-width, 2 * width), tb.rng.uniform(-height, 2 * height), x, y))
         tb.send(aniso_request(lanes, width, height, tex=index, smp=tb.rng.choice(samplers),
                               lod=tb.rng.choice([0.0, 0.0, 0.75, -1.25])))
-    await tb.finish()
+    await tb.drain()
     counts = {}
     for done in tb.scoreboard.completed:
         counts[max(lane_counts(done))] = counts.get(max(lane_counts(done)), 0) + 1
     tb.log.info("quads by model Nmax: %s", dict(sorted(counts.items())))
     assert len(counts) >= 8, f"random traffic reached only Nmax {sorted(counts)}"
+    await tb.finish()
 
 
 @cocotb.test(timeout_time=10, timeout_unit="ms")
@@ -372,10 +380,11 @@ async def test_gaussian_probe_filter_isotropic(dut):
         scale = 2.0 ** tb.rng.uniform(-3, 3)
         tb.send(quad(tb.rng.uniform(-1, 2), tb.rng.uniform(-1, 2), (scale / width, 0.0), (0.0, scale / height), tex=tex,
                      smp=tb.rng.randrange(index), lod=tb.rng.choice([0.0, 0.5, -0.25])))
-    await tb.finish()
+    await tb.drain()
     gaussian = [done for done in tb.scoreboard.completed if done.trace.sampler.probe_filter == 1 and done.trace.sampler.filter != FILTER_POINT]
     assert len(gaussian) > 40
     # every texel of a level in use is read with the Gaussian probe
     for done in gaussian:
         for lane in done.trace.lanes:
             assert len(lane.texels) == (8 if lane.blend else 4)
+    await tb.finish()

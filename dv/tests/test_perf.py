@@ -220,19 +220,17 @@ async def set_up_aniso(tb):
 
 @cocotb.test(timeout_time=20, timeout_unit="ms")
 async def test_aniso_hit_latency(dut):
-    """Hitting anisotropic quads alone: latency against 32 + (Nmax - 1) cycles plus any extra passes."""
+    """Hitting anisotropic quads alone on a 32x32 texture, whose repeat seams need no extra pass: latency against 32 + (Nmax - 1) cycles."""
     tb = CptTb(dut, "aniso_hit_latency", latency=160)
     await tb.start()
     await set_up_aniso(tb)
     failures = []
     for name, counts in ANISO_MIXES.items():
         done = await warm_then_measure(tb, aniso_quads(tb, name, counts, 8), back_to_back=False)
-        nmax = max(entry.trace.probe_cycles for entry in done)
-        extra = max(sum(entry.trace.pass_counts) - entry.trace.probe_cycles for entry in done)
+        nmax = max(lane.probes for entry in done for lane in entry.trace.lanes)
         latencies = [entry.first_valid_cycle - entry.accept_cycle for entry in done]
-        limit = HIT_LATENCY_LIMIT + nmax - 1 + extra
-        report_target(f"aniso_latency_{name}", cycles=max(latencies), min_cycles=min(latencies), limit=limit, nmax=nmax,
-                      extra_passes=extra)
+        limit = HIT_LATENCY_LIMIT + nmax - 1
+        report_target(f"aniso_latency_{name}", cycles=max(latencies), min_cycles=min(latencies), limit=limit, nmax=nmax)
         if nmax != max(counts):
             failures.append(f"{name}: model Nmax {nmax}, the case needs {max(counts)}")
         if max(latencies) > limit:
@@ -243,20 +241,18 @@ async def test_aniso_hit_latency(dut):
 
 @cocotb.test(timeout_time=40, timeout_unit="ms")
 async def test_aniso_hit_throughput(dut):
-    """Back-to-back hitting anisotropic quads: one quad per Nmax cycles plus any extra passes."""
+    """Back-to-back hitting anisotropic quads on the same texture: one quad per Nmax cycles."""
     tb = CptTb(dut, "aniso_hit_throughput", latency=160)
     await tb.start()
     await set_up_aniso(tb)
     failures = []
     for name, counts in ANISO_MIXES.items():
         done = await warm_then_measure(tb, aniso_quads(tb, name, counts, 48 if max(counts) < 8 else 16), back_to_back=True)
-        nmax = max(entry.trace.probe_cycles for entry in done)
-        cycles_per_quad = max(sum(entry.trace.pass_counts) for entry in done)
+        nmax = max(lane.probes for entry in done for lane in entry.trace.lanes)
         span = max(done[-1].accept_cycle - done[0].accept_cycle, done[-1].transfer_cycle - done[0].transfer_cycle)
         rate = (len(done) - 1) / span
-        limit = 1.0 / cycles_per_quad
-        report_target(f"aniso_throughput_{name}", quads_per_cycle=f"{rate:.4f}", limit=f"{limit:.4f}", nmax=nmax,
-                      extra_passes=cycles_per_quad - nmax)
+        limit = 1.0 / nmax
+        report_target(f"aniso_throughput_{name}", quads_per_cycle=f"{rate:.4f}", limit=f"{limit:.4f}", nmax=nmax)
         if nmax != max(counts):
             failures.append(f"{name}: model Nmax {nmax}, the case needs {max(counts)}")
         if rate < limit * 0.999:
