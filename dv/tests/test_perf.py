@@ -214,7 +214,7 @@ def aniso_quads(tb, name, counts, number):
 async def set_up_aniso(tb):
     tb.add_texture(0, ANISO_SIZE, ANISO_SIZE, textures.brick(seed="perf_aniso"))
     await tb.apb_write(REG_PARAM + 8, 0x10040100)
-    tb.add_sampler(0, filter=FILTER_ANISOTROPIC, probe_filter=1, max_probes=16, parameter_set=2, wrap_u=WRAP_REPEAT,
+    tb.add_sampler(0, filter=FILTER_ANISOTROPIC, probe_filter=0, max_probes=16, parameter_set=2, wrap_u=WRAP_REPEAT,
                    wrap_v=WRAP_REPEAT)
 
 
