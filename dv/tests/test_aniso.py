@@ -388,3 +388,20 @@ async def test_gaussian_probe_filter_isotropic(dut):
         for lane in done.trace.lanes:
             assert len(lane.texels) == (8 if lane.blend else 4)
     await tb.finish()
+
+@cocotb.test(timeout_time=10, timeout_unit="ms")
+async def test_special_derivatives(dut):
+    """Zero, subnormal, NaN, infinite and huge explicit derivatives in anisotropic lanes."""
+    tb = CptTb(dut, "aniso_special_derivatives", latency=60)
+    await tb.start()
+    tb.add_texture(0, 16, 16, textures.noise("aniso_special_derivatives"))
+    await tb.apb_write(REG_PARAM + 8, PARAM_NEAREST_UNIT)
+    samplers = add_preset_samplers(tb, parameter_sets=(0, 1, 2))
+    values = [0.0, -0.0, 2.0 ** -130, -(2.0 ** -140), float("nan"), float("inf"), float("-inf"), 3.0e38, -1e20, 1e-30,
+              0.5, -0.25, 2.0, 1.0 / 16]
+    for smp in samplers.values():
+        for _ in range(10):
+            derivatives = {name: [tb.rng.choice(values) for _ in range(4)] for name in ("dudx", "dvdx", "dudy", "dvdy")}
+            tb.send(Request.from_floats([tb.rng.uniform(0, 1) for _ in range(4)], [tb.rng.uniform(0, 1) for _ in range(4)],
+                                        smp=smp, lod=tb.rng.choice([0.0, -2.0, 3.0]), **derivatives))
+    await tb.finish()
