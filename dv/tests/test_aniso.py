@@ -50,12 +50,12 @@ def stress(tb):
     tb.axi.jitter = 40
 
 
-def add_preset_samplers(tb, first=0, max_probes=16, wrap=WRAP_REPEAT, parameter_sets=PRESETS):
+def add_preset_samplers(tb, first=0, max_probes=16, wrap=WRAP_REPEAT, parameter_sets=PRESETS, probe_filters=PROBE_FILTERS):
     """One anisotropic sampler per parameter set and probe filter, returned as {(set, probe filter): index}."""
     placed = {}
     index = first
     for parameter_set in parameter_sets:
-        for probe_filter in PROBE_FILTERS:
+        for probe_filter in probe_filters:
             tb.add_sampler(index, filter=FILTER_ANISOTROPIC, probe_filter=probe_filter, max_probes=max_probes,
                            parameter_set=parameter_set, wrap_u=wrap, wrap_v=wrap)
             placed[(parameter_set, probe_filter)] = index
@@ -63,15 +63,13 @@ def add_preset_samplers(tb, first=0, max_probes=16, wrap=WRAP_REPEAT, parameter_
     return placed
 
 
-@cocotb.test(timeout_time=10, timeout_unit="ms")
-async def test_derivatives_13_0_12_5(dut):
-    """The (13,0) and (12,5) footprint on 64x64 with one level and with a full chain, both presets and probe filters."""
-    tb = CptTb(dut, "aniso_13_0_12_5", latency=60)
+async def derivatives_13_0_12_5_case(dut, probe_filters, seed_suffix):
+    tb = CptTb(dut, "aniso_13_0_12_5" + seed_suffix, latency=60)
     await tb.start()
     tb.monitor.ready_probability = 0.8
     tb.add_texture(0, 64, 64, textures.brick(seed="aniso_13_0_12_5"), levels=1)
     tb.add_texture(1, 64, 64, textures.brick(seed="aniso_13_0_12_5"))
-    samplers = add_preset_samplers(tb)
+    samplers = add_preset_samplers(tb, probe_filters=probe_filters)
     scaled = {}
     for (parameter_set, probe_filter), smp in samplers.items():
         for tex in (0, 1):
@@ -108,14 +106,24 @@ async def test_derivatives_13_0_12_5(dut):
             assert min(counts) > 1 and all(lane.level == 0 for lane in done.trace.lanes), \
                 f"one stored level: model probe counts {counts}, the clamp must keep the count"
             checked += 1
-    assert checked == 3 * 2 * 2 + 3 * 4 * 2 + 3 * 4
+    assert checked == 3 * 2 * len(probe_filters) + 3 * 2 * len(samplers) + 3 * len(samplers)
     await tb.finish()
 
 
 @cocotb.test(timeout_time=10, timeout_unit="ms")
-async def test_max_probes_clamp(dut):
-    """Long footprints clamped to maxProbes 1, 2, 7 and 16 in both presets and the nearest rule, widened to match."""
-    tb = CptTb(dut, "aniso_max_probes_clamp", latency=60)
+async def test_derivatives_13_0_12_5(dut):
+    """The (13,0) and (12,5) footprint on 64x64 with one level and with a full chain, both presets. Bilinear probes."""
+    await derivatives_13_0_12_5_case(dut, (0,), "")
+
+
+@cocotb.test(timeout_time=10, timeout_unit="ms")
+async def test_derivatives_13_0_12_5_gaussian(dut):
+    """The same with the Gaussian probe filter."""
+    await derivatives_13_0_12_5_case(dut, (1,), "_gaussian")
+
+
+async def max_probes_clamp_case(dut, probe_filters, seed_suffix):
+    tb = CptTb(dut, "aniso_max_probes_clamp" + seed_suffix, latency=60)
     await tb.start()
     stress(tb)
     tb.add_texture(0, 128, 64, textures.curved_line(thickness=2.0))
@@ -124,7 +132,7 @@ async def test_max_probes_clamp(dut):
     index = 0
     for max_probes in (1, 2, 7, 16):
         for parameter_set in (0, 1, 2):
-            for probe_filter in PROBE_FILTERS:
+            for probe_filter in probe_filters:
                 tb.add_sampler(index, filter=FILTER_ANISOTROPIC, probe_filter=probe_filter, max_probes=max_probes,
                                parameter_set=parameter_set, wrap_u=WRAP_REPEAT, wrap_v=WRAP_MIRROR)
                 samplers[index] = max_probes
@@ -148,13 +156,23 @@ async def test_max_probes_clamp(dut):
 
 
 @cocotb.test(timeout_time=10, timeout_unit="ms")
-async def test_magnification_both_axes(dut):
-    """Footprints below one texel on both axes take one probe at level 0."""
-    tb = CptTb(dut, "aniso_magnification", latency=60)
+async def test_max_probes_clamp(dut):
+    """Long footprints clamped to maxProbes 1, 2, 7 and 16 in both presets and the nearest rule, widened to match. Bilinear probes."""
+    await max_probes_clamp_case(dut, (0,), "")
+
+
+@cocotb.test(timeout_time=10, timeout_unit="ms")
+async def test_max_probes_clamp_gaussian(dut):
+    """The same with the Gaussian probe filter."""
+    await max_probes_clamp_case(dut, (1,), "_gaussian")
+
+
+async def magnification_both_axes_case(dut, probe_filters, seed_suffix):
+    tb = CptTb(dut, "aniso_magnification" + seed_suffix, latency=60)
     await tb.start()
     stress(tb)
     tb.add_texture(0, 16, 8, textures.text())
-    samplers = add_preset_samplers(tb, parameter_sets=(0, 1, 2, 3))
+    samplers = add_preset_samplers(tb, parameter_sets=(0, 1, 2, 3), probe_filters=probe_filters)
     for smp in samplers.values():
         for _ in range(8):
             lanes = []
@@ -176,14 +194,24 @@ async def test_magnification_both_axes(dut):
 
 
 @cocotb.test(timeout_time=10, timeout_unit="ms")
-async def test_parameter_set_below_one_probe(dut):
-    """Ceiling-rule sets whose blurFactor times aliasFactor is 2 or more still give one probe, and every quad answers."""
-    tb = CptTb(dut, "aniso_below_one_probe", latency=60)
+async def test_magnification_both_axes(dut):
+    """Footprints below one texel on both axes take one probe at level 0. Bilinear probes."""
+    await magnification_both_axes_case(dut, (0,), "")
+
+
+@cocotb.test(timeout_time=10, timeout_unit="ms")
+async def test_magnification_both_axes_gaussian(dut):
+    """The same with the Gaussian probe filter."""
+    await magnification_both_axes_case(dut, (1,), "_gaussian")
+
+
+async def parameter_set_below_one_probe_case(dut, probe_filters, seed_suffix):
+    tb = CptTb(dut, "aniso_below_one_probe" + seed_suffix, latency=60)
     await tb.start()
     tb.add_texture(0, 32, 32, textures.brick(seed="below_one_probe"))
     await tb.apb_write(REG_PARAM + 8, param_value(256, 384, 384, True))
     await tb.apb_write(REG_PARAM + 12, param_value(256, 512, 256, True))
-    samplers = add_preset_samplers(tb, parameter_sets=(2, 3))
+    samplers = add_preset_samplers(tb, parameter_sets=(2, 3), probe_filters=probe_filters)
     isotropic = set()
     for smp in samplers.values():
         for shape in range(12):
@@ -208,15 +236,25 @@ async def test_parameter_set_below_one_probe(dut):
     await tb.finish()
 
 
-@cocotb.test(timeout_time=20, timeout_unit="ms")
-async def test_odd_and_even_counts(dut):
-    """Every probe count from 1 to 16 under the nearest rule, lanes of one quad with different counts."""
-    tb = CptTb(dut, "aniso_odd_even_counts", latency=60)
+@cocotb.test(timeout_time=10, timeout_unit="ms")
+async def test_parameter_set_below_one_probe(dut):
+    """Ceiling-rule sets whose blurFactor times aliasFactor is 2 or more still give one probe, and every quad answers. Bilinear probes."""
+    await parameter_set_below_one_probe_case(dut, (0,), "")
+
+
+@cocotb.test(timeout_time=10, timeout_unit="ms")
+async def test_parameter_set_below_one_probe_gaussian(dut):
+    """The same with the Gaussian probe filter."""
+    await parameter_set_below_one_probe_case(dut, (1,), "_gaussian")
+
+
+async def odd_and_even_counts_case(dut, probe_filters, seed_suffix):
+    tb = CptTb(dut, "aniso_odd_even_counts" + seed_suffix, latency=60)
     await tb.start()
     tb.monitor.ready_probability = 0.8
     tb.add_texture(0, 64, 64, textures.noise("odd_even_counts"))
     await tb.apb_write(REG_PARAM + 8, PARAM_NEAREST_UNIT)
-    samplers = add_preset_samplers(tb, parameter_sets=(2,))
+    samplers = add_preset_samplers(tb, parameter_sets=(2,), probe_filters=probe_filters)
     for smp in samplers.values():
         for count in range(1, 17):
             lanes = []
@@ -233,6 +271,18 @@ async def test_odd_and_even_counts(dut):
         counts.update(lane_counts(done))
     assert counts == set(range(1, 17)), f"model probe counts reached {sorted(counts)}"
     await tb.finish()
+
+
+@cocotb.test(timeout_time=20, timeout_unit="ms")
+async def test_odd_and_even_counts(dut):
+    """Every probe count from 1 to 16 under the nearest rule, lanes of one quad with different counts. Bilinear probes."""
+    await odd_and_even_counts_case(dut, (0,), "")
+
+
+@cocotb.test(timeout_time=20, timeout_unit="ms")
+async def test_odd_and_even_counts_gaussian(dut):
+    """The same with the Gaussian probe filter."""
+    await odd_and_even_counts_case(dut, (1,), "_gaussian")
 
 
 CONSTANT_FORMATS = (
@@ -303,10 +353,8 @@ def constant64(code):
     return generate
 
 
-@cocotb.test(timeout_time=40, timeout_unit="ms")
-async def test_random_aniso_traffic(dut):
-    """Random anisotropic quads over pattern textures, every parameter set and probe filter, with backpressure."""
-    tb = CptTb(dut, "aniso_random_traffic", latency=100)
+async def random_aniso_traffic_case(dut, probe_filters, seed_suffix):
+    tb = CptTb(dut, "aniso_random_traffic" + seed_suffix, latency=100)
     await tb.start()
     stress(tb)
     tb.axi.interleave = True
@@ -323,12 +371,12 @@ async def test_random_aniso_traffic(dut):
         tb.add_texture(index, width, height, generator)
     samplers = []
     for smp in range(24):
-        tb.add_sampler(smp, filter=FILTER_ANISOTROPIC, probe_filter=smp % 2, parameter_set=(smp // 2) % 4,
+        tb.add_sampler(smp, filter=FILTER_ANISOTROPIC, probe_filter=probe_filters[smp % len(probe_filters)], parameter_set=(smp // 2) % 4,
                        max_probes=1 + (smp * 7) % 16, wrap_u=(smp // 8) % 3, wrap_v=(smp // 3) % 3,
                        lod_bias=(smp * 41) % 300 - 150)
         samplers.append(smp)
-    tb.add_sampler(30, filter=FILTER_TRILINEAR, probe_filter=1)
-    tb.add_sampler(31, filter=FILTER_BILINEAR, probe_filter=1, wrap_u=WRAP_CLAMP_EDGE)
+    tb.add_sampler(30, filter=FILTER_TRILINEAR, probe_filter=probe_filters[-1])
+    tb.add_sampler(31, filter=FILTER_BILINEAR, probe_filter=probe_filters[-1], wrap_u=WRAP_CLAMP_EDGE)
     samplers += [30, 31]
     for _ in range(300):
         index, width, height, _ = tb.rng.choice(shapes)
@@ -360,6 +408,18 @@ async def test_random_aniso_traffic(dut):
     await tb.finish()
 
 
+@cocotb.test(timeout_time=40, timeout_unit="ms")
+async def test_random_aniso_traffic(dut):
+    """Random anisotropic quads over pattern textures, every parameter set and probe filter, with backpressure. Bilinear probes."""
+    await random_aniso_traffic_case(dut, (0,), "")
+
+
+@cocotb.test(timeout_time=40, timeout_unit="ms")
+async def test_random_aniso_traffic_gaussian(dut):
+    """The same with the Gaussian probe filter."""
+    await random_aniso_traffic_case(dut, (1,), "_gaussian")
+
+
 @cocotb.test(timeout_time=10, timeout_unit="ms")
 async def test_gaussian_probe_filter_isotropic(dut):
     """The Gaussian probe filter in point, bilinear and trilinear filtering, against the bilinear probe on the same quads."""
@@ -389,14 +449,12 @@ async def test_gaussian_probe_filter_isotropic(dut):
             assert len(lane.texels) == (8 if lane.blend else 4)
     await tb.finish()
 
-@cocotb.test(timeout_time=10, timeout_unit="ms")
-async def test_special_derivatives(dut):
-    """Zero, subnormal, NaN, infinite and huge explicit derivatives in anisotropic lanes."""
-    tb = CptTb(dut, "aniso_special_derivatives", latency=60)
+async def special_derivatives_case(dut, probe_filters, seed_suffix):
+    tb = CptTb(dut, "aniso_special_derivatives" + seed_suffix, latency=60)
     await tb.start()
     tb.add_texture(0, 16, 16, textures.noise("aniso_special_derivatives"))
     await tb.apb_write(REG_PARAM + 8, PARAM_NEAREST_UNIT)
-    samplers = add_preset_samplers(tb, parameter_sets=(0, 1, 2))
+    samplers = add_preset_samplers(tb, parameter_sets=(0, 1, 2), probe_filters=probe_filters)
     values = [0.0, -0.0, 2.0 ** -130, -(2.0 ** -140), float("nan"), float("inf"), float("-inf"), 3.0e38, -1e20, 1e-30,
               0.5, -0.25, 2.0, 1.0 / 16]
     for smp in samplers.values():
@@ -405,3 +463,15 @@ async def test_special_derivatives(dut):
             tb.send(Request.from_floats([tb.rng.uniform(0, 1) for _ in range(4)], [tb.rng.uniform(0, 1) for _ in range(4)],
                                         smp=smp, lod=tb.rng.choice([0.0, -2.0, 3.0]), **derivatives))
     await tb.finish()
+
+
+@cocotb.test(timeout_time=10, timeout_unit="ms")
+async def test_special_derivatives(dut):
+    """Zero, subnormal, NaN, infinite and huge explicit derivatives in anisotropic lanes. Bilinear probes."""
+    await special_derivatives_case(dut, (0,), "")
+
+
+@cocotb.test(timeout_time=10, timeout_unit="ms")
+async def test_special_derivatives_gaussian(dut):
+    """The same with the Gaussian probe filter."""
+    await special_derivatives_case(dut, (1,), "_gaussian")
