@@ -30,11 +30,13 @@ def ewa_sample(level_images, u, v, dudx, dvdx, dudy, dvdy, alpha=ALPHA, max_radi
     """Float reference of mip-mapped elliptical weighted average filtering with a Gaussian kernel.
 
     This is a comparison reference for anisotropic results (by error measures,
-    never bit for bit). ``level_images`` holds float64 arrays [h, w, channels]
-    from level 0 down, addressed with repeat. The pixel filter is
-    exp(-alpha d^2) truncated at d^2 = 1, both radii are clamped to at least
-    one texel of level 0, and one level is sampled, the one in which the minor
-    radius is between 1.5 and 3 texels (clamped to the last level).
+    never bit for bit), built from Sections 2.1, 3.1 and 4 of "Feline: Fast
+    Elliptical Lines for Anisotropic Texture Mapping". ``level_images`` holds
+    float64 arrays [h, w, channels] from level 0 down, addressed with repeat.
+    The pixel filter is exp(-alpha d^2) truncated at d^2 = 1, both radii are
+    clamped to at least one texel of level 0 as Section 3.1 does, and one level
+    is sampled, the one in which the minor radius is between 1.5 and 3 texels
+    (clamped to the last level), as the mip-mapped EWA of Section 4 does.
     """
     height, width = level_images[0].shape[:2]
     major, minor, major_axis, minor_axis = footprint(dudx * width, dvdx * height, dudy * width, dvdy * height)

@@ -33,7 +33,8 @@ LTW = (0,) + tuple(math.floor(256 * math.log2(2 / (n + 1)) + 0.5) for n in range
 
 
 def weight_row(row):
-    """Probe weights of row ``row`` by column, from the Gaussian of Section 3.1 with alpha = 2."""
+    """Probe weights of row ``row`` by column, from the Gaussian of Section 3.1 of "Feline: Fast Elliptical Lines
+    for Anisotropic Texture Mapping" with alpha = 2."""
     if row == 0:
         return [256]
     count = (row + 7) >> 2
@@ -82,7 +83,8 @@ def parameter_fields(value):
 
 
 def float_setup(dudx, dvdx, dudy, dvdy, width, height, max_probes, parameters):
-    """Simple Feline in double precision, straight from the equations of the Feline paper (Sections 3.1 to 3.3).
+    """Simple Feline in double precision, from the equations of Sections 3.1 to 3.3 of "Feline: Fast Elliptical
+    Lines for Anisotropic Texture Mapping".
 
     Inputs are floats in normalised units. This is an independent cross-check of
     the bit-exact setup: it returns (iProbes, fProbes, major, minor after

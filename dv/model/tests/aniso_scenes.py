@@ -93,7 +93,7 @@ def footprints(name, angles=12, ratios=(1, 2, 4, 8, 16), minors=(1.0, 2.5)):
                     x, y = y, x
                 values = (rng.random(), rng.random(), x[0] / SIZE, x[1] / SIZE, y[0] / SIZE, y[1] / SIZE)
                 points.append(tuple(f32_value(f32_bits(value)) for value in values))
-    # the skewed footprint of Section 2.3 of the Feline paper, at a few places
+    # the skewed (13,0) and (12,5) footprint at a few places
     for _ in range(8):
         values = (rng.random(), rng.random(), 13 / SIZE, 0.0, 12 / SIZE, 5 / SIZE)
         points.append(tuple(f32_value(f32_bits(value)) for value in values))

@@ -5,7 +5,7 @@ import numpy as np
 import pytest
 
 from aniso_scenes import LEVELS, PATTERNS, PROBE_FILTERS, PARAMETER_SETS, SIZE, footprints, model_samples, scene_model, textures
-from model.ewa import ewa_sample
+from model.ewa import ewa_level, ewa_sample, footprint
 
 
 def test_ewa_constant_texture():
@@ -22,6 +22,26 @@ def test_ewa_averages_along_the_major_axis():
     result = ewa_sample([stripes], 0.5, 0.5, 16 / 64, 0.0, 0.0, 1 / 64)
     assert abs(result[0] - 0.5) < 0.05
 
+
+def test_footprint_radii_match_the_conic_form():
+    """Radii from the singular values equal those of the A, B, C, F conic of Section 2.1."""
+    for ux, vx, uy, vy in ((13.0, 0.0, 12.0, 5.0), (4.0, 1.0, -0.5, 2.0), (3.0, 0.0, 0.0, 1.0), (1.0, 2.0, 3.0, -4.0)):
+        a = vx * vx + vy * vy
+        b = -2.0 * (ux * vx + uy * vy)
+        c = ux * ux + uy * uy
+        f = a * c - b * b / 4.0
+        a, b, c = a / f, b / f, c / f
+        root = math.sqrt((a - c) ** 2 + b * b)
+        major = math.sqrt(1.0 / ((a + c - root) / 2))
+        minor = math.sqrt(1.0 / ((a + c + root) / 2))
+        got_major, got_minor, _, _ = footprint(ux, vx, uy, vy)
+        assert abs(got_major - major) < 1e-9 * major and abs(got_minor - minor) < 1e-9 * major
+
+
+def test_ewa_level_choice():
+    assert ewa_level(1.0, 7) == 0 and ewa_level(2.9, 7) == 0
+    assert ewa_level(3.0, 7) == 1 and ewa_level(5.9, 7) == 1 and ewa_level(6.0, 7) == 2
+    assert ewa_level(1000.0, 7) == 6
 
 # mean error of the anisotropic modes against the float reference
 
