@@ -42,3 +42,48 @@ Each case below has its rule in the specification and becomes a test when its fe
      - border colour at every edge in every format; every compare function against texels equal to, below and above the reference
    * - BC formats and R32F
      - every format in every filter mode with constant and random blocks; R32F exact rounding
+
+Anisotropic error against the EWA reference
+-------------------------------------------
+
+The float EWA reference (``dv/model/ewa.py``) filters with the Gaussian exp(-2 d^2) over the footprint ellipse, with both radii at least one texel, from the single level in which the minor radius is 1.5 to 3 texels, as the mip-mapped EWA of "Feline: Fast Elliptical Lines for Anisotropic Texture Mapping" (Section 4) does. The model is compared with it on 64x64 RGBA8 checkerboard, curved-line, brick and text textures with box-filtered mip chains, at 128 footprints per texture (12 angles, anisotropy ratios 1 to 16, minor radii of 1 and 2.5 texels, and the (13,0) and (12,5) footprint), with maxProbes 16 and repeat wrapping. The bound on the mean absolute error of every channel is 0.02 of full scale for the high-quality preset and 0.03 for the high-efficiency preset and for custom sets. The figures below were measured by ``make test`` (``dv/model/tests/test_ewa.py``), which prints them with each run.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Parameter set
+     - Probe filter
+     - Mean error R, G, B, A
+     - Bound
+   * - high quality (PARAM0 at reset)
+     - bilinear
+     - 0.0177, 0.0189, 0.0201, 0.0011
+     - 0.02, missed on B (expected failure)
+   * - high quality
+     - Gaussian
+     - 0.0173, 0.0180, 0.0195, 0.0012
+     - 0.02
+   * - high efficiency (PARAM1 at reset)
+     - bilinear
+     - 0.0167, 0.0178, 0.0189, 0.0010
+     - 0.03
+   * - high efficiency
+     - Gaussian
+     - 0.0172, 0.0180, 0.0192, 0.0011
+     - 0.03
+   * - custom, factors 1.0, nearest rule
+     - bilinear
+     - 0.0132, 0.0146, 0.0153, 0.0006
+     - 0.03
+   * - custom, factors 1.0, nearest rule
+     - Gaussian
+     - 0.0129, 0.0140, 0.0149, 0.0007
+     - 0.03
+   * - custom, 1.0, 1.25, 1.25, ceiling rule
+     - bilinear
+     - 0.0173, 0.0182, 0.0194, 0.0011
+     - 0.03
+   * - custom, 1.0, 1.25, 1.25, ceiling rule
+     - Gaussian
+     - 0.0177, 0.0183, 0.0197, 0.0013
+     - 0.03

@@ -75,6 +75,7 @@ class FelineLane:
     ratio: int = 1024
     widened: bool = False
     step_factor: int = 0
+    major_components: tuple = (0, 0)
 
 
 def parameter_fields(value):
@@ -89,7 +90,8 @@ def float_setup(dudx, dvdx, dudy, dvdy, width, height, max_probes, parameters):
     Inputs are floats in normalised units. This is an independent cross-check of
     the bit-exact setup: it returns (iProbes, fProbes, major, minor after
     widening, lod in levels, single-probe flag, step in texels, relative probe
-    weights).
+    weights). Under the ceiling rule the second value is f * 2 * major / minor,
+    whose ceiling minus one is iProbes before the clamps.
     """
     length_factor, blur_factor, alias_factor, rule = parameter_fields(parameters)
     x = (dudx * width, dvdx * height)
@@ -291,10 +293,9 @@ def feline_setup(dudx, dvdx, dudy, dvdy, width, height, max_probes, parameters):
     quarter = (ratio >> 7) - 4
     row = min(max(quarter, 4 * i_probes - 3), 4 * i_probes) - 4
 
-    lane = FelineLane(probes=i_probes, i_probes=i_probes, lod_raw=saturate(lod, LOD_MIN, LOD_MAX), row=row,
-                      major=major, minor=minor, ratio=ratio, widened=widened, step_factor=step_factor)
-    lane.major_components = (major_u, major_v)
-    return lane
+    return FelineLane(probes=i_probes, i_probes=i_probes, lod_raw=saturate(lod, LOD_MIN, LOD_MAX), row=row,
+                      major=major, minor=minor, ratio=ratio, widened=widened, step_factor=step_factor,
+                      major_components=(major_u, major_v))
 
 
 def single_probe(lane, lod, width, height):
