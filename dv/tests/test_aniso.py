@@ -475,3 +475,33 @@ async def test_special_derivatives(dut):
 async def test_special_derivatives_gaussian(dut):
     """The same with the Gaussian probe filter."""
     await special_derivatives_case(dut, (1,), "_gaussian")
+
+
+@cocotb.test(timeout_time=20, timeout_unit="ms")
+async def test_lane_counts_differ(dut):
+    """Lanes of one quad with different probe counts, the largest count in each lane in turn, at positions that need rounding."""
+    tb = CptTb(dut, "aniso_lane_counts_differ", latency=60)
+    await tb.start()
+    tb.monitor.ready_probability = 0.8
+    tb.add_texture(0, 64, 64, textures.noise("lane_counts_differ"))
+    await tb.apb_write(REG_PARAM + 8, PARAM_NEAREST_UNIT)
+    samplers = add_preset_samplers(tb, parameter_sets=(2,), probe_filters=(0,))
+    patterns = [(16, 1, 1, 1), (1, 16, 1, 1), (1, 1, 16, 1), (1, 1, 1, 16), (9, 5, 2, 1), (2, 11, 7, 3), (4, 3, 13, 6),
+                (3, 3, 3, 8), (7, 1, 7, 1)]
+    expected = {}
+    for smp in samplers.values():
+        for counts in patterns:
+            for _ in range(3):
+                lanes = []
+                for count in counts:
+                    angle = tb.rng.uniform(0, 2 * math.pi)
+                    major = (count + 1) / 2 * 1.004
+                    x = (major * math.cos(angle), major * math.sin(angle))
+                    y = (-math.sin(angle), math.cos(angle))
+                    lanes.append((tb.rng.uniform(0, 64), tb.rng.uniform(0, 64), x, y))
+                request = tb.send(aniso_request(lanes, 64, 64, smp=smp))
+                expected[id(request)] = list(counts)
+    await tb.drain()
+    for done in tb.scoreboard.completed:
+        assert lane_counts(done) == expected[id(done.request)], f"model probe counts {lane_counts(done)}"
+    await tb.finish()
