@@ -47,7 +47,7 @@ def test_ewa_level_choice():
 
 BOUNDS = {"high quality": 0.02, "high efficiency": 0.03, "custom nearest": 0.03, "custom ceiling": 0.03}
 
-# modes that miss their bound, with the figure measured when the bound was set
+# modes that missed their bound, with the measured figure
 MISSES = {
     ("high quality", "bilinear"): "mean absolute error 0.0177, 0.0189, 0.0201, 0.0011 (R, G, B, A), blue above the 0.02 bound",
 }
