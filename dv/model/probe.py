@@ -1,3 +1,4 @@
+import math
 from fractions import Fraction
 
 from .fp import (
@@ -40,3 +41,17 @@ def probe_position(centre, step, n):
     if abs(exact) < Fraction(2) ** -126:
         return 0x80000000 if exact < 0 else 0
     return fp32_round_fraction(exact)
+
+
+PROBE_BILINEAR = 0
+PROBE_GAUSSIAN = 1
+
+# weight of column 0 for a fraction f in 1/256, the two-texel Gaussian exp(-2 d^2) normalised
+GAUSSIAN_TABLE = tuple(math.floor(256 / (1 + math.exp(-2 * (1 - f / 128))) + 0.5) for f in range(256))
+
+
+def axis_weights(fraction, gaussian):
+    """Weights (w0, w1) of the two texels of one axis for a fraction in 1/256, summing to 256."""
+    if gaussian:
+        return GAUSSIAN_TABLE[fraction], 256 - GAUSSIAN_TABLE[fraction]
+    return 256 - fraction, fraction
