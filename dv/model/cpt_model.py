@@ -12,7 +12,7 @@ from .descriptors import (
     SamplerDescriptor,
     TextureDescriptor,
 )
-from .formats import NotBuilt, decode_texel, element_size
+from .formats import FORMAT_R32F, NotBuilt, decode_texel, element_size
 from .fp import (
     F16_INF,
     F16_QNAN,
@@ -27,6 +27,7 @@ from .fp import (
 from .lod import final_lod, raw_lod, select_level
 from .memory import LINE_BYTES, Memory
 from .texel import axis_texels, layer_index
+from .texel_values import border_channels, depth_result, filter_single, single_lane, visibility
 
 REG_ID = 0x000
 REG_TEX_BASE = 0x004
@@ -161,6 +162,7 @@ class LaneTrace:
     blend: int = 0
     layer: int = 0
     texels: list = field(default_factory=list)
+    border: list = field(default_factory=list)
 
 
 @dataclass
@@ -339,8 +341,6 @@ class CptModel:
 
         if texture.kind == TYPE_CUBE:
             raise NotBuilt("cube maps are not built yet")
-        if sampler.compare:
-            raise NotBuilt("depth compare is not built yet")
         if sampler.filter == FILTER_ANISOTROPIC:
             # anisotropic filters as trilinear with one probe until Feline is built
             result.notes.append("anisotropic sampled as trilinear")
@@ -378,6 +378,9 @@ class CptModel:
                         continue
                     x = x1 if k & 1 else x0
                     y = y1 if k & 2 else y0
+                    if x is None or y is None:
+                        info.border.append(border_read(lane, k + 4 * j, level, x, y, weight, texture, sampler))
+                        continue
                     address = texture.texel_address(level, info.layer, x, y)
                     read = TexelRead(lane, k + 4 * j, level, x, y, address, weight)
                     info.texels.append(read)
@@ -393,7 +396,7 @@ class CptModel:
 
         size = element_size(texture.fmt)
         for read in reads:
-            read.channels = decode_texel(texture.fmt, self.memory.read(read.address, size))
+            read.channels = decode_texel(texture.fmt, self.memory.read(read.address, size), read.x, read.y)
         return result
 
     def run(self, requests, events=()):
@@ -433,12 +436,24 @@ class CptModel:
         if result.error:
             return Response(lanes=((0, 0, 0, 0),) * LANES, error=True, tag=request.tag)
         lanes = []
-        for info in result.lanes:
-            channels = []
-            for channel in range(4):
-                channels.append(filter_channel([(t.weight, t.channels[channel]) for t in info.texels]))
-            lanes.append(tuple(channels))
+        for lane, info in enumerate(result.lanes):
+            lanes.append(lane_channels(result.texture, result.sampler, request.ref[lane], info.texels + info.border))
         return Response(lanes=tuple(lanes), error=False, tag=request.tag)
+
+
+def border_read(lane, k, level, x, y, weight, texture, sampler):
+    """A footprint texel outside the level under clamp to border, which reads no memory."""
+    return TexelRead(lane, k, level, x, y, None, weight, border_channels(texture.fmt, sampler.border))
+
+
+def lane_channels(texture, sampler, reference, texels):
+    """Filtered result of one lane from its texel reads (memory and border)."""
+    if sampler.compare:
+        terms = [(t.weight, t.channels[0]) for t in texels]
+        return depth_result(texture.fmt, visibility(sampler.compare_function, texture.fmt, reference, terms))
+    if texture.fmt == FORMAT_R32F:
+        return single_lane(filter_single([(t.weight, t.channels[0]) for t in texels]))
+    return tuple(filter_channel([(t.weight, t.channels[channel]) for t in texels]) for channel in range(4))
 
 
 def filter_channel(terms):

@@ -8,19 +8,20 @@ WRAP_CLAMP_BORDER = 3
 ONE = 1 << 32
 
 
-def effective_wrap(wrap):
-    # clamp to border is not built yet and behaves as clamp to edge
-    return WRAP_CLAMP_EDGE if wrap == WRAP_CLAMP_BORDER else wrap
+# clamp to border keeps U in [-1, 2) so that the position stays narrow
+BORDER_LOW = -ONE
+BORDER_HIGH = 2 * ONE - 1
 
 
 def wrapped_coordinate(bits, wrap):
-    """Wrapped coordinate m, 32 fraction bits, 0 <= m <= 2**32."""
-    wrap = effective_wrap(wrap)
+    """Wrapped coordinate m, 32 fraction bits, 0 <= m <= 2**32 (-2**32 <= m < 2**33 for clamp to border)."""
     if f32_is_nan(bits):
         coordinate = 0
     elif f32_is_inf(bits):
         if wrap == WRAP_CLAMP_EDGE:
             return 0 if f32_sign(bits) else ONE
+        if wrap == WRAP_CLAMP_BORDER:
+            return BORDER_LOW if f32_sign(bits) else BORDER_HIGH
         coordinate = 0
     else:
         coordinate = f32_floor_scaled(bits, 32)
@@ -30,11 +31,15 @@ def wrapped_coordinate(bits, wrap):
         fraction = coordinate % ONE
         odd = (coordinate // ONE) % 2
         return ONE - fraction if odd else fraction
+    if wrap == WRAP_CLAMP_BORDER:
+        return min(max(coordinate, BORDER_LOW), BORDER_HIGH)
     return min(max(coordinate, 0), ONE)
 
 
 def wrap_index(index, size, wrap):
-    wrap = effective_wrap(wrap)
+    """Texel index in the level, or None for a border texel."""
+    if wrap == WRAP_CLAMP_BORDER:
+        return index if 0 <= index < size else None
     if index == -1:
         return size - 1 if wrap == WRAP_REPEAT else 0
     if index == size:

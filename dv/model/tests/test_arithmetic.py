@@ -14,6 +14,7 @@ from model.fp import (
     f16_round_fraction,
     f16_round_scaled,
     f16_to_s8,
+    f16_value,
     f32_bits,
     fp32_sub,
     fp32_sub_reference,
@@ -234,7 +235,9 @@ def test_constant_texture_returns_exact_colour_in_every_mode():
     table = unorm_table(8)
     colour = tuple(table[(code >> (8 * i)) & 0xFF] for i in range(4))
     for index, (filter_mode, wrap) in enumerate([(f, w) for f in range(4) for w in range(4)]):
-        sampler = SamplerDescriptor(filter=filter_mode, wrap_u=wrap, wrap_v=(wrap + 1) % 4)
+        # clamp to border needs the border colour equal to the constant
+        border = tuple(f32_bits(f16_value(half)) for half in colour)
+        sampler = SamplerDescriptor(filter=filter_mode, wrap_u=wrap, wrap_v=(wrap + 1) % 4, border=border)
         model.memory.write(model.sampler_address(index), sampler.pack())
         for _ in range(40):
             scale = rng.choice([0.01, 0.1, 1, 10])

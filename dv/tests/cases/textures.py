@@ -121,3 +121,128 @@ def text(message="CAPRAIA TMU 012", ink=rgba(0, 0, 0), paper=rgba(255, 250, 230)
                     result[y, x] = ink
         return result
     return generate
+
+
+# block encoders, endpoints and indices chosen directly
+
+def bc1_block(c0, c1, indices):
+    """BC1 colour block: RGB565 endpoints and 16 two-bit indices, texel (x, y) at 4y + x."""
+    packed = sum((index & 3) << (2 * i) for i, index in enumerate(indices))
+    return (c0 & 0xFFFF) | (c1 & 0xFFFF) << 16 | packed << 32
+
+
+def bc4_block(r0, r1, indices):
+    """BC4 channel block: 8-bit endpoints and 16 three-bit indices."""
+    packed = sum((index & 7) << (3 * i) for i, index in enumerate(indices))
+    return (r0 & 0xFF) | (r1 & 0xFF) << 8 | packed << 16
+
+
+def bc3_block(alpha, colour):
+    """BC3 block from a BC4-coded alpha block and a BC1 colour block (always four-colour)."""
+    return alpha | colour << 64
+
+
+def bc5_block(red, green):
+    return red | green << 64
+
+
+def rgb565(r, g, b):
+    return (r & 0x1F) << 11 | (g & 0x3F) << 5 | (b & 0x1F)
+
+
+def random_colour_block(rng, mode):
+    """BC1 block in four-colour mode (c0 > c1), three-colour mode (c0 < c1) or with equal endpoints."""
+    c0, c1 = int(rng.integers(0, 1 << 16)), int(rng.integers(0, 1 << 16))
+    if mode == "equal":
+        c1 = c0
+    elif (mode == "four") != (c0 > c1):
+        c0, c1 = c1, c0
+    if c0 == c1 and mode == "four":
+        c0, c1 = (c0 | 1), (c0 & ~1)
+    return bc1_block(c0, c1, [int(i) for i in rng.integers(0, 4, 16)])
+
+
+def random_channel_block(rng, mode):
+    """BC4 block in eight-value mode (r0 > r1), six-value mode (r0 <= r1) or with extreme endpoints."""
+    r0, r1 = int(rng.integers(0, 256)), int(rng.integers(0, 256))
+    if mode == "extreme":
+        r0, r1 = rng.choice([(0, 255), (255, 0), (0, 0), (255, 255), (1, 0), (0, 1)])
+    elif (mode == "eight") != (r0 > r1):
+        r0, r1 = r1, r0
+    if r0 == r1 and mode == "eight":
+        if r0 < 255:
+            r0 += 1
+        else:
+            r1 -= 1
+    return bc4_block(int(r0), int(r1), [int(i) for i in rng.integers(0, 8, 16)])
+
+
+COLOUR_MODES = ("four", "three", "four", "three", "equal")
+CHANNEL_MODES = ("eight", "six", "eight", "six", "extreme")
+
+
+def block_noise(fmt_name, seed):
+    """Random blocks of one BC format with every palette mode, as element codes [ceil(h/4), ceil(w/4)] (Python ints)."""
+    def generate(level, layer, width, height):
+        rng = np.random.default_rng(hashed(seed, level, layer))
+        rows, columns = (height + 3) // 4, (width + 3) // 4
+        codes = np.zeros((rows, columns), dtype=object)
+        for y in range(rows):
+            for x in range(columns):
+                colour_mode = COLOUR_MODES[int(rng.integers(0, len(COLOUR_MODES)))]
+                channel_modes = [CHANNEL_MODES[int(rng.integers(0, len(CHANNEL_MODES)))] for _ in range(2)]
+                if fmt_name == "bc1":
+                    codes[y, x] = random_colour_block(rng, colour_mode)
+                elif fmt_name == "bc3":
+                    codes[y, x] = bc3_block(random_channel_block(rng, channel_modes[0]), random_colour_block(rng, colour_mode))
+                elif fmt_name == "bc4":
+                    codes[y, x] = random_channel_block(rng, channel_modes[0])
+                else:
+                    codes[y, x] = bc5_block(random_channel_block(rng, channel_modes[0]), random_channel_block(rng, channel_modes[1]))
+        return codes
+    return generate
+
+
+def block_constant(code):
+    """Every block the same, as element codes (Python ints)."""
+    def generate(level, layer, width, height):
+        codes = np.empty(((height + 3) // 4, (width + 3) // 4), dtype=object)
+        codes.fill(code)
+        return codes
+    return generate
+
+
+def block_checkerboard(fmt_name, colour0=rgb565(31, 0, 0), colour1=rgb565(0, 0, 31)):
+    """A one-texel checkerboard coded in blocks: two palette entries picked alternately."""
+    indices = [(x + y) & 1 for y in range(4) for x in range(4)]
+
+    def generate(level, layer, width, height):
+        colour = bc1_block(max(colour0, colour1), min(colour0, colour1), indices)
+        channel = bc4_block(255, 0, indices)
+        code = {"bc1": colour, "bc3": bc3_block(channel, colour), "bc4": channel, "bc5": bc5_block(channel, bc4_block(0, 255, indices))}[fmt_name]
+        return block_constant(code)(level, layer, width, height)
+    return generate
+
+
+def f32_code(value):
+    return int(np.array([value], dtype=np.float32).view(np.uint32)[0])
+
+
+R32F_SPECIALS = (0x00000000, 0x80000000, 0x7F800000, 0xFF800000, 0x7FC00000, 0xFFC12345, 0x00000001, 0x807FFFFF,
+                 0x00800000, 0x7F7FFFFF, 0xFF7FFFFF, 0x3F800000, 0x33800000)
+
+
+def r32f_noise(seed, low=-4.0, high=4.0, specials=0.0):
+    """Random fp32 texels, uniform in [low, high) with a share of special codes (NaN, infinities, subnormals, extremes)."""
+    def generate(level, layer, width, height):
+        rng = np.random.default_rng(hashed(seed, level, layer))
+        values = rng.uniform(low, high, size=(height, width)).astype(np.float32).view(np.uint32)
+        # a spread of exponents so that the sum is rounded in every binade
+        scale = rng.integers(-20, 21, size=(height, width))
+        values = (np.ldexp(values.view(np.float32).astype(np.float64), scale)).astype(np.float32).view(np.uint32)
+        if specials:
+            chosen = rng.random((height, width)) < specials
+            picks = rng.choice(np.array(R32F_SPECIALS, dtype=np.uint32), size=(height, width))
+            values = np.where(chosen, picks, values)
+        return values.astype(np.uint32)
+    return generate
