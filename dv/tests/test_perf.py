@@ -2,7 +2,9 @@ import cocotb
 
 from cases import textures
 from cpt_tb import CptTb, report_target
+from elements import add_element_texture, random_generator
 from model.descriptors import FILTER_ANISOTROPIC, FILTER_BILINEAR, FILTER_POINT, FILTER_TRILINEAR
+from model.formats import FORMAT_BC1, FORMAT_BC3, FORMAT_BC4, FORMAT_BC5, FORMAT_NAMES, FORMAT_R32F
 from model.texel import WRAP_REPEAT
 from quads import quad
 
@@ -162,3 +164,68 @@ async def test_streaming_trilinear_scanline_throughput(dut):
     pixels = [(2 * (index % 128), 2 * (index // 128)) for index in range(2048)]
     steady = await streaming(tb, "streaming_trilinear_scanline", pixels)
     assert steady >= 0.9, f"scanline streaming ran at {steady:.3f} quads per cycle, target 0.9"
+
+
+# block formats and R32F
+
+PERF_FORMATS = (FORMAT_BC1, FORMAT_BC3, FORMAT_BC4, FORMAT_BC5, FORMAT_R32F)
+
+
+def set_up_format_hits(tb, width=16, height=16):
+    for tex, fmt in enumerate(PERF_FORMATS):
+        add_element_texture(tb, tex, width, height, random_generator(fmt, f"perf_{FORMAT_NAMES[fmt]}"), fmt)
+    return set_up_samplers(tb)
+
+
+def set_up_samplers(tb):
+    filters = (FILTER_POINT, FILTER_BILINEAR, FILTER_TRILINEAR, FILTER_ANISOTROPIC)
+    for index, filter_mode in enumerate(filters):
+        tb.add_sampler(index, filter=filter_mode, wrap_u=WRAP_REPEAT)
+    return list(range(len(filters)))
+
+
+def format_quads(tb, tex, samplers, count, width=16, height=16):
+    requests = hitting_quads(tb, width, height, samplers, count)
+    for request in requests:
+        request.tex = tex
+    return requests
+
+
+@cocotb.test(timeout_time=10, timeout_unit="ms")
+async def test_format_hit_latency(dut):
+    """Hit latency of BC1, BC3, BC4, BC5 and R32F quads in every filter mode."""
+    tb = CptTb(dut, "format_hit_latency", latency=160)
+    await tb.start()
+    samplers = set_up_format_hits(tb)
+    failures = []
+    for tex, fmt in enumerate(PERF_FORMATS):
+        done = await warm_then_measure(tb, format_quads(tb, tex, samplers, 16), back_to_back=False)
+        passes = max(entry.trace.passes for entry in done)
+        latencies = [entry.first_valid_cycle - entry.accept_cycle for entry in done]
+        limit = HIT_LATENCY_LIMIT + passes - 1
+        report_target(f"hit_latency_{FORMAT_NAMES[fmt]}", cycles=max(latencies), min_cycles=min(latencies), limit=limit, passes=passes)
+        if max(latencies) > limit:
+            failures.append(f"{FORMAT_NAMES[fmt]} hit latency {max(latencies)} cycles, limit {limit}")
+    await tb.finish()
+    assert not failures, "; ".join(failures)
+
+
+@cocotb.test(timeout_time=10, timeout_unit="ms")
+async def test_format_hit_throughput(dut):
+    """Back-to-back hitting BC1, BC3, BC4, BC5 and R32F quads, one quad per cycle."""
+    tb = CptTb(dut, "format_hit_throughput", latency=160)
+    await tb.start()
+    samplers = set_up_format_hits(tb)
+    failures = []
+    for tex, fmt in enumerate(PERF_FORMATS):
+        done = await warm_then_measure(tb, format_quads(tb, tex, samplers, 120), back_to_back=True)
+        passes = max(entry.trace.passes for entry in done)
+        accept_span = done[-1].accept_cycle - done[0].accept_cycle
+        response_span = done[-1].transfer_cycle - done[0].transfer_cycle
+        rate = (len(done) - 1) / max(accept_span, response_span)
+        limit = 1.0 / passes
+        report_target(f"hit_throughput_{FORMAT_NAMES[fmt]}", quads_per_cycle=f"{rate:.3f}", limit=f"{limit:.3f}", passes=passes)
+        if rate < limit:
+            failures.append(f"{FORMAT_NAMES[fmt]} ran at {rate:.3f} quads per cycle, limit {limit:.3f}")
+    await tb.finish()
+    assert not failures, "; ".join(failures)
