@@ -178,3 +178,19 @@ async def test_r32f_special_values(dut):
     await tb.finish()
     codes = [done.response.lanes[0][0] | done.response.lanes[0][1] << 16 for done in tb.scoreboard.completed]
     assert 0x7FC00000 in codes, "no R32F NaN result was returned"
+
+
+@cocotb.test(timeout_time=5, timeout_unit="ms")
+async def test_r32f_rounding_near_smallest_normal(dut):
+    """Bilinear halves of texel pairs whose mean lies just below 2**-126: rounded to 24 bits first, then flushed to +0."""
+    tb = CptTb(dut, "r32f_rounding_near_smallest_normal", latency=40)
+    await tb.start()
+    pairs = ((0x017FFFFF, 0x00000000), (0x817FFFFF, 0x80000000), (0x017FFFFF, 0x00800000), (0x00800001, 0x00000000),
+             (0x00800000, 0x00800001), (0x01000001, 0x80800000), (0x7F7FFFFF, 0x7F7FFFFF), (0x00FFFFFF, 0x00000001))
+    tb.add_sampler(0, filter=FILTER_BILINEAR, wrap_u=WRAP_CLAMP_EDGE, wrap_v=WRAP_CLAMP_EDGE)
+    for tex, pair in enumerate(pairs):
+        codes = np.array([pair], dtype=np.uint32)
+        add_element_texture(tb, tex, 2, 1, lambda level, layer, width, height, codes=codes: codes, FORMAT_R32F, levels=1)
+        # u = 0.5 lies on the boundary between the two texel centres, so each gets half the weight
+        tb.send(point_quad(0.5, 0.5, tex=tex, smp=0))
+    await tb.finish()
