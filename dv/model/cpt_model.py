@@ -443,7 +443,7 @@ class CptModel:
 
 def border_read(lane, k, level, x, y, weight, texture, sampler):
     """A footprint texel outside the level under clamp to border, which reads no memory."""
-    return TexelRead(lane, k, level, x, y, None, weight, border_channels(texture.fmt, sampler.border))
+    return TexelRead(lane, k, level, x, y, None, weight, channels=border_channels(texture.fmt, sampler.border))
 
 
 def lane_channels(texture, sampler, reference, texels):
