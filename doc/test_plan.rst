@@ -18,7 +18,7 @@ Built features
    * - Clamp to border
      - ``test_border`` (footprints across every edge in every format, part border and part texture; coordinates far outside, infinite, NaN and on -1, 0, 1 and 2; point filtering on both sides of each edge; every border colour converted in every format, including NaN, signed zeros, infinities, subnormals, values outside the unorm and snorm ranges and sRGB formats; random traffic; constant textures with a matching border)
    * - Depth compare
-     - ``test_depth`` (every function at texel centres with references equal to, one ulp below and one ulp above the texel, signed zeros, NaN and infinite references and texels; fractional visibility under bilinear, trilinear and anisotropic filtering; border texels compared through the converted border colour), in R32F, RGBA8 unorm, RGBA16F and BC4
+     - ``test_depth`` (every function at texel centres with references equal to, one ulp below and one ulp above the texel, signed zeros, NaN and infinite references and texels; fractional visibility under bilinear, trilinear and anisotropic filtering; border texels compared through the converted border colour), in R32F, RGBA8 unorm, snorm and sRGB, RGBA16F, BC1 and BC4
    * - Texel cache
      - ``test_cache`` (cold footprints across tile corners, hit under miss, four ways of a set, slot table and pending queue full, descriptor miss then back-to-back requests, output backpressure, AXI backpressure and interleave), ``dv/units/tag``
    * - Errors

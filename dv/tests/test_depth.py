@@ -6,7 +6,16 @@ from cpt_tb import CptTb
 from elements import add_element_texture, element_colour
 from model import Request
 from model.descriptors import FILTER_ANISOTROPIC, FILTER_BILINEAR, FILTER_POINT, FILTER_TRILINEAR
-from model.formats import FORMAT_BC4, FORMAT_R32F, FORMAT_RGBA16F, FORMAT_RGBA8_UNORM, is_block_compressed
+from model.formats import (
+    FORMAT_BC1,
+    FORMAT_BC4,
+    FORMAT_R32F,
+    FORMAT_RGBA16F,
+    FORMAT_RGBA8_SNORM,
+    FORMAT_RGBA8_SRGB,
+    FORMAT_RGBA8_UNORM,
+    is_block_compressed,
+)
 from model.fp import f16_value, f32_bits, f32_value
 from model.texel import WRAP_CLAMP_BORDER, WRAP_CLAMP_EDGE, WRAP_MIRROR, WRAP_REPEAT
 from model.texel_values import COMPARE_NAMES
@@ -77,7 +86,9 @@ def texel_centre(x, y, width, height):
 
 
 TEXTURES = ((FORMAT_R32F, depth_texture("depth_r32f")), (FORMAT_RGBA8_UNORM, unorm_levels("depth_unorm")),
-            (FORMAT_RGBA16F, half_levels("depth_half")), (FORMAT_BC4, block_levels("depth_bc4")))
+            (FORMAT_RGBA16F, half_levels("depth_half")), (FORMAT_BC4, block_levels("depth_bc4")),
+            (FORMAT_RGBA8_SNORM, textures.noise("depth_snorm")), (FORMAT_RGBA8_SRGB, textures.noise("depth_srgb")),
+            (FORMAT_BC1, textures.block_noise("bc1", "depth_bc1")))
 
 
 def place_textures(tb, width=8, height=8):
