@@ -178,9 +178,10 @@ def set_up_format_hits(tb, width=16, height=16):
 
 
 def set_up_samplers(tb):
+    # maxProbes 1 keeps every lane, anisotropic ones included, at one probe, so Nmax is 1
     filters = (FILTER_POINT, FILTER_BILINEAR, FILTER_TRILINEAR, FILTER_ANISOTROPIC)
     for index, filter_mode in enumerate(filters):
-        tb.add_sampler(index, filter=filter_mode, wrap_u=WRAP_REPEAT)
+        tb.add_sampler(index, filter=filter_mode, wrap_u=WRAP_REPEAT, max_probes=1)
     return list(range(len(filters)))
 
 
@@ -200,10 +201,9 @@ async def test_format_hit_latency(dut):
     failures = []
     for tex, fmt in enumerate(PERF_FORMATS):
         done = await warm_then_measure(tb, format_quads(tb, tex, samplers, 16), back_to_back=False)
-        passes = max(entry.trace.passes for entry in done)
         latencies = [entry.first_valid_cycle - entry.accept_cycle for entry in done]
-        limit = HIT_LATENCY_LIMIT + passes - 1
-        report_target(f"hit_latency_{FORMAT_NAMES[fmt]}", cycles=max(latencies), min_cycles=min(latencies), limit=limit, passes=passes)
+        limit = HIT_LATENCY_LIMIT
+        report_target(f"hit_latency_{FORMAT_NAMES[fmt]}", cycles=max(latencies), min_cycles=min(latencies), limit=limit, probes=1)
         if max(latencies) > limit:
             failures.append(f"{FORMAT_NAMES[fmt]} hit latency {max(latencies)} cycles, limit {limit}")
     await tb.finish()
@@ -219,12 +219,11 @@ async def test_format_hit_throughput(dut):
     failures = []
     for tex, fmt in enumerate(PERF_FORMATS):
         done = await warm_then_measure(tb, format_quads(tb, tex, samplers, 120), back_to_back=True)
-        passes = max(entry.trace.passes for entry in done)
         accept_span = done[-1].accept_cycle - done[0].accept_cycle
         response_span = done[-1].transfer_cycle - done[0].transfer_cycle
         rate = (len(done) - 1) / max(accept_span, response_span)
-        limit = 1.0 / passes
-        report_target(f"hit_throughput_{FORMAT_NAMES[fmt]}", quads_per_cycle=f"{rate:.3f}", limit=f"{limit:.3f}", passes=passes)
+        limit = 1.0
+        report_target(f"hit_throughput_{FORMAT_NAMES[fmt]}", quads_per_cycle=f"{rate:.3f}", limit=f"{limit:.3f}", probes=1)
         if rate < limit:
             failures.append(f"{FORMAT_NAMES[fmt]} ran at {rate:.3f} quads per cycle, limit {limit:.3f}")
     await tb.finish()
