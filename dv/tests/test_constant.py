@@ -79,7 +79,8 @@ async def constant_colours(tb, cases, filters, count, sizes=SIZES):
         for filter_mode in filters:
             for wrap in range(4):
                 tb.add_sampler(smp, filter=filter_mode, probe_filter=smp % 2, wrap_u=wrap, wrap_v=(wrap + filter_mode) % 4,
-                               lod_bias=(smp * 37) % 512 - 256, border=border_for(fmt, element_colour(fmt, code)))
+                               lod_bias=(smp * 37) % 512 - 256, border=border_for(fmt, element_colour(fmt, code)),
+                               max_probes=1 + (smp * 5) % 16, parameter_set=smp % 4)
                 samplers[case].append(smp)
                 smp += 1
     assert smp <= 256 and tex <= 256

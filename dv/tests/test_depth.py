@@ -102,7 +102,7 @@ def place_textures(tb, width=8, height=8):
 def add_compare_samplers(tb, filter_mode, wrap=WRAP_CLAMP_EDGE, first=0, border=(0, 0, 0, 0)):
     for function in range(8):
         tb.add_sampler(first + function, filter=filter_mode, wrap_u=wrap, wrap_v=wrap, compare=True, compare_function=function,
-                       border=border)
+                       border=border, max_probes=8)
     return list(range(first, first + 8))
 
 
