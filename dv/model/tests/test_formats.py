@@ -316,3 +316,21 @@ def test_model_depth_compare_fraction():
     # u = 0.375 puts a quarter of the weight on texel 1
     response = model.sample(Request.from_floats([0.375] * 4, [0.5] * 4, ref=0.5))
     assert lane_f32(response) == f32_bits(0.25)
+
+
+def test_border_channels_per_format():
+    from model.formats import FORMAT_RG16, FORMAT_RGBA16F, FORMAT_RGBA8_SNORM, FORMAT_RGBA8_SRGB
+    from model.texel_values import border_channels
+
+    border = (f32_bits(-0.5), f32_bits(1.5), 0x80000000, 0x7FC00000)
+    assert border_channels(FORMAT_RGBA8_UNORM, border) == (0, ONE, 0, 0)
+    assert border_channels(FORMAT_RGBA8_SRGB, border) == (0, ONE, 0, 0)
+    assert border_channels(FORMAT_RGBA8_SNORM, border) == (0xB800, ONE, 0x8000, 0)
+    assert border_channels(FORMAT_RGBA16F, border) == (0xB800, 0x3E00, 0x8000, 0x7E00)
+    assert border_channels(FORMAT_RG16, border) == (0, ONE, 0, ONE)
+    assert border_channels(FORMAT_BC4, border) == (0, 0, 0, ONE)
+    assert border_channels(FORMAT_BC5, border) == (0, ONE, 0, ONE)
+    assert border_channels(FORMAT_BC1, (f32_bits(0.5), 0, 0, f32_bits(0.25))) == (0x3800, 0, 0, 0x3400)
+    assert border_channels(FORMAT_RGBA8_SNORM, (0xFF800000, f32_bits(-1.5), 0x7F800000, 0x00000001)) == (0xBC00, 0xBC00, ONE, 0)
+    assert border_channels(FORMAT_R32F, (0x807FFFFF, 0x7FC00000, 0, 0)) == (0x80000000, 0, 0, 0)
+    assert border_channels(FORMAT_R32F, (0x7FC00001, 0, 0, 0)) == (0x7FC00001, 0, 0, 0)
