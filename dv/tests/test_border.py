@@ -28,13 +28,16 @@ def colour(*values):
     return tuple(f32_bits(v) if isinstance(v, float) else v for v in values)
 
 
-# border colours: in range, beyond [0, 1] and [-1, 1], NaN, signed zero, infinities, subnormals, fp16 overflow and ties
+# border colours: in range, beyond [0, 1] and [-1, 1], NaN, signed zero, infinities, subnormals, fp16 overflow and ties,
+# and halves below the normal range with every round and sticky case
 BORDERS = (
     colour(0.25, 0.5, 0.75, 1.0),
     colour(-0.5, 1.5, -0.0, 0.999),
     colour(0x7FC00000, 0xFFC00001, float("inf"), float("-inf")),
     colour(0x00000001, 0x807FFFFF, 65520.0, -65520.0),
     colour(1.0 + 2.0 ** -11, 1.0 + 3 * 2.0 ** -11, 2.0 ** -24, 2.0 ** -25),
+    colour(1.25 * 2.0 ** -24, 1.5 * 2.0 ** -24, 2.5 * 2.0 ** -24, 1.5 * 2.0 ** -25),
+    colour(0.75 * 2.0 ** -14, 1023.5 * 2.0 ** -24, 1023.25 * 2.0 ** -24, -1.5 * 2.0 ** -24),
     colour(-2.0, -1.0, -0.999, 6.1e-5),
     colour(0.04045, 0.5, 0.00313, 0.0),
 )
