@@ -12,7 +12,7 @@ from .descriptors import (
     SamplerDescriptor,
     TextureDescriptor,
 )
-from .formats import NotBuilt, decode_texel, element_size
+from .formats import FORMAT_R32F, NotBuilt, decode_texel, element_size
 from .fp import (
     F16_INF,
     F16_QNAN,
@@ -29,6 +29,7 @@ from .lod import final_lod, raw_lod, select_level
 from .probe import PROBE_GAUSSIAN, axis_weights, probe_position
 from .memory import LINE_BYTES, Memory
 from .texel import axis_texels, layer_index
+from .texel_values import border_channels, depth_result, filter_single, single_lane, visibility
 
 REG_ID = 0x000
 REG_TEX_BASE = 0x004
@@ -164,6 +165,7 @@ class LaneTrace:
     blend: int = 0
     layer: int = 0
     texels: list = field(default_factory=list)
+    border: list = field(default_factory=list)
     feline: object = None
 
     @property
@@ -221,6 +223,11 @@ def probe_reads(texture, sampler, info, lane, probe, u, v, probe_weight, point):
                 continue
             x = x1 if k & 1 else x0
             y = y1 if k & 2 else y0
+            if x is None or y is None:
+                border = border_read(lane, k + 4 * j, level, x, y, weight, texture, sampler)
+                border.probe = probe
+                info.border.append(border)
+                continue
             address = texture.texel_address(level, info.layer, x, y)
             reads.append(TexelRead(lane, k + 4 * j, level, x, y, address, weight, probe=probe))
     return reads
@@ -356,8 +363,6 @@ class CptModel:
 
         if texture.kind == TYPE_CUBE:
             raise NotBuilt("cube maps are not built yet")
-        if sampler.compare:
-            raise NotBuilt("depth compare is not built yet")
         trilinear = sampler.filter in (FILTER_TRILINEAR, FILTER_ANISOTROPIC)
         point = sampler.filter == FILTER_POINT
 
@@ -399,7 +404,7 @@ class CptModel:
 
         size = element_size(texture.fmt)
         for read in reads:
-            read.channels = decode_texel(texture.fmt, self.memory.read(read.address, size))
+            read.channels = decode_texel(texture.fmt, self.memory.read(read.address, size), read.x, read.y)
         return result
 
     def run(self, requests, events=()):
@@ -439,12 +444,24 @@ class CptModel:
         if result.error:
             return Response(lanes=((0, 0, 0, 0),) * LANES, error=True, tag=request.tag)
         lanes = []
-        for info in result.lanes:
-            channels = []
-            for channel in range(4):
-                channels.append(filter_channel([(t.weight, t.channels[channel]) for t in info.texels]))
-            lanes.append(tuple(channels))
+        for lane, info in enumerate(result.lanes):
+            lanes.append(lane_channels(result.texture, result.sampler, request.ref[lane], info.texels + info.border))
         return Response(lanes=tuple(lanes), error=False, tag=request.tag)
+
+
+def border_read(lane, k, level, x, y, weight, texture, sampler):
+    """A footprint texel outside the level under clamp to border, which reads no memory."""
+    return TexelRead(lane, k, level, x, y, None, weight, channels=border_channels(texture.fmt, sampler.border))
+
+
+def lane_channels(texture, sampler, reference, texels):
+    """Filtered result of one lane from its texel reads (memory and border)."""
+    if sampler.compare:
+        terms = [(t.weight, t.channels[0]) for t in texels]
+        return depth_result(texture.fmt, visibility(sampler.compare_function, texture.fmt, reference, terms))
+    if texture.fmt == FORMAT_R32F:
+        return single_lane(filter_single([(t.weight, t.channels[0]) for t in texels]))
+    return tuple(filter_channel([(t.weight, t.channels[channel]) for t in texels]) for channel in range(4))
 
 
 def filter_channel(terms):

@@ -5,10 +5,11 @@ import cocotb
 
 from cases import textures
 from cpt_tb import CptTb, report_target
+from elements import add_element_texture, random_generator
 from model import INVALIDATE_TEXELS, REG_PARAM, Request
 from model.cache import Residency
 from model.descriptors import FILTER_ANISOTROPIC, FILTER_BILINEAR, FILTER_POINT, FILTER_TRILINEAR
-from model.formats import FORMAT_NAMES, FORMAT_RGBA16F, FORMAT_RGBA8_UNORM
+from model.formats import FORMAT_BC1, FORMAT_BC3, FORMAT_BC4, FORMAT_BC5, FORMAT_NAMES, FORMAT_R32F, FORMAT_RGBA16F, FORMAT_RGBA8_UNORM
 from model.texel import WRAP_MIRROR, WRAP_REPEAT
 from quads import quad
 
@@ -448,5 +449,69 @@ async def test_aniso_hit_throughput(dut):
             failures.append(f"{name}: model Nmax {nmax}, the case needs {max(counts)}")
         if rate < limit * 0.999:
             failures.append(f"{name}: {rate:.4f} quads per cycle, limit {limit:.4f}")
+    await tb.finish()
+    assert not failures, "; ".join(failures)
+
+
+# block formats and R32F
+
+PERF_FORMATS = (FORMAT_BC1, FORMAT_BC3, FORMAT_BC4, FORMAT_BC5, FORMAT_R32F)
+
+
+def set_up_format_hits(tb, width=16, height=16):
+    for tex, fmt in enumerate(PERF_FORMATS):
+        add_element_texture(tb, tex, width, height, random_generator(fmt, f"perf_{FORMAT_NAMES[fmt]}"), fmt)
+    return set_up_samplers(tb)
+
+
+def set_up_samplers(tb):
+    # maxProbes 1 keeps every lane, anisotropic ones included, at one probe, so Nmax is 1
+    filters = (FILTER_POINT, FILTER_BILINEAR, FILTER_TRILINEAR, FILTER_ANISOTROPIC)
+    for index, filter_mode in enumerate(filters):
+        tb.add_sampler(index, filter=filter_mode, wrap_u=WRAP_REPEAT, max_probes=1)
+    return list(range(len(filters)))
+
+
+def format_quads(tb, tex, samplers, count, width=16, height=16):
+    requests = hitting_quads(tb, width, height, samplers, count)
+    for request in requests:
+        request.tex = tex
+    return requests
+
+
+@cocotb.test(timeout_time=10, timeout_unit="ms")
+async def test_format_hit_latency(dut):
+    """Hit latency of BC1, BC3, BC4, BC5 and R32F quads in every filter mode."""
+    tb = CptTb(dut, "format_hit_latency", latency=160)
+    await tb.start()
+    samplers = set_up_format_hits(tb)
+    failures = []
+    for tex, fmt in enumerate(PERF_FORMATS):
+        done = await warm_then_measure(tb, format_quads(tb, tex, samplers, 16), back_to_back=False)
+        latencies = [entry.first_valid_cycle - entry.accept_cycle for entry in done]
+        limit = HIT_LATENCY_LIMIT
+        report_target(f"hit_latency_{FORMAT_NAMES[fmt]}", cycles=max(latencies), min_cycles=min(latencies), limit=limit, probes=1)
+        if max(latencies) > limit:
+            failures.append(f"{FORMAT_NAMES[fmt]} hit latency {max(latencies)} cycles, limit {limit}")
+    await tb.finish()
+    assert not failures, "; ".join(failures)
+
+
+@cocotb.test(timeout_time=10, timeout_unit="ms")
+async def test_format_hit_throughput(dut):
+    """Back-to-back hitting BC1, BC3, BC4, BC5 and R32F quads, one quad per cycle."""
+    tb = CptTb(dut, "format_hit_throughput", latency=160)
+    await tb.start()
+    samplers = set_up_format_hits(tb)
+    failures = []
+    for tex, fmt in enumerate(PERF_FORMATS):
+        done = await warm_then_measure(tb, format_quads(tb, tex, samplers, 120), back_to_back=True)
+        accept_span = done[-1].accept_cycle - done[0].accept_cycle
+        response_span = done[-1].transfer_cycle - done[0].transfer_cycle
+        rate = (len(done) - 1) / max(accept_span, response_span)
+        limit = 1.0
+        report_target(f"hit_throughput_{FORMAT_NAMES[fmt]}", quads_per_cycle=f"{rate:.3f}", limit=f"{limit:.3f}", probes=1)
+        if rate < limit:
+            failures.append(f"{FORMAT_NAMES[fmt]} ran at {rate:.3f} quads per cycle, limit {limit:.3f}")
     await tb.finish()
     assert not failures, "; ".join(failures)
