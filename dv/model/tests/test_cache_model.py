@@ -40,7 +40,7 @@ def trace_at(model, x, y, width, height, step=0.25):
 @pytest.mark.parametrize("fmt", [RGBA8, RGBA16F, BC3])
 def test_interior_footprints_are_naturally_placed(fmt, monkeypatch):
     # placement needs only the texel addresses, so decode is stubbed for formats the model may not decode yet
-    monkeypatch.setattr(cpt_model, "decode_texel", lambda fmt, data: (0, 0, 0, 0))
+    monkeypatch.setattr(cpt_model, "decode_texel", lambda fmt, data, *position: (0, 0, 0, 0))
     width = height = 64
     model = model_with(width, height, fmt)
     for y in range(1, height - 1):
