@@ -46,8 +46,6 @@ localparam CPT_AXI_ID_W = 7;
 localparam CPT_DESC_ID_TEX = 7'd96;
 localparam CPT_DESC_ID_SMP = 7'd97;
 localparam CPT_APB_ADDR_W = 12;
-localparam CPT_PARAM_W = 32;
-localparam CPT_PSETS = 4;
 
 // filter modes
 localparam CPT_FILTER_POINT = 2'd0;
