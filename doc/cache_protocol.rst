@@ -6,7 +6,7 @@ Cache protocol
 Line state
 ~~~~~~~~~~
 
-Each of the 512 lines has a 34-bit tag (the line address, byte address bits 39:6), three state bits and an 8-bit reference count. A line is numbered (tb * 16 + set) * 4 + way, where tb is its tag bank, and this is also its bit in ``line_pend`` and ``line_err`` and, as {tb, set, way}, its data bank row in its group (``fw_group`` = tb[2], ``fw_row`` = {tb[1:0], set, way}).
+Each of the 512 lines has a 36-bit tag, three state bits and an 8-bit reference count. The tag is the line address (byte address bits 39:6, including ``line_x[0]`` and ``line_y[0]``) together with the element-size class of the pass that allocated the line (``PS_ECLASS``: 4, 8 or 16 bytes). A line is numbered (tb * 16 + set) * 4 + way, where tb is its tag bank ({group, tag bank in group}), and this is also its bit in ``line_pend`` and ``line_err``.
 
 .. list-table::
    :header-rows: 1
@@ -32,41 +32,56 @@ Each of the 512 lines has a 34-bit tag (the line address, byte address bits 39:6
      - -1 per release
      - passes that hold the line
 
-A lookup matches only a line with ``hit`` set whose tag equals the address, and takes a reference whether or not ``pend`` is set (hit under miss). A line is a victim only when its count is zero, ``pend`` is clear and no lane of the same pass matches it in the same cycle. These rules together guarantee that a line is never reallocated while a pass holds it or while its fill is outstanding, so a late beat never lands in a new owner. Because ``cpt_data`` reads a pass only after its lines' fills have completed, a line with ``pend`` set always has a count of at least one. The ``pend`` term of the victim rule is therefore implied by the count, and it is kept as a second guard (see the model findings below). The count cannot pass 193, because the pending queue holds at most 192 passes and the lookup stage one more, each holding a line once.
+A lookup matches only a line with ``hit`` set whose stored address and class both equal those of the lookup, and takes a reference whether or not ``pend`` is set (hit under miss). Two descriptors that alias one buffer with different element sizes therefore hold separate lines, each filled and read with its own row layout. A line is a victim only when its count is zero, ``pend`` is clear and no lookup of the same pass matches it in the same cycle. These rules together guarantee that a line is never reallocated while a pass holds it or while its fill is outstanding, so a late beat never lands in a new owner. Because ``cpt_data`` reads a pass only after its lines' fills have completed, a line with ``pend`` set always has a count of at least one. The ``pend`` term of the victim rule is therefore implied by the count, and it is kept as a second guard. The count cannot pass 193, because the pending queue holds at most 192 passes and the lookup stage one more, each holding a line once.
+
+Copies in several tag banks
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A footprint that ``cpt_addr`` places by corner looks up the line of corner k in tag bank k of its group, whatever the line's natural tag bank. One line address can therefore be held in several tag banks at once, and every copy is a line of its own to the protocol. Each copy is allocated by its own miss, has its own tracker and fill, its own ``hit``, ``pend`` and ``err`` bits and its own count, and is released by the passes that looked it up in that tag bank. A copy held in one tag bank never satisfies a lookup in another, so the first corner-placed lookup of a line that is resident only in its natural tag bank misses. A texel invalidate clears ``hit`` on every copy. A failed fill sets ``err`` on the copy it filled and leaves the other copies readable. Lines are never written by the block, so copies cannot disagree.
 
 Lookup and allocation
 ~~~~~~~~~~~~~~~~~~~~~
 
-A pass carries up to 32 line entries, one per lane and tag bank. Entries of one tag bank that name the same address and the same set share one lookup, and the lowest such lane owns the reference. The other lanes receive the owner's set and way with the release bit clear. Entries of a pass with ``PS_ERR`` set are ignored, and the pass goes through the lookup stage in its turn without lookups.
+A pass carries up to 32 line entries, one per lane and tag bank, and one element class for all of them. Entries of one tag bank that name the same address and the same set share one lookup, and the lowest such lane owns the reference. The other lanes receive the owner's set and way with the release bit clear. Entries of a pass with ``PS_ERR`` set are ignored, and the pass goes through the lookup stage in its turn without lookups.
 
-The pass at the lookup stage compares all of its unresolved owner entries in one cycle. Every match takes its reference at the edge that ends the cycle, so every hit of a pass is taken before or together with any allocation of that pass. Misses are allocated through four slots. Slot k serves tag banks k and k + 4 and allocates at most one line per cycle, so a tag bank allocates at most one line per cycle and four fills are allocated per cycle at most (``CPT_FILLS_PER_CYCLE``). Among the misses of its two tag banks that have an eligible victim, slot k takes the first in the order lane 0 bank k, lane 0 bank k + 4, lane 1 bank k, and so on to lane 3 bank k + 4. It allocates only if its tracker pool has a free tracker.
+The pass at the lookup stage compares all of its unresolved owner entries in one cycle. Every match takes its reference at the edge that ends the cycle, so every hit of a pass is taken before or together with any allocation of that pass.
 
-The victim in a set is the first eligible way in the order p, p + 1, p + 2, p + 3 (modulo 4), where p is the set's rotating pointer. After an allocation the pointer is the victim plus one. Pointers reset to zero, so an empty set fills ways 0, 1, 2 and 3 in turn. The victim receives the tag, ``hit`` = 1, ``pend`` = 1, ``err`` = 0 and count 1.
+Misses allocate from one shared pool of 96 fill trackers, at most four per cycle (``CPT_FILLS_PER_CYCLE``) and at most one per tag bank per cycle, so a set never needs two victims in one cycle. The rule is the following.
 
-Tracker pool k holds the 24 trackers whose number is k modulo 4, and a slot takes the lowest free tracker of its pool. The tracker number is the AXI ID of the fill. A tracker records the line's {tb, set, way} and its address and stays busy until the last beat of its fill has been written.
+1. Each tag bank offers its unresolved owner miss of the lowest lane for which the set has an eligible victim.
+2. The offering tag banks are ranked in tag bank order 0 to 7.
+3. The offers of rank 0 to 3 take the lowest, second lowest, third lowest and fourth lowest free tracker, as far as free trackers exist. Offers beyond rank 3, or beyond the number of free trackers, wait for the next cycle.
 
-A pass whose entries are not all resolved stays at the lookup stage with the lines it has already taken, and its remaining entries look up again in the next cycle. A pass with n misses in one tag bank therefore spends at least n cycles there. It also stays while ``cpt_tag`` holds no pending-queue credit. A pass needs at most four lines of one set, so it never waits on itself. Every way it waits for is held by an older pass, which ``cpt_data`` drains while memory answers.
+Any tracker can serve any tag bank, so the number of fills in flight is limited only by the pool and never by the tag-bank columns that a stream touches. A pass with more than four misses, or with n misses in one tag bank, spends at least ceil(misses / 4), or n, cycles at the lookup stage.
+
+The victim in a set is the first eligible way in the order p, p + 1, p + 2, p + 3 (modulo 4), where p is the set's rotating pointer. After an allocation the pointer is the victim plus one. Pointers reset to zero, so an empty set fills ways 0, 1, 2 and 3 in turn. The victim receives the address and class, ``hit`` = 1, ``pend`` = 1, ``err`` = 0 and count 1.
+
+The tracker number is the AXI ID of the fill. A tracker records the line's {tb, set, way}, its address and its class, and stays busy until the last beat of its fill has been written.
+
+A pass whose entries are not all resolved stays at the lookup stage with the lines it has already taken, and its remaining entries look up again in the next cycle. It also stays while ``cpt_tag`` holds no pending-queue credit. A pass needs at most four lines of one set (one per lane), so it never waits on itself. Every way it waits for is held by an older pass, which ``cpt_data`` drains while memory answers, and every busy tracker completes once memory answers.
 
 Fills
 ~~~~~
 
 A tracker waits to issue from the edge of its allocation. The fill request register is loaded when it is empty or accepted, with the lowest-numbered waiting tracker above the one granted last, or failing that the lowest-numbered waiting tracker. ``cpt_axi`` issues descriptor reads ahead of fills, so ``fr_ready`` may stay low for some cycles.
 
-A beat arriving on ``fb_*`` in cycle c is written to the data banks through ``fw_*`` in cycle c + 1. ``cpt_data`` writes its banks at the edge that ends that cycle. At the same edge the last beat clears ``pend``, frees the tracker, and, when either beat carried an error, sets ``err`` and clears ``hit``. ``line_pend`` and ``line_err`` are flop outputs, so ``cpt_data`` sees ``pend`` clear from cycle c + 2, after the data is in the banks. ``err_fill`` is high for cycle c + 2 when the fill failed. Passes that hold a failed line read it and flag their quad, and a later lookup misses and allocates another way.
+A beat arriving on ``fb_*`` in cycle c is written to the data banks through ``fw_*`` in cycle c + 1. ``fw_tbank`` and ``fw_setway`` name the line, ``fw_beat`` is 0 for line bytes 0 to 31 and 1 for bytes 32 to 63, and ``fw_eclass`` is the class stored in the tracker. ``cpt_data`` writes the element rows that the beat carries into the two data banks of tag bank ``fw_tbank``, at row ``fw_setway``, in the row layout of the class. A beat of the 4-byte class carries two element rows of 128 bits, one for each data bank. A beat of the 8-byte or 16-byte class carries one element row of 256 bits, for the even data bank (beat 0) or the odd one (beat 1). The column placement within a row belongs to ``cpt_data``.
+
+At the edge that ends cycle c + 1 the last beat clears ``pend``, frees the tracker, and, when either beat carried an error, sets ``err`` and clears ``hit``. ``line_pend`` and ``line_err`` are flop outputs, so ``cpt_data`` sees ``pend`` clear from cycle c + 2, after the data is in the banks. ``err_fill`` is high for cycle c + 2 when the fill failed. Passes that hold a failed line read it and flag their quad, and a later lookup misses and allocates another way.
 
 Releases and invalidation
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
-``cpt_data`` releases a pass after reading it, one bit per owner entry on ``rel_valid`` with the entry's {set, way} on ``rel_setway``. A count that is raised by a lookup and lowered by a release in the same cycle is left unchanged. A release never targets a count of zero. A line released to zero in a cycle becomes a victim candidate in the next cycle.
+``cpt_data`` releases a pass after reading it, one bit per owner entry on ``rel_valid`` with the entry's {set, way} on ``rel_setway``. The release names a line in the tag bank of its entry, so a pass that holds two copies of one address releases each copy once. A count that is raised by a lookup and lowered by a release in the same cycle is left unchanged. A release never targets a count of zero. A line released to zero in a cycle becomes a victim candidate in the next cycle.
 
-``inv_texel`` is a one-cycle pulse. At the edge that ends its cycle every ``hit`` bit is cleared except on the lines allocated in that cycle, whose fills are requested later. ``pend``, ``err``, counts and trackers are unchanged. A fill in flight completes for the passes that hold its line, and a later lookup of the same address allocates a second way.
+``inv_texel`` is a one-cycle pulse. At the edge that ends its cycle every ``hit`` bit, on every copy, is cleared except on the lines allocated in that cycle, whose fills are requested later. ``pend``, ``err``, counts and trackers are unchanged. A fill in flight completes for the passes that hold its line, and a later lookup of the same address allocates a second way.
 
-Reset clears ``hit``, ``pend``, ``err``, counts, victim pointers, trackers, the input buffer, the held entries and the credits, and sets the credits to 192. Tags and tracker addresses are not reset and are never used before they are written. Reset abandons every fill in flight, so the AXI interconnect and memory must be reset with the block.
+Reset clears ``hit``, ``pend``, ``err``, counts, victim pointers, trackers, the input buffer, the held entries and the credits, and sets the credits to 192. Tags and tracker fields are not reset and are never used before they are written. Reset abandons every fill in flight, so the AXI interconnect and memory must be reset with the block.
 
 Pipeline
 ~~~~~~~~
 
-A pass is accepted into a two-entry input buffer. In the cycle of its arrival the owner lanes and one-hot set selects of its entries are computed from ``ps_data`` and stored with it. The head of the buffer is the pass at the lookup stage. In one cycle it reads the four ways of each entry's set from the tag and state flops, compares the tags, chooses victims and trackers, and updates the tags, state, counts, pointers and trackers at the edge. The next pass reads the updated flops in the following cycle, so no bypass is needed. A pass that completes is written to the pending-queue register at that edge and ``pd_valid`` is high in the next cycle.
+A pass is accepted into a two-entry input buffer, held as two registers. In the cycle of its arrival the owner lanes and one-hot set selects of its entries are computed from ``ps_data`` and stored with it. The head of the buffer is the pass at the lookup stage. In one cycle it reads the four ways of each entry's set from the tag and state flops, compares the tags, chooses victims, offers and trackers, and updates the tags, state, counts, pointers and trackers at the edge. The four lowest free trackers are found by four chained priority encoders over the busy flops, which depend only on flops and run beside the tag compare. The next pass reads the updated flops in the following cycle, so no bypass is needed. A pass that completes is written to the pending-queue register at that edge and ``pd_valid`` is high in the next cycle.
 
 The second buffer entry fills only while the head waits, and ``ps_ready`` is low only while both entries are full. ``ps_ready`` comes from a flop. It is low during reset and rises at the first edge after reset is released.
 
@@ -110,24 +125,24 @@ All signals are sampled at the rising edge of ``clk``. ``rst_n`` is the block's 
      - One pulse per pass that has left the pending queue. There are 192 credits after reset.
    * - ``line_pend``, ``line_err``
      - out
-     - 512, 512
+     - ``CPT_LINES``, ``CPT_LINES``
      - ``pend`` and ``err`` of every line, from flops.
    * - ``rel_valid``, ``rel_setway``
      - in
-     - 32, 192
+     - ``CPT_PASS_LINES``, ``CPT_PASS_LINES * CPT_SETWAY_W``
      - Release of entry lane * 8 + tb, with its {set, way} at bits (lane * 8 + tb) * 6 +: 6.
    * - ``fr_valid``, ``fr_ready``, ``fr_id``, ``fr_line``
      - out, in, out, out
-     - 1, 1, 7, 34
+     - 1, 1, ``CPT_TRK_W``, ``CPT_LINE_ADDR_W``
      - Fill request from flops, held until accepted. ``fr_id`` is the tracker number.
    * - ``fb_valid``, ``fb_id``, ``fb_data``, ``fb_err``, ``fb_last``
      - in
-     - 1, 7, 256, 1, 1
+     - 1, ``CPT_AXI_ID_W``, ``CPT_AXI_DATA_W``, 1, 1
      - Fill beat, always accepted. Each ID returns two beats in order, and IDs interleave in any order. The beat with ``fb_last`` = 0 carries line bytes 0 to 31.
-   * - ``fw_valid``, ``fw_group``, ``fw_half``, ``fw_row``, ``fw_data``
+   * - ``fw_valid``, ``fw_tbank``, ``fw_setway``, ``fw_beat``, ``fw_eclass``, ``fw_data``
      - out
-     - 1, 1, 1, 8, 256
-     - Data bank write from flops, one cycle after the beat. ``fw_half`` is the beat's ``fb_last``, and ``fw_data[64k +: 64]`` is word 4 * ``fw_half`` + k of the line.
+     - 1, ``CPT_TBANK_W``, ``CPT_SETWAY_W``, 1, ``CPT_ECLASS_W``, ``CPT_AXI_DATA_W``
+     - Data bank write from flops, one cycle after the beat. ``fw_beat`` is the beat's ``fb_last`` and ``fw_data`` is the beat's data unchanged.
    * - ``inv_texel``
      - in
      - 1
@@ -137,16 +152,16 @@ All signals are sampled at the rising edge of ``clk``. ``rst_n`` is the block's 
      - 1
      - One-cycle pulse in the cycle after the last bank write of a failed fill.
 
-In ``pd_data`` the slot, error, quad and pass flags, bank entries, texel map and sideband are copied from the pass. Each PL entry has the valid bit of its line entry (clear for an error pass), the entry's set and the resolved way. The release bit of an entry is set only for owner entries. A beat whose ID is not an allocated tracker violates the protocol. It is dropped and the bound checker flags it.
+In ``pd_data`` the slot, error and quad flags, the texel entries (``PD_TEX`` from ``PS_TEX``) and the sideband are copied from the pass. Each PL entry has the valid bit of its line entry (clear for an error pass), the entry's set and the resolved way. The release bit of an entry is set only for owner entries. A beat whose ID is not an allocated tracker violates the protocol. It is dropped and the bound checker flags it.
 
 Murphi models
 ~~~~~~~~~~~~~
 
-The protocol was model-checked with Rumur before the RTL was written, at the smallest sizes at which requests collide. ``model/murphi/run.sh`` installs Rumur when it is missing, generates and compiles both verifiers (``cc -O2 -mcx16``), runs each with a limit of five minutes, and fails on a violation, a deadlock, a time-out or a missing tool. ``make model`` calls it. Idle fields are undefined after every step, so equal states compare equal.
+The protocol is model-checked with Rumur at the smallest sizes at which requests collide. ``model/murphi/run.sh`` installs Rumur when it is missing, generates and compiles both verifiers (``cc -O2 -mcx16``), runs each with a limit of five minutes, and fails on a violation, a deadlock, a time-out or a missing tool. ``make model`` calls it. Idle fields are undefined after every step, so equal states compare equal.
 
-The message model (``fill_protocol.m``) has one set of two ways, three line addresses, two trackers, two lanes, a pending queue of two passes, a release channel of one pass and one invalidate. Ways, addresses and trackers are scalarsets. Lookups, allocations, fill requests, beats on any outstanding ID with or without an error, pending-queue reads, releases and the invalidate are separate events that interleave freely. A message that its receiver's state does not expect is an error: a beat for a free tracker or for a line without ``pend``, a request on an ID with a read outstanding, a release of a count of zero.
+The message model (``fill_protocol.m``) is per line. It has one set of two ways, three line addresses, two trackers, two lanes, a pending queue of two passes, a release channel of one pass and one invalidate. Ways, addresses and trackers are scalarsets. Lookups, allocations, fill requests, beats on any outstanding ID with or without an error, pending-queue reads, releases and the invalidate are separate events that interleave freely. A message that its receiver's state does not expect is an error: a beat for a free tracker or for a line without ``pend``, a request on an ID with a read outstanding, a release of a count of zero. A copy of a line in another tag bank, and a line of the same address under another element class, are other lines to this model, with their own state, so the model needed no change for them.
 
-The cycle model (``tag_pipeline.m``) fires one rule per clock and contains the input buffer with its registered ready, the lookup stage with its held entries, the victim pointer, the lowest-free tracker choice, the round-robin request register with ``fr_ready``, the beat register, the pending queue with ``cpt_data``'s read and release, the credits and the invalidate, with no other stall or bypass. Its size is one tag bank with one set of two ways, two line addresses, two trackers, two lanes, an input buffer of two passes and a pending queue of one pass.
+The cycle model (``tag_pipeline.m``) fires one rule per clock and contains the input buffer with its registered ready, the lookup stage with its held entries, the victim pointers, the shared tracker pool with the offer, rank and lowest-free rule, the round-robin request register with ``fr_ready``, the beat register, the pending queue with ``cpt_data``'s read and release, the credits and the invalidate, with no other stall or bypass. Its size is two tag banks of one set of two ways sharing two trackers, with two allocations per cycle, two line addresses, a pass of up to two entries in which entry k looks up tag bank k (so one address can be looked up in both tag banks, as a corner-placed footprint does), an input buffer of one pass and a pending queue of one pass.
 
 Both models check the following.
 
@@ -156,7 +171,7 @@ Both models check the following.
    * - Property
      - Check
    * - Ownership
-     - Every count equals the number of references held by passes, and a held line keeps its tag. ``pend`` is set exactly while one busy tracker fills the line, and a pending line is referenced. A failed line never hits, and no two hitting ways share an address.
+     - Every count equals the number of references held by passes, and a held line keeps its tag. ``pend`` is set exactly while one busy tracker fills the line, and a pending line is referenced. A failed line never hits, and no two hitting ways of one tag bank share an address. No tracker is allocated while busy.
    * - Data
      - Each bank half holds the address of the fill that last wrote it, and a pass whose line has ``err`` clear reads the line it looked up, never a later owner's. A lookup after an invalidate never hits a line whose fill was requested before it.
    * - Order
@@ -170,22 +185,27 @@ Both models check the following.
    * - Model
      - States
      - Run time
+     - Outcome
    * - ``fill_protocol.m``
      - 1,595,801
-     - 116 s
+     - 146 s
+     - no violation, liveness proved
    * - ``tag_pipeline.m``
-     - 805,822
-     - 122 s
+     - 269,914
+     - 137 s
+     - no violation
 
-Times are for two threads on the shared development machine.
+Times are for ``make model`` with two threads on the shared development machine while other jobs kept its load average between 8 and 15, so they are longer than on an idle machine.
 
 The cycle model was cut down to stay within five minutes. It leaves out the following.
 
-- Other tag banks and slots. Each tag bank allocates at most one line per cycle and tag banks share only the completion of the pass and the credits, so one bank covers every meeting of requests on one set. The four tracker pools and the slot priority are covered by the bound checker and the unit testbench.
-- A pending queue deeper than one pass. With a queue of two passes the model needed 4,021,454 states and six minutes. Two references to one line still meet, one from the queued pass and one from the pass at the lookup stage.
-- A third line address. With three addresses and a queue of one pass the model had not finished after five minutes. Eviction with three addresses is covered by the message model.
+- Two lanes in one tag bank. Lane k looks up only tag bank k, so lanes never share a lookup and a pass never needs two lines of one set. The owner rule and the victim that skips a way matched by the same pass are therefore not covered here. The previous version of this model, with one tag bank of two ways and two lanes, checked them (805,822 states). The unit tests ``test_lanes_share_one_reference``, ``test_same_pass_victim`` and ``test_counterexample_victim_matched_by_pass`` and the checker assertion on victims cover them in simulation.
+- More than two trackers and the limit of four allocations per cycle. With two tag banks an offer never has a rank above 1, so the limit never binds here, and only the shortage of free trackers stops an offer. ``test_four_allocations_per_cycle`` and ``test_tracker_exhaustion`` cover the rank rule at full size, and the checker asserts at most four allocations per cycle, each to its own tracker.
+- The second way of tag bank 1, which is never a victim. Tag bank 0 keeps two ways, so the victim pointer and a pass waiting for a way are covered there.
+- Fill errors (``FILL_ERRORS`` is false). With errors on either beat the run grew from 269,914 to 1,004,290 states and took 458 s. The message model covers errors on either beat for every line, and ``test_fill_errors`` and ``test_line_in_two_tag_banks`` cover an error on one copy.
+- A second input buffer entry, a pending queue deeper than one pass and a third line address. A run with two buffer entries, two ways in both tag banks and fill errors had not finished after five minutes, and the second buffer entry was not tried again with the cuts above. The unit testbench checks ``ps_ready`` in every cycle against its model.
 - The pending-queue write register of ``cpt_tag`` and the release delay of ``cpt_data``. In the model ``cpt_data`` may read a pass in the cycle after its lookup completes and releases at the edge of its read, one cycle earlier than the RTL in each case, which makes the data and ownership checks stricter.
-- A pass with one line on one lane, which behaves like a two-lane pass naming one line.
+- The element class, which is part of the line address to both models.
 - More than one invalidate, errors during the drain check, and reset.
 
 Rumur's liveness check did not finish on the cycle model in a useful time, so its deadlock check is the bounded-progress invariant above.
@@ -203,36 +223,47 @@ Each counterexample below came from a design alternative that was run through th
      - Directed test: stimulus and expected outcome
    * - Victim may be a line that another lane of the same pass matches. Line A sits in way w with count zero. A pass names A on one lane and B on another lane of the same tag bank and set. The first lane matches w while the second lane's miss also picks w, so both lanes resolve to w, w is refilled with B, and the count no longer equals the references held.
      - The victim excludes every way matched by a lane of the same pass in that cycle.
-     - Fill four lines into one set so that the victim pointer returns to way 0, which holds A, and release them all. Send one pass with A on lane 0 and B on lane 1 of that tag bank and set. Expected: lane 0 resolves to way 0, lane 1 to way 1, one fill request (for B), count 1 on ways 0 and 1.
+     - ``test_counterexample_victim_matched_by_pass``. Fill four lines into one set so that the victim pointer returns to way 0, which holds A, and release them all. Send one pass with A on lane 0 and B on lane 1 of that tag bank and set. Expected: lane 0 resolves to way 0, lane 1 to way 1, one fill request (for B), count 1 on ways 0 and 1.
    * - ``pend`` cleared when the last beat is captured. The last beat arrives in cycle c and ``pend`` clears at the edge ending c, one edge before the bank write. ``cpt_data`` issues the head pass in cycle c + 1 and reads a half that is not yet written.
      - ``pend`` clears at the edge of the last bank write.
-     - One miss, then the two beats in cycles c - 1 and c. Expected: ``fw_valid`` with ``fw_half`` = 1 in cycle c + 1, ``line_pend`` of the line high through cycle c + 1 and low from cycle c + 2.
+     - ``test_counterexample_pend_clears_at_bank_write``. One miss, then the two beats in cycles c - 1 and c. Expected: ``fw_valid`` with ``fw_beat`` = 1 in cycle c + 1, ``line_pend`` of the line high through cycle c + 1 and low from cycle c + 2.
    * - A lookup ignores lines with ``pend`` set. A pass allocates A. A second pass names A before the fill returns, misses, and allocates a second way with the same tag, so two hitting ways hold one address.
      - A match takes a reference whether or not ``pend`` is set.
-     - Two passes naming A back to back with ``fb`` idle. Expected: one fill request, both passes resolve to the same way, count 2.
+     - ``test_counterexample_hit_while_pending``. Two passes naming A back to back with ``fb`` idle. Expected: one fill request, both passes resolve to the same way, count 2.
    * - The invalidate spares lines whose fill has not yet been requested. A is allocated, its request waits for ``fr_ready``, and the request is accepted in the cycle of the ``inv_texel`` pulse. A keeps ``hit`` although its data was requested before the invalidate took effect, and a pass accepted afterwards hits it.
      - Only lines allocated in the invalidate cycle keep ``hit``. Their requests leave at least two cycles later.
-     - Allocate A with ``fr_ready`` low, then raise ``fr_ready`` in the cycle of ``inv_texel``. Then send a pass naming A. Expected: a miss, a second way and a second fill request. Also: a pass whose miss on C is allocated in the ``inv_texel`` cycle, followed by a pass naming C. Expected: a hit on the allocated way and no second request.
+     - ``test_counterexample_invalidate_with_request``. Allocate A with ``fr_ready`` low, then raise ``fr_ready`` in the cycle of ``inv_texel``. Then send a pass naming A. Expected: a miss, a second way and a second fill request. Also: a pass whose miss on C is allocated in the ``inv_texel`` cycle, followed by a pass naming C. Expected: a hit on the allocated way and no second request.
    * - Only one of a lookup increment and a release decrement applies in a cycle. A pass holds A and is released in the cycle in which the next pass hits A, the count keeps the old value, and it later drops to zero while a pass still holds A.
      - Both apply in the same cycle.
-     - Hold A with count 1, send a pass naming A whose lookup cycle carries the release of A. Expected: count 1 afterwards, and the line is not reallocated until the second release.
+     - ``test_release_with_lookup``. Hold A with count 1, send a pass naming A whose lookup cycle carries the release of A. Expected: count 1 afterwards, and the line is not reallocated until the second release.
    * - The tracker is freed at the first beat. The first beat of tracker t frees it, and the second beat then finds a free tracker, or a new miss reuses t while its read is still outstanding.
      - A tracker stays busy until the edge of its last bank write.
-     - One miss on tracker t, its first beat, then a miss in the same pool before the last beat. Expected: the second miss gets a different tracker, and the last beat of t still writes the first line and clears its ``pend``.
+     - ``test_counterexample_tracker_busy_until_last_beat``. One miss on tracker 0, its first beat, then another miss before the last beat. Expected: the second miss gets tracker 1, and the last beat of tracker 0 still writes the first line and clears its ``pend``.
    * - Message model without the ``pend`` term in the victim rule. No violation: ``pend`` already implies a non-zero count, because passes are read only after their fills complete.
      - The term is kept, and the checker asserts that no pending line has a count of zero.
-     - No directed test. Covered by the bound checker.
+     - No directed test. The bound checker asserts it in every unit and top-level test.
 
-The first version of the cycle model's drain check reported the fully drained state as a deadlock, because in drain mode it had no successor but itself. The model now leaves drain mode once idle. This was an error in the model, not in the protocol.
+The shared pool was checked with one design alternative before the rule above was chosen.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Counterexample (state sequence)
+     - Decision
+     - Directed test: stimulus and expected outcome
+   * - Every offer takes the lowest free tracker. From reset, one pass names address A in tag bank 0 and A in tag bank 1. Both tag banks miss and offer in the same cycle, both take tracker 0, and the cycle model stops at "tracker allocated twice" after two steps.
+     - The offer of rank k takes the k-th lowest free tracker.
+     - ``test_four_allocations_per_cycle``. One pass with a miss in each of the eight tag banks, then one pass naming one line in tag banks 0 to 3. Expected: trackers 0 to 3 for tag banks 0 to 3 in one cycle, 4 to 7 for tag banks 4 to 7 in the next, and trackers 8 to 11 for the four copies in one cycle.
 
 Decisions that go beyond the architecture and should be stated in the specification:
 
-- Lanes share a lookup only when both address and set are equal, because two descriptors aliasing one buffer can place one address in two sets.
-- One allocation per tag bank and cycle through four slots, the slot priority, tracker pools by tracker number modulo 4, the rotating victim pointer and the round-robin request order, as given above. The testbench needs them to predict ``fr_id`` and the resolved ways.
+- Lanes share a lookup only when tag bank, address and set are equal, because two descriptors aliasing one buffer can place one address in two sets.
+- The stored tag includes the element class, and a line of another class never hits.
+- The allocation rule above (offer per tag bank, rank in tag bank order, k-th lowest free tracker), the rotating victim pointer and the round-robin request order. The testbench needs them to predict ``fr_id`` and the resolved ways.
 - A beat for an unallocated tracker is dropped.
 - ``err_fill`` is high in the cycle after the last bank write of a failed fill.
 
 Bound checker
 ~~~~~~~~~~~~~
 
-``rtl/checkers/cpt_tag_chk.sv`` is bound into ``cpt_tag``. It asserts that ``ps_data`` and ``fr_*`` stay stable while waiting, that ``ps_ready`` is low only while two passes are held, that every beat names a busy tracker with its two beats in order, that a victim has count zero, ``pend`` clear and no match in its pass, that no count passes 193, that no release targets a count of zero and releases of one cycle name distinct lines, that no pending line has a count of zero, that ``pend`` clears only at the edge of the line's last bank write, that no tracker is allocated while busy, that the credits never exceed 192, that passes leave in arrival order, and that ports are closed during reset.
+``rtl/checkers/cpt_tag_chk.sv`` is bound into ``cpt_tag``. It asserts that ``ps_data`` and ``fr_*`` stay stable while waiting, that ``ps_ready`` is low only while two passes are held, that every beat names a busy tracker with its two beats in order, that every bank write names a pending line, that a victim has count zero, ``pend`` clear and no match in its pass, that no count passes 193, that no release targets a count of zero and releases of one cycle name distinct lines, that no pending line has a count of zero, that ``pend`` clears only at the edge of the line's last bank write, that at most four trackers are allocated per cycle, each to exactly one line and none while busy, that a tag bank allocates at most one line per cycle, that the number of busy trackers equals the number of pending lines, that the credits never exceed 192, that passes leave in arrival order, and that ports are closed during reset.

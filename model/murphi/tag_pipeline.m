@@ -1,12 +1,19 @@
 -- cpt_tag lookup and update stage, cycle by cycle
 -- one rule firing is one clock: every register is updated from the old state
+-- two tag banks of one set share one tracker pool
 
 const
+  NTB: 2;
   NWAY: 2;
+  -- ways in use in the last tag bank, fewer to keep the state space small
+  NWAY_LAST: 1;
   NADDR: 2;
   NTRK: 2;
-  NLANE: 2;
-  NBUF: 2;
+  -- allocations per cycle, each tag bank at most one
+  NFILL: 2;
+  -- lane l looks up tag bank l
+  NLANE: NTB;
+  NBUF: 1;
   QDEPTH: 1;
   MAXINV: 1;
   -- the pending queue holds QDEPTH passes, the lookup stage one more
@@ -15,8 +22,12 @@ const
   MAXSEQ: NBUF + QDEPTH;
   -- cycles without progress while draining
   MAXSTALL: 6;
+  -- fill errors are left to the message model, because with them the state space
+  -- grows about fourfold and the run passes five minutes
+  FILL_ERRORS: false;
 
 type
+  Tb: 0..NTB-1;
   Way: 0..NWAY-1;
   Trk: 0..NTRK-1;
   Addr: scalarset(NADDR);
@@ -45,6 +56,7 @@ type
 
   Tracker: record
     busy: boolean;
+    tb: Tb;
     way: Way;
     addr: Addr;
     wait: boolean;
@@ -58,11 +70,13 @@ type
     beat: 0..1;
   end;
 
-  -- input buffer entry, owner flags computed in the arrival cycle
+  -- input buffer entry, owner flags computed in the arrival cycle; each lane
+  -- names at most one line, in tag bank tb
   Input: record
     err: boolean;
     seq: Seq;
     v: array[Lane] of boolean;
+    tb: array[Lane] of Tb;
     addr: array[Lane] of Addr;
     own: array[Lane] of boolean;
   end;
@@ -78,6 +92,7 @@ type
     err: boolean;
     seq: Seq;
     v: array[Lane] of boolean;
+    tb: array[Lane] of Tb;
     way: array[Lane] of Way;
     rel: array[Lane] of boolean;
   end;
@@ -88,14 +103,15 @@ type
     id: Trk;
     last: boolean;
     err: boolean;
+    tb: Tb;
     row: Way;
     addr: Addr;
   end;
 
 var
   -- tag state
-  line: array[Way] of Line;
-  vptr: Way;
+  line: array[Tb] of array[Way] of Line;
+  vptr: array[Tb] of Way;
   -- trackers, fill request register, beat register
   trk: array[Trk] of Tracker;
   fr_v: boolean;
@@ -113,27 +129,29 @@ var
   -- cpt_data: pending queue and data banks
   q: array[QIdx] of Pending;
   qcount: 0..QDEPTH;
-  bank: array[Way] of Row;
+  bank: array[Tb] of array[Way] of Row;
   -- memory and invalidate
   mem: array[Trk] of Read;
   epoch: Epoch;
-  -- addresses of the arriving pass, defined only inside a clock
+  -- lines of the arriving pass, defined only inside a clock
+  in_v: array[Lane] of boolean;
+  in_tb: array[Lane] of Tb;
   in_addr: array[Lane] of Addr;
   -- drain check: no new passes, memory answers at once
   drain: boolean;
   stall: 0..MAXSTALL;
 
-function holders(w: Way): 0..MAXREF + QDEPTH + NLANE;
+function holders(b: Tb; w: Way): 0..MAXREF + QDEPTH + NLANE;
 var n: 0..MAXREF + QDEPTH + NLANE;
 begin
   n := 0;
   for l: Lane do
-    if hold[l].held & hold[l].way = w then n := n + 1; end;
+    if hold[l].held & buf[rd].tb[l] = b & hold[l].way = w then n := n + 1; end;
   end;
   for s: QIdx do
     if s < qcount & !q[s].err then
       for l: Lane do
-        if q[s].rel[l] & q[s].way[l] = w then n := n + 1; end;
+        if q[s].rel[l] & q[s].tb[l] = b & q[s].way[l] = w then n := n + 1; end;
       end;
     end;
   end;
@@ -143,18 +161,21 @@ end;
 -- drop fields that nothing reads again
 procedure canon();
 begin
-  for w: Way do
-    if !line[w].hit & !line[w].pend & line[w].cnt = 0 then
-      undefine line[w].tag;
-      undefine line[w].fep;
-      undefine bank[w];
-    end;
-    if !line[w].pend & line[w].cnt = 0 then
-      line[w].err := false;
+  for b: Tb do
+    for w: Way do
+      if !line[b][w].hit & !line[b][w].pend & line[b][w].cnt = 0 then
+        undefine line[b][w].tag;
+        undefine line[b][w].fep;
+        undefine bank[b][w];
+      end;
+      if !line[b][w].pend & line[b][w].cnt = 0 then
+        line[b][w].err := false;
+      end;
     end;
   end;
   for t: Trk do
     if !trk[t].busy then
+      undefine trk[t].tb;
       undefine trk[t].way;
       undefine trk[t].addr;
       trk[t].wait := false;
@@ -170,8 +191,8 @@ begin
     undefine fb1;
     fb1.v := false;
   end;
-  for b: BufIdx do
-    if (b + NBUF - rd) % NBUF >= bcount then undefine buf[b]; end;
+  for x: BufIdx do
+    if (x + NBUF - rd) % NBUF >= bcount then undefine buf[x]; end;
   end;
   if bcount = 0 then
     rd := 0;
@@ -187,13 +208,15 @@ end;
 
 startstate
 begin
-  for w: Way do
-    line[w].hit := false;
-    line[w].pend := false;
-    line[w].err := false;
-    line[w].cnt := 0;
+  for b: Tb do
+    for w: Way do
+      line[b][w].hit := false;
+      line[b][w].pend := false;
+      line[b][w].err := false;
+      line[b][w].cnt := 0;
+    end;
+    vptr[b] := 0;
   end;
-  vptr := 0;
   for t: Trk do
     trk[t].busy := false;
     mem[t].out := false;
@@ -208,13 +231,15 @@ begin
   credit := QDEPTH;
   qcount := 0;
   epoch := 0;
+  undefine in_v;
+  undefine in_tb;
   undefine in_addr;
   drain := false;
   stall := 0;
   canon();
 end;
 
--- kind 0: no pass, 1: error pass, 3: lines on both lanes (in_addr, equal or not)
+-- kind 0: no pass, 1: error pass, 3: lines on the lanes with in_v set (in_tb, in_addr)
 -- bid: AXI ID of a returning beat, NTRK for none
 procedure clock(kind: 0..3; fr_ready: boolean; bid: 0..NTRK; berr: boolean; inv: boolean);
 var
@@ -224,15 +249,19 @@ var
   match: array[Lane] of array[Way] of boolean;
   hit_lane: array[Lane] of boolean;
   hit_way: array[Lane] of Way;
-  matched: array[Way] of boolean;
+  matched: array[Tb] of array[Way] of boolean;
   miss: array[Lane] of boolean;
   elig: array[Way] of boolean;
-  victim_v: boolean;
-  victim: Way;
-  trk_v: boolean;
-  trk_new: Trk;
-  alloc: boolean;
-  alloc_lane: Lane;
+  victim_v: array[Tb] of boolean;
+  victim: array[Tb] of Way;
+  offer: array[Tb] of boolean;
+  offer_lane: array[Tb] of Lane;
+  rank: 0..NTB;
+  free_n: 0..NTRK;
+  free_id: array[0..NTRK-1] of Trk;
+  grant: array[Tb] of boolean;
+  grant_trk: array[Tb] of Trk;
+  granted: array[Lane] of boolean;
   resolved: array[Lane] of boolean;
   res_way: array[Lane] of Way;
   all_held: boolean;
@@ -245,36 +274,42 @@ var
   pick: Trk;
   t: Trk;
   w: Way;
+  b: Tb;
   nl: Pending;
-  inc: array[Way] of boolean;
-  dec: array[Way] of boolean;
+  inc: array[Tb] of array[Way] of boolean;
+  dec: array[Tb] of array[Way] of boolean;
   beat_last: boolean;
+  allocs: 0..NTB;
 begin
   ep_now := epoch;
 
-  -- lookup: lines with hit set and an equal tag
+  -- lookup: lines of the lane's tag bank with hit set and an equal tag
   head := bcount > 0;
   herr := false;
   for l: Lane do
     hit_lane[l] := false;
     miss[l] := false;
+    granted[l] := false;
     resolved[l] := true;
     undefine hit_way[l];
     undefine res_way[l];
     for x: Way do match[l][x] := false; end;
   end;
-  for x: Way do matched[x] := false; end;
+  for c: Tb do
+    for x: Way do matched[c][x] := false; end;
+  end;
   if head then
     herr := buf[rd].err;
     if !herr then
       for l: Lane do
         if buf[rd].own[l] & !hold[l].held then
+          b := buf[rd].tb[l];
           for x: Way do
-            if line[x].hit & line[x].tag = buf[rd].addr[l] then
-              assert isundefined(line[x].fep) | line[x].fep >= ep_now
+            if line[b][x].hit & line[b][x].tag = buf[rd].addr[l] then
+              assert isundefined(line[b][x].fep) | line[b][x].fep >= ep_now
                 "hit on a line fetched before an invalidate";
               match[l][x] := true;
-              matched[x] := true;
+              matched[b][x] := true;
               hit_lane[l] := true;
               hit_way[l] := x;
             end;
@@ -285,37 +320,55 @@ begin
     end;
   end;
 
-  -- victim: count zero, pend clear, not matched in this pass, rotating from vptr
-  for x: Way do
-    elig[x] := line[x].cnt = 0 & !line[x].pend & !matched[x];
-  end;
-  victim_v := false;
-  undefine victim;
-  for k: 0..NWAY-1 do
-    w := (vptr + k) % NWAY;
-    if !victim_v & elig[w] then
-      victim_v := true;
-      victim := w;
+  -- victim per tag bank: count zero, pend clear, not matched in this pass, rotating from vptr
+  for c: Tb do
+    for x: Way do
+      elig[x] := line[c][x].cnt = 0 & !line[c][x].pend & !matched[c][x] & (c < NTB - 1 | x < NWAY_LAST);
+    end;
+    victim_v[c] := false;
+    undefine victim[c];
+    for k: 0..NWAY-1 do
+      w := (vptr[c] + k) % NWAY;
+      if !victim_v[c] & elig[w] then
+        victim_v[c] := true;
+        victim[c] := w;
+      end;
     end;
   end;
 
-  -- lowest free tracker
-  trk_v := false;
-  undefine trk_new;
+  -- lowest free trackers, in order
+  free_n := 0;
+  undefine free_id;
   for x: Trk do
-    if !trk_v & !trk[x].busy then
-      trk_v := true;
-      trk_new := x;
+    if !trk[x].busy then
+      free_id[free_n] := x;
+      free_n := free_n + 1;
     end;
   end;
 
-  -- one allocation per tag bank and cycle, lowest missing lane first
-  alloc := false;
-  undefine alloc_lane;
-  for l: Lane do
-    if !alloc & miss[l] & victim_v & trk_v then
-      alloc := true;
-      alloc_lane := l;
+  -- each tag bank offers its lowest missing lane with a victim; the first NFILL
+  -- offers in tag bank order take the lowest free trackers in turn
+  rank := 0;
+  allocs := 0;
+  for c: Tb do
+    offer[c] := false;
+    undefine offer_lane[c];
+    grant[c] := false;
+    undefine grant_trk[c];
+    for l: Lane do
+      if !offer[c] & miss[l] & buf[rd].tb[l] = c & victim_v[c] then
+        offer[c] := true;
+        offer_lane[c] := l;
+      end;
+    end;
+    if offer[c] then
+      if rank < NFILL & rank < free_n then
+        grant[c] := true;
+        grant_trk[c] := free_id[rank];
+        granted[offer_lane[c]] := true;
+        allocs := allocs + 1;
+      end;
+      rank := rank + 1;
     end;
   end;
 
@@ -327,8 +380,8 @@ begin
           res_way[l] := hold[l].way;
         elsif hit_lane[l] then
           res_way[l] := hit_way[l];
-        elsif alloc & alloc_lane = l then
-          res_way[l] := victim;
+        elsif granted[l] then
+          res_way[l] := victim[buf[rd].tb[l]];
         else
           resolved[l] := false;
           all_held := false;
@@ -343,7 +396,7 @@ begin
   read := qcount > 0;
   if read & !q[0].err then
     for l: Lane do
-      if q[0].v[l] & line[q[0].way[l]].pend then read := false; end;
+      if q[0].v[l] & line[q[0].tb[l]][q[0].way[l]].pend then read := false; end;
     end;
   end;
   if read then
@@ -351,12 +404,13 @@ begin
     if !q[0].err then
       for l: Lane do
         if q[0].v[l] then
+          b := q[0].tb[l];
           w := q[0].way[l];
-          assert !isundefined(line[w].tag) "read of a free line";
-          if !line[w].err then
-            assert !isundefined(bank[w].a0) & !isundefined(bank[w].a1)
+          assert !isundefined(line[b][w].tag) "read of a free line";
+          if !line[b][w].err then
+            assert !isundefined(bank[b][w].a0) & !isundefined(bank[b][w].a1)
               "read of an unwritten line";
-            assert bank[w].a0 = line[w].tag & bank[w].a1 = line[w].tag
+            assert bank[b][w].a0 = line[b][w].tag & bank[b][w].a1 = line[b][w].tag
               "pass read another line";
           end;
         end;
@@ -377,12 +431,14 @@ begin
   end;
 
   -- reference counts: lookups and releases of one cycle both apply
-  for x: Way do
-    inc[x] := false;
-    dec[x] := false;
-    for l: Lane do
-      if match[l][x] then inc[x] := true; end;
-      if read & !q[0].err & q[0].rel[l] & q[0].way[l] = x then dec[x] := true; end;
+  for c: Tb do
+    for x: Way do
+      inc[c][x] := false;
+      dec[c][x] := false;
+      for l: Lane do
+        if match[l][x] & buf[rd].tb[l] = c then inc[c][x] := true; end;
+        if read & !q[0].err & q[0].rel[l] & q[0].tb[l] = c & q[0].way[l] = x then dec[c][x] := true; end;
+      end;
     end;
   end;
 
@@ -390,14 +446,16 @@ begin
 
   ---- clock edge ----
 
-  for x: Way do
-    if dec[x] then
-      assert line[x].cnt > 0 "release of a line whose count is zero";
-      line[x].cnt := line[x].cnt - 1;
-    end;
-    if inc[x] then
-      assert line[x].cnt < MAXREF "reference count overflow";
-      line[x].cnt := line[x].cnt + 1;
+  for c: Tb do
+    for x: Way do
+      if dec[c][x] then
+        assert line[c][x].cnt > 0 "release of a line whose count is zero";
+        line[c][x].cnt := line[c][x].cnt - 1;
+      end;
+      if inc[c][x] then
+        assert line[c][x].cnt < MAXREF "reference count overflow";
+        line[c][x].cnt := line[c][x].cnt + 1;
+      end;
     end;
   end;
   if read then
@@ -407,44 +465,52 @@ begin
 
   -- fill beat write; pend clears at the edge of the last bank write
   if fb1.v then
+    b := fb1.tb;
     w := fb1.row;
     if !fb1.last then
-      bank[w].a0 := fb1.addr;
+      bank[b][w].a0 := fb1.addr;
       if fb1.err then trk[fb1.id].err := true; end;
     else
-      bank[w].a1 := fb1.addr;
-      assert line[w].pend "last beat for a line without pend";
-      line[w].pend := false;
+      bank[b][w].a1 := fb1.addr;
+      assert line[b][w].pend "last beat for a line without pend";
+      line[b][w].pend := false;
       if fb1.err | trk[fb1.id].err then
-        line[w].err := true;
-        line[w].hit := false;
+        line[b][w].err := true;
+        line[b][w].hit := false;
       end;
       trk[fb1.id].busy := false;
     end;
   end;
 
-  -- texel invalidate spares the way allocated in this cycle
+  -- texel invalidate spares the ways allocated in this cycle
   if inv then
-    for x: Way do line[x].hit := false; end;
+    for c: Tb do
+      for x: Way do line[c][x].hit := false; end;
+    end;
     epoch := epoch + 1;
   end;
 
-  -- allocation
-  if alloc then
-    assert line[victim].cnt = 0 & !line[victim].pend & !matched[victim] "bad victim";
-    line[victim].tag := buf[rd].addr[alloc_lane];
-    line[victim].hit := true;
-    line[victim].pend := true;
-    line[victim].err := false;
-    line[victim].cnt := 1;
-    undefine line[victim].fep;
-    vptr := (victim + 1) % NWAY;
-    assert !trk[trk_new].busy "tracker allocated twice";
-    trk[trk_new].busy := true;
-    trk[trk_new].way := victim;
-    trk[trk_new].addr := buf[rd].addr[alloc_lane];
-    trk[trk_new].wait := true;
-    trk[trk_new].err := false;
+  -- allocations, at most one per tag bank
+  for c: Tb do
+    if grant[c] then
+      w := victim[c];
+      assert line[c][w].cnt = 0 & !line[c][w].pend & !matched[c][w] "bad victim";
+      line[c][w].tag := buf[rd].addr[offer_lane[c]];
+      line[c][w].hit := true;
+      line[c][w].pend := true;
+      line[c][w].err := false;
+      line[c][w].cnt := 1;
+      undefine line[c][w].fep;
+      vptr[c] := (w + 1) % NWAY;
+      t := grant_trk[c];
+      assert !trk[t].busy "tracker allocated twice";
+      trk[t].busy := true;
+      trk[t].tb := c;
+      trk[t].way := w;
+      trk[t].addr := buf[rd].addr[offer_lane[c]];
+      trk[t].wait := true;
+      trk[t].err := false;
+    end;
   end;
 
   -- fill request handshake and reload
@@ -453,7 +519,7 @@ begin
     mem[fr_id].out := true;
     mem[fr_id].addr := trk[fr_id].addr;
     mem[fr_id].beat := 0;
-    line[trk[fr_id].way].fep := ep_now;
+    line[trk[fr_id].tb][trk[fr_id].way].fep := ep_now;
   end;
   if load then
     fr_v := pick_v;
@@ -472,6 +538,7 @@ begin
     fb1.id := bid;
     fb1.last := beat_last;
     fb1.err := berr;
+    fb1.tb := trk[bid].tb;
     fb1.row := trk[bid].way;
     fb1.addr := mem[bid].addr;
     if beat_last then
@@ -503,8 +570,9 @@ begin
       if !herr & buf[rd].v[l] then
         nl.v[l] := true;
         nl.rel[l] := buf[rd].own[l];
+        nl.tb[l] := buf[rd].tb[l];
         nl.way[l] := (buf[rd].own[l] ? res_way[l] : res_way[0]);
-        assert line[nl.way[l]].tag = buf[rd].addr[l] "pass resolved to another line";
+        assert line[nl.tb[l]][nl.way[l]].tag = buf[rd].addr[l] "pass resolved to another line";
       end;
     end;
     assert qcount < QDEPTH "pending queue overflow";
@@ -535,15 +603,16 @@ begin
       buf[wr].v[l] := false;
       buf[wr].own[l] := false;
     end;
-    if kind >= 2 then
-      buf[wr].v[0] := true;
-      buf[wr].addr[0] := in_addr[0];
-      buf[wr].own[0] := true;
-    end;
     if kind = 3 then
-      buf[wr].v[1] := true;
-      buf[wr].addr[1] := in_addr[1];
-      buf[wr].own[1] := in_addr[0] != in_addr[1];
+      for l: Lane do
+        if in_v[l] then
+          buf[wr].v[l] := true;
+          buf[wr].tb[l] := in_tb[l];
+          buf[wr].addr[l] := in_addr[l];
+        end;
+      end;
+      buf[wr].own[0] := in_v[0];
+      buf[wr].own[1] := in_v[1] & (!in_v[0] | in_tb[0] != in_tb[1] | in_addr[0] != in_addr[1]);
     end;
     wr := (wr + 1) % NBUF;
     bcount := bcount + 1;
@@ -551,8 +620,8 @@ begin
 
   -- sequence numbers count from the next pass to leave the pending queue
   if read then
-    for b: BufIdx do
-      if (b + NBUF - rd) % NBUF < bcount then buf[b].seq := buf[b].seq - 1; end;
+    for x: BufIdx do
+      if (x + NBUF - rd) % NBUF < bcount then buf[x].seq := buf[x].seq - 1; end;
     end;
     for s: QIdx do
       if s < qcount then q[s].seq := q[s].seq - 1; end;
@@ -560,8 +629,8 @@ begin
   end;
 
   if drain then
-    if alloc | done | read | (fr_v & fr_ready) | bid < NTRK | fb1.v |
-       exists x: Way do inc[x] end then
+    if allocs > 0 | done | read | (fr_v & fr_ready) | bid < NTRK | fb1.v |
+       exists c: Tb do exists x: Way do inc[c][x] end end then
       stall := 0;
     elsif stall < MAXSTALL then
       stall := stall + 1;
@@ -571,9 +640,9 @@ begin
   canon();
 end;
 
--- environment: a beat on an outstanding ID (with or without error), fr_ready,
--- an invalidate pulse and an arriving pass
-ruleset fr_ready: boolean; beat: 0..2 * NTRK; inv: boolean do
+-- environment: a beat on an outstanding ID (with an error when FILL_ERRORS is set),
+-- fr_ready, an invalidate pulse and an arriving pass
+ruleset fr_ready: boolean; beat: 0..(FILL_ERRORS ? 2 * NTRK : NTRK); inv: boolean do
   rule "clock, no pass"
     !drain & (beat = 0 | mem[(beat - 1) % NTRK].out) & (!inv | epoch < MAXINV)
   ==>
@@ -588,14 +657,22 @@ ruleset fr_ready: boolean; beat: 0..2 * NTRK; inv: boolean do
     clock(1, fr_ready, (beat = 0 ? NTRK : (beat - 1) % NTRK), beat > NTRK, inv);
   end;
 
-  ruleset a0: Addr; a1: Addr do
-    rule "clock, pass on both lanes"
-      !drain & (beat = 0 | mem[(beat - 1) % NTRK].out) & (!inv | epoch < MAXINV)
+  -- lane l names its line in tag bank l, so a pass with both lanes looks up
+  -- two tag banks, as a corner-placed footprint does
+  ruleset shape: 1..3; a0: Addr; a1: Addr do
+    rule "clock, pass with lines"
+      !drain & (beat = 0 | mem[(beat - 1) % NTRK].out) & (!inv | epoch < MAXINV) &
+      (shape = 3 | (shape = 1 ? a1 = a0 : a0 = a1))
     ==>
     begin
+      in_v[0] := shape != 2;
+      in_v[1] := shape != 1;
+      for l: Lane do in_tb[l] := l; end;
       in_addr[0] := a0;
       in_addr[1] := a1;
       clock(3, fr_ready, (beat = 0 ? NTRK : (beat - 1) % NTRK), beat > NTRK, inv);
+      undefine in_v;
+      undefine in_tb;
       undefine in_addr;
     end;
   end;
@@ -628,34 +705,38 @@ end;
 
 -- ownership
 invariant "count equals the references held"
-  forall x: Way do line[x].cnt = holders(x) end;
+  forall b: Tb do forall x: Way do line[b][x].cnt = holders(b, x) end end;
 
 invariant "held lines keep their tag"
   forall l: Lane do
     !hold[l].held |
-    (!isundefined(line[hold[l].way].tag) & line[hold[l].way].tag = buf[rd].addr[l])
+    (!isundefined(line[buf[rd].tb[l]][hold[l].way].tag) &
+     line[buf[rd].tb[l]][hold[l].way].tag = buf[rd].addr[l])
   end;
 
-invariant "pend set exactly while one tracker fills the way"
-  (forall x: Way do
-    line[x].pend = exists t: Trk do trk[t].busy & trk[t].way = x end
-  end) &
+invariant "pend set exactly while one tracker fills the line"
+  (forall b: Tb do forall x: Way do
+    line[b][x].pend = exists t: Trk do trk[t].busy & trk[t].tb = b & trk[t].way = x end
+  end end) &
   (forall t: Trk do
-    forall u: Trk do t = u | !trk[t].busy | !trk[u].busy | trk[t].way != trk[u].way end
+    forall u: Trk do
+      t = u | !trk[t].busy | !trk[u].busy | trk[t].tb != trk[u].tb | trk[t].way != trk[u].way
+    end
   end);
 
 invariant "a pending line is referenced"
-  forall x: Way do !line[x].pend | line[x].cnt > 0 end;
+  forall b: Tb do forall x: Way do !line[b][x].pend | line[b][x].cnt > 0 end end;
 
 invariant "a failed line never hits"
-  forall x: Way do !line[x].err | !line[x].hit end;
+  forall b: Tb do forall x: Way do !line[b][x].err | !line[b][x].hit end end;
 
-invariant "one hit way per address"
-  forall x: Way do
+-- copies of one address in different tag banks are allowed, two in one tag bank are not
+invariant "one hit way per address and tag bank"
+  forall b: Tb do forall x: Way do
     forall y: Way do
-      x = y | !line[x].hit | !line[y].hit | line[x].tag != line[y].tag
+      x = y | !line[b][x].hit | !line[b][y].hit | line[b][x].tag != line[b][y].tag
     end
-  end;
+  end end;
 
 invariant "no read outstanding on a free tracker"
   forall t: Trk do !mem[t].out | trk[t].busy end;
