@@ -77,7 +77,7 @@ module cpt_tag_fill (
   // four lowest free trackers; the chain reads only the busy flops, so it runs
   // beside the tag compare
   reg [CPT_TRACKERS-1:0] tag_free_left;
-  reg [CPT_TRACKERS-1:0] tag_free_oh[0:SLOTS-1];
+  reg [SLOTS*CPT_TRACKERS-1:0] tag_free_oh;
   reg [SLOTS-1:0] tag_free_any;
   reg [SLOTS*CPT_TRK_W-1:0] tag_free_id;
   always @* begin : lowest_free
@@ -85,13 +85,13 @@ module cpt_tag_fill (
     integer i;
     tag_free_left = ~tag_busy_q;
     for (k = 0; k < SLOTS; k = k + 1) begin
-      tag_free_oh[k] = tag_free_left & (~tag_free_left + 1'b1);
+      tag_free_oh[k*CPT_TRACKERS+:CPT_TRACKERS] = tag_free_left & (~tag_free_left + 1'b1);
       tag_free_any[k] = |tag_free_left;
-      tag_free_left = tag_free_left & ~tag_free_oh[k];
+      tag_free_left = tag_free_left & ~tag_free_oh[k*CPT_TRACKERS+:CPT_TRACKERS];
       tag_free_id[k*CPT_TRK_W+:CPT_TRK_W] = {CPT_TRK_W{1'b0}};
       for (i = 0; i < CPT_TRACKERS; i = i + 1) begin
         tag_free_id[k*CPT_TRK_W+:CPT_TRK_W] = tag_free_id[k*CPT_TRK_W+:CPT_TRK_W] |
-            ({CPT_TRK_W{tag_free_oh[k][i]}} & i[CPT_TRK_W-1:0]);
+            ({CPT_TRK_W{tag_free_oh[k*CPT_TRACKERS+i]}} & i[CPT_TRK_W-1:0]);
       end
     end
   end
@@ -103,7 +103,7 @@ module cpt_tag_fill (
     integer k;
     tag_al_oh = {CPT_TRACKERS{1'b0}};
     for (k = 0; k < SLOTS; k = k + 1) begin
-      tag_al_oh = tag_al_oh | ({CPT_TRACKERS{al_valid[k]}} & tag_free_oh[k]);
+      tag_al_oh = tag_al_oh | ({CPT_TRACKERS{al_valid[k]}} & tag_free_oh[k*CPT_TRACKERS+:CPT_TRACKERS]);
     end
   end
 
