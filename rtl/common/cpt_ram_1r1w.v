@@ -25,14 +25,15 @@ module cpt_ram_1r1w #(
   wire [PAD_W-1:0] wr_data_pad = {{(PAD_W - WIDTH) {1'b0}}, wr_data};
   wire wr_any = |wr_en;
 
-  // column enables become the macro bit mask
+  // column enables become the macro bit mask; a single column leaves the mask open so that
+  // the write enable does not fan out to every mask pin
   wire [PAD_W-1:0] wr_mask_pad;
   genvar m;
   generate
     for (m = 0; m < PAD_W; m = m + 1) begin : g_mask
-      if (m < WIDTH) begin : g_used
+      if ((m < WIDTH) && (COLUMN_W < WIDTH)) begin : g_column
         assign wr_mask_pad[m] = wr_en[m/COLUMN_W];
-      end else begin : g_pad
+      end else begin : g_open
         assign wr_mask_pad[m] = 1'b1;
       end
     end
