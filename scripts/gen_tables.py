@@ -163,14 +163,42 @@ def feline_weight_row(row):
     return weights
 
 
+def column_split_module(name, row_port, row_w, column_port, column_w, output, width_out, rows):
+    """Module that looks up a row in one case statement per column and then selects the column.
+
+    rows maps a row index to its list of column values; missing entries are 0. Each
+    per-column case stays a small ROM, where one case over row and column together
+    would infer a single ROM too large for flops.
+    """
+    columns = max(len(values) for values in rows.values())
+    lines = [HEADER, f"module {name} (", f"    {row_port},", f"    {column_port},", f"    {output}", ");", ""]
+    lines.append(f"  input [{row_w - 1}:0] {row_port};")
+    lines.append(f"  input [{column_w - 1}:0] {column_port};")
+    lines.append(f"  output reg [{width_out - 1}:0] {output};")
+    lines.append("")
+    for column in range(columns):
+        lines.append(f"  reg [{width_out - 1}:0] column_{column};")
+    for column in range(columns):
+        lines += ["", "  always @(*) begin", f"    case ({row_port})"]
+        for row in sorted(rows):
+            values = rows[row]
+            value = values[column] if column < len(values) else 0
+            lines.append(f"      {row_w}'d{row}: column_{column} = {width_out}'d{value};")
+        lines.append(f"      default: column_{column} = {width_out}'d0;")
+        lines += ["    endcase", "  end"]
+    lines += ["", "  always @(*) begin", f"    case ({column_port})"]
+    for column in range(columns):
+        lines.append(f"      {column_w}'d{column}: {output} = column_{column};")
+    lines.append(f"      default: {output} = {width_out}'d0;")
+    lines += ["    endcase", "  end", "", "endmodule"]
+    return "\n".join(lines) + "\n"
+
+
 def probe_weight_table():
-    """Feline probe weight by weight row (6 bits) and column (4 bits)."""
-    entries = {}
-    for row in range(WEIGHT_ROWS):
-        for column, weight in enumerate(feline_weight_row(row)):
-            entries[(row << 4) | column] = weight
-    return "cpt_probe_weight", case_module(
-        "cpt_probe_weight", [("row", 6), ("column", 4)], "weight", 9, entries, 0
+    """Feline probe weight by weight row (6 bits) and column (4 bits), one 64-entry case per column."""
+    rows = {row: feline_weight_row(row) for row in range(WEIGHT_ROWS)}
+    return "cpt_probe_weight", column_split_module(
+        "cpt_probe_weight", "row", 6, "column", 4, "weight", 9, rows
     )
 
 
