@@ -435,7 +435,7 @@ class CptTb:
         if get_sim_time("ps") == 0:
             # Verilator models the asynchronous clear as an edge. The synchroniser comes up random, and if
             # its output starts low no unit flop or checker sees a falling reset, so it is set high first.
-            dut.u_rst_sync.sync_q.value = 0b11
+            dut.u_rst_sync.sync_q.value = (1 << len(dut.u_rst_sync.sync_q)) - 1
             await Timer(100, unit="ps")
         else:
             await FallingEdge(dut.clk)

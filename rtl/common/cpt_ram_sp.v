@@ -1,10 +1,11 @@
 module cpt_ram_sp #(
-    parameter WIDTH = 256
+    parameter WIDTH  = 256,
+    parameter ADDR_W = 6
 ) (
     input clk,
     input en,
     input wr,
-    input [5:0] addr,
+    input [ADDR_W-1:0] addr,
     input [WIDTH-1:0] wr_data,
     output [WIDTH-1:0] rd_data
 );
