@@ -1,7 +1,7 @@
 Design review
 =============
 
-The plan was reviewed twice before and during design. Reviewers who had no part in it worked concrete cases through it (operations meeting on one state, full queues, errors and resets in mid-operation) and recomputed its budgets. Every fault that could be shown with a failing case is listed here with the fix and the test or run that covers it. Tests are named as ``module.test`` under ``dv/tests``.
+The plan was reviewed twice before and during design, and its texel cache once more when it changed. Reviewers who had no part in it worked concrete cases through it (operations meeting on one state, full queues, errors and resets in mid-operation) and recomputed its budgets. Every fault that could be shown with a failing case is listed here with the fix and the test or run that covers it. Tests are named as ``module.test`` under ``dv/tests``.
 
 First review
 ------------
@@ -25,7 +25,7 @@ First review
    * - A parameter set whose blurFactor times aliasFactor is 2 or more gives zero probes under the ceiling rule, so the quad has no probe cycle and no response. A zero aliasFactor and a bad sampler field do the same.
      - serious
      - The probe count is clamped to 1..maxProbes under both rules, a zero factor write is refused with PSLVERR, and reserved sampler codes make an error quad.
-     - ``test_registers.test_register_access_rules`` (zero factor) and ``test_errors.test_descriptor_checks`` (reserved codes). The probe-count clamp comes with the Feline setup and has no test yet.
+     - ``test_registers.test_register_access_rules`` (zero factor), ``test_errors.test_descriptor_checks`` (reserved codes), ``test_aniso.test_parameter_set_below_one_probe`` and ``test_aniso.test_parameter_set_below_one_probe_gaussian`` (probe-count clamp), model tests in ``dv/model/tests/test_feline.py``
    * - ``rst_n`` rises and the synchroniser releases the internal reset two cycles later. ``req_ready`` and ``PREADY``, forced low only while ``rst_n`` is low, accept a transfer that the logic, still in synchronised reset, drops.
      - moderate
      - Every ready and valid comes from a flop cleared by the synchronised reset, and the specification gives the edge at which each port opens.
@@ -33,11 +33,11 @@ First review
    * - A 64x64 texture with one level and derivatives (13,0) and (12,5) passes the last stored level, and taking one probe there switches anisotropy off.
      - serious
      - The single-probe rule compares the LOD with the 1x1 level, and clamping to the last stored level is a separate step that keeps the probe count.
-     - Comes with the Feline setup. No test yet.
+     - ``test_aniso.test_derivatives_13_0_12_5`` and ``test_aniso.test_derivatives_13_0_12_5_gaussian`` (one level and a full chain, both presets), model tests in ``dv/model/tests/test_feline.py``
    * - A probe cycle split into two passes reads one bank twice for different lines, and the second read overwrites the texels of the first.
      - serious
-     - Each pass carries the texel map entries it serves and ``cpt_data`` gathers them into a per-texel assembly register.
-     - ``test_textures.test_wrap_seams_non_tile_multiple``, ``test_perf.test_seam_pass_cost``. The cube-edge part comes with cube maps.
+     - Superseded by the texel cache change below. No probe cycle is split any more, and each texel entry of a pass names its own tag bank, row parity and column, so no read can overwrite another.
+     - ``test_textures.test_wrap_seams_non_tile_multiple``, ``test_perf.test_seam_hits``, the ``cpt_data`` checker that compares every texel read with the bytes its fill wrote. Cube edges are not built.
    * - Four cold lines of one footprint in four tag banks with the same set and way are written into one bank row, and three return another line's texels.
      - serious
      - The bank row is {tag bank, set, way}.
@@ -45,7 +45,7 @@ First review
    * - Bank conflicts break both timing targets for quads that hit everywhere (RGBA16F 1:1, the (16,0)/(0,1) 16-probe case, the (13,0)/(12,5) case).
      - serious
      - Each data bank has four read copies and each tag bank a lookup port per lane, so a hitting probe cycle is one pass in every format.
-     - ``test_perf.test_hit_latency``, ``test_perf.test_hit_throughput`` in RGBA8 point, bilinear and trilinear. The other formats and the anisotropic cases come later.
+     - ``test_perf.test_hit_latency`` and ``test_perf.test_hit_throughput`` (RGBA8 point, bilinear and trilinear), ``test_perf.test_format_hit_latency`` and ``test_perf.test_format_hit_throughput`` (BC1, BC3, BC4, BC5, R32F), ``test_perf.test_seam_hits`` (RGBA8 and RGBA16F), ``test_perf.test_aniso_hit_latency`` and ``test_perf.test_aniso_hit_throughput`` (Nmax 1, 2, 8 and 16, mixed counts and the (16,0)/(0,1) quad). The timing of the (13,0)/(12,5) quad is not measured on its own, and its data is checked by ``test_aniso.test_derivatives_13_0_12_5``.
    * - The quad and pass queues exceed the 4,096-bit flop limit.
      - moderate
      - Both are RAM-backed with a flop head and bypass.
@@ -72,8 +72,8 @@ Second review
      - Murphi cycle model (``make model``), ``cpt_tag`` unit tests ``test_tag.test_same_pass_victim``, ``test_tag.test_misses_in_one_set`` and ``test_tag.test_counterexample_victim_matched_by_pass``, ``test_cache.test_four_ways_of_a_set``
    * - A 12-texel repeat texture with a vertical 16-probe footprint on the u seam reads line columns 2 and 0 in one tag bank, so every probe cycle takes two passes and the quad misses its latency and rate targets.
      - serious
-     - Not fixed. Serving any wrapped footprint in one pass would need a second lookup port per lane and tag bank and more bank read ports. The split and its cost are stated in the specification.
-     - ``test_perf.test_seam_pass_cost`` measures the excess and the known-issues list carries it.
+     - Fixed by the texel cache change below. A footprint whose lines collide in a tag bank, or whose element rows in one line share a parity, is placed by corner, so every hitting probe cycle is one pass.
+     - ``test_perf.test_seam_sixteen_probes`` (the 12-wide case by name, 47 cycles), ``test_perf.test_seam_hits``
    * - An anisotropic cube probe 88 texels past a 64-texel face edge folds into the adjacent face outside its level.
      - serious
      - The specification clamps a probe and its texels to the adjacent face after one fold.
@@ -86,3 +86,29 @@ Second review
      - serious
      - Each table base (address bits 39:8) and each parameter set is one 32-bit register, replaced whole in one cycle.
      - ``test_invalidate.test_table_base_write_under_traffic``, ``test_invalidate.test_parameter_write_under_traffic``
+
+Review of the texel cache change
+--------------------------------
+
+The texel cache was changed after the first landing: corner placement for footprints whose lines collide, data banks owned by tag banks by element-row parity, and one shared pool of fill trackers. One reviewer who had no part in the change worked cases through it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 10 30 20
+
+   * - Failing case
+     - Severity
+     - Fix or reason
+     - Covered by
+   * - An RGBA8 descriptor and an RGBA16F descriptor alias one buffer. Line (0,0) has the same tag bank, set and tag under both, and an RGBA16F lookup hits a line filled with the RGBA8 row layout and reads the wrong bytes.
+     - serious
+     - The stored tag and the fill tracker hold the element-size class, so a lookup matches only a line filled with its own row layout.
+     - ``test_cache.test_aliased_element_sizes``, ``cpt_tag`` unit test ``test_tag.test_class_match``. The top-level test also passes on the earlier bank layout, which did not depend on the element size, so it has not been shown to catch a missing class on its own.
+   * - A 9x8 RGBA8 repeat texture is warmed by interior quads. A quad on the u seam is placed by corner, finds line (0,0) in its natural tag bank only, and misses in the others, so "all texels hitting" no longer implies the latency bound.
+     - moderate
+     - A hit is defined per placement, and the specification and the reference model say so. The model also decides which quads see a fill error on one copy of a line.
+     - ``test_placement.test_fill_error_on_one_copy``, ``test_placement.test_fills_per_placement``, ``test_placement.test_random_fill_errors_per_copy``, ``test_perf.test_seam_hits`` (warmed by the measured quads), ``cpt_tag`` unit test ``test_tag.test_line_in_two_tag_banks``
+   * - Scanline-order 1:1 trilinear RGBA8 on a 2048-wide screen needs 512 level-0 lines live between quad rows, but a level's group holds 256, so lines are fetched again and the AXI port limits the rate.
+     - moderate
+     - The specification states the workload behind the streaming target (a tiled walk of 8x8-quad tiles, or a scanline walk up to 512 texels wide). The tracker pool is shared so that no walk order is held by the tag-bank columns it touches.
+     - ``test_perf.test_streaming_trilinear_throughput``, ``test_perf.test_streaming_trilinear_scanline_throughput``, ``test_perf.test_streaming_trilinear_scanline_wide`` (reported without a target), ``cpt_tag`` unit test ``test_tag.test_two_column_stream``
