@@ -1,20 +1,20 @@
 Capraia-TMU microarchitecture
 =============================
 
-Capraia-TMU is an in-order texture pipeline with a non-blocking texel cache. Quads enter at ``cpt_req``, are expanded into probe cycles by ``cpt_probe``, are split into cache passes by ``cpt_addr`` where banks collide, and leave ``cpt_ret`` in the order they arrived. Only AXI read data completes out of order, and it only fills cache lines. The tag lookup runs a full memory latency ahead of the data read: a deep pending queue between ``cpt_tag`` and ``cpt_data`` hides the miss latency, and every line that a queued pass will read stays pinned by a reference count.
+Capraia-TMU is an in-order texture pipeline with a non-blocking texel cache. Quads enter at ``cpt_req``, are expanded into probe cycles by ``cpt_probe``, are served by the cache one probe cycle per clock, and leave ``cpt_ret`` in the order they arrived. Only AXI read data completes out of order, and it only fills cache lines. The tag lookup runs a full memory latency ahead of the data read: a deep pending queue between ``cpt_tag`` and ``cpt_data`` hides the miss latency, and every line that a queued pass will read stays pinned by a reference count.
 
 .. code-block:: text
 
     req -> cpt_req -> [request queue] cpt_desc -> cpt_aniso -> [quad queue] cpt_probe -> cpt_addr -> [pass queue] -> cpt_tag
            192 slots   descriptor and            setup, LOD     probe cycles     coordinates,            tag banks, references,
-                       sampler caches                                            banks, passes           96 fill trackers
+                       sampler caches                                            placement, passes       96 fill trackers
                           |                                                                                  |
                           +------------------------ cpt_axi (AR arbiter, R routing, APB registers) <---------+ fills
                                                           | R beats, any order
                                                           v
     resp <- cpt_ret <- cpt_filt <- cpt_fmt <- cpt_data <- [pending queue, 192 passes]
             return     accumulate   32 texel    16 banks x 4 read copies, fill write,
-            queue      and round    decoders    pass assembly, reference release
+            queue      and round    decoders    texel select, reference release
 
 Units
 -----
