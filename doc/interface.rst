@@ -571,7 +571,7 @@ A 2D texture uses layer 0. A 2D array uses layer floor(r + 0.5), computed exactl
 Cube maps
 ~~~~~~~~~
 
-Cube maps are not built yet. Two rules are fixed already. The face-space derivatives are formed by the quotient rule with its products and differences evaluated in fp32, and only the resulting texel-space derivatives are reduced to setup precision, so a derivative parallel to the direction gives zero. A probe or texel that leaves its face is folded once onto the adjacent face through the cube edge table and then clamped to that face, so no probe reaches past the adjacent face and no texel is read outside the addressed level.
+Cube maps are not built yet. A cube descriptor that passes the checks is sampled as a 2D texture at layer 0, and its results are not specified further. Two rules are fixed already. The face-space derivatives are formed by the quotient rule with its products and differences evaluated in fp32, and only the resulting texel-space derivatives are reduced to setup precision, so a derivative parallel to the direction gives zero. A probe or texel that leaves its face is folded once onto the adjacent face through the cube edge table and then clamped to that face, so no probe reaches past the adjacent face and no texel is read outside the addressed level.
 
 Texel coordinates
 ~~~~~~~~~~~~~~~~~
