@@ -15,14 +15,14 @@ module cpt_aniso (
   input rst_n;
   input qd_valid;
   input [QD_W-1:0] qd_data;
-  input [127:0] reg_param;
+  input [CPT_PARAMS_W-1:0] reg_param;
   output qa_valid;
   output [QA_W-1:0] qa_data;
 
   localparam STAGES = 9;
   localparam FP32_W = 32;
   localparam LANE_VEC_W = CPT_LANES * FP32_W;
-  localparam PARAM_W = 32;
+  localparam PARAM_W = CPT_PARAM_W;
   localparam SIZE_W = 15;
   localparam SIZE_LOG_W = 4;
   localparam LOD_REQ_W = CPT_LOD_W;
