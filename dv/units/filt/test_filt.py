@@ -9,6 +9,7 @@ from cocotb.clock import Clock
 from cocotb.triggers import ReadOnly, RisingEdge, Timer
 
 from model.fp import f16_round_fraction
+from model.texel_values import round_single
 
 LANES = 4
 TEXELS = 8
@@ -60,30 +61,6 @@ def half_fraction(bits):
     exponent, mantissa = (bits >> 10) & 0x1F, bits & 0x3FF
     value = Fraction(mantissa if exponent == 0 else (mantissa | 0x400) << (exponent - 1), 2**24)
     return -value if bits >> 15 else value
-
-
-def round_single(value):
-    """Round to 24 significant bits, nearest even, then flush below 2^-126 to +0."""
-    if value == 0:
-        return 0
-    sign = 0x80000000 if value < 0 else 0
-    magnitude = abs(value)
-    exponent = magnitude.numerator.bit_length() - magnitude.denominator.bit_length()
-    if Fraction(2) ** exponent > magnitude:
-        exponent -= 1
-    scaled = magnitude / Fraction(2) ** (exponent - 23)
-    integer = scaled.numerator // scaled.denominator
-    remainder = scaled - integer
-    if remainder > Fraction(1, 2) or (remainder == Fraction(1, 2) and integer & 1):
-        integer += 1
-    if integer == 1 << 24:
-        integer >>= 1
-        exponent += 1
-    if exponent < -126:
-        return 0
-    if exponent > 127:
-        return sign | 0x7F800000
-    return sign | ((exponent + 127) << 23) | (integer & 0x7FFFFF)
 
 
 def expected_lane(fmt, cycles, lane):

@@ -4,54 +4,60 @@ Capraia-TMU is a texture mapping unit for the shader cluster of a headset GPU. I
 
 ```
  req --> cpt_req --> cpt_desc --> cpt_aniso --> cpt_probe --> cpt_addr --> cpt_tag ---------+
-         slots       descriptor   LOD, layer    probe         coordinates, tags, refs,     | fills
-                     caches                     cycles        banks, passes 96 trackers    v
+         slots       descriptor   Feline setup, probe         coordinates, tags, refs,     | fills
+                     caches       LOD, layer    cycles        placement    96 trackers     v
                         |                                                         cpt_axi <--> AXI4 read
                         +------------------ descriptor reads ------------------>  APB regs <--> APB4
                                                                                        | R beats
  resp <-- cpt_ret <-- cpt_filt <-- cpt_fmt <-- cpt_data <-- pending queue (192) <-----+
-          in order    accumulate   decode      16 banks x 4 read copies
+          in order    accumulate   decode,     16 banks x 4 read copies
+                                   weights
 ```
 
 ## Status
 
-Every unit is built and wired, and the point, bilinear and trilinear path runs end to end through the texel cache with real misses, fills, hit under miss and in-order return. The top-level tests compare every response bit for bit with the Python reference model.
+Every unit is built and wired, and every filter mode runs end to end through the texel cache with real misses, fills, hit under miss and in-order return. The top-level tests compare every response bit for bit with the Python reference model. Cube maps are the one feature of the first release that is not built.
 
 Features that work:
-- point, bilinear and trilinear filtering with implicit or explicit derivatives, LOD bias, explicit LOD and sampler LOD clamps
+- point, bilinear, trilinear and anisotropic filtering with implicit or explicit derivatives, LOD bias, explicit LOD and sampler LOD clamps
+- anisotropic filtering by the Feline algorithm: longer-vector major and shortest side-or-diagonal minor radius, two-part length approximation, radii clamped to one texel, lengthFactor, round-to-nearest or ceiling probe counts with widening, 1 to 16 probes, a single probe at the 1x1 level, a stepping vector from a 1/(N-1) table, symmetric probe patterns and a normalised Gaussian weight table
+- bilinear or mip-mapped Gaussian 2x2 probes per sampler, and four parameter sets (high-quality and high-efficiency presets from reset, two programmable)
 - 2D textures and 2D arrays, up to 16384 texels on a side with 15 levels
-- RGBA8 unorm, snorm and sRGB, RGB10A2, RG16 and RGBA16F
-- repeat, mirror and clamp-to-edge wrapping, with multi-pass probe cycles at wrap seams
+- RGBA8 unorm, snorm and sRGB, RGB10A2, RG16, RGBA16F, R32F (filtered and returned in fp32), BC1, BC3, BC4 and BC5
+- repeat, mirror, clamp-to-edge and clamp-to-border wrapping, with the border colour converted per format
+- depth compare with all eight functions, filtered to fractional visibility in every filter mode
 - 64-entry texture and sampler descriptor caches with descriptor checks, invalidation under traffic and error quads
-- 32 KB 16-bank non-blocking texel cache, 96 fill trackers, SLVERR and DECERR handling on descriptor reads and fills
+- 32 KB 16-bank non-blocking texel cache: one pass per probe cycle at wrap seams too (footprints whose lines collide are placed by corner), four read copies per data bank, one shared pool of 96 fill trackers, SLVERR and DECERR handling on descriptor reads and fills
 - APB4 register block (table bases, invalidate, status, sticky errors, four anisotropy parameter sets)
 
 ### Measured results
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Hit latency, one probe per lane, one pass | at most 32 cycles | 32 cycles | `make test` (`test_perf.test_hit_latency`) |
-| Hit throughput, one probe per lane | 1 quad per cycle | 1.000 quads per cycle | `make test` (`test_perf.test_hit_throughput`) |
-| Streaming 1:1 trilinear RGBA8, 160-cycle memory, 2048 quads | at least 0.9 quads per cycle | 0.961 in steady state, 0.878 including the cold start | `make test` (`test_perf.test_streaming_trilinear_throughput`) |
-| The same stream in scanline order | at least 0.9 quads per cycle | 0.778 (expected failure) | `make test` (`test_perf.test_streaming_trilinear_scanline_throughput`) |
-| Wrap seam, two passes per probe cycle | 32 cycles, 1 quad per cycle | 33 cycles, 0.5 quads per cycle | `make test` (`test_perf.test_seam_pass_cost`) |
-| Wrap seam, four passes per probe cycle | 32 cycles, 1 quad per cycle | 35 cycles, 0.25 quads per cycle | `make test` (`test_perf.test_seam_pass_cost`) |
+| Hit latency, point to trilinear RGBA8 | at most 32 cycles | 32 cycles | `make test` (`test_perf.test_hit_latency`) |
+| Hit throughput, point to trilinear RGBA8 | 1 quad per cycle | 1.000 quads per cycle | `make test` (`test_perf.test_hit_throughput`) |
+| Hit latency and throughput, BC1, BC3, BC4, BC5, R32F | 32 cycles, 1 quad per cycle | 32 cycles, 1.000 quads per cycle | `make test` (`test_perf.test_format_hit_latency`, `test_format_hit_throughput`) |
+| Hit latency and throughput at repeat seams, sizes 3, 5, 9, 12, 13, RGBA8 and RGBA16F | 32 cycles, 1 quad per cycle | 32 cycles, 1.000 quads per cycle | `make test` (`test_perf.test_seam_hits`) |
+| Anisotropic hit latency, Nmax 1, 2, 8, 16 and mixed lane counts | 32 + (Nmax - 1) cycles | 32, 33, 39, 47 cycles | `make test` (`test_perf.test_aniso_hit_latency`) |
+| Anisotropic hit throughput, same quads | 1 quad per Nmax cycles | 1.0000, 0.5000, 0.1250, 0.0625 quads per cycle | `make test` (`test_perf.test_aniso_hit_throughput`) |
+| 16-probe vertical footprint on the u seam of a 12-wide repeat texture | 47 cycles, 1 quad per 16 cycles | 47 cycles, 0.0625 quads per cycle | `make test` (`test_perf.test_seam_sixteen_probes`) |
+| Streaming 1:1 trilinear RGBA8, 160-cycle memory, 8x8-quad tiles, 2048 quads | at least 0.9 quads per cycle | 0.959 in steady state, 0.871 including the cold start | `make test` (`test_perf.test_streaming_trilinear_throughput`) |
+| The same stream in scanline order, 512 texels wide | at least 0.9 quads per cycle | 0.975 in steady state, 0.804 including the cold start | `make test` (`test_perf.test_streaming_trilinear_scanline_throughput`) |
+| The same stream in scanline order, 2048 texels wide | none (outside the stated workload) | 0.600 in steady state, 56.1 bytes per quad, because a level's group holds 256 lines, fewer than one line row of level 0 | `make test` (`test_perf.test_streaming_trilinear_scanline_wide`) |
+| Mean absolute error against the float EWA reference, per channel | 0.02 (high quality), 0.03 (high efficiency, custom) | worst 0.0201 (high quality, bilinear probes), 0.0195 (high quality, Gaussian), at most 0.0197 for the others | `make test` (`dv/model/tests/test_ewa.py`) |
 
-Synthesis (`make synth`: the OpenROAD flow's synthesis for ASAP7 with the RAM macros, then OpenSTA at the slow corner with a 2.5 ns clock and a per-unit report) is set up in `syn/`. The full-size run had not finished when this revision was committed, so no cell count or slack is claimed here. Unplaced synthesis of single units outside `make synth` gave worst stages of 1.8 ns to 2.5 ns for `cpt_req`, `cpt_aniso`, `cpt_probe` and `cpt_addr`, with the fp32 probe-position adder in `cpt_probe` at the limit. The other units have not been timed.
+SYNTH_PLACEHOLDER
 
 ### Known issues
 
 Each line is a failing or missing check, with its reason.
 
-- Anisotropic filtering is not built. The Feline setup (radii, probe counts with widening, stepping vector, weight table rows) is missing, so a sampler in anisotropic mode filters as trilinear with one probe, and maxProbes, the parameter sets and the Gaussian probe filter have no effect yet. The float EWA reference comparison has nothing to measure until then.
-- Cube maps are not built. A cube descriptor that passes the checks is sampled like a 2D texture at layer 0.
-- Clamp to border behaves as clamp to edge, and the border colour is not used.
-- Depth compare is not built. The compare enable and function are ignored.
-- BC1, BC3, BC4, BC5 and R32F texels decode to zero.
-- A wrap seam on a texture whose size in cache lines is odd or not a whole number of tiles splits a probe cycle into up to four passes, so such quads miss the 32-cycle latency and the one-quad-per-cycle rate (33 and 35 cycles, 0.5 and 0.25 quads per cycle, measured by `make test`). Serving any wrapped footprint in one pass needs more lookup and bank read ports per lane.
-- Scanline-order streaming of 1:1 trilinear RGBA8 against the 160-cycle memory reaches 0.778 quads per cycle against the 0.9 target (`make test`, `test_perf.test_streaming_trilinear_scanline_throughput`, run as an expected failure). The fill trackers are split into four pools of 24, one per allocation slot, and a slot serves two fixed tag banks. A row of tiles touches lines of only two tag-bank columns, so such a stream can be held to 48 fills in flight. The workload in which each quad advances over fresh texels in 8x8-pixel blocks reaches 0.961.
+- Cube maps are not built. A cube descriptor that passes the checks is sampled like a 2D texture at layer 0. The tests of the cube rules in the test plan (cube seams, the 88-texels-past-the-edge probe, the parallel-derivative case) do not exist yet.
+- The high-quality preset with bilinear probes misses its EWA error bound on one channel: 0.0201 on blue against 0.02 (`make test`, `dv/model/tests/test_ewa.py`, an expected failure). The other channels and every other preset and probe filter are within their bounds.
 - The two-part length approximation exceeds the 1.2% error stated in the Feline paper by a little: its worst error is +1.213% at b = 5a/32. The model test `test_length_within_stated_bound` is an expected failure.
-- Mutants (`dv/mutants.tsv`, each applied to a copy of the RTL, run by `make mutants` in CI): rows m13, m21 and m23 in `cpt_probe` survive because their lines act only when a lane has more than one probe, which needs the Feline setup. Row m28 in `cpt_fp32_sub` survives because it changes only the sign of an exact zero derivative, which no unit reads, and it has no proof of equivalence at the top level. Row m34 in `cpt_fmt_half` survives because it acts only on the border colour, which is not used yet. Both allowed waivers are used (m02, m16).
+MUTANT_PLACEHOLDER
+- The exact R32F accumulators (about 86,000 cells per lane) and the per-texel data select of `cpt_data` (about 285,000 cells for 32 texels, each choosing one of 16 rows of 256 bits) are large. Selecting the level's group first would roughly halve the data select and has not been done.
+- `cpt_addr`, `cpt_data` and `cpt_aniso` have no testbench of their own. They are covered by the top-level tests and their bound checkers.
 - The coverage and formal (SymbiYosys) targets and `make pnr` are not set up. The synthesized netlist has not been simulated.
 
 
