@@ -61,7 +61,7 @@ The run fails when a row's result differs from its status in the table, when a r
 
 Mutant builds are kept cheap without losing the assertions. Verilator keeps the modules apart (``-fno-inline``), the checkers are read from the worktree rather than the copy, and ``ccache`` compiles only the C++ of the mutated module. The rest comes from the cache filled by the unmutated build. Each mutant is compiled with one job at Verilator's default C++ optimisation, because only one module is recompiled and a model compiled at ``-O0`` simulated about eight times slower.
 
-The last full ``make mutants`` gave the results below, with m36 run alone after it was drawn. A top-level row took 30 to 50 s to build and run and a ``cpt_tag`` row up to 115 s, and the whole run took 831 s with two workers on a shared machine.
+The last full ``make mutants`` gave the results below. It started from an empty compiler cache, and the unmutated build with its tests took 108 s. A top-level row then took 25 to 35 s to build and run (one took 145 s), a ``cpt_tag`` row up to 87 s and the ``eqy`` proof 121 s. The whole run took 681 s with two workers on a shared machine.
 
 .. list-table::
    :header-rows: 1
