@@ -43,11 +43,16 @@ test-top:
 INIT_SEEDS ?= libeccio maestrale scirocco
 INIT_SEED_MODULES ?= test_reset test_registers test_errors test_mix
 
+# the seeds run side by side on the one build, which is made first
 test-init-seeds:
-	@status=0; for seed in $(INIT_SEEDS); do \
-	  echo "random initial state seed $$seed"; \
-	  $(MAKE) --no-print-directory -C dv/tests INIT_SEED=$$seed MODULES="$(INIT_SEED_MODULES)" || status=1; \
-	done; exit $$status
+	$(MAKE) --no-print-directory -C dv/tests build
+	@$(MAKE) --no-print-directory -k -j $(words $(INIT_SEEDS)) $(addprefix init-seed-,$(INIT_SEEDS))
+
+init-seed-%:
+	@mkdir -p $(BUILD)
+	@status=0; $(MAKE) --no-print-directory -C dv/tests INIT_SEED=$* MODULES="$(INIT_SEED_MODULES)" TEST_JOBS=2 \
+	  > $(BUILD)/init_seed_$*.log 2>&1 || status=$$?; \
+	  echo "random initial state seed $*"; cat $(BUILD)/init_seed_$*.log; exit $$status
 
 model:
 	bash model/murphi/run.sh

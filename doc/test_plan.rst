@@ -108,7 +108,7 @@ The run fails when a row's result differs from its status in the table, when a r
 
 Mutant builds are kept cheap without losing the assertions. Verilator keeps the modules apart (``-fno-inline``), the checkers are read from the worktree rather than the copy, and ``ccache`` compiles only the C++ of the mutated module. The rest comes from the cache filled by the unmutated build. Each mutant is compiled with one job at Verilator's default C++ optimisation, because only one module is recompiled and a model compiled at ``-O0`` simulated about eight times slower.
 
-The last full ``make mutants`` gave the results below. It started from an empty compiler cache, and the unmutated build with its tests took 108 s. A top-level row then took 25 to 35 s to build and run (one took 145 s), a ``cpt_tag`` row up to 87 s and the ``eqy`` proof 121 s. The whole run took 681 s with two workers on a shared machine.
+After the texel cache, Feline and format work was merged, ``make mutants-refresh`` followed eight rows whose lines had moved, four rows were drawn for ``cpt_addr`` and ``cpt_data`` (m37 to m40), and the rows in ``cpt_probe`` and ``cpt_fmt_half`` that had survived were given the tests that reach their lines (``test_aniso.test_random_aniso_traffic``, ``test_aniso.test_odd_and_even_counts``, ``test_aniso.test_lane_counts_differ`` and ``test_border.test_border_colour_conversion``). The full ``make mutants`` that followed took 513 s with five workers on a shared machine, of which the unmutated build with its tests took 127 s. m37 survived it against ``test_textures.test_wrap_seams_non_tile_multiple``, which uses no clamp-to-edge sampler, and was killed when run alone against ``test_textures.test_checkerboard_random``, which its row now names.
 
 .. list-table::
    :header-rows: 1
@@ -116,16 +116,16 @@ The last full ``make mutants`` gave the results below. It started from an empty 
    * - Result
      - Rows
    * - killed by the row's test
-     - 23
+     - 30
    * - proved equivalent by ``eqy`` (m22)
      - 1
    * - waived (m02, m16)
      - 2
-   * - survived, listed with the known issues (m13, m21, m23, m28, m34)
-     - 5
+   * - survived, listed with the known issues (m21, m28)
+     - 2
    * - removed because the synthesis read refuses them (m05, m19, m20, m30)
      - 4
 
-Of the 31 rows in force, 15 are on control lines and 16 on data lines.
+Of the 35 rows in force, 17 are on control lines and 18 on data lines.
 
 A row leaves the table only when its line is gone or it does not build, and new draws only add rows. After RTL changes, ``make mutants-refresh`` follows a line that moved when its old text occurs once in the file, marks rows whose line is gone as removed (kept in the table with the reason, so that ids are never reused) and draws one replacement of the same unit and kind for each. ``make mutants-draw MUTANT_UNITS=tag MUTANT_COUNT=2`` adds rows for changed units. A survivor gets a test that kills it, added to the test module of its unit, or an equivalence argument by ``eqy`` or ``mcy``. At most two rows are waived, each with its reason in the status column.

@@ -16,6 +16,8 @@ XFAIL_NAMES := $(subst $(eval) ,|,$(foreach t,$(XFAIL_TESTS),$(lastword $(subst 
 
 RUN_XFAIL ?= 0
 TESTCASE ?=
+# modules run side by side, each in its own simulator process on the one build
+TEST_JOBS ?= $(shell nproc)
 
 SIM_MAKE = $(MAKE) --no-print-directory -f $(DV_TESTS)/cocotb.mk DV_TESTS=$(DV_TESTS) DV_BUILD=$(DV_BUILD) TESTCASE= MODULES=
 
@@ -31,9 +33,9 @@ else
 all: build
 	@mkdir -p $(RESULTS)
 	@rm -f $(RESULTS)/*.xml $(RESULTS)/targets.txt
-	@$(MAKE) --no-print-directory -f $(DV_TESTS)/Makefile run-normal
+	@$(MAKE) --no-print-directory -j $(TEST_JOBS) -f $(DV_TESTS)/Makefile run-normal
 ifeq ($(RUN_XFAIL),1)
-	@$(MAKE) --no-print-directory -f $(DV_TESTS)/Makefile run-xfail
+	@$(MAKE) --no-print-directory -j $(TEST_JOBS) -f $(DV_TESTS)/Makefile run-xfail
 endif
 	@$(PYTHON) $(DV_TESTS)/summary.py $(RESULTS) --xfail "$(XFAIL_TESTS)" --modules "$(MODULES)"
 endif
@@ -41,17 +43,19 @@ endif
 build:
 	@$(SIM_MAKE) build
 
-run-normal:
-	@for module in $(MODULES); do \
-	  $(SIM_MAKE) sim MODULE_LIST=$$module RESULT_FILE=$(RESULTS)/$$module.xml \
-	    FILTER='$(if $(XFAIL_NAMES),^(?!.*\.($(XFAIL_NAMES))\b),.)' || true; \
-	done
+run-normal: $(addprefix run-normal-,$(MODULES))
 
-run-xfail:
-	@for module in $(XFAIL_MODULES); do \
-	  $(SIM_MAKE) sim MODULE_LIST=$$module RESULT_FILE=$(RESULTS)/xfail_$$module.xml \
-	    FILTER='\.($(XFAIL_NAMES))\b' || true; \
-	done
+run-normal-%:
+	@$(SIM_MAKE) sim MODULE_LIST=$* RESULT_FILE=$(RESULTS)/$*.xml \
+	  FILTER='$(if $(XFAIL_NAMES),^(?!.*\.($(XFAIL_NAMES))\b),.)' > $(RESULTS)/$*.log 2>&1 || true
+	@cat $(RESULTS)/$*.log
+
+run-xfail: $(addprefix run-xfail-,$(XFAIL_MODULES))
+
+run-xfail-%:
+	@$(SIM_MAKE) sim MODULE_LIST=$* RESULT_FILE=$(RESULTS)/xfail_$*.xml \
+	  FILTER='\.($(XFAIL_NAMES))\b' > $(RESULTS)/xfail_$*.log 2>&1 || true
+	@cat $(RESULTS)/xfail_$*.log
 
 clean:
 	rm -rf $(DV_BUILD)/sim_build $(RESULTS)

@@ -20,7 +20,7 @@ COMPILE_ARGS += -Wno-fatal -Wno-lint -Wno-style
 
 # build options, cut down for mutant builds by scripts/mutants.py
 ASSERT ?= 1
-BUILD_JOBS ?= 2
+BUILD_JOBS ?= $(shell nproc)
 CXX_OPT ?=
 VERILATOR_OPTS ?=
 OBJCACHE ?=

@@ -46,7 +46,17 @@ Features that work:
 | The same stream in scanline order, 2048 texels wide | none (outside the stated workload) | 0.600 in steady state, 56.1 bytes per quad, because a level's group holds 256 lines, fewer than one line row of level 0 | `make test` (`test_perf.test_streaming_trilinear_scanline_wide`) |
 | Mean absolute error against the float EWA reference, per channel | 0.02 (high quality), 0.03 (high efficiency, custom) | worst 0.0201 (high quality, bilinear probes), 0.0195 (high quality, Gaussian), at most 0.0197 for the others | `make test` (`dv/model/tests/test_ewa.py`) |
 
-SYNTH_PLACEHOLDER
+Synthesis (`make synth`: the OpenROAD flow's synthesis for ASAP7 with the RAM macros, then OpenSTA at the slow and fast corners with a 2.5 ns clock and a per-unit report) is set up in `syn/`. A full-size run on this revision's RTL passed the flow's memory check (every array over 4,096 bits is a RAM macro behind a project wrapper) and was still in technology mapping when this revision was committed, so no cell count or slack of the whole block is claimed. Single units synthesized by the same flow outside `make synth`, unplaced, at the slow corner with the project's constraints, gave these figures:
+
+| Unit | Cells | Worst setup path |
+|---|---|---|
+| `cpt_aniso` | 163,775 | +230 ps slack |
+| `cpt_addr` | not recorded | +156 ps slack |
+| `cpt_data` | about 285,000 | 0.70 ns for the texel select, with the unbuffered queue-head and fill-write nets failing until placement builds their buffer trees |
+| `cpt_fmt` | about 240,000 for the 32 texel decoders | 1.88 ns arrival for the texel decode stage, 0.82 ns for the next stage |
+| `cpt_filt` | about 86,000 per R32F lane accumulator | 2.07 ns arrival for the worst R32F stage |
+
+`cpt_tag`, `cpt_probe`, `cpt_req`, `cpt_desc`, `cpt_ret` and `cpt_axi` were not timed on this revision.
 
 ### Known issues
 
@@ -55,8 +65,13 @@ Each line is a failing or missing check, with its reason.
 - Cube maps are not built. A cube descriptor that passes the checks is sampled like a 2D texture at layer 0. The tests of the cube rules in the test plan (cube seams, the 88-texels-past-the-edge probe, the parallel-derivative case) do not exist yet.
 - The high-quality preset with bilinear probes misses its EWA error bound on one channel: 0.0201 on blue against 0.02 (`make test`, `dv/model/tests/test_ewa.py`, an expected failure). The other channels and every other preset and probe filter are within their bounds.
 - The two-part length approximation exceeds the 1.2% error stated in the Feline paper by a little: its worst error is +1.213% at b = 5a/32. The model test `test_length_within_stated_bound` is an expected failure.
-MUTANT_PLACEHOLDER
+- Mutants (`dv/mutants.tsv`, each applied to a copy of the RTL, run by `make mutants` in CI): of the 35 rows in force, 30 are killed, m22 is proved equivalent by `eqy`, and m02 and m16 use both allowed waivers. Two survive and are listed here. m21 in `cpt_probe` gives a finished lane a wrong probe offset, which `cpt_addr` never reads because the lane is masked. m28 in `cpt_fp32_sub` changes only the sign of an exact zero derivative, which no unit reads. Neither has a test that kills it, and an `eqy` proof of its own module cannot hold because the module's output does change.
+- The full-size `make synth` has not completed in two attempts, so the whole block has no synthesized cell count or worst slack yet. The best figures are the single-unit runs above, and six units have not been timed on this revision.
 - The exact R32F accumulators (about 86,000 cells per lane) and the per-texel data select of `cpt_data` (about 285,000 cells for 32 texels, each choosing one of 16 rows of 256 bits) are large. Selecting the level's group first would roughly halve the data select and has not been done.
+- The lookup cycle of `cpt_tag` now holds the offer ranking and four chained lowest-free encoders over the 96 tracker flops, and it has not been timed. The pass queue (8 entries of about 2,140 bits) occupies 47 `fakeregfile_32x46` macros with three quarters of their rows unused.
+- Test weaknesses: the aliasing test (`test_cache.test_aliased_element_sizes`) also passes on the earlier bank layout and has not been shown to catch a tag without the element class; the placement model in `dv/model/cache.py` is valid only while nothing is evicted, so its tests invalidate texels between phases; the random fill-error test fails only lines that are fetched once in a burst; depth compare is tested in 7 of the 11 formats; the EWA comparison uses maxProbes 16 and repeat wrapping only.
+- The Feline setup forms the LOD of the widened minor radius from log tables and the step length from a reciprocal table, as the specification states, so near a tie of the ceiling rule the two can take different branches.
+- The Murphi cycle model of `cpt_tag` was cut to stay under five minutes (no fill errors, two tag banks with two trackers, one lane per tag bank), as the cache protocol chapter states.
 - `cpt_addr`, `cpt_data` and `cpt_aniso` have no testbench of their own. They are covered by the top-level tests and their bound checkers.
 - The coverage and formal (SymbiYosys) targets and `make pnr` are not set up. The synthesized netlist has not been simulated.
 

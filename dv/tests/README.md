@@ -15,9 +15,10 @@ The cocotb testbench drives `cpt_top` built with Verilator from `rtl/cpt_sim.f` 
 | `RAND_RESET=2` | Verilator initial state (2 random, 0 zero) and `RAND_RESET_SEED` its seed |
 | `INIT_SEED=name` | a named random initial state, turned into `RAND_RESET_SEED` by its checksum, with results in `results_name` |
 | `ASSERT=0` | build without the concurrent assertions (default 1) |
-| `BUILD_JOBS`, `CXX_OPT`, `VERILATOR_OPTS`, `OBJCACHE` | C++ compile jobs (default 2), one optimisation level for every C++ file, extra Verilator options and a compiler cache command, used by the mutant builds |
+| `BUILD_JOBS`, `CXX_OPT`, `VERILATOR_OPTS`, `OBJCACHE` | C++ compile jobs (default: the number of cores), one optimisation level for every C++ file, extra Verilator options and a compiler cache command, used by the mutant builds |
 | `CHECKER_DIR=dir` | folder of the bound checkers (default `rtl/checkers` under `CPT_ROOT`) |
 | `DV_SEED=suffix` | appended to every seed name, for extra random runs |
+| `TEST_JOBS=n` | modules run side by side, each in its own simulator process on the one build (default: the number of cores); each module's output is printed when it ends |
 
 Tests listed in `xfail.txt` (one `module.test` a line) are expected failures: the default run leaves them out and says so.
 
