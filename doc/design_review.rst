@@ -49,11 +49,11 @@ First review
    * - The quad and pass queues exceed the 4,096-bit flop limit.
      - moderate
      - Both are RAM-backed with a flop head and bypass.
-     - ``test_perf.test_hit_latency``. The ``make synth`` memory check flagged the two-entry flop head of the pass queue (2 x 2,207 bits) as a memory. The head is two pipeline registers by design and is now written as two registers, which the check accepts. The full-size run has not completed yet.
+     - ``test_perf.test_hit_latency``. The ``make synth`` memory check flagged the two-entry flop head of the pass queue, then the two-entry input buffer of ``cpt_tag`` and the probe weight table of ``cpt_probe``. Each is now written so that no array outside a RAM wrapper exceeds 4,096 bits, and the latest full-size run passed the check. That run had not finished its technology mapping when this revision was committed.
    * - Three rounded weighted sums in ``cpt_filt`` overrun its 5-cycle budget.
      - moderate
      - One exact combined weight per texel and one rounding at the end.
-     - ``test_perf.test_hit_latency``, ``test_constant.test_constant_colour_every_mode``, ``make synth`` timing of ``cpt_filt`` (not completed yet)
+     - ``test_perf.test_hit_latency``, ``test_constant.test_constant_colour_every_mode``, single-unit synthesis of the ``cpt_filt`` R32F lane at the slow corner (worst stage 2.07 ns). The full-size ``make synth`` has not completed.
 
 Second review
 -------------
