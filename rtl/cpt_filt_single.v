@@ -129,161 +129,27 @@ module cpt_filt_single (
   wire [ACC_W-1:0] count_s1 = {{(ACC_W - COUNT_W) {1'b0}}, negatives_s1};
 
   // carry-save tree, nine operands to two
-  wire [ACC_W-1:0] l1_sum0;
-  wire [ACC_W-1:0] l1_carry0;
-  wire [ACC_W-1:0] l1_sum1;
-  wire [ACC_W-1:0] l1_carry1;
-  wire [ACC_W-1:0] l1_sum2;
-  wire [ACC_W-1:0] l1_carry2;
-  wire [ACC_W-1:0] l2_sum0;
-  wire [ACC_W-1:0] l2_carry0;
-  wire [ACC_W-1:0] l2_sum1;
-  wire [ACC_W-1:0] l2_carry1;
-  wire [ACC_W-1:0] l3_sum;
-  wire [ACC_W-1:0] l3_carry;
   wire [ACC_W-1:0] tree_sum;
   wire [ACC_W-1:0] tree_carry;
 
-  cpt_filt_csa #(
+  cpt_filt_tree #(
       .WIDTH(ACC_W)
-  ) u_l1_0 (
-      .in_a (term_s1[0*ACC_W+:ACC_W]),
-      .in_b (term_s1[1*ACC_W+:ACC_W]),
-      .in_c (term_s1[2*ACC_W+:ACC_W]),
-      .sum  (l1_sum0),
-      .carry(l1_carry0)
-  );
-
-  cpt_filt_csa #(
-      .WIDTH(ACC_W)
-  ) u_l1_1 (
-      .in_a (term_s1[3*ACC_W+:ACC_W]),
-      .in_b (term_s1[4*ACC_W+:ACC_W]),
-      .in_c (term_s1[5*ACC_W+:ACC_W]),
-      .sum  (l1_sum1),
-      .carry(l1_carry1)
-  );
-
-  cpt_filt_csa #(
-      .WIDTH(ACC_W)
-  ) u_l1_2 (
-      .in_a (term_s1[6*ACC_W+:ACC_W]),
-      .in_b (term_s1[7*ACC_W+:ACC_W]),
-      .in_c (count_s1),
-      .sum  (l1_sum2),
-      .carry(l1_carry2)
-  );
-
-  cpt_filt_csa #(
-      .WIDTH(ACC_W)
-  ) u_l2_0 (
-      .in_a (l1_sum0),
-      .in_b (l1_carry0),
-      .in_c (l1_sum1),
-      .sum  (l2_sum0),
-      .carry(l2_carry0)
-  );
-
-  cpt_filt_csa #(
-      .WIDTH(ACC_W)
-  ) u_l2_1 (
-      .in_a (l1_carry1),
-      .in_b (l1_sum2),
-      .in_c (l1_carry2),
-      .sum  (l2_sum1),
-      .carry(l2_carry1)
-  );
-
-  cpt_filt_csa #(
-      .WIDTH(ACC_W)
-  ) u_l3 (
-      .in_a (l2_sum0),
-      .in_b (l2_carry0),
-      .in_c (l2_sum1),
-      .sum  (l3_sum),
-      .carry(l3_carry)
-  );
-
-  cpt_filt_csa #(
-      .WIDTH(ACC_W)
-  ) u_l4 (
-      .in_a (l3_sum),
-      .in_b (l3_carry),
-      .in_c (l2_carry1),
+  ) u_tree (
+      .terms(term_s1),
+      .extra(count_s1),
       .sum  (tree_sum),
       .carry(tree_carry)
   );
 
   // carry-save tree of the high halves, eight operands to two
-  wire [ACC_W-1:0] h1_sum0;
-  wire [ACC_W-1:0] h1_carry0;
-  wire [ACC_W-1:0] h1_sum1;
-  wire [ACC_W-1:0] h1_carry1;
-  wire [ACC_W-1:0] h2_sum0;
-  wire [ACC_W-1:0] h2_carry0;
-  wire [ACC_W-1:0] h2_sum1;
-  wire [ACC_W-1:0] h2_carry1;
-  wire [ACC_W-1:0] h3_sum;
-  wire [ACC_W-1:0] h3_carry;
   wire [ACC_W-1:0] high_sum;
   wire [ACC_W-1:0] high_carry;
 
-  cpt_filt_csa #(
+  cpt_filt_tree #(
       .WIDTH(ACC_W)
-  ) u_h1_0 (
-      .in_a (high_term_s1[0*ACC_W+:ACC_W]),
-      .in_b (high_term_s1[1*ACC_W+:ACC_W]),
-      .in_c (high_term_s1[2*ACC_W+:ACC_W]),
-      .sum  (h1_sum0),
-      .carry(h1_carry0)
-  );
-
-  cpt_filt_csa #(
-      .WIDTH(ACC_W)
-  ) u_h1_1 (
-      .in_a (high_term_s1[3*ACC_W+:ACC_W]),
-      .in_b (high_term_s1[4*ACC_W+:ACC_W]),
-      .in_c (high_term_s1[5*ACC_W+:ACC_W]),
-      .sum  (h1_sum1),
-      .carry(h1_carry1)
-  );
-
-  cpt_filt_csa #(
-      .WIDTH(ACC_W)
-  ) u_h2_0 (
-      .in_a (h1_sum0),
-      .in_b (h1_carry0),
-      .in_c (h1_sum1),
-      .sum  (h2_sum0),
-      .carry(h2_carry0)
-  );
-
-  cpt_filt_csa #(
-      .WIDTH(ACC_W)
-  ) u_h2_1 (
-      .in_a (h1_carry1),
-      .in_b (high_term_s1[6*ACC_W+:ACC_W]),
-      .in_c (high_term_s1[7*ACC_W+:ACC_W]),
-      .sum  (h2_sum1),
-      .carry(h2_carry1)
-  );
-
-  cpt_filt_csa #(
-      .WIDTH(ACC_W)
-  ) u_h3 (
-      .in_a (h2_sum0),
-      .in_b (h2_carry0),
-      .in_c (h2_sum1),
-      .sum  (h3_sum),
-      .carry(h3_carry)
-  );
-
-  cpt_filt_csa #(
-      .WIDTH(ACC_W)
-  ) u_h4 (
-      .in_a (h3_sum),
-      .in_b (h3_carry),
-      .in_c (h2_carry1),
+  ) u_high_tree (
+      .terms(high_term_s1),
+      .extra({ACC_W{1'b0}}),
       .sum  (high_sum),
       .carry(high_carry)
   );

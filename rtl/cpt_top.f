@@ -42,6 +42,7 @@ ${CPT_ROOT}/rtl/cpt_fmt.v
 ${CPT_ROOT}/rtl/cpt_filt_chan.v
 ${CPT_ROOT}/rtl/cpt_filt_csa.v
 ${CPT_ROOT}/rtl/cpt_filt_single.v
+${CPT_ROOT}/rtl/cpt_filt_tree.v
 ${CPT_ROOT}/rtl/cpt_filt.v
 ${CPT_ROOT}/rtl/cpt_ret.v
 ${CPT_ROOT}/rtl/cpt_apb_regs.v
