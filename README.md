@@ -46,7 +46,7 @@ Features that work:
 | The same stream in scanline order, 2048 texels wide | none (outside the stated workload) | 0.600 in steady state, 56.1 bytes per quad, because a level's group holds 256 lines, fewer than one line row of level 0 | `make test` (`test_perf.test_streaming_trilinear_scanline_wide`) |
 | Mean absolute error against the float EWA reference, per channel | 0.02 (high quality), 0.03 (high efficiency, custom) | worst 0.0201 (high quality, bilinear probes), 0.0195 (high quality, Gaussian), at most 0.0197 for the others | `make test` (`dv/model/tests/test_ewa.py`) |
 
-Synthesis (`make synth`: the OpenROAD flow's synthesis for ASAP7 with the RAM macros, then OpenSTA at the slow and fast corners with a 2.5 ns clock and a per-unit report) is set up in `syn/`. A full-size run on this revision's RTL passed the flow's memory check (every array over 4,096 bits is a RAM macro behind a project wrapper) and was still in technology mapping when this revision was committed, so no cell count or slack of the whole block is claimed. Single units synthesized by the same flow outside `make synth`, unplaced, at the slow corner with the project's constraints, gave these figures:
+Synthesis (`make synth`: the OpenROAD flow's synthesis for ASAP7 with the RAM macros, then OpenSTA at the slow and fast corners with a 2.5 ns clock and a per-unit report) is set up in `syn/`. A full-size run passed the flow's memory check (every array over 4,096 bits is a RAM macro behind a project wrapper) and was stopped in technology mapping, after about 85 minutes, when this revision was committed, so no cell count or slack of the whole block is claimed. It ran on this revision's RTL before two changes that add no array (a named port width in `cpt_aniso` and one carry-save tree module shared within `cpt_filt`). Single units synthesized by the same flow outside `make synth`, unplaced, at the slow corner with the project's constraints, gave these figures:
 
 | Unit | Cells | Worst setup path |
 |---|---|---|
