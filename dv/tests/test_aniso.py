@@ -449,6 +449,7 @@ async def test_gaussian_probe_filter_isotropic(dut):
             assert len(lane.texels) == (8 if lane.blend else 4)
     await tb.finish()
 
+
 async def special_derivatives_case(dut, probe_filters, seed_suffix):
     tb = CptTb(dut, "aniso_special_derivatives" + seed_suffix, latency=60)
     await tb.start()

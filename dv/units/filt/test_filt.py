@@ -1,8 +1,5 @@
-import os
 import random
-import re
 from fractions import Fraction
-from pathlib import Path
 
 import cocotb
 from cocotb.clock import Clock
@@ -10,6 +7,7 @@ from cocotb.triggers import ReadOnly, RisingEdge, Timer
 
 from model.fp import f16_round_fraction
 from model.texel_values import round_single
+from units.include_params import P, field
 
 LANES = 4
 TEXELS = 8
@@ -20,30 +18,6 @@ FORMAT_RGBA16F = 5
 FORMAT_R32F = 6
 SINGLE_NAN = 0x7FC00000
 HALF_NAN = 0x7E00
-
-
-def read_localparams(*paths):
-    names = {}
-    pattern = re.compile(r"^\s*localparam\s+(\w+)\s*=\s*([^;]+);")
-    for path in paths:
-        for line in Path(path).read_text().splitlines():
-            match = pattern.match(line)
-            if not match:
-                continue
-            expression = re.sub(r"\d+'[dD](\d+)", r"\1", match.group(2).strip())
-            try:
-                names[match.group(1)] = int(eval(expression, {"__builtins__": {}}, dict(names)))
-            except (NameError, SyntaxError, TypeError):
-                pass
-    return names
-
-
-INCLUDE = Path(os.environ.get("CPT_ROOT", Path(__file__).resolve().parents[3])) / "rtl" / "include"
-P = read_localparams(INCLUDE / "cpt_defs.vh", INCLUDE / "cpt_rec.vh")
-
-
-def field(value, lsb, width):
-    return (value >> lsb) & ((1 << width) - 1)
 
 
 # reference, written from the Filter rules

@@ -1,9 +1,6 @@
 import math
-import os
 import random
-import re
 from fractions import Fraction
-from pathlib import Path
 
 import cocotb
 import numpy as np
@@ -22,6 +19,7 @@ from model.formats import (
     decode_texel,
 )
 from model.fp import f16_round_fraction
+from units.include_params import P, field
 
 LANES = 4
 TEXELS = 8
@@ -34,30 +32,6 @@ HALF_ONE = 0x3C00
 HALF_MINUS_ONE = 0xBC00
 HALF_NAN = 0x7E00
 SINGLE_ONE = 0x3F800000
-
-
-def read_localparams(*paths):
-    names = {}
-    pattern = re.compile(r"^\s*localparam\s+(\w+)\s*=\s*([^;]+);")
-    for path in paths:
-        for line in Path(path).read_text().splitlines():
-            match = pattern.match(line)
-            if not match:
-                continue
-            expression = re.sub(r"\d+'[dD](\d+)", r"\1", match.group(2).strip())
-            try:
-                names[match.group(1)] = int(eval(expression, {"__builtins__": {}}, dict(names)))
-            except (NameError, SyntaxError, TypeError):
-                pass
-    return names
-
-
-INCLUDE = Path(os.environ.get("CPT_ROOT", Path(__file__).resolve().parents[3])) / "rtl" / "include"
-P = read_localparams(INCLUDE / "cpt_defs.vh", INCLUDE / "cpt_rec.vh")
-
-
-def field(value, lsb, width):
-    return (value >> lsb) & ((1 << width) - 1)
 
 
 # reference, written from the Decode, Border colour, Depth compare and Weights rules

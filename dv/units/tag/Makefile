@@ -32,6 +32,6 @@ COCOTB_PLUSARGS += +verilator+rand+reset+2 +verilator+seed+$(RAND_RESET_SEED)
 FILTER ?=
 COCOTB_TEST_FILTER := $(if $(FILTER),'$(FILTER)')
 
-export PYTHONPATH := $(TAG_TB):$(PYTHONPATH)
+export PYTHONPATH := $(TAG_TB):$(CPT_ROOT)/dv:$(PYTHONPATH)
 
 include $(shell cocotb-config --makefiles)/Makefile.sim

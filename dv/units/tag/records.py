@@ -1,7 +1,7 @@
-import os
-import re
 from dataclasses import dataclass, field
-from pathlib import Path
+
+from units.include_params import P
+from units.include_params import field as bits
 
 LANES = 4
 TBANKS = 8
@@ -12,40 +12,9 @@ LINES = TBANKS * SETS * WAYS
 LINE_ADDR_BITS = 34
 TEXELS = 8
 
-
-def read_localparams(*paths):
-    """Integer localparams of the include files, in file order."""
-    names = {}
-    pattern = re.compile(r"^\s*localparam\s+(\w+)\s*=\s*([^;]+);")
-    for path in paths:
-        for line in Path(path).read_text().splitlines():
-            match = pattern.match(line)
-            if not match:
-                continue
-            expression = match.group(2).strip()
-            if "'" in expression:
-                expression = re.sub(r"\d+'[dD](\d+)", r"\1", expression)
-                expression = re.sub(r"\d+'[hH]([0-9a-fA-F_]+)", lambda m: str(int(m.group(1).replace("_", ""), 16)), expression)
-            try:
-                names[match.group(1)] = int(eval(expression, {"__builtins__": {}}, dict(names)))
-            except (NameError, SyntaxError, TypeError):
-                pass
-    return names
-
-
-def include_dir():
-    root = Path(os.environ.get("CPT_ROOT", Path(__file__).resolve().parents[3]))
-    return root / "rtl" / "include"
-
-
-P = read_localparams(include_dir() / "cpt_defs.vh", include_dir() / "cpt_rec.vh")
 TEX_BITS = LANES * TEXELS * P["TE_W"]
 FILLS_PER_CYCLE = 4
 ECLASSES = (P["CPT_ELEM_4B"], P["CPT_ELEM_8B"], P["CPT_ELEM_16B"])
-
-
-def bits(value, lsb, width):
-    return (value >> lsb) & ((1 << width) - 1)
 
 
 def line_index(tbank, set_index, way):
