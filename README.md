@@ -73,7 +73,7 @@ Each line is a failing or missing check, with its reason.
 - The Feline setup forms the LOD of the widened minor radius from log tables and the step length from a reciprocal table, as the specification states, so near a tie of the ceiling rule the two can take different branches.
 - The Murphi cycle model of `cpt_tag` was cut to stay under five minutes (no fill errors, two tag banks with two trackers, one lane per tag bank), as the cache protocol chapter states.
 - `cpt_addr`, `cpt_data` and `cpt_aniso` have no testbench of their own. They are covered by the top-level tests and their bound checkers.
-- `.ci/run` took 949 s on a clean clone on an 8-core machine, of which the mutant rows took 443 s. On a 2-core machine the mutant rows are not expected to fit in the 30-minute budget, and `make mutants` then reports the rows it could not start as not run, which fails the run.
+- `.ci/run` took 949 s and 1,308 s in the last two clean-clone runs on an 8-core machine, of which the mutant rows took about 450 s. On a 2-core machine the mutant rows are not expected to fit in the 30-minute budget, and `make mutants` then reports the rows it could not start as not run, which fails the run.
 - The coverage and formal (SymbiYosys) targets and `make pnr` are not set up. The synthesized netlist has not been simulated.
 
 
