@@ -566,17 +566,238 @@ A lane with N probes places them at n = -(N - 1), -(N - 3), ..., N - 1, so n is 
 Layer
 ~~~~~
 
-A 2D texture uses layer 0. A 2D array uses layer floor(r + 0.5), computed exactly and clamped to [0, layer count - 1]. NaN selects layer 0 and infinities clamp.
+A 2D texture uses layer 0. A 2D array uses layer floor(r + 0.5), computed exactly and clamped to [0, layer count - 1]. NaN selects layer 0 and infinities clamp. A cube map takes its layer from Cube maps.
 
 Cube maps
 ~~~~~~~~~
 
-Cube maps are not built yet. A cube descriptor that passes the checks is sampled as a 2D texture at layer 0, and its results are not specified further. Two rules are fixed already. The face-space derivatives are formed by the quotient rule with its products and differences evaluated in fp32, and only the resulting texel-space derivatives are reduced to setup precision, so a derivative parallel to the direction gives zero. A probe or texel that leaves its face is folded once onto the adjacent face through the cube edge table and then clamped to that face, so no probe reaches past the adjacent face and no texel is read outside the addressed level.
+A cube map is a texture of type 2 whose six layers are its faces, in the order +X, -X, +Y, -Y, +Z, -Z (layers 0 to 5). A lane's direction is (x, y, z) = (u, v, r) of the request. The lane is filtered on one face, selected by its direction, with the face coordinates s and t in place of u and v and with face-space derivatives in place of the texture-space ones. The sampler's wrap modes are ignored, and no texel of a cube map is a border texel. Subnormal inputs read as zero of their sign.
+
+Face selection
+^^^^^^^^^^^^^^
+
+The magnitudes of x, y and z are compared, a NaN component counting as zero. The major axis is z when \|z\| >= \|x\| and \|z\| >= \|y\|, y when \|y\| >= \|x\|, and x otherwise. The face is the positive face of that axis when the sign bit of the major component is clear, and the negative face when it is set. A NaN major component counts as positive. The face defines two signed components sc and tc and the major magnitude A of any vector P = (x, y, z):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Face
+     - Layer
+     - sc(P)
+     - tc(P)
+     - A(P)
+   * - +X
+     - 0
+     - -z
+     - -y
+     - x
+   * - -X
+     - 1
+     - z
+     - -y
+     - -x
+   * - +Y
+     - 2
+     - x
+     - z
+     - y
+   * - -Y
+     - 3
+     - x
+     - -z
+     - -y
+   * - +Z
+     - 4
+     - x
+     - -y
+     - z
+   * - -Z
+     - 5
+     - -x
+     - -y
+     - -z
+
+sc, tc and A without an argument are those of the lane's own direction, so A > 0 unless the lane is degenerate. Applied to another vector, A(P) can be negative. A lane is degenerate when A is zero or any component of its direction is infinite or NaN. A degenerate lane samples the centre of its face (s = t = 0.5) with four zero derivatives.
+
+Centre
+^^^^^^
+
+The face coordinates of the lane are s = (sc + A) / (2A) and t = (tc + A) / (2A), each the exact quotient rounded once to fp32 with round to nearest even. A result below 2^-126 gives +0. Because \|sc\| <= A and \|tc\| <= A, both lie in [0, 1].
+
+Derivatives
+^^^^^^^^^^^
+
+Each lane has a pair of vectors (P, Q) for its x derivative and one for its y derivative:
+
+* With ``req_deriv_explicit``, P is the lane's explicit derivative vector (``req_dudx``, ``req_dvdx``, ``req_drdx`` for x, the d/dy fields for y) and Q is the lane's own direction.
+* Without it, P and Q are the directions of two lanes of the quad. For x, lanes 0 and 1 use P = lane 1 and Q = lane 0, and lanes 2 and 3 use P = lane 3 and Q = lane 2. For y, lanes 0 and 2 use P = lane 2 and Q = lane 0, and lanes 1 and 3 use P = lane 3 and Q = lane 1. The fine differences of Derivatives above are not used.
+
+The quotient-rule numerators are
+
+   Ns = sc(P) * A(Q) - sc(Q) * A(P) and Nt = tc(P) * A(Q) - tc(Q) * A(P),
+
+with sc, tc and A of the lane's own face. With explicit derivatives this is dsc * A - sc * dA, and with implicit ones it equals the numerator of the quotient rule applied to the difference of the two directions, with no difference taken first. Each numerator is the exact difference of the two exact products, rounded once to fp32 with round to nearest even. A rounded magnitude below 2^-126 and an exact zero give +0, and a rounded magnitude of 2^128 or more gives the infinity of its sign. When an operand is NaN, an infinity is multiplied by zero, or two infinities of the same sign are subtracted, the numerator is 0x7FC00000. Other infinite operands follow IEEE 754.
+
+The face-space derivative is D = N / (2 A^2), with A of the lane's own direction, and is formed with a reciprocal table instead of a divide. With A = 2^e * (1 + F / 2^23), where e is the unbiased exponent and F the fraction field, i = F >> 15 and j = (F >> 5) & 1023:
+
+   GQ[i] = round(2^18 / (1 + i / 256)^2) for i = 0 to 256, and q = GQ[i] - (((GQ[i] - GQ[i + 1]) * j) >> 10).
+
+q / 2^18 approximates 1 / (1 + F / 2^23)^2 to about 16 bits. D is the exact value N * q * 2^(-2e - 19) truncated toward zero to 24 significant bits, as an fp32 value. A magnitude below 2^-126 gives +0 and one of 2^128 or more the infinity of the sign of N. A NaN numerator gives 0x7FC00000 and an infinite one the infinity of its sign. The four derivatives are ds/dx and dt/dx from Ns and Nt of the x pair, and ds/dy and dt/dy from those of the y pair. The lanes of one quad can lie on different faces, and each lane uses its own face for both of its pairs.
+
+The four derivatives take the place of du/dx, dv/dx, du/dy and dv/dy in Level of detail and Anisotropic filtering, with W = H the face size. A parallel vector pair gives numerators at the rounding level of fp32, so derivatives along the direction give zero footprint. The Feline stepping vector of step 16 is then in face coordinates, and the probes of Probe positions are placed from the centre (s, t). The layer of the lane is its face, and the Layer rule above does not apply.
+
+Folding
+^^^^^^^
+
+Each probe of a cube lane is folded onto a face before its texel coordinates are formed:
+
+1. U = floor(s * 2^32), clamped to [-2^32, 2^33 - 1], and V from t likewise. NaN gives 0.
+2. The probe is inside its face when 0 <= U <= 2^32 and 0 <= V <= 2^32, and stays there.
+3. When exactly one of U and V is outside, the probe is folded once across that edge. The edge is s0 when U < 0, s1 when U > 2^32, t0 when V < 0 and t1 when V > 2^32. The depth past the edge is d = -U, U - 2^32, -V or V - 2^32 respectively, and the coordinate along the edge is w = V for s0 and s1 and w = U for t0 and t1. The edge table below gives the adjacent face, the edge of it that is shared and whether the along coordinate is reversed. On the adjacent face the coordinate across the shared edge is d for a shared edge s0 or t0 and 2^32 - d for s1 or t1, and the coordinate along it is w, or 2^32 - w when reversed. For a shared edge s0 or s1 the new U is the across coordinate and the new V the along coordinate, and for t0 or t1 the other way round. Because d <= 2^32, the folded probe lies inside the adjacent face.
+4. When both U and V are outside, each is clamped to [0, 2^32] on the same face.
+
+The probe's face is then its layer, and steps 3 and 4 of Texel coordinates turn m = U and m = V into texel indices and fractions for each level, with W_j = H_j the face size at level L_j. Step 5 does not apply. The indices lie in [-1, W_j], and a texel outside the face is taken as follows:
+
+* A texel with exactly one index outside [0, W_j - 1] is read from the adjacent face across that edge (s0 for x = -1, s1 for x = W_j, t0 for y = -1, t1 for y = W_j). With w = y for s0 and s1 and w = x for t0 and t1, its index along the shared edge is w, or W_j - 1 - w when reversed, and its index across it is 0 for a shared edge s0 or t0 and W_j - 1 for s1 or t1. For a shared edge s0 or s1 the across index is the new x and the along index the new y, and for t0 or t1 the other way round.
+* A texel with both indices outside takes the nearest texel inside the probe's face, (min(max(x, 0), W_j - 1), min(max(y, 0), W_j - 1)).
+
+Each texel keeps the weight that Weights gives its position in the footprint, and it is read from the level of its footprint and from its own face as the layer. A footprint at an edge thus reads two faces and one at a corner three, and no texel is read outside the addressed level and the six faces.
+
+.. list-table:: Cube edge table
+   :header-rows: 1
+
+   * - Face
+     - Edge
+     - Adjacent face
+     - Shared edge
+     - Along reversed
+   * - +X
+     - s0
+     - +Z
+     - s1
+     - no
+   * - +X
+     - s1
+     - -Z
+     - s0
+     - no
+   * - +X
+     - t0
+     - +Y
+     - s1
+     - yes
+   * - +X
+     - t1
+     - -Y
+     - s1
+     - no
+   * - -X
+     - s0
+     - -Z
+     - s1
+     - no
+   * - -X
+     - s1
+     - +Z
+     - s0
+     - no
+   * - -X
+     - t0
+     - +Y
+     - s0
+     - no
+   * - -X
+     - t1
+     - -Y
+     - s0
+     - yes
+   * - +Y
+     - s0
+     - -X
+     - t0
+     - no
+   * - +Y
+     - s1
+     - +X
+     - t0
+     - yes
+   * - +Y
+     - t0
+     - -Z
+     - t0
+     - yes
+   * - +Y
+     - t1
+     - +Z
+     - t0
+     - no
+   * - -Y
+     - s0
+     - -X
+     - t1
+     - yes
+   * - -Y
+     - s1
+     - +X
+     - t1
+     - no
+   * - -Y
+     - t0
+     - +Z
+     - t1
+     - no
+   * - -Y
+     - t1
+     - -Z
+     - t1
+     - yes
+   * - +Z
+     - s0
+     - -X
+     - s1
+     - no
+   * - +Z
+     - s1
+     - +X
+     - s0
+     - no
+   * - +Z
+     - t0
+     - +Y
+     - t1
+     - no
+   * - +Z
+     - t1
+     - -Y
+     - t0
+     - no
+   * - -Z
+     - s0
+     - +X
+     - s1
+     - no
+   * - -Z
+     - s1
+     - -X
+     - s0
+     - no
+   * - -Z
+     - t0
+     - +Y
+     - t0
+     - yes
+   * - -Z
+     - t1
+     - -Y
+     - t1
+     - yes
+
+The table is the unfolding of the cube across each edge: a point just past edge s0 of +X, for example, is a point of +Z near its edge s1 at the same t.
 
 Texel coordinates
 ~~~~~~~~~~~~~~~~~
 
-Each lane is filtered in its level L and, when the blend fraction is not zero, also in level L + 1. For level L_j (j = 0 or 1) the size is W_j = max(1, W >> L_j) by H_j = max(1, H >> L_j). For the u axis:
+Each lane is filtered in its level L and, when the blend fraction is not zero, also in level L + 1. The steps below are those of 2D textures and 2D arrays. Cube maps replace steps 1, 2 and 5 by the folding of Cube maps. For level L_j (j = 0 or 1) the size is W_j = max(1, W >> L_j) by H_j = max(1, H >> L_j). For the u axis:
 
 1. U = floor(u * 2^32), an exact integer. NaN gives U = 0. Infinities give U = 0 for repeat and mirror, and for clamp to edge +inf gives m = 2^32 and -inf gives m = 0. For clamp to border U is clamped to [-2^32, 2^33 - 1], so +inf gives 2^33 - 1 and -inf gives -2^32.
 2. The wrapped coordinate m (32 fraction bits) is U mod 2^32 for repeat. For mirror, with f = U mod 2^32 and odd = floor(U / 2^32) mod 2, m is 2^32 - f when odd is set and f otherwise. For clamp to edge m is 0 when U < 0, 2^32 when U >= 2^32, and U otherwise. For clamp to border m is the clamped U and keeps its sign.
@@ -804,7 +1025,7 @@ A reset abandons every request in flight without a response and clears the descr
 Performance
 -----------
 
-A quad that hits in the descriptor and texel caches returns its response 32 + (Nmax - 1) cycles after its request, where Nmax is the largest probe count of its lanes. The count runs from the edge at which the request transfers to the edge at which ``resp_valid`` is first high. Quads issue back to back at one per Nmax cycles. This holds in every filter mode, format and wrap mode, at wrap seams too, because the texel cache serves every probe cycle in one cycle. Every point, bilinear and trilinear quad has Nmax = 1. A quad hits in the texel cache when every line that it looks up is held, with its fill complete, in the tag bank where the placement rules below put it.
+A quad that hits in the descriptor and texel caches returns its response 32 + (Nmax - 1) cycles after its request, where Nmax is the largest probe count of its lanes. The count runs from the edge at which the request transfers to the edge at which ``resp_valid`` is first high. Quads issue back to back at one per Nmax cycles. This holds in every filter mode, format, wrap mode and texture type, at wrap seams and at cube edges and corners too, because the texel cache serves every probe cycle in one cycle. Every point, bilinear and trilinear quad has Nmax = 1. A quad hits in the texel cache when every line that it looks up is held, with its fill complete, in the tag bank where the placement rules below put it.
 
 The block sustains at least 0.9 quads per cycle on the following streaming workload, with no output backpressure and a memory that answers every read after a fixed 160 cycles:
 
@@ -838,7 +1059,7 @@ The placement of lines decides which lookups hit, which lines are fetched, and w
      - ey >> 1
      - ey & 1
 
-Two texels of one lane and level lie on the same line when their (lx, ly) are equal. The placement is chosen per lane and level from the texels that the lane reads in that level:
+Two texels of one lane and level lie on the same line when their layers and their (lx, ly) are equal. The layer of a cube texel is its own face. The placement is chosen per lane and level from the texels that the lane reads in that level:
 
 * Natural placement puts the line of a texel in tag bank 2 * (ly & 1) + (lx & 1) of the group.
 * Corner placement puts the line of texel k in tag bank 2 * k[1] + k[0] of the group, the number of its corner (0 top left, 1 top right, 2 bottom left, 3 bottom right).

@@ -8,6 +8,7 @@ localparam CPT_SMPIDX_W = 8;
 
 // queue depths
 localparam CPT_RQ_DEPTH = 8;
+localparam CPT_CQ_DEPTH = 16;
 localparam CPT_QQ_DEPTH = 16;
 localparam CPT_PQ_DEPTH = 8;
 localparam CPT_PEND_DEPTH = 192;
