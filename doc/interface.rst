@@ -636,13 +636,15 @@ The quotient-rule numerators are
 
    Ns = sc(P) * A(Q) - sc(Q) * A(P) and Nt = tc(P) * A(Q) - tc(Q) * A(P),
 
-with sc, tc and A of the lane's own face. With explicit derivatives this is dsc * A - sc * dA, and with implicit ones it equals the numerator of the quotient rule applied to the difference of the two directions, with no difference taken first. Each numerator is the exact difference of the two exact products, rounded once to fp32 with round to nearest even. A rounded magnitude below 2^-126 and an exact zero give +0, and a rounded magnitude of 2^128 or more gives the infinity of its sign. When an operand is NaN, an infinity is multiplied by zero, or two infinities of the same sign are subtracted, the numerator is 0x7FC00000. Other infinite operands follow IEEE 754.
+with sc, tc and A of the lane's own face. With explicit derivatives this is dsc * A - sc * dA, and with implicit ones it equals the numerator of the quotient rule applied to the difference of the two directions, with no difference taken first. Each numerator is the exact difference of the two exact products, rounded once to 24 significant bits with round to nearest even. The numerator has no exponent range of its own, because products of fp32 values stay within 2^-300 and 2^256, so only the derivative D below is limited to the fp32 range. An exact zero gives +0. When an operand is NaN, an infinity is multiplied by zero, or two infinities of the same sign are subtracted, the numerator is NaN. Other infinite operands follow IEEE 754 and give an infinite numerator.
+
+An implicit pair whose two directions lie more than a quarter turn apart on the lane's face, that is A(P) <= 0 or A(Q) <= 0, would alias the whole cube between two pixels. Both numerators of such a pair are then +infinity, so the lane takes the coarsest level. A pair with a degenerate lane follows the rules above, so a NaN or infinite direction of the other lane gives a NaN or infinite numerator, which Level of detail reads as a zero part or a saturated part.
 
 The face-space derivative is D = N / (2 A^2), with A of the lane's own direction, and is formed with a reciprocal table instead of a divide. With A = 2^e * (1 + F / 2^23), where e is the unbiased exponent and F the fraction field, i = F >> 15 and j = (F >> 5) & 1023:
 
    GQ[i] = round(2^18 / (1 + i / 256)^2) for i = 0 to 256, and q = GQ[i] - (((GQ[i] - GQ[i + 1]) * j) >> 10).
 
-q / 2^18 approximates 1 / (1 + F / 2^23)^2 to about 16 bits. D is the exact value N * q * 2^(-2e - 19) truncated toward zero to 24 significant bits, as an fp32 value. A magnitude below 2^-126 gives +0 and one of 2^128 or more the infinity of the sign of N. A NaN numerator gives 0x7FC00000 and an infinite one the infinity of its sign. The four derivatives are ds/dx and dt/dx from Ns and Nt of the x pair, and ds/dy and dt/dy from those of the y pair. The lanes of one quad can lie on different faces, and each lane uses its own face for both of its pairs.
+q / 2^18 approximates 1 / (1 + F / 2^23)^2 to about 16 bits. D is the exact value N * q * 2^(-2e - 19) truncated toward zero to 24 significant bits, as an fp32 value. A magnitude below 2^-126 gives +0 and one of 2^128 or more the infinity of the sign of N. A NaN numerator gives 0x7FC00000 and an infinite one the infinity of its sign (+infinity for the aliasing pair above). The four derivatives are ds/dx and dt/dx from Ns and Nt of the x pair, and ds/dy and dt/dy from those of the y pair. The lanes of one quad can lie on different faces, and each lane uses its own face for both of its pairs.
 
 The four derivatives take the place of du/dx, dv/dx, du/dy and dv/dy in Level of detail and Anisotropic filtering, with W = H the face size. A parallel vector pair gives numerators at the rounding level of fp32, so derivatives along the direction give zero footprint. The Feline stepping vector of step 16 is then in face coordinates, and the probes of Probe positions are placed from the centre (s, t). The layer of the lane is its face, and the Layer rule above does not apply.
 
@@ -653,7 +655,7 @@ Each probe of a cube lane is folded onto a face before its texel coordinates are
 
 1. U = floor(s * 2^32), clamped to [-2^32, 2^33 - 1], and V from t likewise. NaN gives 0.
 2. The probe is inside its face when 0 <= U <= 2^32 and 0 <= V <= 2^32, and stays there.
-3. When exactly one of U and V is outside, the probe is folded once across that edge. The edge is s0 when U < 0, s1 when U > 2^32, t0 when V < 0 and t1 when V > 2^32. The depth past the edge is d = -U, U - 2^32, -V or V - 2^32 respectively, and the coordinate along the edge is w = V for s0 and s1 and w = U for t0 and t1. The edge table below gives the adjacent face, the edge of it that is shared and whether the along coordinate is reversed. On the adjacent face the coordinate across the shared edge is d for a shared edge s0 or t0 and 2^32 - d for s1 or t1, and the coordinate along it is w, or 2^32 - w when reversed. For a shared edge s0 or s1 the new U is the across coordinate and the new V the along coordinate, and for t0 or t1 the other way round. Because d <= 2^32, the folded probe lies inside the adjacent face.
+3. When exactly one of U and V is outside, the probe is folded once across that edge. The edge is s0 when U < 0, s1 when U > 2^32, t0 when V < 0 and t1 when V > 2^32. The depth past the edge is d = min(-U, 2^31), min(U - 2^32, 2^31), min(-V, 2^31) or min(V - 2^32, 2^31) respectively, and the coordinate along the edge is w = V for s0 and s1 and w = U for t0 and t1. The edge table below gives the adjacent face, the edge of it that is shared and whether the along coordinate is reversed. On the adjacent face the coordinate across the shared edge is d for a shared edge s0 or t0 and 2^32 - d for s1 or t1, and the coordinate along it is w, or 2^32 - w when reversed. For a shared edge s0 or s1 the new U is the across coordinate and the new V the along coordinate, and for t0 or t1 the other way round. Because d <= 2^31, the folded probe lies inside the near half of the adjacent face. A direction past an edge never projects beyond the centre line of the adjacent face, so a deeper probe is held there rather than carried towards the opposite face. The fold is linear, so a probe at depth d lands at d, where the projection of the same point of the face plane would land nearer the edge.
 4. When both U and V are outside, each is clamped to [0, 2^32] on the same face.
 
 The probe's face is then its layer, and steps 3 and 4 of Texel coordinates turn m = U and m = V into texel indices and fractions for each level, with W_j = H_j the face size at level L_j. Step 5 does not apply. The indices lie in [-1, W_j], and a texel outside the face is taken as follows:

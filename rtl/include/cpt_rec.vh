@@ -47,7 +47,7 @@ localparam SC_BORDER_LSB = SC_MAXLOD_LSB + SC_CLAMP_W;
 localparam SC_BORDER_W = 128;
 localparam SC_W = SC_BORDER_LSB + SC_BORDER_W;
 
-// cube record per lane, cpt_cube to cpt_aniso (cube queue entry), lane l at [l * QC_LANE_W +: QC_LANE_W]
+// cube record, cpt_cube to cpt_aniso (cube queue entry), lane l at [l * QC_LANE_W +: QC_LANE_W], then the slot
 localparam QC_FACE_LSB = 0;
 localparam QC_FACE_W = 3;
 localparam QC_SC_LSB = QC_FACE_LSB + QC_FACE_W;
@@ -58,7 +58,8 @@ localparam QC_DTDX_LSB = QC_DSDX_LSB + 32;
 localparam QC_DSDY_LSB = QC_DTDX_LSB + 32;
 localparam QC_DTDY_LSB = QC_DSDY_LSB + 32;
 localparam QC_LANE_W = QC_DTDY_LSB + 32;
-localparam QC_W = 4 * QC_LANE_W;
+localparam QC_SLOT_LSB = 4 * QC_LANE_W;
+localparam QC_W = QC_SLOT_LSB + 8;
 
 // quad request, cpt_req to cpt_desc (request queue entry)
 localparam QR_SLOT_LSB = 0;
