@@ -112,3 +112,39 @@ The texel cache was changed after the first landing: corner placement for footpr
      - moderate
      - The specification states the workload behind the streaming target (a tiled walk of 8x8-quad tiles, or a scanline walk up to 512 texels wide). The tracker pool is shared so that no walk order is held by the tag-bank columns it touches.
      - ``test_perf.test_streaming_trilinear_throughput``, ``test_perf.test_streaming_trilinear_scanline_throughput``, ``test_perf.test_streaming_trilinear_scanline_wide`` (reported without a target), ``cpt_tag`` unit test ``test_tag.test_two_column_stream``
+
+Review of the cube change
+-------------------------
+
+Cube maps moved the face selection and the quotient-rule derivatives out of ``cpt_aniso`` into ``cpt_cube``, which runs beside ``cpt_req`` and ``cpt_desc`` from the request handshake and hands its results over through the cube queue, and the specification gained exact rules for the centre, the derivatives and the folding. One reviewer who had no part in the change read the requirements, the plan and the change and worked cases through them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 10 30 20
+
+   * - Failing case
+     - Severity
+     - Fix or reason
+     - Covered by
+   * - An anisotropic probe 88 texels past edge s1 of a 64-texel +X face is clamped to the far edge of the adjacent face, and its footprint then folds again onto the face opposite the lane's own. No direction past an edge projects beyond the centre line of the adjacent face.
+     - moderate
+     - The fold depth is held to half a face, so a folded probe stays in the near half of the adjacent face and no texel of the opposite face is read. The fold stays linear, which places a deep probe further from the edge than the projection would.
+     - COVER_F1
+   * - A direction of magnitude 2^70 with an explicit derivative of the same size gives a numerator of 2^140, which an fp32 numerator turns into infinity, and a direction of 2^-64 flushes it to zero, where the derivative is -0.5 in both cases.
+     - minor
+     - The numerators keep a wider exponent and only the derivative is limited to the fp32 range.
+     - COVER_F2
+   * - Two lanes of a quad almost opposite each other, (1, 0, 0.01) on +X and (-1, 0, 0.01) on -X, give implicit derivatives of about 10 texels on a 1024-texel face, where the whole cube lies between the two pixels.
+     - minor
+     - An implicit pair whose directions lie more than a quarter turn apart on the lane's face gets infinite numerators, so the lane takes the coarsest level.
+     - COVER_F3
+   * - A degenerate lane (zero, NaN or infinite direction) leaks NaN or infinity into the implicit derivatives of its neighbours, and the record does not say how a degenerate lane's own centre operands are written.
+     - minor
+     - The neighbours follow the IEEE rules into the existing treatment of NaN and infinite derivatives, and a degenerate lane is written with sc = tc = +0 and A = 1.0, so the centre divider gives exactly 0.5 without a flag.
+     - COVER_F4
+   * - The cube queue timing was stated two ways. Read as a registered push at edge 5, a quad in stage 1 of ``cpt_aniso`` pops an empty queue and every later quad pairs with the previous quad's record, silently.
+     - minor
+     - The push is driven by the stage 4 logic at edge 4 with no register of its own, the record carries the quad's slot, and the checker of ``cpt_aniso`` compares the slot at every pop and forbids a pop of an empty queue.
+     - COVER_F5
+
+Also checked and found sound: the cube edge table (all 24 entries derived from the face table, the table is its own inverse and every corner joins the right three faces); texel indices in [-1, W] after the fold and agreement of probe and texel folds at a seam; point filtering at s = 1.0; zero-weight texels at the 1x1 level; BC faces whose size is not a multiple of 4; face selection on ties, -0 and NaN; the implicit and explicit numerators against the quotient rule and their continuity across an edge; the parallel-derivative case (numerators near 4.5e-10, about 4e-6 texels on a 16384 face); the GQ table (19 bits, neighbour differences at most 2036, relative error of q at most 2.5e-5); the cube queue depth (at most 13 records wait, through a descriptor miss, and every quad pushes and pops once); descriptor invalidation; the unchanged 32-cycle budget; corner placement with texels from two or three faces.

@@ -638,7 +638,7 @@ The quotient-rule numerators are
 
 with sc, tc and A of the lane's own face. With explicit derivatives this is dsc * A - sc * dA, and with implicit ones it equals the numerator of the quotient rule applied to the difference of the two directions, with no difference taken first. Each numerator is the exact difference of the two exact products, rounded once to 24 significant bits with round to nearest even. The numerator has no exponent range of its own, because products of fp32 values stay within 2^-300 and 2^256, so only the derivative D below is limited to the fp32 range. An exact zero gives +0. When an operand is NaN, an infinity is multiplied by zero, or two infinities of the same sign are subtracted, the numerator is NaN. Other infinite operands follow IEEE 754 and give an infinite numerator.
 
-An implicit pair whose two directions lie more than a quarter turn apart on the lane's face, that is A(P) <= 0 or A(Q) <= 0, would alias the whole cube between two pixels. Both numerators of such a pair are then +infinity, so the lane takes the coarsest level. A pair with a degenerate lane follows the rules above, so a NaN or infinite direction of the other lane gives a NaN or infinite numerator, which Level of detail reads as a zero part or a saturated part.
+An implicit pair whose two directions lie more than a quarter turn apart on the lane's face, that is A(P) <= 0 or A(Q) <= 0, would alias the whole cube between two pixels. Both numerators of such a pair are then +infinity, whatever the other rules give, so the lane takes the coarsest level. A NaN A(P) or A(Q) does not make the pair aliasing, and -0 and -infinity do. A pair with a degenerate lane follows the rules above, so a NaN or infinite direction of the other lane gives a NaN or infinite numerator, which Level of detail reads as a zero part or a saturated part.
 
 The face-space derivative is D = N / (2 A^2), with A of the lane's own direction, and is formed with a reciprocal table instead of a divide. With A = 2^e * (1 + F / 2^23), where e is the unbiased exponent and F the fraction field, i = F >> 15 and j = (F >> 5) & 1023:
 
