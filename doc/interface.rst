@@ -653,7 +653,7 @@ Folding
 
 Each probe of a cube lane is folded onto a face before its texel coordinates are formed:
 
-1. U = floor(s * 2^32), clamped to [-2^32, 2^33 - 1], and V from t likewise. NaN gives 0.
+1. U = floor(s * 2^32), clamped to [-2^32, 2^33 - 1], and V from t likewise. NaN gives 0, and the infinities clamp like other values.
 2. The probe is inside its face when 0 <= U <= 2^32 and 0 <= V <= 2^32, and stays there.
 3. When exactly one of U and V is outside, the probe is folded once across that edge. The edge is s0 when U < 0, s1 when U > 2^32, t0 when V < 0 and t1 when V > 2^32. The depth past the edge is d = min(-U, 2^31), min(U - 2^32, 2^31), min(-V, 2^31) or min(V - 2^32, 2^31) respectively, and the coordinate along the edge is w = V for s0 and s1 and w = U for t0 and t1. The edge table below gives the adjacent face, the edge of it that is shared and whether the along coordinate is reversed. On the adjacent face the coordinate across the shared edge is d for a shared edge s0 or t0 and 2^32 - d for s1 or t1, and the coordinate along it is w, or 2^32 - w when reversed. For a shared edge s0 or s1 the new U is the across coordinate and the new V the along coordinate, and for t0 or t1 the other way round. Because d <= 2^31, the folded probe lies inside the near half of the adjacent face. A direction past an edge never projects beyond the centre line of the adjacent face, so a deeper probe is held there rather than carried towards the opposite face. The fold is linear, so a probe at depth d lands at d, where the projection of the same point of the face plane would land nearer the edge.
 4. When both U and V are outside, each is clamped to [0, 2^32] on the same face.
