@@ -243,5 +243,22 @@ def gaussian_weight_table():
 TABLES.append(gaussian_weight_table)
 
 
+def reciprocal_square_value(index):
+    """GQ[index] = 2^18 / (1 + index / 256)^2 rounded to nearest; only index 0 and 256 are exact, so no tie."""
+    denominator = (256 + index) ** 2
+    return (2 * (1 << 34) + denominator) // (2 * denominator)
+
+
+def reciprocal_square_table():
+    """GQ table of the cube derivative scaling, 257 entries of 19 bits."""
+    entries = {i: reciprocal_square_value(i) for i in range(257)}
+    assert entries[0] == 1 << 18 and entries[256] == 1 << 16
+    assert all(entries[i] - entries[i + 1] < (1 << 11) for i in range(256))
+    return "cpt_cube_gq", case_module("cpt_cube_gq", [("index", 9)], "gq", 19, entries, 0)
+
+
+TABLES.append(reciprocal_square_table)
+
+
 if __name__ == "__main__":
     main()

@@ -1,0 +1,114 @@
+module cpt_cube_chk (
+    clk,
+    rst_n,
+    cr_valid,
+    cube_valid,
+    cube_data,
+    cube_pop,
+    push,
+    push_data,
+    queue_full,
+    queue_count
+);
+
+  `include "cpt_defs.vh"
+  `include "cpt_rec.vh"
+
+  localparam int COUNT_W = $clog2(CPT_CQ_DEPTH + 3);
+  localparam int PTR_W = $clog2(CPT_CQ_DEPTH);
+  localparam logic [COUNT_W-1:0] DEPTH = CPT_CQ_DEPTH;
+
+  input logic clk;
+  input logic rst_n;
+  input logic cr_valid;
+  input logic cube_valid;
+  input logic [QC_W-1:0] cube_data;
+  input logic cube_pop;
+  input logic push;
+  input logic [QC_W-1:0] push_data;
+  input logic queue_full;
+  input logic [COUNT_W-1:0] queue_count;
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  // shadow of the queue contents
+  logic [QC_W-1:0] shadow[CPT_CQ_DEPTH];
+  logic [PTR_W-1:0] shadow_wr;
+  logic [PTR_W-1:0] shadow_rd;
+  logic [COUNT_W-1:0] shadow_count;
+  wire shadow_pop = cube_pop && cube_valid;
+
+  always_ff @(posedge clk) begin
+    if (push) begin
+      shadow[shadow_wr] <= push_data;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      shadow_wr <= '0;
+      shadow_rd <= '0;
+      shadow_count <= '0;
+    end else begin
+      if (push) begin
+        shadow_wr <= shadow_wr + 1'b1;
+      end
+      if (shadow_pop) begin
+        shadow_rd <= shadow_rd + 1'b1;
+      end
+      shadow_count <= shadow_count + COUNT_W'(push) - COUNT_W'(shadow_pop);
+    end
+  end
+
+  // reset clears the queue; checked from the second edge of a reset, because flops come up random
+  // in simulation and the edge-modelled clear only acts at the first edge when reset starts low
+  a_reset_empty :
+  assert property (disable iff (1'b0) !rst_n ##1 !rst_n |-> !cube_valid && !push);
+
+  // one push per accepted quad, four edges after its handshake
+  a_push_latency :
+  assert property (cr_valid |-> ##3 push);
+  a_push_source :
+  assert property (push |-> $past(cr_valid, 3));
+
+  // queue bounds
+  a_no_push_full :
+  assert property (push |-> !queue_full);
+  a_no_pop_empty :
+  assert property (cube_pop |-> cube_valid);
+  a_count_bound :
+  assert property (queue_count <= DEPTH);
+  a_count :
+  assert property (queue_count == shadow_count);
+
+  // the head is held until popped and leaves in push order
+  a_head_held :
+  assert property (cube_valid && !cube_pop |=> cube_valid && $stable(cube_data));
+  a_head_order :
+  assert property (cube_valid |-> cube_data == shadow[shadow_rd]);
+  a_valid_nonempty :
+  assert property (cube_valid |-> shadow_count != '0);
+
+  c_full :
+  cover property (queue_full);
+  c_push_pop :
+  cover property (push && shadow_pop);
+  c_back_to_back :
+  cover property (push [* 4]);
+
+endmodule
+
+bind cpt_cube cpt_cube_chk u_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .cr_valid(cr_valid),
+    .cube_valid(cube_valid),
+    .cube_data(cube_data),
+    .cube_pop(cube_pop),
+    .push(valid_s3_q),
+    .push_data(record_s4),
+    .queue_full(queue_full),
+    .queue_count(queue_count)
+);
