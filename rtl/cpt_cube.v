@@ -3,6 +3,7 @@ module cpt_cube (
     rst_n,
     // request registers of cpt_req
     cr_valid,
+    cr_slot,
     cr_deriv_explicit,
     cr_u,
     cr_v,
@@ -30,6 +31,7 @@ module cpt_cube (
   input clk;
   input rst_n;
   input cr_valid;
+  input [CPT_SLOT_W-1:0] cr_slot;
   input cr_deriv_explicit;
   input [QUAD_W-1:0] cr_u;
   input [QUAD_W-1:0] cr_v;
@@ -61,9 +63,29 @@ module cpt_cube (
     end
   end
 
+  // slot of the quad, carried to the record
+  reg [CPT_SLOT_W-1:0] slot_s1_q;
+  reg [CPT_SLOT_W-1:0] slot_s2_q;
+  reg [CPT_SLOT_W-1:0] slot_s3_q;
+
+  always @(posedge clk) begin
+    if (cr_valid) begin
+      slot_s1_q <= cr_slot;
+    end
+    if (valid_s1_q) begin
+      slot_s2_q <= slot_s1_q;
+    end
+    if (valid_s2_q) begin
+      slot_s3_q <= slot_s2_q;
+    end
+  end
+
   // directions as {z, y, x}
   wire [VEC_W-1:0] dir_s1[0:CPT_LANES-1];
+  wire [CPT_LANES-1:0] degenerate_s1;
   wire [QC_W-1:0] record_s4;
+
+  assign record_s4[QC_SLOT_LSB+:CPT_SLOT_W] = slot_s3_q;
 
   genvar lane;
   generate
@@ -86,6 +108,10 @@ module cpt_cube (
       wire [VEC_W-1:0] y_first_s1 = cr_deriv_explicit ? dy_s1 : dir_s1[lane|2];
       wire [VEC_W-1:0] y_second_s1 = cr_deriv_explicit ? dir_s1[lane] : dir_s1[lane&1];
 
+      // a pair with a degenerate lane keeps the ordinary rules
+      wire x_alias_check_s1 = !cr_deriv_explicit && !degenerate_s1[lane|1] && !degenerate_s1[lane&2];
+      wire y_alias_check_s1 = !cr_deriv_explicit && !degenerate_s1[lane|2] && !degenerate_s1[lane&1];
+
       cpt_cube_lane u_lane (
           .clk(clk),
           .load_s1(cr_valid),
@@ -96,6 +122,9 @@ module cpt_cube (
           .x_second(x_second_s1),
           .y_first(y_first_s1),
           .y_second(y_second_s1),
+          .x_alias_check(x_alias_check_s1),
+          .y_alias_check(y_alias_check_s1),
+          .degenerate(degenerate_s1[lane]),
           .record(record_s4[lane*QC_LANE_W+:QC_LANE_W])
       );
     end

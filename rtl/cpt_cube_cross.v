@@ -13,9 +13,9 @@ module cpt_cube_cross (
     swap,
     subtract,
     sign_one,
-    nan,
-    inf,
-    inf_sign
+    nan_result,
+    inf_result,
+    inf_negative
 );
 
   localparam FP32_W = 32;
@@ -47,9 +47,9 @@ module cpt_cube_cross (
   output swap;
   output subtract;
   output sign_one;
-  output nan;
-  output inf;
-  output inf_sign;
+  output nan_result;
+  output inf_result;
+  output inf_negative;
 
   function [MANT_W-1:0] significand;
     input [EXP_W-1:0] exponent;
@@ -119,8 +119,7 @@ module cpt_cube_cross (
   // sticky of the bits that leave the window below its guard bits
   wire [TZ_SUM_W-1:0] tz_small_s1 = swap_s1 ? tz_one_s1 : tz_two_s1;
   wire zero_small_s1 = swap_s1 ? zero_one_s1 : zero_two_s1;
-  wire sticky_s1 = !zero_small_s1 &&
-      ({1'b0, shift_s1} > ({1'b0, tz_small_s1} + GUARD_BITS));
+  wire sticky_s1 = !zero_small_s1 && ({1'b0, shift_s1} > ({1'b0, tz_small_s1} + GUARD_BITS));
 
   // special operands
   wire nan_one_s1 = pa_nan || qb_nan || (pa_inf && qb_zero) || (pa_zero && qb_inf);
@@ -165,8 +164,8 @@ module cpt_cube_cross (
   assign swap = swap_s1_q;
   assign subtract = subtract_s1_q;
   assign sign_one = sign_one_s1_q;
-  assign nan = nan_s1_q;
-  assign inf = inf_s1_q;
-  assign inf_sign = inf_sign_s1_q;
+  assign nan_result = nan_s1_q;
+  assign inf_result = inf_s1_q;
+  assign inf_negative = inf_sign_s1_q;
 
 endmodule

@@ -8,6 +8,9 @@ module cpt_cube_lane (
     x_second,
     y_first,
     y_second,
+    x_alias_check,
+    y_alias_check,
+    degenerate,
     record
 );
 
@@ -27,6 +30,7 @@ module cpt_cube_lane (
   localparam SHIFT_W = 6;
   localparam SEXP_W = 11;
   localparam GQ_INDEX_W = 9;
+  localparam GQ_LOW_W = 6;
   localparam GQ_FRAC_W = 10;
   localparam GQ_W = 19;
   localparam DELTA_W = 11;
@@ -75,25 +79,20 @@ module cpt_cube_lane (
   input [VEC_W-1:0] x_second;
   input [VEC_W-1:0] y_first;
   input [VEC_W-1:0] y_second;
+  input x_alias_check;
+  input y_alias_check;
+  output degenerate;
   output [QC_LANE_W-1:0] record;
-
-  function special;
-    input [EXP_W-1:0] exponent;
-    begin
-      special = (exponent == EXP_MAX);
-    end
-  endfunction
 
   // magnitude for face selection, nan and subnormals as zero
   function [MAG_W-1:0] magnitude;
     input [MAG_W-1:0] value;
+    reg zero;
+    reg nan;
     begin
-      if ((value[MAG_W-1:FRAC_W] == {EXP_W{1'b0}}) ||
-          (special(value[MAG_W-1:FRAC_W]) && (value[FRAC_W-1:0] != {FRAC_W{1'b0}}))) begin
-        magnitude = {MAG_W{1'b0}};
-      end else begin
-        magnitude = value;
-      end
+      zero = (value[MAG_W-1:FRAC_W] == {EXP_W{1'b0}});
+      nan = (value[MAG_W-1:FRAC_W] == EXP_MAX) && (value[FRAC_W-1:0] != {FRAC_W{1'b0}});
+      magnitude = (zero || nan) ? {MAG_W{1'b0}} : value;
     end
   endfunction
 
@@ -115,6 +114,15 @@ module cpt_cube_lane (
     end
   endfunction
 
+  // A(P) <= 0 on the lane's face, with the major component of P and the face sign
+  function not_ahead;
+    input [FP32_W-1:0] value;
+    input face_negative;
+    begin
+      not_ahead = (value[FP32_W-2:FRAC_W] == {EXP_W{1'b0}}) || (value[FP32_W-1] ^ face_negative);
+    end
+  endfunction
+
   // s1: face selection
   wire [FP32_W-1:0] dir_x = direction[0*FP32_W+:FP32_W];
   wire [FP32_W-1:0] dir_y = direction[1*FP32_W+:FP32_W];
@@ -127,10 +135,25 @@ module cpt_cube_lane (
   wire [FP32_W-1:0] major = z_major ? dir_z : (y_major ? dir_y : dir_x);
   wire [MAG_W-1:0] major_mag = z_major ? mag_z : (y_major ? mag_y : mag_x);
   wire [AXIS_W-1:0] axis = z_major ? AXIS_Z : (y_major ? AXIS_Y : AXIS_X);
-  wire major_negative = major[FP32_W-1] && !(special(major[FP32_W-2:FRAC_W]) && (major[FRAC_W-1:0] != {FRAC_W{1'b0}}));
+  wire major_nan = (major[MAG_W-1:FRAC_W] == EXP_MAX) && (major[FRAC_W-1:0] != {FRAC_W{1'b0}});
+  wire major_negative = major[FP32_W-1] && !major_nan;
   wire [QC_FACE_W-1:0] face_s1 = {axis, major_negative};
-  wire degenerate_s1 = (major_mag == {MAG_W{1'b0}}) || special(dir_x[FP32_W-2:FRAC_W]) || special(dir_y[FP32_W-2:FRAC_W]) ||
-      special(dir_z[FP32_W-2:FRAC_W]);
+  wire special_x = (dir_x[MAG_W-1:FRAC_W] == EXP_MAX);
+  wire special_y = (dir_y[MAG_W-1:FRAC_W] == EXP_MAX);
+  wire special_z = (dir_z[MAG_W-1:FRAC_W] == EXP_MAX);
+  wire degenerate_s1 = (major_mag == {MAG_W{1'b0}}) || special_x || special_y || special_z;
+
+  // s1: implicit pairs more than a quarter turn apart on this face
+  wire [FP32_W-1:0] x_first_major = x_first[axis*FP32_W+:FP32_W];
+  wire [FP32_W-1:0] x_second_major = x_second[axis*FP32_W+:FP32_W];
+  wire [FP32_W-1:0] y_first_major = y_first[axis*FP32_W+:FP32_W];
+  wire [FP32_W-1:0] y_second_major = y_second[axis*FP32_W+:FP32_W];
+  wire x_first_behind = not_ahead(x_first_major, major_negative);
+  wire x_second_behind = not_ahead(x_second_major, major_negative);
+  wire y_first_behind = not_ahead(y_first_major, major_negative);
+  wire y_second_behind = not_ahead(y_second_major, major_negative);
+  wire x_aliased_s1 = x_alias_check && (x_first_behind || x_second_behind);
+  wire y_aliased_s1 = y_alias_check && (y_first_behind || y_second_behind);
 
   // s1: centre operands of the own direction
   wire [FP32_W-1:0] flat_x = flushed(dir_x);
@@ -190,6 +213,7 @@ module cpt_cube_lane (
   reg t_from_xy_s1_q;
   reg s_negate_s1_q;
   reg t_negate_s1_q;
+  reg [PAIRS-1:0] aliased_s1_q;
 
   always @(posedge clk) begin
     if (load_s1) begin
@@ -205,6 +229,7 @@ module cpt_cube_lane (
       t_from_xy_s1_q <= t_from_xy_s1;
       s_negate_s1_q <= s_negate_s1;
       t_negate_s1_q <= t_negate_s1;
+      aliased_s1_q <= {y_aliased_s1, x_aliased_s1};
     end
   end
 
@@ -216,12 +241,14 @@ module cpt_cube_lane (
   wire [GQ_INDEX_W-1:0] gq_next_s2 = gq_index_s1_q + 1'b1;
 
   cpt_cube_gq u_gq_low (
-      .index(gq_index_s1_q),
+      .index_low(gq_index_s1_q[GQ_LOW_W-1:0]),
+      .index_high(gq_index_s1_q[GQ_INDEX_W-1:GQ_LOW_W]),
       .gq(gq_low_s2)
   );
 
   cpt_cube_gq u_gq_high (
-      .index(gq_next_s2),
+      .index_low(gq_next_s2[GQ_LOW_W-1:0]),
+      .index_high(gq_next_s2[GQ_INDEX_W-1:GQ_LOW_W]),
       .gq(gq_high_s2)
   );
 
@@ -305,9 +332,9 @@ module cpt_cube_lane (
             .swap(cross_bus[comp][CB_SWAP_BIT]),
             .subtract(cross_bus[comp][CB_SUBTRACT_BIT]),
             .sign_one(cross_bus[comp][CB_SIGN_ONE_BIT]),
-            .nan(cross_bus[comp][CB_NAN_BIT]),
-            .inf(cross_bus[comp][CB_INF_BIT]),
-            .inf_sign(cross_bus[comp][CB_INF_SIGN_BIT])
+            .nan_result(cross_bus[comp][CB_NAN_BIT]),
+            .inf_result(cross_bus[comp][CB_INF_BIT]),
+            .inf_negative(cross_bus[comp][CB_INF_SIGN_BIT])
         );
       end
 
@@ -327,9 +354,10 @@ module cpt_cube_lane (
           .swap(s_bus[CB_SWAP_BIT]),
           .subtract(s_bus[CB_SUBTRACT_BIT]),
           .sign_one(s_bus[CB_SIGN_ONE_BIT]),
-          .nan(s_bus[CB_NAN_BIT]),
-          .inf(s_bus[CB_INF_BIT]),
-          .inf_sign(s_bus[CB_INF_SIGN_BIT]),
+          .nan_result(s_bus[CB_NAN_BIT]),
+          .inf_result(s_bus[CB_INF_BIT]),
+          .inf_negative(s_bus[CB_INF_SIGN_BIT]),
+          .aliased(aliased_s1_q[pair]),
           .negate(s_negate_s1_q),
           .exp_offset(exp_offset_s1_q),
           .q(q_s3_q),
@@ -348,9 +376,10 @@ module cpt_cube_lane (
           .swap(t_bus[CB_SWAP_BIT]),
           .subtract(t_bus[CB_SUBTRACT_BIT]),
           .sign_one(t_bus[CB_SIGN_ONE_BIT]),
-          .nan(t_bus[CB_NAN_BIT]),
-          .inf(t_bus[CB_INF_BIT]),
-          .inf_sign(t_bus[CB_INF_SIGN_BIT]),
+          .nan_result(t_bus[CB_NAN_BIT]),
+          .inf_result(t_bus[CB_INF_BIT]),
+          .inf_negative(t_bus[CB_INF_SIGN_BIT]),
+          .aliased(aliased_s1_q[pair]),
           .negate(t_negate_s1_q),
           .exp_offset(exp_offset_s1_q),
           .q(q_s3_q),
@@ -365,6 +394,7 @@ module cpt_cube_lane (
   wire [FP32_W-1:0] dsdy_s4 = degenerate_s3_q ? {FP32_W{1'b0}} : deriv_s_s4[1];
   wire [FP32_W-1:0] dtdy_s4 = degenerate_s3_q ? {FP32_W{1'b0}} : deriv_t_s4[1];
 
+  assign degenerate = degenerate_s1;
   assign record[QC_FACE_LSB+:QC_FACE_W] = face_s3_q;
   assign record[QC_SC_LSB+:FP32_W] = sc_s3_q;
   assign record[QC_TC_LSB+:FP32_W] = tc_s3_q;

@@ -10,9 +10,10 @@ module cpt_cube_numer (
     swap,
     subtract,
     sign_one,
-    nan,
-    inf,
-    inf_sign,
+    nan_result,
+    inf_result,
+    inf_negative,
+    aliased,
     negate,
     exp_offset,
     q,
@@ -42,7 +43,6 @@ module cpt_cube_numer (
   localparam [CLASS_W-1:0] CLASS_INF = 2'd2;
   localparam [CLASS_W-1:0] CLASS_NAN = 2'd3;
   localparam [SEXP_W-1:0] EXP_TOP = 11'd255;
-  localparam [SEXP_W-1:0] N_EXP_BIAS = 11'd125;
   localparam [EXP_W-1:0] EXP_MAX = {EXP_W{1'b1}};
   localparam [FP32_W-1:0] CANONICAL_NAN = 32'h7fc0_0000;
   localparam [LZ_W-1:0] LZ_EMPTY = SUM_W;
@@ -59,9 +59,10 @@ module cpt_cube_numer (
   input swap;
   input subtract;
   input sign_one;
-  input nan;
-  input inf;
-  input inf_sign;
+  input nan_result;
+  input inf_result;
+  input inf_negative;
+  input aliased;
   input negate;
   input [SEXP_W-1:0] exp_offset;
   input [Q_W-1:0] q;
@@ -95,7 +96,6 @@ module cpt_cube_numer (
 
   reg [SUM_W-1:0] magnitude_s2_q;
   reg sign_s2_q;
-  reg [EXP_SUM_W-1:0] exp_s2_q;
   reg [SEXP_W-1:0] scale_exp_s2_q;
   reg nan_s2_q;
   reg inf_s2_q;
@@ -105,11 +105,10 @@ module cpt_cube_numer (
     if (load_s2) begin
       magnitude_s2_q <= negative_s2 ? reverse_s2 : sum_s2;
       sign_s2_q <= sign_s2;
-      exp_s2_q <= exp_large;
       scale_exp_s2_q <= scale_exp_s2;
-      nan_s2_q <= nan;
-      inf_s2_q <= inf;
-      inf_sign_s2_q <= inf_sign ^ negate;
+      nan_s2_q <= nan_result && !aliased;
+      inf_s2_q <= inf_result || aliased;
+      inf_sign_s2_q <= !aliased && (inf_negative ^ negate);
     end
   end
 
@@ -120,15 +119,10 @@ module cpt_cube_numer (
   wire guard_s3 = norm_s3[SUM_W-1-MANT_W];
   wire rest_s3 = (norm_s3[SUM_W-2-MANT_W:0] != {(SUM_W - 1 - MANT_W) {1'b0}});
   wire inc_s3 = guard_s3 && (rest_s3 || mant_s3[0]);
-  wire carry_s3 = inc_s3 && (&mant_s3);
   wire zero_s3 = (magnitude_s2_q == {SUM_W{1'b0}});
 
-  // s3: exponent of the rounded numerator and of the scaled result per product position
+  // s3: exponent of the scaled result per product position; the numerator has no range of its own
   wire [SEXP_W-1:0] lz_wide_s3 = {{(SEXP_W - LZ_W) {1'b0}}, lz_s3};
-  wire [SEXP_W-1:0] n_exp_s3 = {{(SEXP_W - EXP_SUM_W) {1'b0}}, exp_s2_q} - lz_wide_s3 - N_EXP_BIAS +
-      {{(SEXP_W - 1) {1'b0}}, carry_s3};
-  wire n_over_s3 = !n_exp_s3[SEXP_W-1] && (n_exp_s3 >= EXP_TOP);
-  wire n_under_s3 = n_exp_s3[SEXP_W-1] || (n_exp_s3 == {SEXP_W{1'b0}});
   wire [SEXP_W-1:0] d_exp_s3 = scale_exp_s2_q - lz_wide_s3;
   reg [POSITIONS-1:0] d_over_s3;
   reg [POSITIONS-1:0] d_under_s3;
@@ -153,10 +147,8 @@ module cpt_cube_numer (
     end else if (inf_s2_q) begin
       class_s3 = CLASS_INF;
       sign_s3  = inf_sign_s2_q;
-    end else if (zero_s3 || n_under_s3) begin
+    end else if (zero_s3) begin
       class_s3 = CLASS_ZERO;
-    end else if (n_over_s3) begin
-      class_s3 = CLASS_INF;
     end else begin
       class_s3 = CLASS_NORMAL;
     end
@@ -204,13 +196,13 @@ module cpt_cube_numer (
     end
   end
 
-  wire [EXP_W-1:0] exp_s4 = d_exp_s3_q + {{(EXP_W - POS_W) {1'b0}}, pos_s4};
+  wire [ EXP_W-1:0] exp_s4 = d_exp_s3_q + {{(EXP_W - POS_W) {1'b0}}, pos_s4};
   wire [FP32_W-1:0] inf_s4 = {sign_s3_q, EXP_MAX, {FRAC_W{1'b0}}};
 
   always @(*) begin
     case (class_s3_q)
-      CLASS_NAN: deriv = CANONICAL_NAN;
-      CLASS_INF: deriv = inf_s4;
+      CLASS_NAN:  deriv = CANONICAL_NAN;
+      CLASS_INF:  deriv = inf_s4;
       CLASS_ZERO: deriv = {FP32_W{1'b0}};
       default: begin
         if (d_over_s3_q[pos_s4]) begin

@@ -24,6 +24,19 @@ module cpt_req (
     rq_valid,
     rq_data,
     rq_credit,
+    // request registers for cpt_cube
+    cr_valid,
+    cr_slot,
+    cr_deriv_explicit,
+    cr_u,
+    cr_v,
+    cr_r,
+    cr_dudx,
+    cr_dvdx,
+    cr_drdx,
+    cr_dudy,
+    cr_dvdy,
+    cr_drdy,
     // slot table
     tag_rd_slot,
     tag_rd_data,
@@ -60,6 +73,19 @@ module cpt_req (
   output rq_valid;
   output [QR_W-1:0] rq_data;
   input rq_credit;
+  // request registers for cpt_cube
+  output cr_valid;
+  output [CPT_SLOT_W-1:0] cr_slot;
+  output cr_deriv_explicit;
+  output [CPT_QUAD_FP32_W-1:0] cr_u;
+  output [CPT_QUAD_FP32_W-1:0] cr_v;
+  output [CPT_QUAD_FP32_W-1:0] cr_r;
+  output [CPT_QUAD_FP32_W-1:0] cr_dudx;
+  output [CPT_QUAD_FP32_W-1:0] cr_dvdx;
+  output [CPT_QUAD_FP32_W-1:0] cr_drdx;
+  output [CPT_QUAD_FP32_W-1:0] cr_dudy;
+  output [CPT_QUAD_FP32_W-1:0] cr_dvdy;
+  output [CPT_QUAD_FP32_W-1:0] cr_drdy;
   // slot table
   input [CPT_SLOT_W-1:0] tag_rd_slot;
   output [CPT_TAG_W-1:0] tag_rd_data;
@@ -173,6 +199,19 @@ module cpt_req (
       drdy_s1_q <= req_drdy;
     end
   end
+
+  assign cr_valid = valid_s1_q;
+  assign cr_slot = slot_s1_q;
+  assign cr_deriv_explicit = deriv_explicit_s1_q;
+  assign cr_u = u_s1_q;
+  assign cr_v = v_s1_q;
+  assign cr_r = r_s1_q;
+  assign cr_dudx = dudx_s1_q;
+  assign cr_dvdx = dvdx_s1_q;
+  assign cr_drdx = drdx_s1_q;
+  assign cr_dudy = dudy_s1_q;
+  assign cr_dvdy = dvdy_s1_q;
+  assign cr_drdy = drdy_s1_q;
 
   // fine differences, four per component
   wire [QUAD_W-1:0] coord_s1[0:COMPS-1];

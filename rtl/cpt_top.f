@@ -5,6 +5,11 @@ ${CPT_ROOT}/rtl/common/cpt_ram_sp.v
 ${CPT_ROOT}/rtl/common/cpt_fifo_ram.v
 ${CPT_ROOT}/rtl/cpt_fp32_sub.v
 ${CPT_ROOT}/rtl/cpt_req.v
+${CPT_ROOT}/rtl/cpt_cube_gq.v
+${CPT_ROOT}/rtl/cpt_cube_cross.v
+${CPT_ROOT}/rtl/cpt_cube_numer.v
+${CPT_ROOT}/rtl/cpt_cube_lane.v
+${CPT_ROOT}/rtl/cpt_cube.v
 ${CPT_ROOT}/rtl/cpt_desc.v
 ${CPT_ROOT}/rtl/cpt_aniso_log2.v
 ${CPT_ROOT}/rtl/cpt_aniso_rcp.v

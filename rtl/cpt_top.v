@@ -120,6 +120,21 @@ module cpt_top (
   wire rq_valid;
   wire [QR_W-1:0] rq_data;
   wire rq_credit;
+  wire cr_valid;
+  wire [CPT_SLOT_W-1:0] cr_slot;
+  wire cr_deriv_explicit;
+  wire [CPT_QUAD_FP32_W-1:0] cr_u;
+  wire [CPT_QUAD_FP32_W-1:0] cr_v;
+  wire [CPT_QUAD_FP32_W-1:0] cr_r;
+  wire [CPT_QUAD_FP32_W-1:0] cr_dudx;
+  wire [CPT_QUAD_FP32_W-1:0] cr_dvdx;
+  wire [CPT_QUAD_FP32_W-1:0] cr_drdx;
+  wire [CPT_QUAD_FP32_W-1:0] cr_dudy;
+  wire [CPT_QUAD_FP32_W-1:0] cr_dvdy;
+  wire [CPT_QUAD_FP32_W-1:0] cr_drdy;
+  wire cube_valid;
+  wire [QC_W-1:0] cube_data;
+  wire cube_pop;
   wire [CPT_SLOT_W-1:0] tag_rd_slot;
   wire [CPT_TAG_W-1:0] tag_rd_data;
   wire slot_free;
@@ -215,11 +230,43 @@ module cpt_top (
       .rq_valid(rq_valid),
       .rq_data(rq_data),
       .rq_credit(rq_credit),
+      .cr_valid(cr_valid),
+      .cr_slot(cr_slot),
+      .cr_deriv_explicit(cr_deriv_explicit),
+      .cr_u(cr_u),
+      .cr_v(cr_v),
+      .cr_r(cr_r),
+      .cr_dudx(cr_dudx),
+      .cr_dvdx(cr_dvdx),
+      .cr_drdx(cr_drdx),
+      .cr_dudy(cr_dudy),
+      .cr_dvdy(cr_dvdy),
+      .cr_drdy(cr_drdy),
       .tag_rd_slot(tag_rd_slot),
       .tag_rd_data(tag_rd_data),
       .slot_free(slot_free),
       .slot_head(slot_head),
       .slots_used(slots_used)
+  );
+
+  cpt_cube u_cube (
+      .clk(clk),
+      .rst_n(rst_sync_n),
+      .cr_valid(cr_valid),
+      .cr_slot(cr_slot),
+      .cr_deriv_explicit(cr_deriv_explicit),
+      .cr_u(cr_u),
+      .cr_v(cr_v),
+      .cr_r(cr_r),
+      .cr_dudx(cr_dudx),
+      .cr_dvdx(cr_dvdx),
+      .cr_drdx(cr_drdx),
+      .cr_dudy(cr_dudy),
+      .cr_dvdy(cr_dvdy),
+      .cr_drdy(cr_drdy),
+      .cube_valid(cube_valid),
+      .cube_data(cube_data),
+      .cube_pop(cube_pop)
   );
 
   cpt_desc u_desc (
@@ -256,6 +303,9 @@ module cpt_top (
       .qd_valid(qd_valid),
       .qd_data(qd_data),
       .reg_param(reg_param),
+      .cube_valid(cube_valid),
+      .cube_data(cube_data),
+      .cube_pop(cube_pop),
       .qa_valid(qa_valid),
       .qa_data(qa_data)
   );

@@ -250,11 +250,14 @@ def reciprocal_square_value(index):
 
 
 def reciprocal_square_table():
-    """GQ table of the cube derivative scaling, 257 entries of 19 bits."""
+    """GQ table of the cube derivative scaling, 257 entries of 19 bits, split by index[8:6]."""
     entries = {i: reciprocal_square_value(i) for i in range(257)}
     assert entries[0] == 1 << 18 and entries[256] == 1 << 16
     assert all(entries[i] - entries[i + 1] < (1 << 11) for i in range(256))
-    return "cpt_cube_gq", case_module("cpt_cube_gq", [("index", 9)], "gq", 19, entries, 0)
+    rows = {row: [entries.get(high * 64 + row, 0) for high in range(5)] for row in range(64)}
+    return "cpt_cube_gq", column_split_module(
+        "cpt_cube_gq", "index_low", 6, "index_high", 3, "gq", 19, rows
+    )
 
 
 TABLES.append(reciprocal_square_table)

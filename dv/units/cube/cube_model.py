@@ -1,8 +1,4 @@
-"""Exact reference of the cube face, centre operands and face-space derivatives.
-
-Written from the Cube maps section of the interface specification with rational
-arithmetic, so every rounding and truncation is decided on the exact value.
-"""
+"""Cube record reference, from the Cube maps rules of the interface specification, in rational arithmetic."""
 
 from fractions import Fraction
 
@@ -123,19 +119,19 @@ def encode(negative, exponent, significand):
 
 
 def round_nearest_even(value):
+    """value rounded to 24 significant bits, with no exponent range."""
     if value == 0:
-        return 0
+        return Fraction(0)
     magnitude = abs(value)
     exponent = binade(magnitude)
-    scaled = magnitude / Fraction(2) ** (exponent - 23)
+    unit = Fraction(2) ** (exponent - 23)
+    scaled = magnitude / unit
     significand = scaled.numerator // scaled.denominator
     remainder = scaled - significand
     if remainder > Fraction(1, 2) or (remainder == Fraction(1, 2) and significand & 1):
         significand += 1
-    if significand == 1 << 24:
-        significand = 1 << 23
-        exponent += 1
-    return encode(value < 0, exponent, significand)
+    rounded = significand * unit
+    return -rounded if value < 0 else rounded
 
 
 def truncate(value):
@@ -176,17 +172,24 @@ def component(vector_values, face, which):
 
 
 def numerator(first, second, face, which):
-    """Ns (which = 0) or Nt (which = 1) of the pair (P, Q) as a single bit pattern."""
+    """Ns (which = 0) or Nt (which = 1) of the pair (P, Q), with no exponent range."""
     p_values = [operand(bits) for bits in first]
     q_values = [operand(bits) for bits in second]
     product_one = multiply(component(p_values, face, which), component(q_values, face, 2))
     product_two = multiply(component(q_values, face, which), component(p_values, face, 2))
     result = subtract(product_one, product_two)
-    if result[0] == "nan":
-        return CANONICAL_NAN
-    if result[0] == "inf":
-        return (SIGN if result[1] else 0) | POSITIVE_INF
-    return round_nearest_even(result[1])
+    if result[0] == "num":
+        return ("num", round_nearest_even(result[1]))
+    return result
+
+
+def aliased(first, second, face):
+    """An implicit pair more than a quarter turn apart on the face, A(P) <= 0 or A(Q) <= 0."""
+    for vector in (first, second):
+        value = component([operand(bits) for bits in vector], face, 2)
+        if value[0] == "num" and value[1] <= 0:
+            return True
+    return False
 
 
 def gq_entry(index):
@@ -196,19 +199,19 @@ def gq_entry(index):
 GQ = [gq_entry(index) for index in range(257)]
 
 
-def scaled_derivative(numerator_bits, major_bits):
-    """D = N * q * 2^(-2e - 19), truncated to 24 significant bits."""
-    if is_nan(numerator_bits):
+def scaled_derivative(value, major_bits):
+    """D = N * q * 2^(-2e - 19), truncated to 24 significant bits and limited to the fp32 range."""
+    if value[0] == "nan":
         return CANONICAL_NAN
-    if is_inf(numerator_bits):
-        return numerator_bits
-    if numerator_bits & 0x7FFFFFFF == 0:
+    if value[0] == "inf":
+        return (SIGN if value[1] else 0) | POSITIVE_INF
+    if value[1] == 0:
         return 0
     e = exponent_field(major_bits) - 127
     fraction = fraction_field(major_bits)
     i, j = fraction >> 15, (fraction >> 5) & 1023
     q = GQ[i] - (((GQ[i] - GQ[i + 1]) * j) >> 10)
-    return truncate(exact(numerator_bits) * q * Fraction(2) ** (-2 * e - 19))
+    return truncate(value[1] * q * Fraction(2) ** (-2 * e - 19))
 
 
 def centre_operand(direction, face, which):
@@ -218,43 +221,64 @@ def centre_operand(direction, face, which):
     return bits ^ SIGN if negated else bits
 
 
-def expected_lane(quad, lane):
-    """(face, sc, tc, A, ds/dx, dt/dx, ds/dy, dt/dy) of one lane."""
-    directions = [(quad["u"][k], quad["v"][k], quad["r"][k]) for k in range(4)]
-    direction = directions[lane]
+def degenerate(direction):
     face = select_face(direction)
     major = centre_operand(direction, face, 2)
-    degenerate = exponent_field(major) == 0 or any(exponent_field(bits) == 0xFF for bits in direction)
-    if degenerate:
-        return (face, 0, 0, SINGLE_ONE, 0, 0, 0, 0)
-    assert not major & SIGN
+    return exponent_field(major) == 0 or any(exponent_field(bits) == 0xFF for bits in direction)
+
+
+def pairs(quad, lane):
+    """(P, Q, aliasing rule applies) for the x and the y derivative of a lane."""
+    directions = [(quad["u"][k], quad["v"][k], quad["r"][k]) for k in range(4)]
     if quad["explicit"]:
-        x_pair = ((quad["dudx"][lane], quad["dvdx"][lane], quad["drdx"][lane]), direction)
-        y_pair = ((quad["dudy"][lane], quad["dvdy"][lane], quad["drdy"][lane]), direction)
-    else:
-        x_pair = (directions[X_PAIRS[lane][0]], directions[X_PAIRS[lane][1]])
-        y_pair = (directions[Y_PAIRS[lane][0]], directions[Y_PAIRS[lane][1]])
-    derivatives = []
-    for first, second in (x_pair, y_pair):
-        for which in (0, 1):
-            derivatives.append(scaled_derivative(numerator(first, second, face, which), major))
+        own = directions[lane]
+        return [
+            ((quad["dudx"][lane], quad["dvdx"][lane], quad["drdx"][lane]), own, False),
+            ((quad["dudy"][lane], quad["dvdy"][lane], quad["drdy"][lane]), own, False),
+        ]
+    result = []
+    for table in (X_PAIRS, Y_PAIRS):
+        first, second = table[lane]
+        # a pair with a degenerate lane follows the ordinary rules
+        check = not degenerate(directions[first]) and not degenerate(directions[second])
+        result.append((directions[first], directions[second], check))
+    return result
+
+
+def lane_numerators(quad, lane):
+    """Ns and Nt of the x pair, then of the y pair."""
+    direction = (quad["u"][lane], quad["v"][lane], quad["r"][lane])
+    face = select_face(direction)
+    values = []
+    for first, second, check in pairs(quad, lane):
+        if check and aliased(first, second, face):
+            values += [("inf", False), ("inf", False)]
+        else:
+            values += [numerator(first, second, face, which) for which in (0, 1)]
+    return values
+
+
+def expected_lane(quad, lane):
+    """(face, sc, tc, A, ds/dx, dt/dx, ds/dy, dt/dy) of one lane."""
+    direction = (quad["u"][lane], quad["v"][lane], quad["r"][lane])
+    face = select_face(direction)
+    if degenerate(direction):
+        return (face, 0, 0, SINGLE_ONE, 0, 0, 0, 0)
+    major = centre_operand(direction, face, 2)
+    assert not major & SIGN
+    derivatives = [scaled_derivative(value, major) for value in lane_numerators(quad, lane)]
     sc = centre_operand(direction, face, 0)
     tc = centre_operand(direction, face, 1)
     return (face, sc, tc, major, *derivatives)
 
 
-def expected_numerators(quad, lane):
-    """Ns and Nt of both pairs, for messages."""
-    directions = [(quad["u"][k], quad["v"][k], quad["r"][k]) for k in range(4)]
-    face = select_face(directions[lane])
-    if quad["explicit"]:
-        pairs = [
-            ((quad["dudx"][lane], quad["dvdx"][lane], quad["drdx"][lane]), directions[lane]),
-            ((quad["dudy"][lane], quad["dvdy"][lane], quad["drdy"][lane]), directions[lane]),
-        ]
-    else:
-        pairs = [
-            (directions[X_PAIRS[lane][0]], directions[X_PAIRS[lane][1]]),
-            (directions[Y_PAIRS[lane][0]], directions[Y_PAIRS[lane][1]]),
-        ]
-    return [numerator(first, second, face, which) for first, second in pairs for which in (0, 1)]
+def describe_numerator(value):
+    if value[0] == "nan":
+        return "nan"
+    if value[0] == "inf":
+        return "-inf" if value[1] else "+inf"
+    if value[1] == 0:
+        return "0"
+    exponent = binade(abs(value[1]))
+    significand = abs(value[1]) / Fraction(2) ** (exponent - 23)
+    return f"{'-' if value[1] < 0 else '+'}{int(significand):06x}p{exponent - 23}"

@@ -10,10 +10,15 @@ from cube_model import (
     CANONICAL_NAN,
     SIGN,
     SINGLE_ONE,
+    aliased,
+    degenerate,
+    describe_numerator,
     exponent_field,
     expected_lane,
-    expected_numerators,
     is_inf,
+    lane_numerators,
+    pairs,
+    select_face,
 )
 from units.include_params import P, field
 
@@ -144,7 +149,7 @@ def derivative(rng, mode, own):
 
 
 def make_quad(rng, explicit, direction_modes, derivative_modes=("generic",), neighbours=False):
-    quad = {"explicit": explicit}
+    quad = {"explicit": explicit, "slot": rng.getrandbits(P["CPT_SLOT_W"])}
     for name in VECTOR_FIELDS:
         quad[name] = [0] * LANES
     base = direction(rng, rng.choice(direction_modes))
@@ -173,7 +178,7 @@ def pack_vector(values):
 
 def describe(quad, lane):
     vectors = " ".join(f"{name} {quad[name][lane]:08x}" for name in VECTOR_FIELDS)
-    numerators = " ".join(f"{value:08x}" for value in expected_numerators(quad, lane))
+    numerators = " ".join(describe_numerator(value) for value in lane_numerators(quad, lane))
     return f"explicit {int(quad['explicit'])} lane {lane}: {vectors}, numerators {numerators}"
 
 
@@ -201,18 +206,24 @@ class Bench:
     def drive_idle(self):
         # request registers change freely between quads, so nothing may read them without cr_valid
         self.dut.cr_valid.value = 0
+        self.dut.cr_slot.value = self.rng.getrandbits(P["CPT_SLOT_W"])
         self.dut.cr_deriv_explicit.value = self.rng.getrandbits(1)
         for name in VECTOR_FIELDS:
             getattr(self.dut, f"cr_{name}").value = self.rng.getrandbits(FP32_BITS * LANES)
 
     def drive_quad(self, quad):
         self.dut.cr_valid.value = 1
+        self.dut.cr_slot.value = quad["slot"]
         self.dut.cr_deriv_explicit.value = int(quad["explicit"])
         for name in VECTOR_FIELDS:
             getattr(self.dut, f"cr_{name}").value = pack_vector(quad[name])
 
     def check(self, data, quad):
+        slot = field(data, P["QC_SLOT_LSB"], P["CPT_SLOT_W"])
+        if slot != quad["slot"]:
+            self.mismatches.append(f"slot expected {quad['slot']} seen {slot}")
         for lane in range(LANES):
+            self.classify_pairs(quad, lane)
             expect = expected_lane(quad, lane)
             lane_data = field(data, P["QC_LANE_W"] * lane, P["QC_LANE_W"])
             seen = [field(lane_data, lsb, width) for _, lsb, width in RECORD_FIELDS]
@@ -221,6 +232,19 @@ class Bench:
                 if want != got:
                     self.mismatches.append(f"{name} expected {want:08x} seen {got:08x}, {describe(quad, lane)}")
         self.checked += 1
+
+    def classify_pairs(self, quad, lane):
+        direction = (quad["u"][lane], quad["v"][lane], quad["r"][lane])
+        if degenerate(direction):
+            return
+        face = select_face(direction)
+        for first, second, check in pairs(quad, lane):
+            if quad["explicit"]:
+                continue
+            if not check:
+                self.classes["implicit pair with a degenerate lane"] += 1
+            elif aliased(first, second, face):
+                self.classes["aliased implicit pair"] += 1
 
     def classify(self, expect):
         self.classes[f"face {expect[0]}"] += 1
@@ -339,6 +363,46 @@ async def test_implicit(dut):
     bench.report()
     for face in range(6):
         assert bench.classes[f"face {face}"] > 0, f"face {face} never selected"
+    assert bench.classes["aliased implicit pair"] > 0
+
+
+def aliasing_quad(rng):
+    """Implicit quad around one direction, with lanes at, past or short of a quarter turn on its face."""
+    base = direction(rng, "generic")
+    axis = max(range(3), key=lambda k: base[k] & 0x7FFFFFFF)
+    quad = {"explicit": False, "slot": rng.getrandbits(P["CPT_SLOT_W"])}
+    for name in VECTOR_FIELDS:
+        quad[name] = [single(rng, 100, 125) for _ in range(LANES)]
+    for lane in range(LANES):
+        vector = list(base)
+        pick = rng.randrange(7)
+        if pick == 1:
+            vector[axis] = rng.choice([0, SIGN, 0x00000001, 0x80000001])
+        elif pick == 2:
+            vector[axis] ^= SIGN
+        elif pick == 3:
+            vector[axis] = single(rng, 100, 115) | (~base[axis] & SIGN)
+        elif pick == 4:
+            vector = [rng.choice([0, SIGN]) for _ in range(3)]
+        elif pick == 5:
+            vector[rng.randrange(3)] = rng.choice([0x7F800000, 0xFF800000, 0x7FC00000, 0xFF800001])
+        elif pick == 6:
+            vector = direction(rng, "generic")
+        quad["u"][lane], quad["v"][lane], quad["r"][lane] = vector
+    return quad
+
+
+@cocotb.test(timeout_time=200, timeout_unit="ms")
+async def test_implicit_aliasing(dut):
+    """Implicit pairs a quarter turn apart or more, at exactly zero, and with degenerate neighbours."""
+    bench = Bench(dut, "cube implicit aliasing")
+    await bench.start()
+    rng = random.Random("cube aliasing quads")
+    quads = [aliasing_quad(rng) for _ in range(400)]
+    await bench.run(quads)
+    bench.report()
+    for name in ("aliased implicit pair", "implicit pair with a degenerate lane", "nan", "inf", "normal"):
+        assert bench.classes[name] > 0, f"no {name}"
 
 
 @cocotb.test(timeout_time=200, timeout_unit="ms")
