@@ -1,5 +1,6 @@
 import random
 from collections import Counter
+from fractions import Fraction
 
 import cocotb
 import numpy as np
@@ -238,6 +239,12 @@ class Bench:
         if degenerate(direction):
             return
         face = select_face(direction)
+        for value in lane_numerators(quad, lane):
+            if value[0] == "num" and value[1] != 0:
+                if abs(value[1]) >= Fraction(2) ** 128:
+                    self.classes["numerator above the fp32 range"] += 1
+                elif abs(value[1]) < Fraction(2) ** -126:
+                    self.classes["numerator below the fp32 range"] += 1
         for first, second, check in pairs(quad, lane):
             if quad["explicit"]:
                 continue
@@ -430,7 +437,7 @@ async def test_exponent_range(dut):
     quads += [make_quad(rng, False, ("tiny", "huge"), neighbours=True) for _ in range(100)]
     await bench.run(quads)
     bench.report()
-    for name in ("inf", "zero", "small", "large"):
+    for name in ("inf", "zero", "small", "large", "numerator above the fp32 range", "numerator below the fp32 range"):
         assert bench.classes[name] > 0, f"no {name} result"
 
 
