@@ -29,9 +29,19 @@ module cpt_cube_chk (
   input logic queue_full;
   input logic [COUNT_W-1:0] queue_count;
 
+  // checks start at the first reset, because a random initial state can give an edge with reset
+  // high at time 0
+  logic reset_seen = 1'b0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reset_seen <= 1'b1;
+    end
+  end
+
   default clocking cb @(posedge clk);
   endclocking
-  default disable iff (!rst_n);
+  default disable iff (!rst_n || !reset_seen);
 
   // shadow of the queue contents
   logic [QC_W-1:0] shadow[CPT_CQ_DEPTH];

@@ -196,10 +196,12 @@ class Bench:
 
     async def start(self):
         dut = self.dut
-        cocotb.start_soon(Clock(dut.clk, 2, unit="ns").start())
+        # reset is low before the first edge, because the checker samples every edge from time 0
+        dut.rst_n.value = 0
         dut.cube_pop.value = 0
         self.drive_idle()
-        dut.rst_n.value = 0
+        await Timer(1, unit="ns")
+        cocotb.start_soon(Clock(dut.clk, 2, unit="ns").start())
         for _ in range(3):
             await RisingEdge(dut.clk)
         dut.rst_n.value = 1
