@@ -82,7 +82,6 @@ module cpt_cube (
 
   // directions as {z, y, x}
   wire [VEC_W-1:0] dir_s1[0:CPT_LANES-1];
-  wire [CPT_LANES-1:0] degenerate_s1;
   wire [QC_W-1:0] record_s4;
 
   assign record_s4[QC_SLOT_LSB+:CPT_SLOT_W] = slot_s3_q;
@@ -108,10 +107,6 @@ module cpt_cube (
       wire [VEC_W-1:0] y_first_s1 = cr_deriv_explicit ? dy_s1 : dir_s1[lane|2];
       wire [VEC_W-1:0] y_second_s1 = cr_deriv_explicit ? dir_s1[lane] : dir_s1[lane&1];
 
-      // a pair with a degenerate lane keeps the ordinary rules
-      wire x_alias_check_s1 = !cr_deriv_explicit && !degenerate_s1[lane|1] && !degenerate_s1[lane&2];
-      wire y_alias_check_s1 = !cr_deriv_explicit && !degenerate_s1[lane|2] && !degenerate_s1[lane&1];
-
       cpt_cube_lane u_lane (
           .clk(clk),
           .load_s1(cr_valid),
@@ -122,9 +117,7 @@ module cpt_cube (
           .x_second(x_second_s1),
           .y_first(y_first_s1),
           .y_second(y_second_s1),
-          .x_alias_check(x_alias_check_s1),
-          .y_alias_check(y_alias_check_s1),
-          .degenerate(degenerate_s1[lane]),
+          .alias_check(!cr_deriv_explicit),
           .record(record_s4[lane*QC_LANE_W+:QC_LANE_W])
       );
     end

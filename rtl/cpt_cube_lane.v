@@ -8,9 +8,7 @@ module cpt_cube_lane (
     x_second,
     y_first,
     y_second,
-    x_alias_check,
-    y_alias_check,
-    degenerate,
+    alias_check,
     record
 );
 
@@ -79,9 +77,7 @@ module cpt_cube_lane (
   input [VEC_W-1:0] x_second;
   input [VEC_W-1:0] y_first;
   input [VEC_W-1:0] y_second;
-  input x_alias_check;
-  input y_alias_check;
-  output degenerate;
+  input alias_check;
   output [QC_LANE_W-1:0] record;
 
   // magnitude for face selection, nan and subnormals as zero
@@ -114,12 +110,15 @@ module cpt_cube_lane (
     end
   endfunction
 
-  // A(P) <= 0 on the lane's face, with the major component of P and the face sign
+  // A(P) <= 0 on the lane's face, with the major component of P and the face sign; a nan is not
   function not_ahead;
     input [FP32_W-1:0] value;
     input face_negative;
+    reg nan;
     begin
-      not_ahead = (value[FP32_W-2:FRAC_W] == {EXP_W{1'b0}}) || (value[FP32_W-1] ^ face_negative);
+      nan = (value[MAG_W-1:FRAC_W] == EXP_MAX) && (value[FRAC_W-1:0] != {FRAC_W{1'b0}});
+      not_ahead = !nan &&
+          ((value[MAG_W-1:FRAC_W] == {EXP_W{1'b0}}) || (value[FP32_W-1] ^ face_negative));
     end
   endfunction
 
@@ -152,8 +151,8 @@ module cpt_cube_lane (
   wire x_second_behind = not_ahead(x_second_major, major_negative);
   wire y_first_behind = not_ahead(y_first_major, major_negative);
   wire y_second_behind = not_ahead(y_second_major, major_negative);
-  wire x_aliased_s1 = x_alias_check && (x_first_behind || x_second_behind);
-  wire y_aliased_s1 = y_alias_check && (y_first_behind || y_second_behind);
+  wire x_aliased_s1 = alias_check && (x_first_behind || x_second_behind);
+  wire y_aliased_s1 = alias_check && (y_first_behind || y_second_behind);
 
   // s1: centre operands of the own direction
   wire [FP32_W-1:0] flat_x = flushed(dir_x);
@@ -394,7 +393,6 @@ module cpt_cube_lane (
   wire [FP32_W-1:0] dsdy_s4 = degenerate_s3_q ? {FP32_W{1'b0}} : deriv_s_s4[1];
   wire [FP32_W-1:0] dtdy_s4 = degenerate_s3_q ? {FP32_W{1'b0}} : deriv_t_s4[1];
 
-  assign degenerate = degenerate_s1;
   assign record[QC_FACE_LSB+:QC_FACE_W] = face_s3_q;
   assign record[QC_SC_LSB+:FP32_W] = sc_s3_q;
   assign record[QC_TC_LSB+:FP32_W] = tc_s3_q;

@@ -5,7 +5,6 @@ lint_off -rule UNUSEDPARAM -file "*/rtl/*" -match "Parameter is not used: 'TC_*"
 lint_off -rule UNUSEDPARAM -file "*/rtl/*" -match "Parameter is not used: 'SC_*"
 lint_off -rule UNUSEDPARAM -file "*/rtl/*" -match "Parameter is not used: 'QC_*"
 lint_off -rule UNUSEDPARAM -file "*/rtl/*" -match "Parameter is not used: 'QR_*"
-lint_off -rule UNUSEDPARAM -file "*/rtl/*" -match "Parameter is not used: 'QC_*"
 lint_off -rule UNUSEDPARAM -file "*/rtl/*" -match "Parameter is not used: 'QD_*"
 lint_off -rule UNUSEDPARAM -file "*/rtl/*" -match "Parameter is not used: 'QA_*"
 lint_off -rule UNUSEDPARAM -file "*/rtl/*" -match "Parameter is not used: 'PC_*"

@@ -184,10 +184,12 @@ def numerator(first, second, face, which):
 
 
 def aliased(first, second, face):
-    """An implicit pair more than a quarter turn apart on the face, A(P) <= 0 or A(Q) <= 0."""
+    """An implicit pair more than a quarter turn apart on the face: A(P) <= 0 or A(Q) <= 0, NaN not."""
     for vector in (first, second):
         value = component([operand(bits) for bits in vector], face, 2)
         if value[0] == "num" and value[1] <= 0:
+            return True
+        if value[0] == "inf" and value[1]:
             return True
     return False
 
@@ -228,7 +230,7 @@ def degenerate(direction):
 
 
 def pairs(quad, lane):
-    """(P, Q, aliasing rule applies) for the x and the y derivative of a lane."""
+    """(P, Q, implicit) for the x and the y derivative of a lane."""
     directions = [(quad["u"][k], quad["v"][k], quad["r"][k]) for k in range(4)]
     if quad["explicit"]:
         own = directions[lane]
@@ -236,13 +238,7 @@ def pairs(quad, lane):
             ((quad["dudx"][lane], quad["dvdx"][lane], quad["drdx"][lane]), own, False),
             ((quad["dudy"][lane], quad["dvdy"][lane], quad["drdy"][lane]), own, False),
         ]
-    result = []
-    for table in (X_PAIRS, Y_PAIRS):
-        first, second = table[lane]
-        # a pair with a degenerate lane follows the ordinary rules
-        check = not degenerate(directions[first]) and not degenerate(directions[second])
-        result.append((directions[first], directions[second], check))
-    return result
+    return [(directions[table[lane][0]], directions[table[lane][1]], True) for table in (X_PAIRS, Y_PAIRS)]
 
 
 def lane_numerators(quad, lane):
@@ -250,8 +246,9 @@ def lane_numerators(quad, lane):
     direction = (quad["u"][lane], quad["v"][lane], quad["r"][lane])
     face = select_face(direction)
     values = []
-    for first, second, check in pairs(quad, lane):
-        if check and aliased(first, second, face):
+    for first, second, implicit in pairs(quad, lane):
+        # the aliasing rule comes before every other rule
+        if implicit and aliased(first, second, face):
             values += [("inf", False), ("inf", False)]
         else:
             values += [numerator(first, second, face, which) for which in (0, 1)]

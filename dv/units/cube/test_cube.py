@@ -247,13 +247,15 @@ class Bench:
                     self.classes["numerator above the fp32 range"] += 1
                 elif abs(value[1]) < Fraction(2) ** -126:
                     self.classes["numerator below the fp32 range"] += 1
-        for first, second, check in pairs(quad, lane):
-            if quad["explicit"]:
+        for first, second, implicit in pairs(quad, lane):
+            if not implicit:
                 continue
-            if not check:
+            if degenerate(first) or degenerate(second):
                 self.classes["implicit pair with a degenerate lane"] += 1
-            elif aliased(first, second, face):
+            if aliased(first, second, face):
                 self.classes["aliased implicit pair"] += 1
+                if any(exponent_field(bits) == 0xFF for bits in first + second):
+                    self.classes["aliased pair with an infinite or nan operand"] += 1
 
     def classify(self, expect):
         self.classes[f"face {expect[0]}"] += 1
@@ -384,7 +386,7 @@ def aliasing_quad(rng):
         quad[name] = [single(rng, 100, 125) for _ in range(LANES)]
     for lane in range(LANES):
         vector = list(base)
-        pick = rng.randrange(7)
+        pick = rng.randrange(10)
         if pick == 1:
             vector[axis] = rng.choice([0, SIGN, 0x00000001, 0x80000001])
         elif pick == 2:
@@ -397,6 +399,11 @@ def aliasing_quad(rng):
             vector[rng.randrange(3)] = rng.choice([0x7F800000, 0xFF800000, 0x7FC00000, 0xFF800001])
         elif pick == 6:
             vector = direction(rng, "generic")
+        elif pick == 7:
+            vector[axis] ^= SIGN
+            vector[(axis + rng.choice([1, 2])) % 3] = rng.choice([0x7FC00000, 0x7F800000, 0xFF800000])
+        elif pick == 8:
+            vector[axis] = rng.choice([0x7F800000, 0xFF800000, 0x7FC00000, 0xFFC00000])
         quad["u"][lane], quad["v"][lane], quad["r"][lane] = vector
     return quad
 
@@ -410,7 +417,8 @@ async def test_implicit_aliasing(dut):
     quads = [aliasing_quad(rng) for _ in range(400)]
     await bench.run(quads)
     bench.report()
-    for name in ("aliased implicit pair", "implicit pair with a degenerate lane", "nan", "inf", "normal"):
+    for name in ("aliased implicit pair", "aliased pair with an infinite or nan operand",
+                 "implicit pair with a degenerate lane", "nan", "inf", "normal"):
         assert bench.classes[name] > 0, f"no {name}"
 
 
