@@ -82,6 +82,8 @@ module cpt_cube_numer (
   endfunction
 
   // s2: align the smaller product and subtract exactly
+  // a shift of two or less loses no bit, and only then can the difference cancel more than one
+  // bit, so the lost bits of a longer shift can sit as a sticky in the lowest window bit
   wire [PROD_W-1:0] large_s2 = swap ? mant_two : mant_one;
   wire [PROD_W-1:0] small_s2 = swap ? mant_one : mant_two;
   wire [WIN_W-1:0] large_win_s2 = {large_s2, {GUARD_W{1'b0}}};
