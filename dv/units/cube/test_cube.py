@@ -238,6 +238,11 @@ class Bench:
 
     def classify_pairs(self, quad, lane):
         direction = (quad["u"][lane], quad["v"][lane], quad["r"][lane])
+        self.classes[f"octant {sum(((bits >> 31) & 1) << k for k, bits in enumerate(direction))}"] += 1
+        magnitudes = [bits & 0x7FFFFFFF for bits in direction if exponent_field(bits) not in (0, 0xFF)]
+        equal = max(magnitudes.count(value) for value in magnitudes) if magnitudes else 0
+        if equal >= 2:
+            self.classes[f"tie of {equal} magnitudes"] += 1
         if degenerate(direction):
             return
         face = select_face(direction)
@@ -358,6 +363,9 @@ async def test_explicit(dut):
     bench.report()
     for face in range(6):
         assert bench.classes[f"face {face}"] > 0, f"face {face} never selected"
+    for octant in range(8):
+        assert bench.classes[f"octant {octant}"] > 0, f"octant {octant} never seen"
+    assert bench.classes["tie of 2 magnitudes"] > 0 and bench.classes["tie of 3 magnitudes"] > 0
     assert bench.classes["zero"] > 0 and bench.classes["normal"] > 0
 
 
