@@ -83,6 +83,7 @@ module cpt_cube (
   // directions as {z, y, x}
   wire [VEC_W-1:0] dir_s1[0:CPT_LANES-1];
   wire [QC_W-1:0] record_s4;
+  wire implicit_s1 = !cr_deriv_explicit;
 
   assign record_s4[QC_SLOT_LSB+:CPT_SLOT_W] = slot_s3_q;
 
@@ -117,7 +118,7 @@ module cpt_cube (
           .x_second(x_second_s1),
           .y_first(y_first_s1),
           .y_second(y_second_s1),
-          .alias_check(!cr_deriv_explicit),
+          .alias_check(implicit_s1),
           .record(record_s4[lane*QC_LANE_W+:QC_LANE_W])
       );
     end
