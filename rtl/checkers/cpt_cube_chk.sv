@@ -31,9 +31,13 @@ module cpt_cube_chk (
 
   // checks start at the first reset, because a random initial state can give an edge with reset
   // high at time 0
-  logic reset_seen = 1'b0;
+  logic reset_seen;
 
-  always_ff @(posedge clk or negedge rst_n) begin
+  initial begin
+    reset_seen = 1'b0;
+  end
+
+  always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       reset_seen <= 1'b1;
     end
