@@ -16,6 +16,8 @@ ${CPT_ROOT}/rtl/cpt_aniso_length.v
 ${CPT_ROOT}/rtl/cpt_aniso_diag.v
 ${CPT_ROOT}/rtl/cpt_aniso_step.v
 ${CPT_ROOT}/rtl/cpt_aniso_count.v
+${CPT_ROOT}/rtl/cpt_aniso_centre_srt.v
+${CPT_ROOT}/rtl/cpt_aniso_centre.v
 ${CPT_ROOT}/rtl/cpt_aniso_lane.v
 ${CPT_ROOT}/rtl/cpt_aniso.v
 ${CPT_ROOT}/rtl/cpt_probe_pos.v
