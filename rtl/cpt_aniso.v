@@ -4,6 +4,9 @@ module cpt_aniso (
     qd_valid,
     qd_data,
     reg_param,
+    cube_valid,
+    cube_data,
+    cube_pop,
     qa_valid,
     qa_data
 );
@@ -16,6 +19,12 @@ module cpt_aniso (
   input qd_valid;
   input [QD_W-1:0] qd_data;
   input [CPT_PARAMS_W-1:0] reg_param;
+  // the queue state and the record slot are only read by the checker
+  // verilator lint_off UNUSEDSIGNAL
+  input cube_valid;
+  input [QC_W-1:0] cube_data;
+  // verilator lint_on UNUSEDSIGNAL
+  output cube_pop;
   output qa_valid;
   output [QA_W-1:0] qa_data;
 
@@ -97,9 +106,10 @@ module cpt_aniso (
     end
   end
 
-  // s1: quad fields
+  // s1: quad fields, a cube face is as high as the level 0 width
+  wire cube_s0 = (qd_tctx[TC_TYPE_LSB+:TC_TYPE_W] == CPT_TYPE_CUBE) && !qd_data[QD_ERR_BIT];
   wire [SIZE_W-1:0] width_s0 = {1'b0, qd_tctx[TC_WM1_LSB+:TC_WM1_W]} + 15'd1;
-  wire [SIZE_W-1:0] height_s0 = {1'b0, qd_tctx[TC_HM1_LSB+:TC_HM1_W]} + 15'd1;
+  wire [SIZE_W-1:0] height_s0 = cube_s0 ? width_s0 : {1'b0, qd_tctx[TC_HM1_LSB+:TC_HM1_W]} + 15'd1;
   wire [SC_PSET_W-1:0] pset_s0 = qd_sctx[SC_PSET_LSB+:SC_PSET_W];
   // one register read per quad, so a parameter write never splits a set
   wire [PARAM_W-1:0] param_s0 = reg_param[pset_s0*PARAM_W+:PARAM_W];
@@ -164,6 +174,7 @@ module cpt_aniso (
 
   // per-quad carries, indexed by stage
   reg error_q[1:9];
+  reg cube_q[1:9];
   reg lod_explicit_q[1:8];
   reg nearest_q[1:8];
   reg aniso_q[1:8];
@@ -180,6 +191,7 @@ module cpt_aniso (
   always @(posedge clk) begin
     if (qd_valid) begin
       error_q[1] <= qd_data[QD_ERR_BIT];
+      cube_q[1] <= cube_s0;
       lod_explicit_q[1] <= qd_req[QR_LODEXP_BIT];
       nearest_q[1] <= (filter_s0 == CPT_FILTER_POINT) || (filter_s0 == CPT_FILTER_BILINEAR);
       aniso_q[1] <= (filter_s0 == CPT_FILTER_ANISO);
@@ -197,6 +209,7 @@ module cpt_aniso (
     for (stage = 2; stage <= STAGES; stage = stage + 1) begin
       if (valid_q[stage-1]) begin
         error_q[stage] <= error_q[stage-1];
+        cube_q[stage]  <= cube_q[stage-1];
         if (stage <= 8) begin
           lod_explicit_q[stage] <= lod_explicit_q[stage-1];
           nearest_q[stage] <= nearest_q[stage-1];
@@ -384,6 +397,7 @@ module cpt_aniso (
   wire [FP32_W-1:0] step_v_s9[0:CPT_LANES-1];
 
   genvar lane;
+  genvar stage_index;
   generate
     for (lane = 0; lane < CPT_LANES; lane = lane + 1) begin : g_lane
       cpt_aniso_lane u_lane (
@@ -394,6 +408,12 @@ module cpt_aniso (
           .dudy(qd_req[QR_DUDY_LSB+lane*FP32_W+:FP32_W]),
           .dvdy(qd_req[QR_DVDY_LSB+lane*FP32_W+:FP32_W]),
           .coord_r(qd_req[QR_R_LSB+lane*FP32_W+:FP32_W]),
+          .cube_s1(cube_q[1]),
+          .cube_face_s1(cube_data[lane*QC_LANE_W+QC_FACE_LSB+:QC_FACE_W]),
+          .cube_dsdx_s1(cube_data[lane*QC_LANE_W+QC_DSDX_LSB+:FP32_W]),
+          .cube_dtdx_s1(cube_data[lane*QC_LANE_W+QC_DTDX_LSB+:FP32_W]),
+          .cube_dsdy_s1(cube_data[lane*QC_LANE_W+QC_DSDY_LSB+:FP32_W]),
+          .cube_dtdy_s1(cube_data[lane*QC_LANE_W+QC_DTDY_LSB+:FP32_W]),
           .width_s1(width_s1_q),
           .height_s1(height_s1_q),
           .width_log_s1(width_log_s1_q),
@@ -429,6 +449,39 @@ module cpt_aniso (
       );
     end
   endgenerate
+
+  // face coordinates of cube lanes, s2 to s9 beside the setup
+  // the dividers load only for cube quads, so they hold still for other textures
+  wire [  STAGES:2] centre_load;
+  wire [FP32_W-1:0] centre_s_s9 [0:CPT_LANES-1];
+  wire [FP32_W-1:0] centre_t_s9 [0:CPT_LANES-1];
+
+  generate
+    for (stage_index = 2; stage_index <= STAGES; stage_index = stage_index + 1) begin : g_load
+      assign centre_load[stage_index] = valid_q[stage_index-1] && cube_q[stage_index-1];
+    end
+
+    for (lane = 0; lane < CPT_LANES; lane = lane + 1) begin : g_centre
+      cpt_aniso_centre u_centre_s (
+          .clk(clk),
+          .stage_load(centre_load),
+          .coord(cube_data[lane*QC_LANE_W+QC_SC_LSB+:FP32_W]),
+          .major(cube_data[lane*QC_LANE_W+QC_MA_LSB+:FP32_W]),
+          .centre(centre_s_s9[lane])
+      );
+
+      cpt_aniso_centre u_centre_t (
+          .clk(clk),
+          .stage_load(centre_load),
+          .coord(cube_data[lane*QC_LANE_W+QC_TC_LSB+:FP32_W]),
+          .major(cube_data[lane*QC_LANE_W+QC_MA_LSB+:FP32_W]),
+          .centre(centre_t_s9[lane])
+      );
+    end
+  endgenerate
+
+  // the record at the queue head belongs to the quad in stage 1
+  assign cube_pop = valid_q[1];
 
   // delay line for the fields that pass through
   reg [DL_PTR_W-1:0] delay_ptr_q;
@@ -472,8 +525,7 @@ module cpt_aniso (
   assign qa_valid = valid_q[STAGES];
   assign qa_data[QA_SLOT_LSB+:CPT_SLOT_W] = delay_rd_data[DL_SLOT_LSB+:CPT_SLOT_W];
   assign qa_data[QA_ERR_BIT] = error_s9;
-  assign qa_data[QA_U_LSB+:LANE_VEC_W] = error_s9 ? lane_zero : delay_rd_data[DL_U_LSB+:LANE_VEC_W];
-  assign qa_data[QA_V_LSB+:LANE_VEC_W] = error_s9 ? lane_zero : delay_rd_data[DL_V_LSB+:LANE_VEC_W];
+  wire cube_s9 = cube_q[STAGES];
   assign qa_data[QA_REF_LSB+:LANE_VEC_W] = error_s9 ? lane_zero :
       delay_rd_data[DL_REF_LSB+:LANE_VEC_W];
   assign qa_data[QA_TCTX_LSB+:TC_W] = delay_rd_data[DL_TCTX_LSB+:TC_W];
@@ -482,7 +534,12 @@ module cpt_aniso (
   generate
     for (lane = 0; lane < CPT_LANES; lane = lane + 1) begin : g_out
       assign qa_data[QA_LAYER_LSB+lane*LAYER_W+:LAYER_W] = layer_s9[lane];
-      assign qa_data[QA_FACE_LSB+lane*QA_FACE_W+:QA_FACE_W] = {QA_FACE_W{1'b0}};
+      assign qa_data[QA_U_LSB+lane*FP32_W+:FP32_W] = error_s9 ? {FP32_W{1'b0}} :
+          (cube_s9 ? centre_s_s9[lane] : delay_rd_data[DL_U_LSB+lane*FP32_W+:FP32_W]);
+      assign qa_data[QA_V_LSB+lane*FP32_W+:FP32_W] = error_s9 ? {FP32_W{1'b0}} :
+          (cube_s9 ? centre_t_s9[lane] : delay_rd_data[DL_V_LSB+lane*FP32_W+:FP32_W]);
+      assign qa_data[QA_FACE_LSB+lane*QA_FACE_W+:QA_FACE_W] = cube_s9 ?
+          layer_s9[lane][QA_FACE_W-1:0] : {QA_FACE_W{1'b0}};
       assign qa_data[QA_LEVEL_LSB+lane*LEVEL_W+:LEVEL_W] = level_s9[lane];
       assign qa_data[QA_LFRAC_LSB+lane*LFRAC_W+:LFRAC_W] = lfrac_s9[lane];
       assign qa_data[QA_NPROBE_LSB+lane*QA_NPROBE_W+:QA_NPROBE_W] = count_s9[lane];

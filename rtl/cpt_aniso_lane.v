@@ -6,6 +6,12 @@ module cpt_aniso_lane (
     dudy,
     dvdy,
     coord_r,
+    cube_s1,
+    cube_face_s1,
+    cube_dsdx_s1,
+    cube_dtdx_s1,
+    cube_dsdy_s1,
+    cube_dtdy_s1,
     width_s1,
     height_s1,
     width_log_s1,
@@ -87,6 +93,12 @@ module cpt_aniso_lane (
   input [FP32_W-1:0] dudy;
   input [FP32_W-1:0] dvdy;
   input [FP32_W-1:0] coord_r;
+  input cube_s1;
+  input [QC_FACE_W-1:0] cube_face_s1;
+  input [FP32_W-1:0] cube_dsdx_s1;
+  input [FP32_W-1:0] cube_dtdx_s1;
+  input [FP32_W-1:0] cube_dsdy_s1;
+  input [FP32_W-1:0] cube_dtdy_s1;
   input [SIZE_W-1:0] width_s1;
   input [SIZE_W-1:0] height_s1;
   input [SIZE_LOG_W-1:0] width_log_s1;
@@ -154,6 +166,42 @@ module cpt_aniso_lane (
     end
   end
 
+  // s2: a cube lane takes its face-space derivatives from the cube record instead
+  wire [FP32_W-1:0] cube_deriv[0:PARTS-1];
+
+  assign cube_deriv[0] = cube_dsdx_s1;
+  assign cube_deriv[1] = cube_dtdx_s1;
+  assign cube_deriv[2] = cube_dsdy_s1;
+  assign cube_deriv[3] = cube_dtdy_s1;
+
+  reg [22:0] frac_s2[0:PARTS-1];
+  reg [7:0] exp_s2[0:PARTS-1];
+  reg sign_s2[0:PARTS-1];
+  reg zero_s2[0:PARTS-1];
+  reg inf_s2[0:PARTS-1];
+  reg [COMP_W-1:0] comp_s2[0:PARTS-1];
+
+  always @(*) begin
+    for (part = 0; part < PARTS; part = part + 1) begin
+      if (cube_s1) begin
+        frac_s2[part] = cube_deriv[part][22:0];
+        exp_s2[part] = cube_deriv[part][30:23];
+        sign_s2[part] = cube_deriv[part][31];
+        zero_s2[part] = (cube_deriv[part][30:23] == 8'd0) ||
+            ((cube_deriv[part][30:23] == 8'd255) && (cube_deriv[part][22:0] != 23'd0));
+        inf_s2[part] = (cube_deriv[part][30:23] == 8'd255) && (cube_deriv[part][22:0] == 23'd0);
+        comp_s2[part] = {cube_deriv[part][31:16], (cube_deriv[part][15:0] != 16'd0)};
+      end else begin
+        frac_s2[part] = frac_s1_q[part];
+        exp_s2[part]  = exp_s1_q[part];
+        sign_s2[part] = sign_s1_q[part];
+        zero_s2[part] = zero_s1_q[part];
+        inf_s2[part]  = inf_s1_q[part];
+        comp_s2[part] = comp_s1_q[part];
+      end
+    end
+  end
+
   // s2: texel-space products reduced to setup precision
   // the product's leading one sits at bit 23 + log2(size) or one above
   reg [PROD_W-1:0] prod_s2[0:PARTS-1];
@@ -170,16 +218,16 @@ module cpt_aniso_lane (
   always @(*) begin
     for (part = 0; part < PARTS; part = part + 1) begin
       size_log[part] = (part % 2 == 0) ? width_log_s1 : height_log_s1;
-      prod_s2[part] = {{SIZE_W{1'b0}}, 1'b1, frac_s1_q[part]} *
+      prod_s2[part] = {{SIZE_W{1'b0}}, 1'b1, frac_s2[part]} *
           {{MANT_W{1'b0}}, ((part % 2 == 0) ? width_s1 : height_s1)};
       setup_shift_s2[part] = prod_s2[part][PROD_W-1:16] >> size_log[part];
       setup_top_s2[part] = setup_shift_s2[part][8:0];
-      setup_exp_s2[part] = {2'b0, exp_s1_q[part]} + {6'b0, size_log[part]} +
+      setup_exp_s2[part] = {2'b0, exp_s2[part]} + {6'b0, size_log[part]} +
           {9'b0, setup_top_s2[part][8]} + 10'd1;
-      if (zero_s1_q[part]) begin
+      if (zero_s2[part]) begin
         setup_e_s2[part] = 8'd0;
         setup_m_s2[part] = 8'd0;
-      end else if (inf_s1_q[part] || (setup_exp_s2[part] > {2'b0, SETUP_EXP_SAT})) begin
+      end else if (inf_s2[part] || (setup_exp_s2[part] > {2'b0, SETUP_EXP_SAT})) begin
         setup_e_s2[part] = SETUP_EXP_SAT;
         setup_m_s2[part] = SETUP_MANT_SAT;
       end else begin
@@ -195,12 +243,12 @@ module cpt_aniso_lane (
       for (part = 0; part < PARTS; part = part + 1) begin
         setup_e_s2_q[part] <= setup_e_s2[part];
         setup_m_s2_q[part] <= setup_m_s2[part];
-        setup_sign_s2_q[part] <= sign_s1_q[part];
+        setup_sign_s2_q[part] <= sign_s2[part];
       end
     end
   end
 
-  // s2: array layer, floor(r + 0.5) clamped to the layer range
+  // s2: array layer, floor(r + 0.5) clamped to the layer range, or the cube face
   wire [7:0] layer_exp_s2 = coord_r_s1_q[30:23];
   wire layer_nan_s2 = (layer_exp_s2 == 8'd255) && (coord_r_s1_q[22:0] != 23'd0);
   // 150 - exponent, only used for exponents 126 to 137, so five bits are enough
@@ -213,7 +261,9 @@ module cpt_aniso_lane (
   reg [LAYER_W-1:0] layer_s2;
 
   always @(*) begin
-    if (!is_array_s1 || layer_nan_s2 || coord_r_s1_q[31] || (layer_exp_s2 < 8'd126)) begin
+    if (cube_s1) begin
+      layer_s2 = {{(LAYER_W - QC_FACE_W) {1'b0}}, cube_face_s1};
+    end else if (!is_array_s1 || layer_nan_s2 || coord_r_s1_q[31] || (layer_exp_s2 < 8'd126)) begin
       layer_s2 = {LAYER_W{1'b0}};
     end else if (layer_high_s2) begin
       layer_s2 = layer_max_s1;
@@ -244,7 +294,7 @@ module cpt_aniso_lane (
   always @(posedge clk) begin
     for (part = 0; part < PARTS; part = part + 1) begin
       if (stage_load[1]) begin
-        comp_q[2][part] <= comp_s1_q[part];
+        comp_q[2][part] <= comp_s2[part];
       end
       if (stage_load[2]) begin
         comp_q[3][part] <= comp_q[2][part];

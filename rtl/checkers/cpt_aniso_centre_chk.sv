@@ -1,7 +1,7 @@
 module cpt_aniso_centre_chk (
     clk,
     stage_load,
-    coord,
+    coord_magnitude,
     major,
     rem_sum_s8,
     rem_carry_s8,
@@ -11,7 +11,7 @@ module cpt_aniso_centre_chk (
 
   input logic clk;
   input logic [9:2] stage_load;
-  input logic [31:0] coord;
+  input logic [30:0] coord_magnitude;
   input logic [31:0] major;
   input logic [26:0] rem_sum_s8;
   input logic [26:0] rem_carry_s8;
@@ -23,16 +23,16 @@ module cpt_aniso_centre_chk (
   default clocking cb @(posedge clk);
   endclocking
 
-  // operands that meet the cube record rules, tracked down the stages; the divider has no
-  // reset, so tracking starts cleared
+  // operands that meet the cube record rules, tracked down the stages
+  // the divider has no reset, so the tracking starts cleared by an initial block
   logic [9:2] lawful;
 
   initial lawful = '0;
 
   wire operands_lawful = !major[31] && (major[30:23] != 8'd0) && (major[30:23] != 8'd255) &&
-      (coord[30:0] <= major[30:0]);
+      (coord_magnitude <= major[30:0]);
 
-  always_ff @(posedge clk) begin
+  always @(posedge clk) begin
     if (stage_load[2]) begin
       lawful[2] <= operands_lawful;
     end
@@ -64,7 +64,7 @@ endmodule
 bind cpt_aniso_centre cpt_aniso_centre_chk u_chk (
     .clk(clk),
     .stage_load(stage_load),
-    .coord(coord),
+    .coord_magnitude(coord[30:0]),
     .major(major),
     .rem_sum_s8(rem_sum_q[8]),
     .rem_carry_s8(rem_carry_q[8]),

@@ -3,6 +3,9 @@ module cpt_aniso_chk (
     rst_n,
     qd_valid,
     qd_data,
+    cube_valid,
+    cube_data,
+    cube_pop,
     qa_valid,
     qa_data
 );
@@ -14,6 +17,9 @@ module cpt_aniso_chk (
   input logic rst_n;
   input logic qd_valid;
   input logic [QD_W-1:0] qd_data;
+  input logic cube_valid;
+  input logic [QC_W-1:0] cube_data;
+  input logic cube_pop;
   input logic qa_valid;
   input logic [QA_W-1:0] qa_data;
 
@@ -43,6 +49,9 @@ module cpt_aniso_chk (
   wire [TC_LAYM1_W-1:0] qa_laym1 = qa_tctx[TC_LAYM1_LSB+:TC_LAYM1_W];
   wire [SC_FILTER_W-1:0] qa_filter = qa_sctx[SC_FILTER_LSB+:SC_FILTER_W];
   wire qa_nearest = (qa_filter == CPT_FILTER_POINT) || (qa_filter == CPT_FILTER_BILINEAR);
+  wire qa_cube = (qa_tctx[TC_TYPE_LSB+:TC_TYPE_W] == CPT_TYPE_CUBE);
+  wire qd_cube = qd_valid && !qd_data[QD_ERR_BIT] &&
+      (qd_data[QD_TCTX_LSB+TC_TYPE_LSB+:TC_TYPE_W] == CPT_TYPE_CUBE);
 
   logic [CPT_LANES-1:0] level_ok;
   logic [CPT_LANES-1:0] lfrac_ok;
@@ -53,6 +62,9 @@ module cpt_aniso_chk (
   logic [CPT_LANES-1:0] row_ok;
   logic [CPT_LANES-1:0] single_ok;
   logic [CPT_LANES-1:0] lane_single;
+  logic [CPT_LANES-1:0] face_ok;
+  logic [CPT_LANES-1:0] centre_ok;
+  logic [CPT_LANES-1:0] record_ok;
 
   always_comb begin
     for (int lane = 0; lane < CPT_LANES; lane++) begin
@@ -60,7 +72,7 @@ module cpt_aniso_chk (
           (qa_data[QA_LEVEL_LSB+lane*QA_LEVEL_W+:QA_LEVEL_W] <= qa_levels - 1);
       lfrac_ok[lane] = !qa_nearest || (qa_data[QA_LFRAC_LSB+lane*QA_LFRAC_W+:QA_LFRAC_W] == 0);
       layer_ok[lane] = (qa_data[QA_LAYER_LSB+lane*QA_LAYER_W+:QA_LAYER_W] <= qa_laym1) &&
-          ((qa_tctx[TC_TYPE_LSB+:TC_TYPE_W] == CPT_TYPE_ARRAY) ||
+          ((qa_tctx[TC_TYPE_LSB+:TC_TYPE_W] == CPT_TYPE_ARRAY) || qa_cube ||
            (qa_data[QA_LAYER_LSB+lane*QA_LAYER_W+:QA_LAYER_W] == 0));
       count_ok[lane] = (qa_data[QA_NPROBE_LSB+lane*QA_NPROBE_W+:QA_NPROBE_W] >= 1) &&
           (qa_data[QA_NPROBE_LSB+lane*QA_NPROBE_W+:QA_NPROBE_W] <= 16);
@@ -82,6 +94,22 @@ module cpt_aniso_chk (
           (qa_data[QA_LFRAC_LSB+lane*QA_LFRAC_W+:QA_LFRAC_W] == 0) &&
           (qa_data[QA_NPROBE_LSB+lane*QA_NPROBE_W+:QA_NPROBE_W] == 1) &&
           (qa_data[QA_WROW_LSB+lane*QA_WROW_W+:QA_WROW_W] == 0);
+      // a cube lane is on a face named by its layer, other lanes have face 0
+      face_ok[lane] = qa_cube && !qa_error ?
+          (qa_data[QA_LAYER_LSB+lane*QA_LAYER_W+:QA_LAYER_W] <= 5) &&
+          (QA_LAYER_W'(qa_data[QA_FACE_LSB+lane*QA_FACE_W+:QA_FACE_W]) ==
+           qa_data[QA_LAYER_LSB+lane*QA_LAYER_W+:QA_LAYER_W]) :
+          (qa_data[QA_FACE_LSB+lane*QA_FACE_W+:QA_FACE_W] == 0);
+      // face coordinates lie in [0, 1], and fp32 magnitudes order as integers
+      centre_ok[lane] = (qa_data[QA_U_LSB+lane*32+:32] <= 32'h3f800000) &&
+          (qa_data[QA_V_LSB+lane*32+:32] <= 32'h3f800000);
+      // a cube record has a positive normal A with |sc| and |tc| at most A
+      record_ok[lane] = !cube_data[lane*QC_LANE_W+QC_MA_LSB+31] &&
+          (cube_data[lane*QC_LANE_W+QC_MA_LSB+23+:8] != 8'd0) &&
+          (cube_data[lane*QC_LANE_W+QC_MA_LSB+23+:8] != 8'd255) &&
+          (cube_data[lane*QC_LANE_W+QC_SC_LSB+:31] <= cube_data[lane*QC_LANE_W+QC_MA_LSB+:31]) &&
+          (cube_data[lane*QC_LANE_W+QC_TC_LSB+:31] <= cube_data[lane*QC_LANE_W+QC_MA_LSB+:31]) &&
+          (cube_data[lane*QC_LANE_W+QC_FACE_LSB+:QC_FACE_W] <= 5);
     end
   end
 
@@ -109,13 +137,34 @@ module cpt_aniso_chk (
       qd_data[QD_SCTX_LSB+:SC_W], LATENCY
   ));
   a_centre :
-  assert property (qa_valid && ready && !qa_error |-> qa_data[QA_U_LSB+:LANE_VEC_W] == $past(
+  assert property (qa_valid && ready && !qa_error && !qa_cube |-> qa_data[QA_U_LSB+:LANE_VEC_W] == $past(
       qd_data[QD_REQ_LSB+QR_U_LSB+:LANE_VEC_W], LATENCY
   ) && qa_data[QA_V_LSB+:LANE_VEC_W] == $past(
       qd_data[QD_REQ_LSB+QR_V_LSB+:LANE_VEC_W], LATENCY
   ) && qa_data[QA_REF_LSB+:LANE_VEC_W] == $past(
       qd_data[QD_REQ_LSB+QR_REF_LSB+:LANE_VEC_W], LATENCY
   ));
+  a_cube_reference :
+  assert property (qa_valid && ready && !qa_error && qa_cube |-> qa_data[QA_REF_LSB+:LANE_VEC_W] ==
+                   $past(
+      qd_data[QD_REQ_LSB+QR_REF_LSB+:LANE_VEC_W], LATENCY
+  ));
+
+  // cube queue: one pop per quad, as it leaves stage 1, from a queue holding its record
+  a_cube_pop :
+  assert property (ready |-> cube_pop == $past(qd_valid));
+  a_cube_head_valid :
+  assert property (cube_pop |-> cube_valid);
+  a_cube_head_slot :
+  assert property (ready && cube_pop |-> cube_data[QC_SLOT_LSB+:CPT_SLOT_W] == $past(
+      qd_data[QD_REQ_LSB+QR_SLOT_LSB+:CPT_SLOT_W]
+  ));
+  a_cube_record :
+  assert property (ready && cube_pop && $past(qd_cube) |-> &record_ok);
+  a_cube_face :
+  assert property (qa_valid |-> &face_ok);
+  a_cube_centre_range :
+  assert property (qa_valid && qa_cube && !qa_error |-> &centre_ok);
 
   // field ranges
   a_level_range :
@@ -151,6 +200,10 @@ module cpt_aniso_chk (
                   qa_data[QA_NPROBE_LSB+:QA_NPROBE_W] > 1);
   c_aniso_sixteen :
   cover property (qa_valid && !qa_error && qa_data[QA_NPROBE_LSB+:QA_NPROBE_W] == 16);
+  c_cube :
+  cover property (qa_valid && qa_cube && !qa_error);
+  c_cube_aniso :
+  cover property (qa_valid && qa_cube && !qa_error && qa_data[QA_NPROBE_LSB+:QA_NPROBE_W] > 1);
   c_trilinear :
   cover property (qa_valid && !qa_error && !qa_nearest && qa_data[QA_LFRAC_LSB+:QA_LFRAC_W] != 0);
 
@@ -161,6 +214,9 @@ bind cpt_aniso cpt_aniso_chk u_chk (
     .rst_n(rst_n),
     .qd_valid(qd_valid),
     .qd_data(qd_data),
+    .cube_valid(cube_valid),
+    .cube_data(cube_data),
+    .cube_pop(cube_pop),
     .qa_valid(qa_valid),
     .qa_data(qa_data)
 );
