@@ -197,7 +197,11 @@ async def run(dut, stimuli, seed_name, load_rate):
 
 @cocotb.test(timeout_time=20, timeout_unit="ms")
 async def test_edges(dut):
-    """|sc| = A, sc = -A, signed zeros, subnormal sc and tiny sc at every exponent distance."""
+    """|sc| = A, sc = -A, signed zeros, subnormal sc and tiny sc at every exponent distance.
+
+    A quotient that is not zero is at least about 2^-26, so sc = -A, whose exact zero gives +0,
+    is the only input that reaches the flush below 2^-126.
+    """
     rng = random.Random("centre edges")
     await run(dut, edge_stimuli(rng), "centre edges drive", 1.0)
 
