@@ -23,7 +23,7 @@ module cpt_aniso_centre (
   localparam FEED_W = 28;
   localparam LEAD_W = 6;
   localparam STEPS = 5;
-  localparam [EXP_W-1:0] EXP_HALF_UP = 8'd127;
+  localparam [EXP_W-1:0] EXP_BIAS = 8'd127;
 
   input clk;
   input [9:2] stage_load;
@@ -35,7 +35,8 @@ module cpt_aniso_centre (
   output [FP32_W-1:0] centre;
 
   // s2: coord aligned to the major magnitude, then the exact sum coord + major
-  // the sum is held in units of 2^-52 of major's exponent, with bit 0 sticky below
+  // the sum is held in units of 2^(e - 53), e the exponent of major, and bits shifted out
+  // below bit 0 are ORed into it
   wire [EXP_W-1:0] major_exp_s1 = major[30:23];
   wire [MANT_W-1:0] major_mant_s1 = {1'b1, major[22:0]};
   wire [EXP_W-1:0] coord_exp_s1 = coord[30:23];
@@ -111,7 +112,7 @@ module cpt_aniso_centre (
       feed_q[3] <= dividend_s2[FEED_W-1:0];
       sticky_q[3] <= |normal_s2[SUM_W-DIVIDEND_W-1:0];
       zero_q[3] <= (sum_s2_q == {SUM_W{1'b0}});
-      exp_q[3] <= EXP_HALF_UP - {2'b0, lead_s2};
+      exp_q[3] <= EXP_BIAS - {2'b0, lead_s2};
     end
   end
 
