@@ -31,33 +31,16 @@ module cpt_addr (
   localparam TEXELS = CPT_LANES * CPT_TEXELS;
   localparam ELEM_W = CPT_ECLASS_W;
   localparam OFFSETS_W = 14 * TC_LOFF_W;
+  localparam FACES = 6;
 
-  // probe cycle input
-  reg addr_valid_s1;
-  // face, type, level count, layer count and the LOD fields are not used here
-  /* verilator lint_off UNUSEDSIGNAL */
-  reg [PC_W-1:0] addr_pc_s1;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      addr_valid_s1 <= 1'b0;
-    end else begin
-      addr_valid_s1 <= pc_valid;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (pc_valid) begin
-      addr_pc_s1 <= pc_data;
-    end
-  end
-
-  // context decode
-  wire [TC_FMT_W-1:0] addr_fmt_s1 = addr_pc_s1[PC_TCTX_LSB+TC_FMT_LSB+:TC_FMT_W];
-  wire [SC_FILTER_W-1:0] addr_filter_s1 = addr_pc_s1[PC_SCTX_LSB+SC_FILTER_LSB+:SC_FILTER_W];
-  wire [SC_WRAP_W-1:0] addr_wrap_u_s1 = addr_pc_s1[PC_SCTX_LSB+SC_WRAPU_LSB+:SC_WRAP_W];
-  wire [SC_WRAP_W-1:0] addr_wrap_v_s1 = addr_pc_s1[PC_SCTX_LSB+SC_WRAPV_LSB+:SC_WRAP_W];
+  // pc_data leaves a register in cpt_probe, so stage 1 decodes it directly
+  wire [TC_FMT_W-1:0] addr_fmt_s1 = pc_data[PC_TCTX_LSB+TC_FMT_LSB+:TC_FMT_W];
+  wire [TC_TYPE_W-1:0] addr_type_s1 = pc_data[PC_TCTX_LSB+TC_TYPE_LSB+:TC_TYPE_W];
+  wire [SC_FILTER_W-1:0] addr_filter_s1 = pc_data[PC_SCTX_LSB+SC_FILTER_LSB+:SC_FILTER_W];
+  wire [SC_WRAP_W-1:0] addr_wrap_u_s1 = pc_data[PC_SCTX_LSB+SC_WRAPU_LSB+:SC_WRAP_W];
+  wire [SC_WRAP_W-1:0] addr_wrap_v_s1 = pc_data[PC_SCTX_LSB+SC_WRAPV_LSB+:SC_WRAP_W];
+  wire [TC_STRIDE_W-1:0] addr_stride_s1 = pc_data[PC_TCTX_LSB+TC_STRIDE_LSB+:TC_STRIDE_W];
+  wire addr_cube_s1 = (addr_type_s1 == CPT_TYPE_CUBE);
   wire addr_point_s1 = (addr_filter_s1 == CPT_FILTER_POINT);
   wire addr_block_s1 = (addr_fmt_s1 == CPT_FMT_BC1) || (addr_fmt_s1 == CPT_FMT_BC3) ||
       (addr_fmt_s1 == CPT_FMT_BC4) || (addr_fmt_s1 == CPT_FMT_BC5);
@@ -75,65 +58,84 @@ module cpt_addr (
       TC_FMT_W + 1 + SC_CMPF_W + FP_W * CPT_LANES + SC_BORDER_W + ELEM_W + 2;
 
   wire [CARRY_W-1:0] addr_carry_s1 = {
-    addr_pc_s1[PC_SCTX_LSB+SC_PFILT_BIT] && !addr_point_s1,
+    pc_data[PC_SCTX_LSB+SC_PFILT_BIT] && !addr_point_s1,
     addr_elem_s1,
     addr_block_s1,
-    addr_pc_s1[PC_SCTX_LSB+SC_BORDER_LSB+:SC_BORDER_W],
-    addr_pc_s1[PC_REF_LSB+:FP_W*CPT_LANES],
-    addr_pc_s1[PC_SCTX_LSB+SC_CMPF_LSB+:SC_CMPF_W],
-    addr_pc_s1[PC_SCTX_LSB+SC_CMPEN_BIT],
+    pc_data[PC_SCTX_LSB+SC_BORDER_LSB+:SC_BORDER_W],
+    pc_data[PC_REF_LSB+:FP_W*CPT_LANES],
+    pc_data[PC_SCTX_LSB+SC_CMPF_LSB+:SC_CMPF_W],
+    pc_data[PC_SCTX_LSB+SC_CMPEN_BIT],
     addr_fmt_s1,
-    addr_pc_s1[PC_PW_LSB+:CPT_LANES*PC_PW_W],
-    addr_pc_s1[PC_LFRAC_LSB+:CPT_LANES*PC_LFRAC_W],
-    addr_pc_s1[PC_LMASK_LSB+:CPT_LANES],
-    addr_pc_s1[PC_LAST_BIT],
-    addr_pc_s1[PC_FIRST_BIT],
-    addr_pc_s1[PC_ERR_BIT],
-    addr_pc_s1[PC_SLOT_LSB+:CPT_SLOT_W]
+    pc_data[PC_PW_LSB+:CPT_LANES*PC_PW_W],
+    pc_data[PC_LFRAC_LSB+:CPT_LANES*PC_LFRAC_W],
+    pc_data[PC_LMASK_LSB+:CPT_LANES],
+    pc_data[PC_LAST_BIT],
+    pc_data[PC_FIRST_BIT],
+    pc_data[PC_ERR_BIT],
+    pc_data[PC_SLOT_LSB+:CPT_SLOT_W]
   };
 
   reg addr_valid_s2;
   reg addr_valid_s3;
   reg addr_valid_s4;
+  reg addr_valid_s5;
   reg [CARRY_W-1:0] addr_carry_s2;
   reg [CARRY_W-1:0] addr_carry_s3;
   reg [CARRY_W-1:0] addr_carry_s4;
-  reg addr_point_s2;
-  reg addr_point_s3;
-  reg [SC_WRAP_W-1:0] addr_wrap_u_s2;
-  reg [SC_WRAP_W-1:0] addr_wrap_v_s2;
-  reg addr_repeat_u_s3;
-  reg addr_repeat_v_s3;
-  reg addr_border_u_s3;
-  reg addr_border_v_s3;
+  reg [CARRY_W-1:0] addr_carry_s5;
   reg [TC_BASE_W-1:0] addr_base_s2;
+  reg [TC_STRIDE_W-1:0] addr_stride_s2;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       addr_valid_s2 <= 1'b0;
       addr_valid_s3 <= 1'b0;
       addr_valid_s4 <= 1'b0;
+      addr_valid_s5 <= 1'b0;
     end else begin
-      addr_valid_s2 <= addr_valid_s1;
+      addr_valid_s2 <= pc_valid;
       addr_valid_s3 <= addr_valid_s2;
       addr_valid_s4 <= addr_valid_s3;
+      addr_valid_s5 <= addr_valid_s4;
     end
   end
 
   always @(posedge clk) begin
-    addr_carry_s2 <= addr_carry_s1;
-    addr_carry_s3 <= addr_carry_s2;
-    addr_carry_s4 <= addr_carry_s3;
-    addr_point_s2 <= addr_point_s1;
-    addr_point_s3 <= addr_point_s2;
-    addr_wrap_u_s2 <= addr_wrap_u_s1;
-    addr_wrap_v_s2 <= addr_wrap_v_s1;
-    addr_repeat_u_s3 <= (addr_wrap_u_s2 == CPT_WRAP_REPEAT);
-    addr_repeat_v_s3 <= (addr_wrap_v_s2 == CPT_WRAP_REPEAT);
-    addr_border_u_s3 <= (addr_wrap_u_s2 == CPT_WRAP_BORDER);
-    addr_border_v_s3 <= (addr_wrap_v_s2 == CPT_WRAP_BORDER);
-    addr_base_s2 <= addr_pc_s1[PC_TCTX_LSB+TC_BASE_LSB+:TC_BASE_W];
+    addr_carry_s2  <= addr_carry_s1;
+    addr_carry_s3  <= addr_carry_s2;
+    addr_carry_s4  <= addr_carry_s3;
+    addr_carry_s5  <= addr_carry_s4;
+    addr_base_s2   <= pc_data[PC_TCTX_LSB+TC_BASE_LSB+:TC_BASE_W];
+    addr_stride_s2 <= addr_stride_s1;
   end
+
+  // cube face offsets, face * stride
+  reg [TC_STRIDE_W-1:0] addr_stride_s3;
+  reg [TC_STRIDE_W-1:0] addr_stride3_s3;
+  reg [TC_STRIDE_W-1:0] addr_stride5_s3;
+  reg [TC_STRIDE_W-1:0] addr_stride_s4;
+  reg [TC_STRIDE_W-1:0] addr_stride3_s4;
+  reg [TC_STRIDE_W-1:0] addr_stride5_s4;
+
+  always @(posedge clk) begin
+    addr_stride_s3  <= addr_stride_s2;
+    addr_stride3_s3 <= addr_stride_s2 + {addr_stride_s2[TC_STRIDE_W-2:0], 1'b0};
+    addr_stride5_s3 <= addr_stride_s2 + {addr_stride_s2[TC_STRIDE_W-3:0], 2'b00};
+    addr_stride_s4  <= addr_stride_s3;
+    addr_stride3_s4 <= addr_stride3_s3;
+    addr_stride5_s4 <= addr_stride5_s3;
+  end
+
+  wire [FACES*TC_STRIDE_W-1:0] addr_face_offsets_s4 = {
+    addr_stride5_s4,
+    addr_stride_s4[TC_STRIDE_W-3:0],
+    2'b00,
+    addr_stride3_s4,
+    addr_stride_s4[TC_STRIDE_W-2:0],
+    1'b0,
+    addr_stride_s4,
+    {TC_STRIDE_W{1'b0}}
+  };
 
   // carried fields by stage
   localparam CA_SLOT_LSB = 0;
@@ -154,91 +156,89 @@ module cpt_addr (
 
   wire addr_block_s2 = addr_carry_s2[CA_BLOCK_BIT];
   wire [ELEM_W-1:0] addr_elem_s2 = addr_carry_s2[CA_ELEM_LSB+:ELEM_W];
-  wire addr_block_s3 = addr_carry_s3[CA_BLOCK_BIT];
   wire addr_block_s4 = addr_carry_s4[CA_BLOCK_BIT];
-  wire [ELEM_W-1:0] addr_elem_s4 = addr_carry_s4[CA_ELEM_LSB+:ELEM_W];
-  wire addr_err_s4 = addr_carry_s4[CA_ERR_BIT];
-  wire [CPT_LANES-1:0] addr_lmask_s4 = addr_carry_s4[CA_LMASK_LSB+:CPT_LANES];
+  wire addr_block_s5 = addr_carry_s5[CA_BLOCK_BIT];
+  wire [ELEM_W-1:0] addr_elem_s5 = addr_carry_s5[CA_ELEM_LSB+:ELEM_W];
+  wire addr_err_s5 = addr_carry_s5[CA_ERR_BIT];
+  wire [CPT_LANES-1:0] addr_lmask_s5 = addr_carry_s5[CA_LMASK_LSB+:CPT_LANES];
 
   // lanes
-  wire [CPT_PASS_LINES*LE_W-1:0] addr_line_s4;
-  wire [TEXELS*TE_W-1:0] addr_tex_s4;
-  wire [TEXELS-1:0] addr_bflag_s4;
-  wire [TEXELS*SB_SUB_W-1:0] addr_sub_s4;
-  wire [CPT_LANES*LEVELS*FRAC_W-1:0] addr_fx_s4;
-  wire [CPT_LANES*LEVELS*FRAC_W-1:0] addr_fy_s4;
+  wire [CPT_PASS_LINES*LE_W-1:0] addr_line_s5;
+  wire [TEXELS*TE_W-1:0] addr_tex_s5;
+  wire [TEXELS-1:0] addr_bflag_s5;
+  wire [TEXELS*SB_SUB_W-1:0] addr_sub_s5;
+  wire [CPT_LANES*LEVELS*FRAC_W-1:0] addr_fx_s5;
+  wire [CPT_LANES*LEVELS*FRAC_W-1:0] addr_fy_s5;
 
   genvar lane;
   generate
     for (lane = 0; lane < CPT_LANES; lane = lane + 1) begin : g_lane
-      wire [PC_LFRAC_W-1:0] blend = addr_carry_s4[CA_LFRAC_LSB+lane*PC_LFRAC_W+:PC_LFRAC_W];
-      wire [PC_PW_W-1:0] weight = addr_carry_s4[CA_PW_LSB+lane*PC_PW_W+:PC_PW_W];
+      wire [PC_LFRAC_W-1:0] blend = addr_carry_s5[CA_LFRAC_LSB+lane*PC_LFRAC_W+:PC_LFRAC_W];
+      wire [PC_PW_W-1:0] weight = addr_carry_s5[CA_PW_LSB+lane*PC_PW_W+:PC_PW_W];
 
       cpt_addr_lane u_lane (
           .clk(clk),
-          .u_s1(addr_pc_s1[PC_U_LSB+lane*FP_W+:FP_W]),
-          .v_s1(addr_pc_s1[PC_V_LSB+lane*FP_W+:FP_W]),
+          .u_s1(pc_data[PC_U_LSB+lane*FP_W+:FP_W]),
+          .v_s1(pc_data[PC_V_LSB+lane*FP_W+:FP_W]),
           .wrap_u_s1(addr_wrap_u_s1),
           .wrap_v_s1(addr_wrap_v_s1),
-          .width_m1_s1(addr_pc_s1[PC_TCTX_LSB+TC_WM1_LSB+:TC_WM1_W]),
-          .height_m1_s1(addr_pc_s1[PC_TCTX_LSB+TC_HM1_LSB+:TC_HM1_W]),
-          .level_s1(addr_pc_s1[PC_LEVEL_LSB+lane*PC_LEVEL_W+:PC_LEVEL_W]),
-          .layer_s1(addr_pc_s1[PC_LAYER_LSB+lane*PC_LAYER_W+:PC_LAYER_W]),
-          .stride_s1(addr_pc_s1[PC_TCTX_LSB+TC_STRIDE_LSB+:TC_STRIDE_W]),
-          .offsets_s1(addr_pc_s1[PC_TCTX_LSB+TC_LOFF_LSB+:OFFSETS_W]),
+          .cube_s1(addr_cube_s1),
+          .face_s1(pc_data[PC_FACE_LSB+lane*PC_FACE_W+:PC_FACE_W]),
+          .point_s1(addr_point_s1),
+          .width_m1_s1(pc_data[PC_TCTX_LSB+TC_WM1_LSB+:TC_WM1_W]),
+          .height_m1_s1(pc_data[PC_TCTX_LSB+TC_HM1_LSB+:TC_HM1_W]),
+          .level_s1(pc_data[PC_LEVEL_LSB+lane*PC_LEVEL_W+:PC_LEVEL_W]),
+          .layer_s1(pc_data[PC_LAYER_LSB+lane*PC_LAYER_W+:PC_LAYER_W]),
+          .stride_s1(addr_stride_s1),
+          .offsets_s1(pc_data[PC_TCTX_LSB+TC_LOFF_LSB+:OFFSETS_W]),
           .base_s2(addr_base_s2),
           .block_s2(addr_block_s2),
           .elem_s2(addr_elem_s2),
-          .point_s2(addr_point_s2),
-          .point_s3(addr_point_s3),
-          .repeat_u_s3(addr_repeat_u_s3),
-          .repeat_v_s3(addr_repeat_v_s3),
-          .border_u_s3(addr_border_u_s3),
-          .border_v_s3(addr_border_v_s3),
-          .block_s3(addr_block_s3),
-          .elem_s4(addr_elem_s4),
+          .face_offsets_s4(addr_face_offsets_s4),
           .block_s4(addr_block_s4),
-          .active_s4(addr_lmask_s4[lane] && !addr_err_s4),
-          .gauss_s4(addr_carry_s4[CA_PFILT_BIT]),
-          .blend_s4(blend != {PC_LFRAC_W{1'b0}}),
-          .weight_s4(weight != {PC_PW_W{1'b0}}),
-          .line_s4(addr_line_s4[lane*CPT_TBANKS*LE_W+:CPT_TBANKS*LE_W]),
-          .tex_s4(addr_tex_s4[lane*CPT_TEXELS*TE_W+:CPT_TEXELS*TE_W]),
-          .bflag_s4(addr_bflag_s4[lane*CPT_TEXELS+:CPT_TEXELS]),
-          .sub_s4(addr_sub_s4[lane*CPT_TEXELS*SB_SUB_W+:CPT_TEXELS*SB_SUB_W]),
-          .fx_s4(addr_fx_s4[lane*LEVELS*FRAC_W+:LEVELS*FRAC_W]),
-          .fy_s4(addr_fy_s4[lane*LEVELS*FRAC_W+:LEVELS*FRAC_W])
+          .elem_s5(addr_elem_s5),
+          .block_s5(addr_block_s5),
+          .active_s5(addr_lmask_s5[lane] && !addr_err_s5),
+          .gauss_s5(addr_carry_s5[CA_PFILT_BIT]),
+          .blend_s5(blend != {PC_LFRAC_W{1'b0}}),
+          .weight_s5(weight != {PC_PW_W{1'b0}}),
+          .line_s5(addr_line_s5[lane*CPT_TBANKS*LE_W+:CPT_TBANKS*LE_W]),
+          .tex_s5(addr_tex_s5[lane*CPT_TEXELS*TE_W+:CPT_TEXELS*TE_W]),
+          .bflag_s5(addr_bflag_s5[lane*CPT_TEXELS+:CPT_TEXELS]),
+          .sub_s5(addr_sub_s5[lane*CPT_TEXELS*SB_SUB_W+:CPT_TEXELS*SB_SUB_W]),
+          .fx_s5(addr_fx_s5[lane*LEVELS*FRAC_W+:LEVELS*FRAC_W]),
+          .fy_s5(addr_fy_s5[lane*LEVELS*FRAC_W+:LEVELS*FRAC_W])
       );
     end
   endgenerate
 
   // filter sideband
-  wire [SB_W-1:0] addr_sb_s4 = {
-    addr_carry_s4[CA_PFILT_BIT],
-    addr_carry_s4[CA_BCOL_LSB+:SC_BORDER_W],
-    addr_carry_s4[CA_REF_LSB+:FP_W*CPT_LANES],
-    addr_carry_s4[CA_CMPF_LSB+:SC_CMPF_W],
-    addr_carry_s4[CA_CMPEN_BIT],
-    addr_carry_s4[CA_FMT_LSB+:TC_FMT_W],
-    addr_bflag_s4,
-    addr_sub_s4,
-    addr_carry_s4[CA_PW_LSB+:CPT_LANES*PC_PW_W],
-    addr_carry_s4[CA_LFRAC_LSB+:CPT_LANES*PC_LFRAC_W],
-    addr_fy_s4,
-    addr_fx_s4,
-    addr_lmask_s4
+  wire [SB_W-1:0] addr_sb_s5 = {
+    addr_carry_s5[CA_PFILT_BIT],
+    addr_carry_s5[CA_BCOL_LSB+:SC_BORDER_W],
+    addr_carry_s5[CA_REF_LSB+:FP_W*CPT_LANES],
+    addr_carry_s5[CA_CMPF_LSB+:SC_CMPF_W],
+    addr_carry_s5[CA_CMPEN_BIT],
+    addr_carry_s5[CA_FMT_LSB+:TC_FMT_W],
+    addr_bflag_s5,
+    addr_sub_s5,
+    addr_carry_s5[CA_PW_LSB+:CPT_LANES*PC_PW_W],
+    addr_carry_s5[CA_LFRAC_LSB+:CPT_LANES*PC_LFRAC_W],
+    addr_fy_s5,
+    addr_fx_s5,
+    addr_lmask_s5
   };
 
   // pass record
-  wire [PS_W-1:0] addr_pass_s4 = {
-    addr_sb_s4,
-    addr_tex_s4,
-    addr_line_s4,
-    addr_elem_s4,
-    addr_carry_s4[CA_LAST_BIT],
-    addr_carry_s4[CA_FIRST_BIT],
-    addr_err_s4,
-    addr_carry_s4[CA_SLOT_LSB+:CPT_SLOT_W]
+  wire [PS_W-1:0] addr_pass_s5 = {
+    addr_sb_s5,
+    addr_tex_s5,
+    addr_line_s5,
+    addr_elem_s5,
+    addr_carry_s5[CA_LAST_BIT],
+    addr_carry_s5[CA_FIRST_BIT],
+    addr_err_s5,
+    addr_carry_s5[CA_SLOT_LSB+:CPT_SLOT_W]
   };
 
   // pass queue, one credit per pass
@@ -255,8 +255,8 @@ module cpt_addr (
   ) u_queue (
       .clk(clk),
       .rst_n(rst_n),
-      .push(addr_valid_s4),
-      .push_data(addr_pass_s4),
+      .push(addr_valid_s5),
+      .push_data(addr_pass_s5),
       .pop(addr_pop),
       .out_valid(ps_valid),
       .out_data(ps_data),

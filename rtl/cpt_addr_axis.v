@@ -2,6 +2,13 @@ module cpt_addr_axis (
     clk,
     coord_s1,
     wrap_s1,
+    fixed_s2,
+    cube_s2,
+    other_s2,
+    swap_s2,
+    keep_top_s2,
+    keep_low_s2,
+    negate_s2,
     point_s2,
     point_s3,
     repeat_s3,
@@ -11,6 +18,12 @@ module cpt_addr_axis (
     high_s3,
     low_out_s3,
     high_out_s3,
+    low_rev_s3,
+    high_rev_s3,
+    low_below_s3,
+    low_above_s3,
+    high_above_s3,
+    size_m1_s3,
     frac_s3
 );
 
@@ -30,6 +43,7 @@ module cpt_addr_axis (
   localparam FIX_W = 32;
   localparam MAG_W = FIX_W + 1;
   localparam M_W = FIX_W + 2;
+  localparam FOLD_W = FIX_W + 1;
   localparam SHIFT_W = MAG_W + MANT_W;
   localparam PROD_W = M_W + SIZE_W - 1;
 
@@ -42,6 +56,13 @@ module cpt_addr_axis (
   input clk;
   input [FP_W-1:0] coord_s1;
   input [WRAP_W-1:0] wrap_s1;
+  output [M_W-1:0] fixed_s2;
+  input cube_s2;
+  input [M_W-1:0] other_s2;
+  input swap_s2;
+  input keep_top_s2;
+  input keep_low_s2;
+  input negate_s2;
   input point_s2;
   input point_s3;
   input repeat_s3;
@@ -51,6 +72,12 @@ module cpt_addr_axis (
   output [LEVELS*COORD_W-1:0] high_s3;
   output [LEVELS-1:0] low_out_s3;
   output [LEVELS-1:0] high_out_s3;
+  output [LEVELS*COORD_W-1:0] low_rev_s3;
+  output [LEVELS*COORD_W-1:0] high_rev_s3;
+  output [LEVELS-1:0] low_below_s3;
+  output [LEVELS-1:0] low_above_s3;
+  output [LEVELS-1:0] high_above_s3;
+  output [LEVELS*COORD_W-1:0] size_m1_s3;
   output [LEVELS*FRAC_W-1:0] frac_s3;
 
   // fp32 fields
@@ -139,10 +166,22 @@ module cpt_addr_axis (
     wrapped_s2 <= (wrap_s1 == CPT_WRAP_BORDER) ? border_s1 : wrapped_s1;
   end
 
+  assign fixed_s2 = wrapped_s2;
+
+  // folded cube coordinate in [0, 2^32]; a negated operand is complemented here and
+  // the missing 2^32 - x terms are added back through the product's correction row
+  wire [M_W-1:0] source_s2 = swap_s2 ? other_s2 : wrapped_s2;
+  wire [FOLD_W-1:0] kept_s2 = {
+    keep_top_s2 && source_s2[M_W-1], keep_low_s2 ? source_s2[FIX_W-1:0] : {FIX_W{1'b0}}
+  };
+  wire negate_used_s2 = cube_s2 && negate_s2;
+  wire [FOLD_W-1:0] folded_s2 = kept_s2 ^ {FOLD_W{negate_used_s2}};
+  wire [M_W-1:0] operand_s2 = cube_s2 ? {1'b0, folded_s2} : wrapped_s2;
+
   // texel position per level
   localparam [PROD_W-1:0] HALF_TEXEL = {{(PROD_W - FIX_W) {1'b0}}, 1'b1, {(FIX_W - 1) {1'b0}}};
 
-  wire [PROD_W-1:0] wrapped_wide_s2 = {{(PROD_W - M_W) {1'b0}}, wrapped_s2};
+  wire [PROD_W-1:0] operand_wide_s2 = {{(PROD_W - M_W) {1'b0}}, operand_s2};
   reg [LEVELS*SIZE_W-1:0] size_s3;
   reg [INDEX_W-1:0] index_s3[0:LEVELS-1];
   reg [FRAC_W-1:0] fraction_s3[0:LEVELS-1];
@@ -151,10 +190,16 @@ module cpt_addr_axis (
   generate
     for (j = 0; j < LEVELS; j = j + 1) begin : g_level
       wire [SIZE_W-1:0] size = size_s2[j*SIZE_W+:SIZE_W];
-      wire [PROD_W-1:0] scaled_s2 = wrapped_wide_s2 * {{(PROD_W - SIZE_W) {1'b0}}, size};
+
+      // (2^32 - x) * size = ~x * size + size - 2^32 * size, modulo 2^PROD_W
+      wire [SIZE_W:0] size_negated = {(SIZE_W + 1) {1'b0}} - {1'b0, size};
+      wire [PROD_W-1:0] correction = negate_used_s2 ?
+          {size_negated, {(FIX_W - SIZE_W) {1'b0}}, size} : {PROD_W{1'b0}};
+      wire [PROD_W-1:0] rounding = point_s2 ? {PROD_W{1'b0}} : HALF_TEXEL;
       // bits below the fraction are dropped
       // verilator lint_off UNUSEDSIGNAL
-      wire [PROD_W-1:0] position_s2 = scaled_s2 + (point_s2 ? {PROD_W{1'b0}} : HALF_TEXEL);
+      wire [PROD_W-1:0] position_s2 = operand_wide_s2 * {{(PROD_W - SIZE_W) {1'b0}}, size} +
+          correction + rounding;
       // verilator lint_on UNUSEDSIGNAL
 
       always @(posedge clk) begin
@@ -192,11 +237,21 @@ module cpt_addr_axis (
           low[COORD_W-1:0];
 
       // point sampling reads only x0, and x1 repeats it so every texel stays inside the level
+      wire [COORD_W-1:0] first_coord = point_s3 ? high_coord : low_coord;
       assign high_s3[j*COORD_W+:COORD_W] = high_coord;
-      assign low_s3[j*COORD_W+:COORD_W] = point_s3 ? high_coord : low_coord;
+      assign low_s3[j*COORD_W+:COORD_W] = first_coord;
       assign high_out_s3[j] = high_out;
       assign low_out_s3[j] = point_s3 ? high_out : low_out;
       assign frac_s3[j*FRAC_W+:FRAC_W] = fraction_s3[j];
+
+      // cube faces: texels one past either edge, and the mirrored index w' = size - 1 - w
+      // that the edge table asks for along a reversed edge
+      assign low_below_s3[j] = !point_s3 && at_zero;
+      assign low_above_s3[j] = point_s3 && at_size;
+      assign high_above_s3[j] = at_size;
+      assign low_rev_s3[j*COORD_W+:COORD_W] = size_m1[COORD_W-1:0] - first_coord;
+      assign high_rev_s3[j*COORD_W+:COORD_W] = size_m1[COORD_W-1:0] - high_coord;
+      assign size_m1_s3[j*COORD_W+:COORD_W] = size_m1[COORD_W-1:0];
     end
   endgenerate
 

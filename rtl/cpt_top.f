@@ -21,7 +21,11 @@ ${CPT_ROOT}/rtl/cpt_aniso.v
 ${CPT_ROOT}/rtl/cpt_probe_pos.v
 ${CPT_ROOT}/rtl/cpt_probe_weight.v
 ${CPT_ROOT}/rtl/cpt_probe.v
+${CPT_ROOT}/rtl/cpt_addr_cube_edge.v
+${CPT_ROOT}/rtl/cpt_addr_probe_fold.v
+${CPT_ROOT}/rtl/cpt_addr_texel_fold.v
 ${CPT_ROOT}/rtl/cpt_addr_axis.v
+${CPT_ROOT}/rtl/cpt_addr_coord.v
 ${CPT_ROOT}/rtl/cpt_addr_lane.v
 ${CPT_ROOT}/rtl/cpt_addr.v
 ${CPT_ROOT}/rtl/cpt_tag_bank.v

@@ -9,21 +9,31 @@ module cpt_addr_chk (
     ps_ready,
     queue_push,
     queue_full,
-    valid_s4,
-    tex_en_s4,
-    tex_line_s4,
-    tex_row_s4,
-    tex_bank_s4,
-    tex_lxy_s4,
-    corner_s4,
-    pass_s4,
+    valid_s5,
+    tex_en_s5,
+    tex_line_s5,
+    tex_row_s5,
+    tex_bank_s5,
+    tex_lxy_s5,
+    tex_face_s5,
+    bflag_s5,
+    corner_s5,
+    pass_s5,
     valid_s3,
     u_low_s3,
     u_high_s3,
     u_size_s3,
     v_low_s3,
     v_high_s3,
-    v_size_s3
+    v_size_s3,
+    cube_s3,
+    probe_face_s3,
+    u_index_s3,
+    v_index_s3,
+    valid_s4,
+    texel_x_s4,
+    texel_y_s4,
+    texel_face_s4
 );
 
   // verilator lint_off UNUSEDPARAM
@@ -42,6 +52,9 @@ module cpt_addr_chk (
   localparam int ORDER_DEPTH = 16;
   localparam int ORDER_PTR_W = 4;
   localparam int ORDER_W = CPT_SLOT_W + 3;
+  localparam int INDEX_W = SIZE_W + 1;
+  localparam int FACE_W = PC_FACE_W;
+  localparam int FACES = 6;
 
   input logic clk;
   input logic rst_n;
@@ -53,14 +66,16 @@ module cpt_addr_chk (
   input logic ps_ready;
   input logic queue_push;
   input logic queue_full;
-  input logic valid_s4;
-  input logic [TEXELS-1:0] tex_en_s4;
-  input logic [TEXELS*LINE_W-1:0] tex_line_s4;
-  input logic [TEXELS*2-1:0] tex_row_s4;
-  input logic [TEXELS*2-1:0] tex_bank_s4;
-  input logic [TEXELS*2*COORD_W-1:0] tex_lxy_s4;
-  input logic [CPT_LANES*LEVELS-1:0] corner_s4;
-  input logic [PS_W-1:0] pass_s4;
+  input logic valid_s5;
+  input logic [TEXELS-1:0] tex_en_s5;
+  input logic [TEXELS*LINE_W-1:0] tex_line_s5;
+  input logic [TEXELS*2-1:0] tex_row_s5;
+  input logic [TEXELS*2-1:0] tex_bank_s5;
+  input logic [TEXELS*2*COORD_W-1:0] tex_lxy_s5;
+  input logic [TEXELS*FACE_W-1:0] tex_face_s5;
+  input logic [TEXELS-1:0] bflag_s5;
+  input logic [CPT_LANES*LEVELS-1:0] corner_s5;
+  input logic [PS_W-1:0] pass_s5;
   input logic valid_s3;
   input logic [AXES*COORD_W-1:0] u_low_s3;
   input logic [AXES*COORD_W-1:0] u_high_s3;
@@ -68,6 +83,14 @@ module cpt_addr_chk (
   input logic [AXES*COORD_W-1:0] v_low_s3;
   input logic [AXES*COORD_W-1:0] v_high_s3;
   input logic [AXES*SIZE_W-1:0] v_size_s3;
+  input logic cube_s3;
+  input logic [CPT_LANES*FACE_W-1:0] probe_face_s3;
+  input logic [AXES*INDEX_W-1:0] u_index_s3;
+  input logic [AXES*INDEX_W-1:0] v_index_s3;
+  input logic valid_s4;
+  input logic [TEXELS*COORD_W-1:0] texel_x_s4;
+  input logic [TEXELS*COORD_W-1:0] texel_y_s4;
+  input logic [TEXELS*FACE_W-1:0] texel_face_s4;
 
   default clocking cb @(posedge clk);
   endclocking
@@ -81,7 +104,7 @@ module cpt_addr_chk (
   else $error("cpt_addr: push into a full pass queue");
 
   a_push_per_probe :
-  assert property (queue_push == valid_s4)
+  assert property (queue_push == valid_s5)
   else $error("cpt_addr: probe cycle without exactly one pass");
 
   // credits
@@ -234,10 +257,10 @@ module cpt_addr_chk (
   assert property (ps_valid && ps_data[PS_ERR_BIT] |-> (head_activity == '0))
   else $error("cpt_addr: error probe cycle reads texels");
 
-  // placement at stage 4, from the texels' own lines and rows
+  // placement at stage 5, from the texels' own lines, faces and rows
   function automatic logic [CPT_LANES*LEVELS-1:0] corner_rule(
       input logic [TEXELS-1:0] en, input logic [TEXELS*2-1:0] row,
-      input logic [TEXELS*2*COORD_W-1:0] lxy);
+      input logic [TEXELS*2*COORD_W-1:0] lxy, input logic [TEXELS*FACE_W-1:0] face);
     logic [CPT_LANES*LEVELS-1:0] corner = '0;
     for (int lane = 0; lane < CPT_LANES; lane++) begin
       for (int level = 0; level < LEVELS; level++) begin
@@ -251,7 +274,9 @@ module cpt_addr_chk (
             automatic logic [1:0] natural_b = {lxy_b[COORD_W], lxy_b[0]};
             automatic logic [1:0] row_a = row[ta*2+:2];
             automatic logic [1:0] row_b = row[tb*2+:2];
-            automatic logic same_line = (lxy_a == lxy_b);
+            automatic
+            logic
+            same_line = (lxy_a == lxy_b) && (face[ta*FACE_W+:FACE_W] == face[tb*FACE_W+:FACE_W]);
             if (en[ta] && en[tb]) begin
               if (!same_line && (natural_a == natural_b)) corner[lane*LEVELS+level] = 1'b1;
               if (same_line && (row_a != row_b) && (row_a[0] == row_b[0])) begin
@@ -311,15 +336,17 @@ module cpt_addr_chk (
   endfunction
 
   a_corner_rule :
-  assert property (valid_s4 |-> corner_s4 == corner_rule(tex_en_s4, tex_row_s4, tex_lxy_s4))
+  assert property (valid_s5 |-> corner_s5 == corner_rule(
+      tex_en_s5, tex_row_s5, tex_lxy_s5, tex_face_s5
+  ))
   else $error("cpt_addr: corner placement chosen against the collision rule");
 
   a_placement :
-  assert property (valid_s4 |-> placement_followed(tex_en_s4, tex_bank_s4, tex_lxy_s4, corner_s4))
+  assert property (valid_s5 |-> placement_followed(tex_en_s5, tex_bank_s5, tex_lxy_s5, corner_s5))
   else $error("cpt_addr: texel placed in the wrong tag bank");
 
   a_banks_clean :
-  assert property (valid_s4 |-> banks_clean(tex_en_s4, tex_line_s4, tex_row_s4, pass_s4))
+  assert property (valid_s5 |-> banks_clean(tex_en_s5, tex_line_s5, tex_row_s5, pass_s5))
   else $error("cpt_addr: two lines, or two rows of one parity, in one tag bank of a lane");
 
   // texel coordinates inside their level
@@ -340,9 +367,106 @@ module cpt_addr_chk (
   assert property (valid_s3 |-> !coord_outside)
   else $error("cpt_addr: texel coordinate outside its level");
 
+  // every texel, folded or clamped, lies inside its level
+  logic [AXES*SIZE_W-1:0] u_size_s4;
+  logic [AXES*SIZE_W-1:0] v_size_s4;
+  logic [CPT_LANES*FACE_W-1:0] probe_face_s4;
+  logic cube_s4;
+  logic cube_s5;
+  logic [CPT_LANES-1:0] active_s2;
+  logic [CPT_LANES-1:0] active_s3;
+  logic [CPT_LANES-1:0] active_s4;
+  always_ff @(posedge clk) begin
+    active_s2 <= pc_data[PC_LMASK_LSB+:CPT_LANES] & {CPT_LANES{!pc_data[PC_ERR_BIT]}};
+    active_s3 <= active_s2;
+    active_s4 <= active_s3;
+    u_size_s4 <= u_size_s3;
+    v_size_s4 <= v_size_s3;
+    probe_face_s4 <= probe_face_s3;
+    cube_s4 <= cube_s3;
+    cube_s5 <= cube_s4;
+  end
+
+  logic texel_outside;
+  always_comb begin
+    texel_outside = 1'b0;
+    for (int t = 0; t < TEXELS; t++) begin
+      automatic int axis = t / CORNERS;
+      if ((SIZE_W'(texel_x_s4[t*COORD_W+:COORD_W]) >= u_size_s4[axis*SIZE_W+:SIZE_W]) ||
+          (SIZE_W'(texel_y_s4[t*COORD_W+:COORD_W]) >= v_size_s4[axis*SIZE_W+:SIZE_W])) begin
+        texel_outside = 1'b1;
+      end
+    end
+  end
+
+  a_texel_inside_level :
+  assert property (valid_s4 |-> !texel_outside)
+  else $error("cpt_addr: texel outside its level");
+
+  // cube faces: a folded probe lies on its face, a texel lies on the probe's face or on one
+  // of its four neighbours, and nothing is a border texel
+  logic probe_outside;
+  always_comb begin
+    probe_outside = 1'b0;
+    for (int a = 0; a < AXES; a++) begin
+      if ((u_index_s3[a*INDEX_W+:INDEX_W] > INDEX_W'(u_size_s3[a*SIZE_W+:SIZE_W])) ||
+          (v_index_s3[a*INDEX_W+:INDEX_W] > INDEX_W'(v_size_s3[a*SIZE_W+:SIZE_W]))) begin
+        probe_outside = 1'b1;
+      end
+    end
+  end
+
+  logic face_wrong;
+  logic face_folded;
+  always_comb begin
+    face_wrong  = 1'b0;
+    face_folded = 1'b0;
+    for (int t = 0; t < TEXELS; t++) begin
+      automatic int lane = t / CPT_TEXELS;
+      automatic logic [FACE_W-1:0] probe = probe_face_s4[lane*FACE_W+:FACE_W];
+      automatic logic [FACE_W-1:0] face = texel_face_s4[t*FACE_W+:FACE_W];
+      if (active_s4[lane]) begin
+        if ((face >= FACE_W'(FACES)) || (face == (probe ^ FACE_W'(1)))) face_wrong = 1'b1;
+        if (face != probe) face_folded = 1'b1;
+      end
+    end
+  end
+
+  wire  cube_s1 = (pc_data[PC_TCTX_LSB+TC_TYPE_LSB+:TC_TYPE_W] == CPT_TYPE_CUBE);
+  logic sent_face_wrong;
+  always_comb begin
+    sent_face_wrong = 1'b0;
+    for (int lane = 0; lane < CPT_LANES; lane++) begin
+      if (pc_data[PC_LMASK_LSB+lane] &&
+          (pc_data[PC_FACE_LSB+lane*FACE_W+:FACE_W] >= FACE_W'(FACES))) begin
+        sent_face_wrong = 1'b1;
+      end
+    end
+  end
+
+  a_cube_face_sent :
+  assert property (pc_valid && cube_s1 && !pc_data[PC_ERR_BIT] |-> !sent_face_wrong)
+  else $error("cpt_addr: cube lane sent with a face number above 5");
+
+  a_cube_probe_on_face :
+  assert property (valid_s3 && cube_s3 |-> !probe_outside)
+  else $error("cpt_addr: folded cube probe outside its face");
+
+  a_cube_texel_face :
+  assert property (valid_s4 && cube_s4 |-> !face_wrong)
+  else $error("cpt_addr: cube texel on the opposite face or on no face");
+
+  a_cube_no_border :
+  assert property (valid_s5 && cube_s5 |-> (bflag_s5 == '0))
+  else $error("cpt_addr: border texel in a cube map");
+
   // coverage
   c_corner :
-  cover property (valid_s4 && (corner_s4 != '0));
+  cover property (valid_s5 && (corner_s5 != '0));
+  c_cube_fold :
+  cover property (valid_s4 && cube_s4 && face_folded);
+  c_cube_corner :
+  cover property (valid_s5 && cube_s5 && (corner_s5 != '0));
   c_border :
   cover property (ps_valid && (ps_data[PS_SB_LSB+SB_BFLAG_LSB+:TEXELS] != '0));
   c_border_and_texture :
@@ -363,69 +487,128 @@ bind cpt_addr cpt_addr_chk u_chk (
     .ps_valid(ps_valid),
     .ps_data(ps_data),
     .ps_ready(ps_ready),
-    .queue_push(addr_valid_s4),
+    .queue_push(addr_valid_s5),
     .queue_full(addr_queue_full),
-    .valid_s4(addr_valid_s4),
-    .tex_en_s4({
+    .valid_s5(addr_valid_s5),
+    .tex_en_s5({
       g_lane[3].u_lane.tex_en,
       g_lane[2].u_lane.tex_en,
       g_lane[1].u_lane.tex_en,
       g_lane[0].u_lane.tex_en
     }),
-    .tex_line_s4({
+    .tex_line_s5({
       g_lane[3].u_lane.tex_line,
       g_lane[2].u_lane.tex_line,
       g_lane[1].u_lane.tex_line,
       g_lane[0].u_lane.tex_line
     }),
-    .tex_row_s4({
+    .tex_row_s5({
       g_lane[3].u_lane.tex_row,
       g_lane[2].u_lane.tex_row,
       g_lane[1].u_lane.tex_row,
       g_lane[0].u_lane.tex_row
     }),
-    .tex_bank_s4({
+    .tex_bank_s5({
       g_lane[3].u_lane.tex_bank,
       g_lane[2].u_lane.tex_bank,
       g_lane[1].u_lane.tex_bank,
       g_lane[0].u_lane.tex_bank
     }),
-    .tex_lxy_s4({
+    .tex_lxy_s5({
       g_lane[3].u_lane.tex_lxy,
       g_lane[2].u_lane.tex_lxy,
       g_lane[1].u_lane.tex_lxy,
       g_lane[0].u_lane.tex_lxy
     }),
-    .corner_s4({
-      g_lane[3].u_lane.corner_s4,
-      g_lane[2].u_lane.corner_s4,
-      g_lane[1].u_lane.corner_s4,
-      g_lane[0].u_lane.corner_s4
+    .tex_face_s5({
+      g_lane[3].u_lane.tex_face,
+      g_lane[2].u_lane.tex_face,
+      g_lane[1].u_lane.tex_face,
+      g_lane[0].u_lane.tex_face
     }),
-    .pass_s4(addr_pass_s4),
+    .bflag_s5(addr_bflag_s5),
+    .corner_s5({
+      g_lane[3].u_lane.corner_s5,
+      g_lane[2].u_lane.corner_s5,
+      g_lane[1].u_lane.corner_s5,
+      g_lane[0].u_lane.corner_s5
+    }),
+    .pass_s5(addr_pass_s5),
     .valid_s3(addr_valid_s3),
     .u_low_s3({
-      g_lane[3].u_lane.x0_s3, g_lane[2].u_lane.x0_s3, g_lane[1].u_lane.x0_s3, g_lane[0].u_lane.x0_s3
+      g_lane[3].u_lane.u_coord.x0_s3,
+      g_lane[2].u_lane.u_coord.x0_s3,
+      g_lane[1].u_lane.u_coord.x0_s3,
+      g_lane[0].u_lane.u_coord.x0_s3
     }),
     .u_high_s3({
-      g_lane[3].u_lane.x1_s3, g_lane[2].u_lane.x1_s3, g_lane[1].u_lane.x1_s3, g_lane[0].u_lane.x1_s3
+      g_lane[3].u_lane.u_coord.x1_s3,
+      g_lane[2].u_lane.u_coord.x1_s3,
+      g_lane[1].u_lane.u_coord.x1_s3,
+      g_lane[0].u_lane.u_coord.x1_s3
     }),
     .u_size_s3({
-      g_lane[3].u_lane.u_axis_u.size_s3,
-      g_lane[2].u_lane.u_axis_u.size_s3,
-      g_lane[1].u_lane.u_axis_u.size_s3,
-      g_lane[0].u_lane.u_axis_u.size_s3
+      g_lane[3].u_lane.u_coord.u_axis_u.size_s3,
+      g_lane[2].u_lane.u_coord.u_axis_u.size_s3,
+      g_lane[1].u_lane.u_coord.u_axis_u.size_s3,
+      g_lane[0].u_lane.u_coord.u_axis_u.size_s3
     }),
     .v_low_s3({
-      g_lane[3].u_lane.y0_s3, g_lane[2].u_lane.y0_s3, g_lane[1].u_lane.y0_s3, g_lane[0].u_lane.y0_s3
+      g_lane[3].u_lane.u_coord.y0_s3,
+      g_lane[2].u_lane.u_coord.y0_s3,
+      g_lane[1].u_lane.u_coord.y0_s3,
+      g_lane[0].u_lane.u_coord.y0_s3
     }),
     .v_high_s3({
-      g_lane[3].u_lane.y1_s3, g_lane[2].u_lane.y1_s3, g_lane[1].u_lane.y1_s3, g_lane[0].u_lane.y1_s3
+      g_lane[3].u_lane.u_coord.y1_s3,
+      g_lane[2].u_lane.u_coord.y1_s3,
+      g_lane[1].u_lane.u_coord.y1_s3,
+      g_lane[0].u_lane.u_coord.y1_s3
     }),
     .v_size_s3({
-      g_lane[3].u_lane.u_axis_v.size_s3,
-      g_lane[2].u_lane.u_axis_v.size_s3,
-      g_lane[1].u_lane.u_axis_v.size_s3,
-      g_lane[0].u_lane.u_axis_v.size_s3
+      g_lane[3].u_lane.u_coord.u_axis_v.size_s3,
+      g_lane[2].u_lane.u_coord.u_axis_v.size_s3,
+      g_lane[1].u_lane.u_coord.u_axis_v.size_s3,
+      g_lane[0].u_lane.u_coord.u_axis_v.size_s3
+    }),
+    .cube_s3(g_lane[0].u_lane.u_coord.cube_s3),
+    .probe_face_s3({
+      g_lane[3].u_lane.u_coord.face_s3,
+      g_lane[2].u_lane.u_coord.face_s3,
+      g_lane[1].u_lane.u_coord.face_s3,
+      g_lane[0].u_lane.u_coord.face_s3
+    }),
+    .u_index_s3({
+      g_lane[3].u_lane.u_coord.u_axis_u.index_s3[1],
+      g_lane[3].u_lane.u_coord.u_axis_u.index_s3[0],
+      g_lane[2].u_lane.u_coord.u_axis_u.index_s3[1],
+      g_lane[2].u_lane.u_coord.u_axis_u.index_s3[0],
+      g_lane[1].u_lane.u_coord.u_axis_u.index_s3[1],
+      g_lane[1].u_lane.u_coord.u_axis_u.index_s3[0],
+      g_lane[0].u_lane.u_coord.u_axis_u.index_s3[1],
+      g_lane[0].u_lane.u_coord.u_axis_u.index_s3[0]
+    }),
+    .v_index_s3({
+      g_lane[3].u_lane.u_coord.u_axis_v.index_s3[1],
+      g_lane[3].u_lane.u_coord.u_axis_v.index_s3[0],
+      g_lane[2].u_lane.u_coord.u_axis_v.index_s3[1],
+      g_lane[2].u_lane.u_coord.u_axis_v.index_s3[0],
+      g_lane[1].u_lane.u_coord.u_axis_v.index_s3[1],
+      g_lane[1].u_lane.u_coord.u_axis_v.index_s3[0],
+      g_lane[0].u_lane.u_coord.u_axis_v.index_s3[1],
+      g_lane[0].u_lane.u_coord.u_axis_v.index_s3[0]
+    }),
+    .valid_s4(addr_valid_s4),
+    .texel_x_s4({
+      g_lane[3].u_lane.x_s4, g_lane[2].u_lane.x_s4, g_lane[1].u_lane.x_s4, g_lane[0].u_lane.x_s4
+    }),
+    .texel_y_s4({
+      g_lane[3].u_lane.y_s4, g_lane[2].u_lane.y_s4, g_lane[1].u_lane.y_s4, g_lane[0].u_lane.y_s4
+    }),
+    .texel_face_s4({
+      g_lane[3].u_lane.face_s4,
+      g_lane[2].u_lane.face_s4,
+      g_lane[1].u_lane.face_s4,
+      g_lane[0].u_lane.face_s4
     })
 );

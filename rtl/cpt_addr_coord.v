@@ -1,0 +1,313 @@
+module cpt_addr_coord (
+    clk,
+    u_s1,
+    v_s1,
+    wrap_u_s1,
+    wrap_v_s1,
+    cube_s1,
+    face_s1,
+    point_s1,
+    width_s2,
+    height_s2,
+    x_s4,
+    y_s4,
+    face_s4,
+    border_s4,
+    fx_s4,
+    fy_s4
+);
+
+  // verilator lint_off UNUSEDPARAM
+  `include "cpt_defs.vh"
+  // verilator lint_on UNUSEDPARAM
+
+  localparam FP_W = 32;
+  localparam WRAP_W = 2;
+  localparam LEVELS = 2;
+  localparam SIZE_W = 15;
+  localparam COORD_W = 14;
+  localparam FRAC_W = CPT_FRAC_W;
+  localparam FACE_W = 3;
+  localparam SIDE_W = 2;
+  localparam SIDES = 4;
+  localparam CORNERS = 4;
+  localparam TEXELS = LEVELS * CORNERS;
+  localparam M_W = 34;
+
+  input clk;
+  input [FP_W-1:0] u_s1;
+  input [FP_W-1:0] v_s1;
+  input [WRAP_W-1:0] wrap_u_s1;
+  input [WRAP_W-1:0] wrap_v_s1;
+  input cube_s1;
+  input [FACE_W-1:0] face_s1;
+  input point_s1;
+  input [LEVELS*SIZE_W-1:0] width_s2;
+  input [LEVELS*SIZE_W-1:0] height_s2;
+  output [TEXELS*COORD_W-1:0] x_s4;
+  output [TEXELS*COORD_W-1:0] y_s4;
+  output [TEXELS*FACE_W-1:0] face_s4;
+  output [TEXELS-1:0] border_s4;
+  output [LEVELS*FRAC_W-1:0] fx_s4;
+  output [LEVELS*FRAC_W-1:0] fy_s4;
+
+  // a cube coordinate is converted as for clamp to border, which keeps U in [-2^32, 2^33)
+  wire [WRAP_W-1:0] convert_u_s1 = cube_s1 ? CPT_WRAP_BORDER : wrap_u_s1;
+  wire [WRAP_W-1:0] convert_v_s1 = cube_s1 ? CPT_WRAP_BORDER : wrap_v_s1;
+
+  // probe fold
+  wire [FACE_W-1:0] fold_face_s1;
+  wire swap_s1;
+  wire u_keep_top_s1;
+  wire u_keep_low_s1;
+  wire u_negate_s1;
+  wire v_keep_top_s1;
+  wire v_keep_low_s1;
+  wire v_negate_s1;
+
+  cpt_addr_probe_fold u_probe_fold (
+      .u_s1(u_s1),
+      .v_s1(v_s1),
+      .face_s1(face_s1),
+      .fold_face_s1(fold_face_s1),
+      .swap_s1(swap_s1),
+      .u_keep_top_s1(u_keep_top_s1),
+      .u_keep_low_s1(u_keep_low_s1),
+      .u_negate_s1(u_negate_s1),
+      .v_keep_top_s1(v_keep_top_s1),
+      .v_keep_low_s1(v_keep_low_s1),
+      .v_negate_s1(v_negate_s1)
+  );
+
+  reg cube_s2;
+  reg point_s2;
+  reg [WRAP_W-1:0] wrap_u_s2;
+  reg [WRAP_W-1:0] wrap_v_s2;
+  reg [FACE_W-1:0] face_s2;
+  reg swap_s2;
+  reg u_keep_top_s2;
+  reg u_keep_low_s2;
+  reg u_negate_s2;
+  reg v_keep_top_s2;
+  reg v_keep_low_s2;
+  reg v_negate_s2;
+
+  always @(posedge clk) begin
+    cube_s2 <= cube_s1;
+    point_s2 <= point_s1;
+    wrap_u_s2 <= wrap_u_s1;
+    wrap_v_s2 <= wrap_v_s1;
+    face_s2 <= cube_s1 ? fold_face_s1 : {FACE_W{1'b0}};
+    swap_s2 <= swap_s1;
+    u_keep_top_s2 <= u_keep_top_s1;
+    u_keep_low_s2 <= u_keep_low_s1;
+    u_negate_s2 <= u_negate_s1;
+    v_keep_top_s2 <= v_keep_top_s1;
+    v_keep_low_s2 <= v_keep_low_s1;
+    v_negate_s2 <= v_negate_s1;
+  end
+
+  // edges of the probe's face
+  wire [SIDES*FACE_W-1:0] adjacent_s2;
+  wire [SIDES*SIDE_W-1:0] shared_s2;
+  wire [SIDES-1:0] reversed_s2;
+
+  genvar e;
+  generate
+    for (e = 0; e < SIDES; e = e + 1) begin : g_edge
+      localparam [SIDE_W-1:0] SIDE = e;
+
+      cpt_addr_cube_edge u_edge (
+          .face(face_s2),
+          .side(SIDE),
+          .adjacent(adjacent_s2[e*FACE_W+:FACE_W]),
+          .shared(shared_s2[e*SIDE_W+:SIDE_W]),
+          .reversed(reversed_s2[e])
+      );
+    end
+  endgenerate
+
+  reg cube_s3;
+  reg point_s3;
+  reg repeat_u_s3;
+  reg repeat_v_s3;
+  reg border_u_s3;
+  reg border_v_s3;
+  reg [FACE_W-1:0] face_s3;
+  reg [SIDES*FACE_W-1:0] adjacent_s3;
+  reg [SIDES*SIDE_W-1:0] shared_s3;
+  reg [SIDES-1:0] reversed_s3;
+
+  // a cube keeps no wrap mode, and its indices clamp as for clamp to edge
+  always @(posedge clk) begin
+    cube_s3 <= cube_s2;
+    point_s3 <= point_s2;
+    repeat_u_s3 <= !cube_s2 && (wrap_u_s2 == CPT_WRAP_REPEAT);
+    repeat_v_s3 <= !cube_s2 && (wrap_v_s2 == CPT_WRAP_REPEAT);
+    border_u_s3 <= !cube_s2 && (wrap_u_s2 == CPT_WRAP_BORDER);
+    border_v_s3 <= !cube_s2 && (wrap_v_s2 == CPT_WRAP_BORDER);
+    face_s3 <= face_s2;
+    adjacent_s3 <= adjacent_s2;
+    shared_s3 <= shared_s2;
+    reversed_s3 <= reversed_s2;
+  end
+
+  // axes
+  wire [M_W-1:0] u_fixed_s2;
+  wire [M_W-1:0] v_fixed_s2;
+  wire [LEVELS*COORD_W-1:0] x0_s3;
+  wire [LEVELS*COORD_W-1:0] x1_s3;
+  wire [LEVELS*COORD_W-1:0] y0_s3;
+  wire [LEVELS*COORD_W-1:0] y1_s3;
+  wire [LEVELS*COORD_W-1:0] x0_rev_s3;
+  wire [LEVELS*COORD_W-1:0] x1_rev_s3;
+  wire [LEVELS*COORD_W-1:0] y0_rev_s3;
+  wire [LEVELS*COORD_W-1:0] y1_rev_s3;
+  wire [LEVELS-1:0] x0_out_s3;
+  wire [LEVELS-1:0] x1_out_s3;
+  wire [LEVELS-1:0] y0_out_s3;
+  wire [LEVELS-1:0] y1_out_s3;
+  wire [LEVELS-1:0] x0_below_s3;
+  wire [LEVELS-1:0] x0_above_s3;
+  wire [LEVELS-1:0] x1_above_s3;
+  wire [LEVELS-1:0] y0_below_s3;
+  wire [LEVELS-1:0] y0_above_s3;
+  wire [LEVELS-1:0] y1_above_s3;
+  wire [LEVELS*FRAC_W-1:0] fx_s3;
+  wire [LEVELS*FRAC_W-1:0] fy_s3;
+  wire [LEVELS*COORD_W-1:0] width_m1_s3;
+  // cube faces are square, so the width serves both axes
+  // verilator lint_off UNUSEDSIGNAL
+  wire [LEVELS*COORD_W-1:0] height_m1_s3;
+  // verilator lint_on UNUSEDSIGNAL
+
+  cpt_addr_axis u_axis_u (
+      .clk(clk),
+      .coord_s1(u_s1),
+      .wrap_s1(convert_u_s1),
+      .fixed_s2(u_fixed_s2),
+      .cube_s2(cube_s2),
+      .other_s2(v_fixed_s2),
+      .swap_s2(swap_s2),
+      .keep_top_s2(u_keep_top_s2),
+      .keep_low_s2(u_keep_low_s2),
+      .negate_s2(u_negate_s2),
+      .point_s2(point_s2),
+      .point_s3(point_s3),
+      .repeat_s3(repeat_u_s3),
+      .border_s3(border_u_s3),
+      .size_s2(width_s2),
+      .low_s3(x0_s3),
+      .high_s3(x1_s3),
+      .low_out_s3(x0_out_s3),
+      .high_out_s3(x1_out_s3),
+      .low_rev_s3(x0_rev_s3),
+      .high_rev_s3(x1_rev_s3),
+      .low_below_s3(x0_below_s3),
+      .low_above_s3(x0_above_s3),
+      .high_above_s3(x1_above_s3),
+      .size_m1_s3(width_m1_s3),
+      .frac_s3(fx_s3)
+  );
+
+  cpt_addr_axis u_axis_v (
+      .clk(clk),
+      .coord_s1(v_s1),
+      .wrap_s1(convert_v_s1),
+      .fixed_s2(v_fixed_s2),
+      .cube_s2(cube_s2),
+      .other_s2(u_fixed_s2),
+      .swap_s2(swap_s2),
+      .keep_top_s2(v_keep_top_s2),
+      .keep_low_s2(v_keep_low_s2),
+      .negate_s2(v_negate_s2),
+      .point_s2(point_s2),
+      .point_s3(point_s3),
+      .repeat_s3(repeat_v_s3),
+      .border_s3(border_v_s3),
+      .size_s2(height_s2),
+      .low_s3(y0_s3),
+      .high_s3(y1_s3),
+      .low_out_s3(y0_out_s3),
+      .high_out_s3(y1_out_s3),
+      .low_rev_s3(y0_rev_s3),
+      .high_rev_s3(y1_rev_s3),
+      .low_below_s3(y0_below_s3),
+      .low_above_s3(y0_above_s3),
+      .high_above_s3(y1_above_s3),
+      .size_m1_s3(height_m1_s3),
+      .frac_s3(fy_s3)
+  );
+
+  // texel fold per level
+  reg [TEXELS*COORD_W-1:0] x_q;
+  reg [TEXELS*COORD_W-1:0] y_q;
+  reg [TEXELS*FACE_W-1:0] face_q;
+  reg [TEXELS-1:0] border_q;
+  reg [LEVELS*FRAC_W-1:0] fx_q;
+  reg [LEVELS*FRAC_W-1:0] fy_q;
+
+  genvar j;
+  generate
+    for (j = 0; j < LEVELS; j = j + 1) begin : g_level
+      localparam T = j * CORNERS;
+      wire [CORNERS*COORD_W-1:0] x_fold;
+      wire [CORNERS*COORD_W-1:0] y_fold;
+      wire [ CORNERS*FACE_W-1:0] face_fold;
+
+      cpt_addr_texel_fold u_texel_fold (
+          .cube(cube_s3),
+          .face(face_s3),
+          .adjacent(adjacent_s3),
+          .shared(shared_s3),
+          .reversed(reversed_s3),
+          .size_m1(width_m1_s3[j*COORD_W+:COORD_W]),
+          .x_low(x0_s3[j*COORD_W+:COORD_W]),
+          .x_high(x1_s3[j*COORD_W+:COORD_W]),
+          .x_low_rev(x0_rev_s3[j*COORD_W+:COORD_W]),
+          .x_high_rev(x1_rev_s3[j*COORD_W+:COORD_W]),
+          .x_low_below(x0_below_s3[j]),
+          .x_low_above(x0_above_s3[j]),
+          .x_high_above(x1_above_s3[j]),
+          .y_low(y0_s3[j*COORD_W+:COORD_W]),
+          .y_high(y1_s3[j*COORD_W+:COORD_W]),
+          .y_low_rev(y0_rev_s3[j*COORD_W+:COORD_W]),
+          .y_high_rev(y1_rev_s3[j*COORD_W+:COORD_W]),
+          .y_low_below(y0_below_s3[j]),
+          .y_low_above(y0_above_s3[j]),
+          .y_high_above(y1_above_s3[j]),
+          .x_fold(x_fold),
+          .y_fold(y_fold),
+          .face_fold(face_fold)
+      );
+
+      genvar c;
+      for (c = 0; c < CORNERS; c = c + 1) begin : g_corner
+        localparam COL = c % 2;
+        localparam ROW = c / 2;
+        wire x_out = (COL == 1) ? x1_out_s3[j] : x0_out_s3[j];
+        wire y_out = (ROW == 1) ? y1_out_s3[j] : y0_out_s3[j];
+
+        always @(posedge clk) begin
+          x_q[(T+c)*COORD_W+:COORD_W] <= x_fold[c*COORD_W+:COORD_W];
+          y_q[(T+c)*COORD_W+:COORD_W] <= y_fold[c*COORD_W+:COORD_W];
+          face_q[(T+c)*FACE_W+:FACE_W] <= face_fold[c*FACE_W+:FACE_W];
+          border_q[T+c] <= x_out || y_out;
+        end
+      end
+    end
+  endgenerate
+
+  always @(posedge clk) begin
+    fx_q <= fx_s3;
+    fy_q <= fy_s3;
+  end
+
+  assign x_s4 = x_q;
+  assign y_s4 = y_q;
+  assign face_s4 = face_q;
+  assign border_s4 = border_q;
+  assign fx_s4 = fx_q;
+  assign fy_s4 = fy_q;
+
+endmodule
