@@ -9,6 +9,7 @@ module cpt_addr_axis (
     keep_top_s2,
     keep_low_s2,
     negate_s2,
+    centre_s2,
     point_s2,
     point_s3,
     repeat_s3,
@@ -63,6 +64,7 @@ module cpt_addr_axis (
   input keep_top_s2;
   input keep_low_s2;
   input negate_s2;
+  input centre_s2;
   input point_s2;
   input point_s3;
   input repeat_s3;
@@ -171,7 +173,8 @@ module cpt_addr_axis (
   // folded cube coordinate in [0, 2^32]; a negated operand is complemented here and
   // the missing 2^32 - x terms are added back through the product's correction row
   wire [M_W-1:0] source_s2 = swap_s2 ? other_s2 : wrapped_s2;
-  wire [FOLD_W-1:0] kept_s2 = {
+  localparam [FOLD_W-1:0] CENTRE = {2'b01, {(FIX_W - 1) {1'b0}}};
+  wire [FOLD_W-1:0] kept_s2 = centre_s2 ? CENTRE : {
     keep_top_s2 && source_s2[M_W-1], keep_low_s2 ? source_s2[FIX_W-1:0] : {FIX_W{1'b0}}
   };
   wire negate_used_s2 = cube_s2 && negate_s2;

@@ -64,6 +64,8 @@ module cpt_addr_coord (
   wire v_keep_top_s1;
   wire v_keep_low_s1;
   wire v_negate_s1;
+  wire u_centre_s1;
+  wire v_centre_s1;
 
   cpt_addr_probe_fold u_probe_fold (
       .u_s1(u_s1),
@@ -76,7 +78,9 @@ module cpt_addr_coord (
       .u_negate_s1(u_negate_s1),
       .v_keep_top_s1(v_keep_top_s1),
       .v_keep_low_s1(v_keep_low_s1),
-      .v_negate_s1(v_negate_s1)
+      .v_negate_s1(v_negate_s1),
+      .u_centre_s1(u_centre_s1),
+      .v_centre_s1(v_centre_s1)
   );
 
   reg cube_s2;
@@ -91,6 +95,8 @@ module cpt_addr_coord (
   reg v_keep_top_s2;
   reg v_keep_low_s2;
   reg v_negate_s2;
+  reg u_centre_s2;
+  reg v_centre_s2;
 
   always @(posedge clk) begin
     cube_s2 <= cube_s1;
@@ -105,6 +111,8 @@ module cpt_addr_coord (
     v_keep_top_s2 <= v_keep_top_s1;
     v_keep_low_s2 <= v_keep_low_s1;
     v_negate_s2 <= v_negate_s1;
+    u_centre_s2 <= cube_s1 && u_centre_s1;
+    v_centre_s2 <= cube_s1 && v_centre_s1;
   end
 
   // edges of the probe's face
@@ -192,6 +200,7 @@ module cpt_addr_coord (
       .keep_top_s2(u_keep_top_s2),
       .keep_low_s2(u_keep_low_s2),
       .negate_s2(u_negate_s2),
+      .centre_s2(u_centre_s2),
       .point_s2(point_s2),
       .point_s3(point_s3),
       .repeat_s3(repeat_u_s3),
@@ -221,6 +230,7 @@ module cpt_addr_coord (
       .keep_top_s2(v_keep_top_s2),
       .keep_low_s2(v_keep_low_s2),
       .negate_s2(v_negate_s2),
+      .centre_s2(v_centre_s2),
       .point_s2(point_s2),
       .point_s3(point_s3),
       .repeat_s3(repeat_v_s3),

@@ -9,7 +9,9 @@ module cpt_addr_probe_fold (
     u_negate_s1,
     v_keep_top_s1,
     v_keep_low_s1,
-    v_negate_s1
+    v_negate_s1,
+    u_centre_s1,
+    v_centre_s1
 );
 
   localparam FP_W = 32;
@@ -17,7 +19,9 @@ module cpt_addr_probe_fold (
   localparam FRAC_W = 23;
   localparam FACE_W = 3;
   localparam SIDE_W = 2;
+  localparam [EXP_W-1:0] EXP_HALF = 8'd126;
   localparam [EXP_W-1:0] EXP_ONE = 8'd127;
+  localparam [FRAC_W-1:0] FRAC_HALF = 23'h400000;
 
   input [FP_W-1:0] u_s1;
   input [FP_W-1:0] v_s1;
@@ -30,6 +34,8 @@ module cpt_addr_probe_fold (
   output v_keep_top_s1;
   output v_keep_low_s1;
   output v_negate_s1;
+  output u_centre_s1;
+  output v_centre_s1;
 
   // U < 0 and U > 2^32, read from the fp32 fields beside the conversion
   wire [EXP_W-1:0] u_exponent = u_s1[FP_W-2-:EXP_W];
@@ -46,6 +52,11 @@ module cpt_addr_probe_fold (
       ((u_exponent > EXP_ONE) || ((u_exponent == EXP_ONE) && u_fraction));
   wire v_above = !v_s1[FP_W-1] && !v_nan &&
       ((v_exponent > EXP_ONE) || ((v_exponent == EXP_ONE) && v_fraction));
+  // more than half a face past the edge, s < -0.5 or s > 1.5
+  wire u_deep = u_below ? ((u_exponent > EXP_HALF) || ((u_exponent == EXP_HALF) && u_fraction)) :
+      ((u_exponent > EXP_ONE) || ((u_exponent == EXP_ONE) && (u_s1[FRAC_W-1:0] > FRAC_HALF)));
+  wire v_deep = v_below ? ((v_exponent > EXP_HALF) || ((v_exponent == EXP_HALF) && v_fraction)) :
+      ((v_exponent > EXP_ONE) || ((v_exponent == EXP_ONE) && (v_s1[FRAC_W-1:0] > FRAC_HALF)));
   wire u_out = u_below || u_above;
   wire v_out = v_below || v_above;
   wire one_out = u_out ^ v_out;
@@ -66,7 +77,9 @@ module cpt_addr_probe_fold (
 
   // past a high edge the depth d is the low 32 bits of U + 2^32, and past a low edge it is
   // 2^32 minus them. across is d at a low shared edge and 2^32 - d at a high one.
-  wire across_negate = (side[0] == shared[0]);
+  // a depth held at 2^31 puts the probe on the centre line of the adjacent face from either side
+  wire centre = one_out && (u_out ? u_deep : v_deep);
+  wire across_negate = (side[0] == shared[0]) && !centre;
   wire across_to_v = shared[1];
 
   assign fold_face_s1 = one_out ? adjacent : face_s1;
@@ -77,5 +90,7 @@ module cpt_addr_probe_fold (
   assign v_keep_low_s1 = one_out || !v_out;
   assign u_negate_s1 = one_out && (across_to_v ? reversed : across_negate);
   assign v_negate_s1 = one_out && (across_to_v ? across_negate : reversed);
+  assign u_centre_s1 = centre && !across_to_v;
+  assign v_centre_s1 = centre && across_to_v;
 
 endmodule

@@ -7,7 +7,7 @@ RESULT_FILE ?= $(UNIT_BUILD)/results.xml
 
 SIM := verilator
 TOPLEVEL_LANG := verilog
-COCOTB_TOPLEVEL := cpt_addr_coord
+COCOTB_TOPLEVEL := cpt_addr
 COCOTB_TEST_MODULES := test_cubefold
 COCOTB_HDL_TIMEUNIT := 1ns
 COCOTB_HDL_TIMEPRECISION := 1ps
@@ -15,8 +15,9 @@ COCOTB_RESULTS_FILE := $(RESULT_FILE)
 
 SIM_BUILD := $(UNIT_BUILD)/sim_build
 RTL := $(CPT_ROOT)/rtl
-VERILOG_SOURCES := $(RTL)/cpt_addr_cube_edge.v $(RTL)/cpt_addr_probe_fold.v $(RTL)/cpt_addr_texel_fold.v
-VERILOG_SOURCES += $(RTL)/cpt_addr_axis.v $(RTL)/cpt_addr_coord.v
+VERILOG_SOURCES := $(sort $(wildcard $(RTL)/cpt_addr*.v))
+VERILOG_SOURCES += $(sort $(wildcard $(RTL)/common/*.v) $(wildcard $(RTL)/sim/*.v))
+VERILOG_SOURCES += $(wildcard $(RTL)/checkers/cpt_addr_chk.sv)
 CUSTOM_COMPILE_DEPS := $(wildcard $(RTL)/include/*.vh)
 
 COMPILE_ARGS += +incdir+$(RTL)/include

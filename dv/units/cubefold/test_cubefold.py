@@ -1,213 +1,329 @@
-import math
 import random
 import struct
-from fractions import Fraction
+from collections import deque
 
 import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
 
-from units.include_params import P
+from fold_rules import (
+    BORDER,
+    EDGE,
+    MIRROR,
+    ONE,
+    REPEAT,
+    cube_coordinate,
+    coordinate,
+    fold_probe,
+    fold_texel,
+    test_edge_table_matches_geometry,
+    texel_axis,
+    wrap_index,
+)
+from units.include_params import P, field
 
-LEVELS = 2
+LANES = P["CPT_LANES"]
+TEXELS = P["CPT_TEXELS"]
+TBANKS = P["CPT_TBANKS"]
 CORNERS = 4
-TEXELS = LEVELS * CORNERS
-COORD_W = 14
-SIZE_W = 15
-FACE_W = 3
-FRAC_W = 8
-LATENCY = 3
-ONE = 1 << 32
+LEVELS = 2
+CUBE = P["CPT_TYPE_CUBE"]
+ARRAY = P["CPT_TYPE_ARRAY"]
+FLAT = P["CPT_TYPE_2D"]
+POINT = P["CPT_FILTER_POINT"]
+BLOCK_FORMATS = {P["CPT_FMT_BC1"], P["CPT_FMT_BC3"], P["CPT_FMT_BC4"], P["CPT_FMT_BC5"]}
+EIGHT_BYTE = {P["CPT_FMT_RGBA16F"], P["CPT_FMT_BC1"], P["CPT_FMT_BC4"]}
+SIXTEEN_BYTE = {P["CPT_FMT_BC3"], P["CPT_FMT_BC5"]}
+ELEMENT_CLASS = {4: P["CPT_ELEM_4B"], 8: P["CPT_ELEM_8B"], 16: P["CPT_ELEM_16B"]}
 
-REPEAT = P["CPT_WRAP_REPEAT"]
-MIRROR = P["CPT_WRAP_MIRROR"]
-EDGE = P["CPT_WRAP_EDGE"]
-BORDER = P["CPT_WRAP_BORDER"]
-
-S0, S1, T0, T1 = "s0", "s1", "t0", "t1"
-PX, NX, PY, NY, PZ, NZ = range(6)
-
-# cube edge table: (face, edge) -> (adjacent face, shared edge, along reversed)
-EDGE_TABLE = {
-    (PX, S0): (PZ, S1, False),
-    (PX, S1): (NZ, S0, False),
-    (PX, T0): (PY, S1, True),
-    (PX, T1): (NY, S1, False),
-    (NX, S0): (NZ, S1, False),
-    (NX, S1): (PZ, S0, False),
-    (NX, T0): (PY, S0, False),
-    (NX, T1): (NY, S0, True),
-    (PY, S0): (NX, T0, False),
-    (PY, S1): (PX, T0, True),
-    (PY, T0): (NZ, T0, True),
-    (PY, T1): (PZ, T0, False),
-    (NY, S0): (NX, T1, True),
-    (NY, S1): (PX, T1, False),
-    (NY, T0): (PZ, T1, False),
-    (NY, T1): (NZ, T1, True),
-    (PZ, S0): (NX, S1, False),
-    (PZ, S1): (PX, S0, False),
-    (PZ, T0): (PY, T1, False),
-    (PZ, T1): (NY, T0, False),
-    (NZ, S0): (PX, S1, False),
-    (NZ, S1): (NX, S0, False),
-    (NZ, T0): (PY, T0, True),
-    (NZ, T1): (NY, T1, True),
-}
+assert (REPEAT, MIRROR, EDGE, BORDER) == (
+    P["CPT_WRAP_REPEAT"],
+    P["CPT_WRAP_MIRROR"],
+    P["CPT_WRAP_EDGE"],
+    P["CPT_WRAP_BORDER"],
+)
 
 
-# reference, written from Texel coordinates and the Folding rules of Cube maps
+# reference, written from Texel coordinates, Weights, Texture memory layout and Cache
+# placement, with cube coordinates from the folding rules in fold_rules.py
 
 
-def fp32_value(bits):
-    """None for NaN, an infinite float, or the exact value with subnormals read as zero."""
-    sign = -1 if bits >> 31 else 1
-    exponent = (bits >> 23) & 0xFF
-    fraction = bits & 0x7FFFFF
-    if exponent == 0xFF:
-        return None if fraction else sign * math.inf
-    if exponent == 0:
-        return Fraction(0)
-    return sign * Fraction((1 << 23) | fraction) * Fraction(2) ** (exponent - 150)
+def element_size(fmt):
+    if fmt in EIGHT_BYTE:
+        return 8
+    if fmt in SIXTEEN_BYTE:
+        return 16
+    return 4
 
 
-def clamp(value, low, high):
-    return min(max(value, low), high)
+def level_size(size, level):
+    return max(1, size >> level)
 
 
-def coordinate(bits, wrap):
-    """m of steps 1 and 2 of Texel coordinates."""
-    value = fp32_value(bits)
-    if value is None:
-        upper = 0
-    elif value in (math.inf, -math.inf):
-        if wrap in (REPEAT, MIRROR):
-            upper = 0
-        elif wrap == EDGE:
-            return ONE if value > 0 else 0
-        else:
-            return 2 * ONE - 1 if value > 0 else -ONE
+def byte_address(quad, level, layer, x, y):
+    size = element_size(quad["fmt"])
+    block = quad["fmt"] in BLOCK_FORMATS
+    width = level_size(quad["width"], level)
+    ex, ey = (x >> 2, y >> 2) if block else (x, y)
+    elements_wide = (width + 3) // 4 if block else width
+    tiles_wide = (elements_wide + 3) // 4
+    offset = quad["offsets"][level - 1] if level else 0
+    start = quad["base"] * 256 + offset * 256 + layer * quad["stride"] * 256
+    if size == 4:
+        in_tile = (ey & 3) * 16 + (ex & 3) * 4
+    elif size == 8:
+        in_tile = (ey & 3) * 32 + (ex & 3) * 8
     else:
-        upper = math.floor(value * ONE)
-    if wrap == REPEAT:
-        return upper % ONE
-    if wrap == MIRROR:
-        low = upper % ONE
-        return ONE - low if (upper // ONE) % 2 else low
-    if wrap == EDGE:
-        return clamp(upper, 0, ONE)
-    return clamp(upper, -ONE, 2 * ONE - 1)
+        in_tile = (((ey >> 1) & 1) * 2 + ((ex >> 1) & 1)) * 64 + ((ey & 1) * 2 + (ex & 1)) * 16
+    tile = ((ey >> 2) * tiles_wide + (ex >> 2)) * 16 * size
+    return (start + tile + in_tile) % (1 << 40), ex, ey
 
 
-def cube_coordinate(bits):
-    """Step 1 of Folding."""
-    value = fp32_value(bits)
-    if value is None:
-        return 0
-    if value in (math.inf, -math.inf):
-        return 2 * ONE - 1 if value > 0 else -ONE
-    return clamp(math.floor(value * ONE), -ONE, 2 * ONE - 1)
+def line_place(size, ex, ey):
+    """(lx, ly, element row) of the Cache placement table."""
+    if size == 4:
+        return ex >> 2, ey >> 2, ey & 3
+    if size == 8:
+        return ex >> 2, ey >> 1, ey & 1
+    return ex >> 1, ey >> 1, ey & 1
 
 
-def fold_probe(u, v, face):
-    """Steps 2 to 4 of Folding."""
-    u_in = 0 <= u <= ONE
-    v_in = 0 <= v <= ONE
-    if u_in and v_in:
-        return u, v, face
-    if not u_in and not v_in:
-        return clamp(u, 0, ONE), clamp(v, 0, ONE), face
-    if not u_in:
-        edge, depth, along = (S0, -u, v) if u < 0 else (S1, u - ONE, v)
-    else:
-        edge, depth, along = (T0, -v, u) if v < 0 else (T1, v - ONE, u)
-    adjacent, shared, reversed_along = EDGE_TABLE[(face, edge)]
-    across = depth if shared in (S0, T0) else ONE - depth
-    if reversed_along:
-        along = ONE - along
-    assert 0 <= across <= ONE and 0 <= along <= ONE
-    if shared in (S0, S1):
-        return across, along, adjacent
-    return along, across, adjacent
+def column(size, ex, row):
+    """32-bit column of the element in its data row, from the bank layout of the architecture."""
+    if size == 4:
+        return (row >> 1) * 4 + (ex & 3)
+    if size == 8:
+        return 2 * (ex & 3)
+    return 4 * (ex & 1)
 
 
-def texel_axis(m, size, point):
-    """Steps 3 and 4 of Texel coordinates: (x0, x1, fraction)."""
-    position = (m * size) >> 24
-    if point:
-        return position >> 8, None, 0
-    shifted = position - 128
-    return shifted >> 8, (shifted >> 8) + 1, shifted & 0xFF
-
-
-def wrap_index(index, size, wrap):
-    """Step 5 of Texel coordinates."""
-    if wrap == BORDER:
-        return index
-    if index == -1:
-        return size - 1 if wrap == REPEAT else 0
-    if index == size:
-        return 0 if wrap == REPEAT else size - 1
-    return index
-
-
-def fold_texel(x, y, face, size):
-    """The texel rules of Folding."""
-    assert -1 <= x <= size and -1 <= y <= size
-    x_in = 0 <= x < size
-    y_in = 0 <= y < size
-    if x_in and y_in:
-        return x, y, face
-    if not x_in and not y_in:
-        return clamp(x, 0, size - 1), clamp(y, 0, size - 1), face
-    if not x_in:
-        edge, along = (S0 if x < 0 else S1), y
-    else:
-        edge, along = (T0 if y < 0 else T1), x
-    adjacent, shared, reversed_along = EDGE_TABLE[(face, edge)]
-    if reversed_along:
-        along = size - 1 - along
-    across = 0 if shared in (S0, T0) else size - 1
-    if shared in (S0, S1):
-        return across, along, adjacent
-    return along, across, adjacent
-
-
-def expected(case):
-    """Per level: fractions and, per corner, (x, y, face, border) with None where free."""
-    point = case["point"]
+def lane_texels(quad, lane):
+    """Per level: (fx, fy, texels), each texel (x, y, layer, border) or None where unread."""
+    point = quad["filter"] == POINT
+    level = lane["level"]
     levels = []
-    if case["cube"]:
-        u, v, face = fold_probe(cube_coordinate(case["u"]), cube_coordinate(case["v"]), case["face"])
-        for size in case["widths"]:
-            x0, x1, fx = texel_axis(u, size, point)
-            y0, y1, fy = texel_axis(v, size, point)
-            corners = []
+    if quad["type"] == CUBE:
+        u, v, face = fold_probe(cube_coordinate(lane["u"]), cube_coordinate(lane["v"]), lane["face"])
+    for j in range(LEVELS):
+        width = level_size(quad["width"], level + j)
+        height = level_size(quad["height"], level + j)
+        corners = []
+        if quad["type"] == CUBE:
+            x0, x1, fx = texel_axis(u, width, point)
+            y0, y1, fy = texel_axis(v, width, point)
             for corner in range(CORNERS):
                 if point and corner:
                     corners.append(None)
                     continue
                 x = x1 if corner & 1 else x0
                 y = y1 if corner & 2 else y0
-                corners.append(fold_texel(x, y, face, size) + (False,))
-            levels.append((fx, fy, corners))
-        return levels
-    mu = coordinate(case["u"], case["wrap_u"])
-    mv = coordinate(case["v"], case["wrap_v"])
-    for width, height in zip(case["widths"], case["heights"]):
-        x0, x1, fx = texel_axis(mu, width, point)
-        y0, y1, fy = texel_axis(mv, height, point)
-        corners = []
-        for corner in range(CORNERS):
-            if point and corner:
-                corners.append(None)
-                continue
-            x = wrap_index(x1 if corner & 1 else x0, width, case["wrap_u"])
-            y = wrap_index(y1 if corner & 2 else y0, height, case["wrap_v"])
-            border = not (0 <= x < width and 0 <= y < height)
-            corners.append((None, None, None, True) if border else (x, y, None, False))
+                nx, ny, nface = fold_texel(x, y, face, width)
+                corners.append((nx, ny, nface, False))
+        else:
+            mu = coordinate(lane["u"], quad["wrap_u"])
+            mv = coordinate(lane["v"], quad["wrap_v"])
+            x0, x1, fx = texel_axis(mu, width, point)
+            y0, y1, fy = texel_axis(mv, height, point)
+            for corner in range(CORNERS):
+                if point and corner:
+                    corners.append(None)
+                    continue
+                x = wrap_index(x1 if corner & 1 else x0, width, quad["wrap_u"])
+                y = wrap_index(y1 if corner & 2 else y0, height, quad["wrap_v"])
+                border = not (0 <= x < width and 0 <= y < height)
+                corners.append((x, y, lane["layer"], border))
         levels.append((fx, fy, corners))
     return levels
+
+
+def expected_pass(quad):
+    """Texel entries, line entries and sideband of a probe cycle, by lane."""
+    size = element_size(quad["fmt"])
+    block = quad["fmt"] in BLOCK_FORMATS
+    gauss = quad["gauss"] and quad["filter"] != POINT
+    lanes = []
+    for lane in quad["lanes"]:
+        active = lane["active"] and not quad["err"]
+        texels = [None] * TEXELS
+        borders = [False] * TEXELS
+        lines = {}
+        levels = lane_texels(quad, lane)
+        for j, (fx, fy, corners) in enumerate(levels):
+            level = lane["level"] + j
+            reads = []
+            for corner, texel in enumerate(corners):
+                k = j * CORNERS + corner
+                if texel is None or not active or lane["weight"] == 0:
+                    continue
+                if j == 1 and lane["blend"] == 0:
+                    continue
+                if (corner & 1) and fx == 0 and not gauss:
+                    continue
+                if (corner & 2) and fy == 0 and not gauss:
+                    continue
+                x, y, layer, border = texel
+                if border:
+                    borders[k] = True
+                    continue
+                address, ex, ey = byte_address(quad, level, layer, x, y)
+                lx, ly, row = line_place(size, ex, ey)
+                natural = 2 * (ly & 1) + (lx & 1)
+                line_set = ((lx >> 1) & 15) ^ (((ly >> 1) & 3) << 2) ^ ((ly >> 3) & 3) ^ level ^ (layer & 15)
+                reads.append({
+                    "k": k,
+                    "corner": corner,
+                    "line": address >> 6,
+                    "key": (layer, lx, ly),
+                    "natural": natural,
+                    "row": row,
+                    "set": line_set & 15,
+                    "column": column(size, ex, row),
+                    "sub": ((y & 3) << 2 | (x & 3)) if block else 0,
+                })
+            by_corner = False
+            for a in range(len(reads)):
+                for b in range(a + 1, len(reads)):
+                    first, second = reads[a], reads[b]
+                    if first["key"] == second["key"]:
+                        if first["row"] != second["row"] and (first["row"] & 1) == (second["row"] & 1):
+                            by_corner = True
+                    elif first["natural"] == second["natural"]:
+                        by_corner = True
+            group = level & 1
+            for read in reads:
+                bank = read["corner"] if by_corner else read["natural"]
+                tbank = group * 4 + bank
+                texels[read["k"]] = {**read, "tbank": tbank, "parity": read["row"] & 1}
+                lines.setdefault(tbank, set()).add((read["line"], read["set"]))
+        fractions = [(fx, fy) for fx, fy, _ in levels]
+        lanes.append({"active": active, "texels": texels, "borders": borders, "lines": lines, "fractions": fractions})
+    return lanes
+
+
+# probe cycle records
+
+
+def put(word, value, lsb, width):
+    return word | ((value & ((1 << width) - 1)) << lsb)
+
+
+def texture_context(quad):
+    word = 0
+    word = put(word, quad["base"], P["TC_BASE_LSB"], P["TC_BASE_W"])
+    word = put(word, quad["width"] - 1, P["TC_WM1_LSB"], P["TC_WM1_W"])
+    word = put(word, quad["height"] - 1, P["TC_HM1_LSB"], P["TC_HM1_W"])
+    word = put(word, quad["fmt"], P["TC_FMT_LSB"], P["TC_FMT_W"])
+    word = put(word, quad["type"], P["TC_TYPE_LSB"], P["TC_TYPE_W"])
+    word = put(word, quad["levels"], P["TC_LEVELS_LSB"], P["TC_LEVELS_W"])
+    word = put(word, quad["layers"] - 1, P["TC_LAYM1_LSB"], P["TC_LAYM1_W"])
+    word = put(word, quad["stride"], P["TC_STRIDE_LSB"], P["TC_STRIDE_W"])
+    for index, offset in enumerate(quad["offsets"]):
+        word = put(word, offset, P["TC_LOFF_LSB"] + index * P["TC_LOFF_W"], P["TC_LOFF_W"])
+    return word
+
+
+def sampler_context(quad):
+    word = 0
+    word = put(word, quad["filter"], P["SC_FILTER_LSB"], P["SC_FILTER_W"])
+    word = put(word, int(quad["gauss"]), P["SC_PFILT_BIT"], 1)
+    word = put(word, quad["wrap_u"], P["SC_WRAPU_LSB"], P["SC_WRAP_W"])
+    word = put(word, quad["wrap_v"], P["SC_WRAPV_LSB"], P["SC_WRAP_W"])
+    word = put(word, quad["compare"], P["SC_CMPEN_BIT"], 1)
+    word = put(word, quad["function"], P["SC_CMPF_LSB"], P["SC_CMPF_W"])
+    word = put(word, quad["border_colour"], P["SC_BORDER_LSB"], P["SC_BORDER_W"])
+    return word
+
+
+def probe_record(quad):
+    word = 0
+    word = put(word, quad["slot"], P["PC_SLOT_LSB"], 8)
+    word = put(word, int(quad["err"]), P["PC_ERR_BIT"], 1)
+    word = put(word, int(quad["first"]), P["PC_FIRST_BIT"], 1)
+    word = put(word, int(quad["last"]), P["PC_LAST_BIT"], 1)
+    for index, lane in enumerate(quad["lanes"]):
+        word = put(word, int(lane["active"]), P["PC_LMASK_LSB"] + index, 1)
+        word = put(word, lane["u"], P["PC_U_LSB"] + 32 * index, 32)
+        word = put(word, lane["v"], P["PC_V_LSB"] + 32 * index, 32)
+        word = put(word, lane["layer"], P["PC_LAYER_LSB"] + P["PC_LAYER_W"] * index, P["PC_LAYER_W"])
+        word = put(word, lane["face"], P["PC_FACE_LSB"] + P["PC_FACE_W"] * index, P["PC_FACE_W"])
+        word = put(word, lane["level"], P["PC_LEVEL_LSB"] + P["PC_LEVEL_W"] * index, P["PC_LEVEL_W"])
+        word = put(word, lane["blend"], P["PC_LFRAC_LSB"] + P["PC_LFRAC_W"] * index, P["PC_LFRAC_W"])
+        word = put(word, lane["weight"], P["PC_PW_LSB"] + P["PC_PW_W"] * index, P["PC_PW_W"])
+    word = put(word, quad["reference"], P["PC_REF_LSB"], 128)
+    word = put(word, texture_context(quad), P["PC_TCTX_LSB"], P["TC_W"])
+    word = put(word, sampler_context(quad), P["PC_SCTX_LSB"], P["SC_W"])
+    return word
+
+
+def check_pass(quad, word):
+    """Differences between a pass record and the reference, as text."""
+    errors = []
+    size = element_size(quad["fmt"])
+    expect = expected_pass(quad)
+    header = (field(word, P["PS_SLOT_LSB"], 8), field(word, P["PS_ERR_BIT"], 1),
+              field(word, P["PS_QFIRST_BIT"], 1), field(word, P["PS_QLAST_BIT"], 1),
+              field(word, P["PS_ECLASS_LSB"], P["CPT_ECLASS_W"]))
+    want = (quad["slot"], int(quad["err"]), int(quad["first"]), int(quad["last"]), ELEMENT_CLASS[size])
+    if header != want:
+        errors.append(f"header {header} expected {want}")
+    sideband = field(word, P["PS_SB_LSB"], P["SB_W"])
+    passthrough = [
+        ("lane mask", P["SB_LMASK_LSB"], 4, sum(int(lane["active"]) << i for i, lane in enumerate(quad["lanes"]))),
+        ("blend", P["SB_LFRAC_LSB"], 32, sum(lane["blend"] << (8 * i) for i, lane in enumerate(quad["lanes"]))),
+        ("probe weight", P["SB_PW_LSB"], 36, sum(lane["weight"] << (9 * i) for i, lane in enumerate(quad["lanes"]))),
+        ("format", P["SB_FMT_LSB"], 5, quad["fmt"]),
+        ("compare", P["SB_CMPEN_BIT"], 1, quad["compare"]),
+        ("function", P["SB_CMPF_LSB"], 3, quad["function"]),
+        ("reference", P["SB_REF_LSB"], 128, quad["reference"]),
+        ("border colour", P["SB_BCOL_LSB"], 128, quad["border_colour"]),
+        ("gaussian", P["SB_PFILT_BIT"], 1, int(quad["gauss"] and quad["filter"] != POINT)),
+    ]
+    for name, lsb, width, value in passthrough:
+        if field(sideband, lsb, width) != value:
+            errors.append(f"{name} {field(sideband, lsb, width):#x} expected {value:#x}")
+    for index, lane in enumerate(expect):
+        for j, (fx, fy) in enumerate(lane["fractions"]):
+            seen = (field(sideband, P["SB_FX_LSB"] + 8 * (2 * index + j), 8),
+                    field(sideband, P["SB_FY_LSB"] + 8 * (2 * index + j), 8))
+            if lane["active"] and seen != (fx, fy):
+                errors.append(f"lane {index} level {j} fractions {seen} expected {(fx, fy)}")
+        for k in range(TEXELS):
+            t = index * TEXELS + k
+            entry = field(word, P["PS_TEX_LSB"] + t * P["TE_W"], P["TE_W"])
+            border = field(sideband, P["SB_BFLAG_LSB"] + t, 1)
+            if border != int(lane["borders"][k]):
+                errors.append(f"lane {index} texel {k} border flag {border}")
+            texel = lane["texels"][k]
+            enabled = field(entry, P["TE_EN_BIT"], 1)
+            if enabled != int(texel is not None):
+                errors.append(f"lane {index} texel {k} read {enabled} expected {int(texel is not None)}")
+                continue
+            if texel is None:
+                continue
+            seen = (field(entry, P["TE_TB_LSB"], P["TE_TB_W"]), field(entry, P["TE_PAR_BIT"], 1),
+                    field(entry, P["TE_COL_LSB"], P["TE_COL_W"]),
+                    field(sideband, P["SB_SUB_LSB"] + t * P["SB_SUB_W"], P["SB_SUB_W"]))
+            want = (texel["tbank"], texel["parity"], texel["column"], texel["sub"])
+            if seen != want:
+                errors.append(f"lane {index} texel {k} (tag bank, parity, column, sub) {seen} expected {want}")
+        for tbank in range(TBANKS):
+            slot = P["PS_LINE_LSB"] + (index * TBANKS + tbank) * P["LE_W"]
+            entry = field(word, slot, P["LE_W"])
+            valid = field(entry, P["LE_VALID_BIT"], 1)
+            lines = lane["lines"].get(tbank)
+            if lines is not None and len(lines) != 1:
+                errors.append(f"lane {index} tag bank {tbank} holds {len(lines)} lines in the reference")
+                continue
+            if valid != int(lines is not None):
+                errors.append(f"lane {index} tag bank {tbank} valid {valid}")
+                continue
+            if lines:
+                seen = (field(entry, P["LE_ADDR_LSB"], P["CPT_LINE_ADDR_W"]), field(entry, P["LE_SET_LSB"], P["CPT_SET_W"]))
+                want = next(iter(lines))
+                if seen != want:
+                    errors.append(f"lane {index} tag bank {tbank} (line, set) ({seen[0]:#x}, {seen[1]}) "
+                                  f"expected ({want[0]:#x}, {want[1]})")
+    return errors
 
 
 # stimulus
@@ -270,213 +386,193 @@ def random_size(rng):
     return rng.randint(1, 40)
 
 
-def random_case(rng, cube):
+def random_quad(rng, kind, slot):
     width = random_size(rng)
-    height = width if cube else random_size(rng)
-    coarse = (max(1, width >> 1), max(1, height >> 1))
-    if rng.random() < 0.1:
-        coarse = (width, height)
-    return {
-        "cube": cube,
-        "face": rng.randrange(6),
-        "point": rng.random() < 0.25,
+    height = width if kind == CUBE else random_size(rng)
+    levels = max(width, height).bit_length()
+    point = rng.random() < 0.25
+    quad = {
+        "slot": slot,
+        "err": rng.random() < 0.03,
+        "first": rng.random() < 0.5,
+        "last": rng.random() < 0.5,
+        "type": kind,
+        "fmt": rng.randint(0, P["CPT_FMT_LAST"]),
+        "width": width,
+        "height": height,
+        "levels": rng.randint(1, levels),
+        "layers": 6 if kind == CUBE else rng.randint(1, 2048),
+        "base": rng.getrandbits(32),
+        "stride": rng.getrandbits(rng.choice([8, 16, 32])),
+        "offsets": [rng.getrandbits(24) for _ in range(14)],
+        "filter": POINT if point else rng.randint(1, 3),
+        "gauss": rng.random() < 0.3,
         "wrap_u": rng.randrange(4),
         "wrap_v": rng.randrange(4),
-        "u": random_coordinate(rng, width),
-        "v": random_coordinate(rng, height),
-        "widths": (width, coarse[0]),
-        "heights": (height, coarse[1] if not cube else coarse[0]),
+        "compare": rng.getrandbits(1),
+        "function": rng.getrandbits(3),
+        "reference": rng.getrandbits(128),
+        "border_colour": rng.getrandbits(128),
+        "lanes": [],
     }
+    for _ in range(LANES):
+        level = rng.randint(0, min(13, quad["levels"] - 1))
+        face = rng.randrange(6)
+        quad["lanes"].append({
+            "active": rng.random() < 0.9,
+            "u": random_coordinate(rng, level_size(width, level)),
+            "v": random_coordinate(rng, level_size(height, level)),
+            "face": face,
+            "layer": face if kind == CUBE else (rng.randrange(quad["layers"]) if kind == ARRAY else 0),
+            "level": level,
+            "blend": 0 if point or rng.random() < 0.3 else rng.randint(1, 255),
+            "weight": 0 if rng.random() < 0.05 else rng.randint(1, 256),
+        })
+    return quad
+
+
+def sweep_quads(size, point, fmt, offsets):
+    """Every face, every edge and corner region, four lanes to a probe cycle."""
+    lanes = []
+    for face in range(6):
+        for du in offsets:
+            for dv in offsets:
+                for u_edge, v_edge in ((0, 0), (0, 1), (1, 0), (1, 1)):
+                    u = u_edge + (du if u_edge == 0 else -du) / size
+                    v = v_edge + (dv if v_edge == 0 else -dv) / size
+                    lanes.append({
+                        "active": True,
+                        "u": fp32_bits(u),
+                        "v": fp32_bits(v),
+                        "face": face,
+                        "layer": face,
+                        "level": 0,
+                        "blend": 0 if point else 128,
+                        "weight": 256,
+                    })
+    quads = []
+    for start in range(0, len(lanes), LANES):
+        group = lanes[start:start + LANES]
+        while len(group) < LANES:
+            group.append(dict(group[0], active=False))
+        quads.append({
+            "slot": len(quads) & 0xFF,
+            "err": False,
+            "first": True,
+            "last": True,
+            "type": CUBE,
+            "fmt": fmt,
+            "width": size,
+            "height": size,
+            "levels": size.bit_length(),
+            "layers": 6,
+            "base": 0x1000,
+            "stride": 0x40 + size * size,
+            "offsets": [0x10 * (level + 1) * size * size for level in range(14)],
+            "filter": POINT if point else 2,
+            "gauss": False,
+            "wrap_u": REPEAT,
+            "wrap_v": MIRROR,
+            "compare": 0,
+            "function": 0,
+            "reference": 0,
+            "border_colour": 0,
+            "lanes": group,
+        })
+    return quads
 
 
 # bench
 
 
-def pack(values, width):
-    word = 0
-    for index, value in enumerate(values):
-        word |= (value & ((1 << width) - 1)) << (index * width)
-    return word
-
-
-def unpack(word, width, count):
-    return [(word >> (index * width)) & ((1 << width) - 1) for index in range(count)]
-
-
-def drive_s1(dut, case):
-    dut.u_s1.value = case["u"]
-    dut.v_s1.value = case["v"]
-    dut.wrap_u_s1.value = case["wrap_u"]
-    dut.wrap_v_s1.value = case["wrap_v"]
-    dut.cube_s1.value = int(case["cube"])
-    dut.face_s1.value = case["face"]
-    dut.point_s1.value = int(case["point"])
-
-
-def drive_s2(dut, case):
-    dut.width_s2.value = pack(case["widths"], SIZE_W)
-    dut.height_s2.value = pack(case["heights"], SIZE_W)
-
-
-def compare(dut, case):
-    xs = unpack(int(dut.x_s4.value), COORD_W, TEXELS)
-    ys = unpack(int(dut.y_s4.value), COORD_W, TEXELS)
-    faces = unpack(int(dut.face_s4.value), FACE_W, TEXELS)
-    borders = unpack(int(dut.border_s4.value), 1, TEXELS)
-    fxs = unpack(int(dut.fx_s4.value), FRAC_W, LEVELS)
-    fys = unpack(int(dut.fy_s4.value), FRAC_W, LEVELS)
-    errors = []
-    for level, (fx, fy, corners) in enumerate(expected(case)):
-        if (fxs[level], fys[level]) != (fx, fy):
-            errors.append(f"level {level} fractions {(fxs[level], fys[level])} expected {(fx, fy)}")
-        for corner, want in enumerate(corners):
-            if want is None:
-                continue
-            k = level * CORNERS + corner
-            x, y, face, border = want
-            seen = (xs[k], ys[k], faces[k], bool(borders[k]))
-            if border != seen[3]:
-                errors.append(f"texel {k} border {seen[3]} expected {border}")
-            elif not border and (x, y) != seen[:2]:
-                errors.append(f"texel {k} at {seen[:2]} expected {(x, y)}")
-            elif face is not None and face != seen[2]:
-                errors.append(f"texel {k} on face {seen[2]} expected {face}")
-    return errors
-
-
-async def run_cases(dut, cases):
+async def run_quads(dut, quads, stall=0.2, seed="cube fold bench"):
+    rng = random.Random(seed)
     cocotb.start_soon(Clock(dut.clk, 2, unit="ns").start())
-    idle = dict(cases[0])
-    stream = list(cases) + [idle] * LATENCY
-    failures = []
-    await FallingEdge(dut.clk)
-    for cycle, case in enumerate(stream):
-        drive_s1(dut, case)
-        if cycle >= 1:
-            drive_s2(dut, stream[cycle - 1])
+    dut.rst_n.value = 0
+    dut.pc_valid.value = 0
+    dut.pc_data.value = 0
+    dut.ps_ready.value = 0
+    for _ in range(4):
         await RisingEdge(dut.clk)
-        await ReadOnly()
-        index = cycle - (LATENCY - 1)
-        if 0 <= index < len(cases):
-            errors = compare(dut, cases[index])
-            if errors:
-                failures.append((index, cases[index], errors))
+    await FallingEdge(dut.clk)
+    dut.rst_n.value = 1
+
+    credits = P["CPT_PQ_DEPTH"]
+    pending = deque()
+    waiting = deque(quads)
+    failures = []
+    checked = 0
+    watchdog = 0
+    while waiting or pending:
         await FallingEdge(dut.clk)
-    for index, case, errors in failures[:10]:
-        dut._log.error(f"case {index} {case}: {'; '.join(errors)}")
-    assert not failures, f"{len(failures)} of {len(cases)} cases differ from the folding rules"
+        watchdog += 1
+        assert watchdog < 50 * len(quads) + 1000, "cycle watchdog: passes stopped leaving cpt_addr"
+        if waiting and credits and rng.random() >= stall / 2:
+            quad = waiting.popleft()
+            dut.pc_valid.value = 1
+            dut.pc_data.value = probe_record(quad)
+            pending.append(quad)
+            credits -= 1
+        else:
+            dut.pc_valid.value = 0
+        dut.ps_ready.value = int(rng.random() >= stall)
+        await ReadOnly()
+        if int(dut.pq_credit.value):
+            credits += 1
+        if int(dut.ps_valid.value) and int(dut.ps_ready.value):
+            quad = pending.popleft()
+            errors = check_pass(quad, int(dut.ps_data.value))
+            checked += 1
+            if errors:
+                failures.append((checked - 1, quad, errors))
+    for index, quad, errors in failures[:6]:
+        dut._log.error(f"probe cycle {index}: {'; '.join(errors[:8])}\n  {quad}")
+    assert checked == len(quads)
+    assert not failures, f"{len(failures)} of {len(quads)} passes differ from the reference"
 
 
 @cocotb.test()
 async def test_cube_random(dut):
-    """Random cube probes near and past every edge and corner of every face."""
+    """Random cube probe cycles near and past every edge and corner of every face."""
     rng = random.Random("cube fold random")
-    await run_cases(dut, [random_case(rng, True) for _ in range(20000)])
+    await run_quads(dut, [random_quad(rng, CUBE, n & 0xFF) for n in range(4000)])
 
 
 @cocotb.test()
 async def test_cube_every_edge_and_corner(dut):
-    """Each face, each edge and corner region, bilinear and point, at several sizes."""
-    cases = []
+    """Each face, each edge and corner region, bilinear and point, at several sizes and formats."""
     offsets = [-1.5, -0.5, -0.25, 0.0, 0.25, 0.5, 1.0, 1.5]
-    for face in range(6):
-        for size in (1, 2, 3, 4, 5, 8, 13, 64):
-            for du in offsets:
-                for dv in offsets:
-                    for u_edge, v_edge in ((0, 0), (0, 1), (1, 0), (1, 1)):
-                        for point in (False, True):
-                            u = u_edge + (du if u_edge == 0 else -du) / size
-                            v = v_edge + (dv if v_edge == 0 else -dv) / size
-                            cases.append({
-                                "cube": True,
-                                "face": face,
-                                "point": point,
-                                "wrap_u": REPEAT,
-                                "wrap_v": MIRROR,
-                                "u": fp32_bits(u),
-                                "v": fp32_bits(v),
-                                "widths": (size, max(1, size >> 1)),
-                                "heights": (size, max(1, size >> 1)),
-                            })
-    await run_cases(dut, cases)
+    quads = []
+    for size in (1, 2, 3, 4, 5, 8, 13, 64):
+        for point in (False, True):
+            for fmt in (P["CPT_FMT_RGBA8_UNORM"], P["CPT_FMT_RGBA16F"], P["CPT_FMT_BC3"]):
+                quads += sweep_quads(size, point, fmt, offsets)
+    await run_quads(dut, quads, stall=0.0)
 
 
 @cocotb.test()
 async def test_cube_point_at_one(dut):
     """Point sampling at s or t = 1.0 reads index W, which is folded onto the next face."""
-    cases = []
-    for face in range(6):
-        for size in (1, 2, 7, 16):
-            for u, v in ((1.0, 0.5), (0.5, 1.0), (1.0, 1.0), (0.0, 1.0), (1.0, 0.0)):
-                cases.append({
-                    "cube": True,
-                    "face": face,
-                    "point": True,
-                    "wrap_u": EDGE,
-                    "wrap_v": EDGE,
-                    "u": fp32_bits(u),
-                    "v": fp32_bits(v),
-                    "widths": (size, size),
-                    "heights": (size, size),
-                })
+    quads = []
     folded = 0
-    for case in cases:
-        (_, _, corners), _ = expected(case)
-        folded += corners[0][2] != case["face"]
+    for size in (1, 2, 7, 16):
+        for pair in ((1.0, 0.5), (0.5, 1.0), (1.0, 1.0), (0.0, 1.0), (1.0, 0.0)):
+            quad = sweep_quads(size, True, P["CPT_FMT_RGBA8_UNORM"], [0.0])[0]
+            for face, lane in enumerate(quad["lanes"]):
+                lane.update(u=fp32_bits(pair[0]), v=fp32_bits(pair[1]), face=face, layer=face)
+                (_, _, corners), _ = lane_texels(quad, lane)
+                folded += corners[0][2] != face
+            quads.append(quad)
     assert folded, "no case reaches the adjacent face"
-    await run_cases(dut, cases)
+    await run_quads(dut, quads)
 
 
 @cocotb.test()
 async def test_flat_random(dut):
-    """2D textures in every wrap mode still follow Texel coordinates through the same axes."""
+    """2D textures and arrays in every wrap mode, through the same coordinate path."""
     rng = random.Random("cube fold flat random")
-    await run_cases(dut, [random_case(rng, False) for _ in range(20000)])
-
-
-def face_point(face, s, t):
-    """Direction of face coordinates (s, t), from the sc, tc and A table of Face selection."""
-    sc, tc = 2 * s - 1, 2 * t - 1
-    return {
-        PX: (1, -tc, -sc),
-        NX: (-1, -tc, sc),
-        PY: (sc, 1, tc),
-        NY: (sc, -1, -tc),
-        PZ: (sc, -tc, 1),
-        NZ: (-sc, -tc, -1),
-    }[face]
-
-
-def face_coordinates(direction):
-    """Face and (s, t) of a direction by the major-axis rule of Face selection."""
-    x, y, z = direction
-    if abs(z) >= abs(x) and abs(z) >= abs(y):
-        face, sc, tc, a = (PZ, x, -y, z) if z >= 0 else (NZ, -x, -y, -z)
-    elif abs(y) >= abs(x):
-        face, sc, tc, a = (PY, x, z, y) if y >= 0 else (NY, x, -z, -y)
-    else:
-        face, sc, tc, a = (PX, -z, -y, x) if x >= 0 else (NX, z, -y, -x)
-    return face, (sc + a) / (2 * a), (tc + a) / (2 * a)
-
-
-def test_edge_table_matches_geometry():
-    """The typed edge table is the unfolding of the cube given by the face projection."""
-    epsilon = 1e-6
-    for (face, edge), (adjacent, shared, reversed_along) in EDGE_TABLE.items():
-        alongs = []
-        for along in (0.2, 0.7):
-            s, t = {
-                S0: (-epsilon, along),
-                S1: (1 + epsilon, along),
-                T0: (along, -epsilon),
-                T1: (along, 1 + epsilon),
-            }[edge]
-            seen_face, s2, t2 = face_coordinates(face_point(face, s, t))
-            assert seen_face == adjacent, (face, edge, seen_face)
-            near = {S0: s2, S1: 1 - s2, T0: t2, T1: 1 - t2}
-            assert near[shared] < 1e-4, (face, edge, shared, s2, t2)
-            alongs.append(t2 if shared in (S0, S1) else s2)
-        assert (alongs[1] < alongs[0]) == reversed_along, (face, edge, alongs)
+    quads = [random_quad(rng, rng.choice([FLAT, ARRAY]), n & 0xFF) for n in range(4000)]
+    await run_quads(dut, quads)
 
 
 @cocotb.test()
