@@ -2,14 +2,14 @@ module cpt_addr_axis (
     clk,
     coord_s1,
     wrap_s1,
-    fixed_s2,
-    cube_s2,
-    other_s2,
-    swap_s2,
-    keep_top_s2,
-    keep_low_s2,
-    negate_s2,
-    centre_s2,
+    fixed_s1,
+    cube_s1,
+    other_s1,
+    swap_s1,
+    keep_top_s1,
+    keep_low_s1,
+    negate_s1,
+    centre_s1,
     point_s2,
     point_s3,
     repeat_s3,
@@ -57,14 +57,14 @@ module cpt_addr_axis (
   input clk;
   input [FP_W-1:0] coord_s1;
   input [WRAP_W-1:0] wrap_s1;
-  output [M_W-1:0] fixed_s2;
-  input cube_s2;
-  input [M_W-1:0] other_s2;
-  input swap_s2;
-  input keep_top_s2;
-  input keep_low_s2;
-  input negate_s2;
-  input centre_s2;
+  output [M_W-1:0] fixed_s1;
+  input cube_s1;
+  input [M_W-1:0] other_s1;
+  input swap_s1;
+  input keep_top_s1;
+  input keep_low_s1;
+  input negate_s1;
+  input centre_s1;
   input point_s2;
   input point_s3;
   input repeat_s3;
@@ -163,28 +163,31 @@ module cpt_addr_axis (
     end
   end
 
-  reg [M_W-1:0] wrapped_s2;
-  always @(posedge clk) begin
-    wrapped_s2 <= (wrap_s1 == CPT_WRAP_BORDER) ? border_s1 : wrapped_s1;
-  end
-
-  assign fixed_s2 = wrapped_s2;
+  assign fixed_s1 = border_s1;
 
   // folded cube coordinate in [0, 2^32]; a negated operand is complemented here and
   // the missing 2^32 - x terms are added back through the product's correction row
-  wire [M_W-1:0] source_s2 = swap_s2 ? other_s2 : wrapped_s2;
   localparam [FOLD_W-1:0] CENTRE = {2'b01, {(FIX_W - 1) {1'b0}}};
-  wire [FOLD_W-1:0] kept_s2 = centre_s2 ? CENTRE : {
-    keep_top_s2 && source_s2[M_W-1], keep_low_s2 ? source_s2[FIX_W-1:0] : {FIX_W{1'b0}}
+  wire [M_W-1:0] source_s1 = swap_s1 ? other_s1 : border_s1;
+  wire [FOLD_W-1:0] kept_s1 = centre_s1 ? CENTRE : {
+    keep_top_s1 && source_s1[M_W-1], keep_low_s1 ? source_s1[FIX_W-1:0] : {FIX_W{1'b0}}
   };
-  wire negate_used_s2 = cube_s2 && negate_s2;
-  wire [FOLD_W-1:0] folded_s2 = kept_s2 ^ {FOLD_W{negate_used_s2}};
-  wire [M_W-1:0] operand_s2 = cube_s2 ? {1'b0, folded_s2} : wrapped_s2;
+  wire negate_used_s1 = cube_s1 && negate_s1;
+  wire [FOLD_W-1:0] folded_s1 = kept_s1 ^ {FOLD_W{negate_used_s1}};
+  wire [M_W-1:0] flat_s1 = (wrap_s1 == CPT_WRAP_BORDER) ? border_s1 : wrapped_s1;
+
+  reg [M_W-1:0] operand_s2;
+  reg negate_s2;
+  always @(posedge clk) begin
+    operand_s2 <= cube_s1 ? {1'b0, folded_s1} : flat_s1;
+    negate_s2  <= negate_used_s1;
+  end
 
   // texel position per level
   localparam [PROD_W-1:0] HALF_TEXEL = {{(PROD_W - FIX_W) {1'b0}}, 1'b1, {(FIX_W - 1) {1'b0}}};
 
   wire [PROD_W-1:0] operand_wide_s2 = {{(PROD_W - M_W) {1'b0}}, operand_s2};
+  localparam [PROD_W-1:0] CORRECTION_CARRY = {{(PROD_W - FIX_W - 1) {1'b0}}, 1'b1, {FIX_W{1'b0}}};
   reg [LEVELS*SIZE_W-1:0] size_s3;
   reg [INDEX_W-1:0] index_s3[0:LEVELS-1];
   reg [FRAC_W-1:0] fraction_s3[0:LEVELS-1];
@@ -194,11 +197,13 @@ module cpt_addr_axis (
     for (j = 0; j < LEVELS; j = j + 1) begin : g_level
       wire [SIZE_W-1:0] size = size_s2[j*SIZE_W+:SIZE_W];
 
-      // (2^32 - x) * size = ~x * size + size - 2^32 * size, modulo 2^PROD_W
-      wire [SIZE_W:0] size_negated = {(SIZE_W + 1) {1'b0}} - {1'b0, size};
-      wire [PROD_W-1:0] correction = negate_used_s2 ?
-          {size_negated, {(FIX_W - SIZE_W) {1'b0}}, size} : {PROD_W{1'b0}};
-      wire [PROD_W-1:0] rounding = point_s2 ? {PROD_W{1'b0}} : HALF_TEXEL;
+      // (2^32 - x) * size = ~x * size + size - 2^32 * size, modulo 2^PROD_W, where
+      // -2^32 * size is ~size * 2^32 + 2^32, so the row needs no adder of its own
+      wire [SIZE_W:0] size_inverted = ~{1'b0, size};
+      wire [PROD_W-1:0] correction = negate_s2 ?
+          {size_inverted, {(FIX_W - SIZE_W) {1'b0}}, size} : {PROD_W{1'b0}};
+      wire [PROD_W-1:0] rounding = (point_s2 ? {PROD_W{1'b0}} : HALF_TEXEL) |
+          (negate_s2 ? CORRECTION_CARRY : {PROD_W{1'b0}});
       // bits below the fraction are dropped
       // verilator lint_off UNUSEDSIGNAL
       wire [PROD_W-1:0] position_s2 = operand_wide_s2 * {{(PROD_W - SIZE_W) {1'b0}}, size} +

@@ -9,7 +9,9 @@ module cpt_addr_coord (
     point_s1,
     width_s2,
     height_s2,
+    block_s3,
     x_s4,
+    row_s4,
     y_s4,
     face_s4,
     border_s4,
@@ -33,6 +35,7 @@ module cpt_addr_coord (
   localparam CORNERS = 4;
   localparam TEXELS = LEVELS * CORNERS;
   localparam M_W = 34;
+  localparam ROW_W = 12;
 
   input clk;
   input [FP_W-1:0] u_s1;
@@ -44,7 +47,9 @@ module cpt_addr_coord (
   input point_s1;
   input [LEVELS*SIZE_W-1:0] width_s2;
   input [LEVELS*SIZE_W-1:0] height_s2;
+  input block_s3;
   output [TEXELS*COORD_W-1:0] x_s4;
+  output [TEXELS*ROW_W-1:0] row_s4;
   output [TEXELS*COORD_W-1:0] y_s4;
   output [TEXELS*FACE_W-1:0] face_s4;
   output [TEXELS-1:0] border_s4;
@@ -88,31 +93,13 @@ module cpt_addr_coord (
   reg [WRAP_W-1:0] wrap_u_s2;
   reg [WRAP_W-1:0] wrap_v_s2;
   reg [FACE_W-1:0] face_s2;
-  reg swap_s2;
-  reg u_keep_top_s2;
-  reg u_keep_low_s2;
-  reg u_negate_s2;
-  reg v_keep_top_s2;
-  reg v_keep_low_s2;
-  reg v_negate_s2;
-  reg u_centre_s2;
-  reg v_centre_s2;
 
   always @(posedge clk) begin
-    cube_s2 <= cube_s1;
-    point_s2 <= point_s1;
+    cube_s2   <= cube_s1;
+    point_s2  <= point_s1;
     wrap_u_s2 <= wrap_u_s1;
     wrap_v_s2 <= wrap_v_s1;
-    face_s2 <= cube_s1 ? fold_face_s1 : {FACE_W{1'b0}};
-    swap_s2 <= swap_s1;
-    u_keep_top_s2 <= u_keep_top_s1;
-    u_keep_low_s2 <= u_keep_low_s1;
-    u_negate_s2 <= u_negate_s1;
-    v_keep_top_s2 <= v_keep_top_s1;
-    v_keep_low_s2 <= v_keep_low_s1;
-    v_negate_s2 <= v_negate_s1;
-    u_centre_s2 <= cube_s1 && u_centre_s1;
-    v_centre_s2 <= cube_s1 && v_centre_s1;
+    face_s2   <= cube_s1 ? fold_face_s1 : {FACE_W{1'b0}};
   end
 
   // edges of the probe's face
@@ -161,8 +148,8 @@ module cpt_addr_coord (
   end
 
   // axes
-  wire [M_W-1:0] u_fixed_s2;
-  wire [M_W-1:0] v_fixed_s2;
+  wire [M_W-1:0] u_fixed_s1;
+  wire [M_W-1:0] v_fixed_s1;
   wire [LEVELS*COORD_W-1:0] x0_s3;
   wire [LEVELS*COORD_W-1:0] x1_s3;
   wire [LEVELS*COORD_W-1:0] y0_s3;
@@ -193,14 +180,14 @@ module cpt_addr_coord (
       .clk(clk),
       .coord_s1(u_s1),
       .wrap_s1(convert_u_s1),
-      .fixed_s2(u_fixed_s2),
-      .cube_s2(cube_s2),
-      .other_s2(v_fixed_s2),
-      .swap_s2(swap_s2),
-      .keep_top_s2(u_keep_top_s2),
-      .keep_low_s2(u_keep_low_s2),
-      .negate_s2(u_negate_s2),
-      .centre_s2(u_centre_s2),
+      .fixed_s1(u_fixed_s1),
+      .cube_s1(cube_s1),
+      .other_s1(v_fixed_s1),
+      .swap_s1(swap_s1),
+      .keep_top_s1(u_keep_top_s1),
+      .keep_low_s1(u_keep_low_s1),
+      .negate_s1(u_negate_s1),
+      .centre_s1(u_centre_s1),
       .point_s2(point_s2),
       .point_s3(point_s3),
       .repeat_s3(repeat_u_s3),
@@ -223,14 +210,14 @@ module cpt_addr_coord (
       .clk(clk),
       .coord_s1(v_s1),
       .wrap_s1(convert_v_s1),
-      .fixed_s2(v_fixed_s2),
-      .cube_s2(cube_s2),
-      .other_s2(u_fixed_s2),
-      .swap_s2(swap_s2),
-      .keep_top_s2(v_keep_top_s2),
-      .keep_low_s2(v_keep_low_s2),
-      .negate_s2(v_negate_s2),
-      .centre_s2(v_centre_s2),
+      .fixed_s1(v_fixed_s1),
+      .cube_s1(cube_s1),
+      .other_s1(u_fixed_s1),
+      .swap_s1(swap_s1),
+      .keep_top_s1(v_keep_top_s1),
+      .keep_low_s1(v_keep_low_s1),
+      .negate_s1(v_negate_s1),
+      .centre_s1(v_centre_s1),
       .point_s2(point_s2),
       .point_s3(point_s3),
       .repeat_s3(repeat_v_s3),
@@ -252,6 +239,7 @@ module cpt_addr_coord (
   // texel fold per level
   reg [TEXELS*COORD_W-1:0] x_q;
   reg [TEXELS*COORD_W-1:0] y_q;
+  reg [TEXELS*ROW_W-1:0] row_q;
   reg [TEXELS*FACE_W-1:0] face_q;
   reg [TEXELS-1:0] border_q;
   reg [LEVELS*FRAC_W-1:0] fx_q;
@@ -298,9 +286,14 @@ module cpt_addr_coord (
         wire x_out = (COL == 1) ? x1_out_s3[j] : x0_out_s3[j];
         wire y_out = (ROW == 1) ? y1_out_s3[j] : y0_out_s3[j];
 
+        // tile row of the texel, for the line address of the next stage
+        wire [COORD_W-1:0] y = y_fold[c*COORD_W+:COORD_W];
+        wire [ROW_W-1:0] row = block_s3 ? {2'b00, y[COORD_W-1:4]} : y[COORD_W-1:2];
+
         always @(posedge clk) begin
           x_q[(T+c)*COORD_W+:COORD_W] <= x_fold[c*COORD_W+:COORD_W];
-          y_q[(T+c)*COORD_W+:COORD_W] <= y_fold[c*COORD_W+:COORD_W];
+          y_q[(T+c)*COORD_W+:COORD_W] <= y;
+          row_q[(T+c)*ROW_W+:ROW_W] <= row;
           face_q[(T+c)*FACE_W+:FACE_W] <= face_fold[c*FACE_W+:FACE_W];
           border_q[T+c] <= x_out || y_out;
         end
@@ -315,6 +308,7 @@ module cpt_addr_coord (
 
   assign x_s4 = x_q;
   assign y_s4 = y_q;
+  assign row_s4 = row_q;
   assign face_s4 = face_q;
   assign border_s4 = border_q;
   assign fx_s4 = fx_q;

@@ -16,8 +16,8 @@ module cpt_addr_lane (
     base_s2,
     block_s2,
     elem_s2,
+    block_s3,
     face_offsets_s4,
-    block_s4,
     elem_s5,
     block_s5,
     active_s5,
@@ -79,8 +79,8 @@ module cpt_addr_lane (
   input [TC_BASE_W-1:0] base_s2;
   input block_s2;
   input [CPT_ECLASS_W-1:0] elem_s2;
+  input block_s3;
   input [FACES*BASE_W-1:0] face_offsets_s4;
-  input block_s4;
   input [CPT_ECLASS_W-1:0] elem_s5;
   input block_s5;
   input active_s5;
@@ -142,6 +142,7 @@ module cpt_addr_lane (
   // coordinates, folded onto the faces of a cube
   wire [TEXELS*COORD_W-1:0] x_s4;
   wire [TEXELS*COORD_W-1:0] y_s4;
+  wire [TEXELS*ROW_W-1:0] row_s4;
   wire [TEXELS*FACE_W-1:0] face_s4;
   wire [TEXELS-1:0] border_s4;
   wire [LEVELS*FRAC_W-1:0] frac_x_s4;
@@ -158,7 +159,9 @@ module cpt_addr_lane (
       .point_s1(point_s1),
       .width_s2(width_s2),
       .height_s2(height_s2),
+      .block_s3(block_s3),
       .x_s4(x_s4),
+      .row_s4(row_s4),
       .y_s4(y_s4),
       .face_s4(face_s4),
       .border_s4(border_s4),
@@ -237,11 +240,10 @@ module cpt_addr_lane (
   generate
     for (k = 0; k < TEXELS; k = k + 1) begin : g_row
       localparam LV = k / CORNERS;
-      wire [COORD_W-1:0] y = y_s4[k*COORD_W+:COORD_W];
-      wire [ FACE_W-1:0] face = face_s4[k*FACE_W+:FACE_W];
-      wire [  ROW_W-1:0] row = block_s4 ? {2'b00, y[COORD_W-1:4]} : y[COORD_W-1:2];
-      wire [ LINE_W-1:0] lines = {{(LINE_W - LINES_W) {1'b0}}, row_lines_s4[LV]};
-      reg  [ BASE_W-1:0] face_offset;
+      wire [FACE_W-1:0] face = face_s4[k*FACE_W+:FACE_W];
+      wire [ ROW_W-1:0] row = row_s4[k*ROW_W+:ROW_W];
+      wire [LINE_W-1:0] lines = {{(LINE_W - LINES_W) {1'b0}}, row_lines_s4[LV]};
+      reg  [BASE_W-1:0] face_offset;
       always @(*) begin
         case (face)
           3'd1: face_offset = face_offsets_s4[1*BASE_W+:BASE_W];
@@ -258,7 +260,7 @@ module cpt_addr_lane (
       always @(posedge clk) begin
         row_line_s5[k] <= level_line + face_line + {{(LINE_W - ROW_W) {1'b0}}, row} * lines;
         x_s5[k] <= x_s4[k*COORD_W+:COORD_W];
-        y_s5[k] <= y;
+        y_s5[k] <= y_s4[k*COORD_W+:COORD_W];
         face_s5[k] <= face;
         border_s5[k] <= border_s4[k];
       end
