@@ -47,19 +47,22 @@ def element_row(texture, y):
 def collides(texture, corners):
     """True when natural placement puts two reads of one footprint on one tag bank or one data bank.
 
-    ``corners`` maps a corner number to (x, y, byte address). Two distinct
-    lines in one tag bank collide, and so do two distinct element rows of one
-    line with the same parity, because both would need the same data bank.
+    ``corners`` maps a corner number to a texel read. Two texels are on one
+    line when their layers and line coordinates are equal, so texels of two
+    cube faces are on different lines even where the faces share memory. Two
+    distinct lines in one tag bank collide, and so do two distinct element
+    rows of one line with the same parity, because both would need the same
+    data bank.
     """
     banks = {}
     rows = {}
-    for x, y, address in corners.values():
-        lx, ly = texture.line_coordinates(x, y)
-        line = address // LINE_BYTES
+    for read in corners.values():
+        lx, ly = texture.line_coordinates(read.x, read.y)
+        line = (read.layer, lx, ly)
         bank = natural_tag_bank(lx, ly)
         if banks.setdefault(bank, line) != line:
             return True
-        row = element_row(texture, y)
+        row = element_row(texture, read.y)
         parity = rows.setdefault((line, row & 1), row)
         if parity != row:
             return True
@@ -77,14 +80,14 @@ def footprints(trace):
         by_probe_level = {}
         for read in info.texels:
             key = (getattr(read, "probe", 0), read.level)
-            by_probe_level.setdefault(key, {})[read.k & 3] = (read.x, read.y, read.address)
+            by_probe_level.setdefault(key, {})[read.k & 3] = read
         for (probe, level), corners in sorted(by_probe_level.items()):
             corner_placed = collides(texture, corners)
             copies = {}
-            for corner, (x, y, address) in corners.items():
-                lx, ly = texture.line_coordinates(x, y)
+            for corner, read in corners.items():
+                lx, ly = texture.line_coordinates(read.x, read.y)
                 bank = corner if corner_placed else natural_tag_bank(lx, ly)
-                copies[corner] = Copy(level & 1, bank, set_index(lx, ly, level, info.layer), address // LINE_BYTES, esize)
+                copies[corner] = Copy(level & 1, bank, set_index(lx, ly, level, read.layer), read.address // LINE_BYTES, esize)
             result.append(Footprint(lane, probe, level, corner_placed, copies))
     return result
 

@@ -12,7 +12,9 @@ from .descriptors import (
     SamplerDescriptor,
     TextureDescriptor,
 )
-from .formats import FORMAT_R32F, NotBuilt, decode_texel, element_size
+from .cube import CubeLane, cube_lane, fold_probe, fold_texel
+from .cube import axis_texels as cube_axis_texels
+from .formats import FORMAT_R32F, decode_texel, element_size
 from .fp import (
     F16_INF,
     F16_QNAN,
@@ -154,6 +156,7 @@ class TexelRead:
     weight: int
     channels: tuple = ()
     probe: int = 0
+    layer: int = 0
 
 
 @dataclass
@@ -167,6 +170,7 @@ class LaneTrace:
     texels: list = field(default_factory=list)
     border: list = field(default_factory=list)
     feline: object = None
+    cube: CubeLane = None
 
     @property
     def probes(self):
@@ -195,6 +199,14 @@ def implicit_derivatives(c):
     return dx, dy
 
 
+def cube_quad(request):
+    """Face, centre and face-space derivatives of the four lanes of a cube quad."""
+    directions = tuple(zip(request.u, request.v, request.r))
+    explicit_x = tuple(zip(request.dudx, request.dvdx, request.drdx))
+    explicit_y = tuple(zip(request.dudy, request.dvdy, request.drdy))
+    return [cube_lane(directions, explicit_x, explicit_y, lane, request.deriv_explicit) for lane in range(LANES)]
+
+
 def lane_probes(u, v, feline):
     """(u, v, probe weight) of each probe of a lane, in probe-cycle order."""
     if feline is None or feline.probes == 1:
@@ -207,6 +219,8 @@ def lane_probes(u, v, feline):
 
 def probe_reads(texture, sampler, info, lane, probe, u, v, probe_weight, point):
     """Texel reads of one probe with non-zero weight, in texel order k."""
+    if texture.kind == TYPE_CUBE:
+        return cube_probe_reads(texture, sampler, info, lane, probe, u, v, probe_weight, point)
     reads = []
     gaussian = sampler.probe_filter == PROBE_GAUSSIAN and not point
     for j in range(2 if info.blend else 1):
@@ -229,7 +243,31 @@ def probe_reads(texture, sampler, info, lane, probe, u, v, probe_weight, point):
                 info.border.append(border)
                 continue
             address = texture.texel_address(level, info.layer, x, y)
-            reads.append(TexelRead(lane, k + 4 * j, level, x, y, address, weight, probe=probe))
+            reads.append(TexelRead(lane, k + 4 * j, level, x, y, address, weight, probe=probe, layer=info.layer))
+    return reads
+
+
+def cube_probe_reads(texture, sampler, info, lane, probe, s, t, probe_weight, point):
+    """Texel reads of one probe of a cube lane, each from its own face after folding."""
+    reads = []
+    gaussian = sampler.probe_filter == PROBE_GAUSSIAN and not point
+    face, u, v = fold_probe(info.layer, s, t)
+    info.cube.folds.append((face, u, v))
+    for j in range(2 if info.blend else 1):
+        level = info.level + j
+        size, _ = texture.level_size(level)
+        x0, x1, fx = cube_axis_texels(u, size, point)
+        y0, y1, fy = cube_axis_texels(v, size, point)
+        weights_x = axis_weights(fx, gaussian)
+        weights_y = axis_weights(fy, gaussian)
+        level_weight = info.blend if j else 256 - info.blend
+        for k in range(4):
+            weight = weights_x[k & 1] * weights_y[(k >> 1) & 1] * level_weight * probe_weight
+            if weight == 0:
+                continue
+            texel_face, x, y = fold_texel(face, x1 if k & 1 else x0, y1 if k & 2 else y0, size)
+            address = texture.texel_address(level, texel_face, x, y)
+            reads.append(TexelRead(lane, k + 4 * j, level, x, y, address, weight, probe=probe, layer=texel_face))
     return reads
 
 
@@ -361,12 +399,17 @@ class CptModel:
             self.error |= result.error_bits
             return result
 
-        if texture.kind == TYPE_CUBE:
-            raise NotBuilt("cube maps are not built yet")
+        cube = texture.kind == TYPE_CUBE
         trilinear = sampler.filter in (FILTER_TRILINEAR, FILTER_ANISOTROPIC)
         point = sampler.filter == FILTER_POINT
 
-        if request.deriv_explicit:
+        centres_u, centres_v = request.u, request.v
+        if cube:
+            cube_lanes = cube_quad(request)
+            centres_u = tuple(lane.s for lane in cube_lanes)
+            centres_v = tuple(lane.t for lane in cube_lanes)
+            dudx, dvdx, dudy, dvdy = (tuple(lane.derivatives[i] for lane in cube_lanes) for i in range(4))
+        elif request.deriv_explicit:
             dudx, dvdx, dudy, dvdy = request.dudx, request.dvdx, request.dudy, request.dvdy
         else:
             dudx, dudy = implicit_derivatives(request.u)
@@ -385,11 +428,14 @@ class CptModel:
             if info.feline is not None:
                 single_probe(info.feline, info.lod, texture.width, texture.height)
             info.level, info.blend = select_level(info.lod_clamped, trilinear)
-            if texture.kind == TYPE_2D_ARRAY:
+            if cube:
+                info.cube = cube_lanes[lane]
+                info.layer = info.cube.face
+            elif texture.kind == TYPE_2D_ARRAY:
                 info.layer = layer_index(request.r[lane], texture.layers)
             else:
                 info.layer = 0
-            for probe, (u, v, probe_weight) in enumerate(lane_probes(request.u[lane], request.v[lane], info.feline)):
+            for probe, (u, v, probe_weight) in enumerate(lane_probes(centres_u[lane], centres_v[lane], info.feline)):
                 for read in probe_reads(texture, sampler, info, lane, probe, u, v, probe_weight, point):
                     info.texels.append(read)
                     reads.append(read)

@@ -1,0 +1,330 @@
+import math
+from dataclasses import dataclass, field
+from fractions import Fraction
+
+from .fp import (
+    F32_QNAN,
+    f32_daz,
+    f32_floor_scaled,
+    f32_fraction,
+    f32_is_inf,
+    f32_is_nan,
+    f32_is_subnormal,
+    f32_is_zero,
+    f32_mant_exp,
+    f32_sign,
+    fp32_round_fraction,
+)
+
+FACE_POSITIVE_X = 0
+FACE_NEGATIVE_X = 1
+FACE_POSITIVE_Y = 2
+FACE_NEGATIVE_Y = 3
+FACE_POSITIVE_Z = 4
+FACE_NEGATIVE_Z = 5
+FACES = 6
+FACE_NAMES = ("+X", "-X", "+Y", "-Y", "+Z", "-Z")
+
+# (component, negated) of sc, tc and A per face
+FACE_AXES = (
+    ((2, True), (1, True), (0, False)),
+    ((2, False), (1, True), (0, True)),
+    ((0, False), (2, False), (1, False)),
+    ((0, False), (2, True), (1, True)),
+    ((0, False), (1, True), (2, False)),
+    ((0, True), (1, True), (2, True)),
+)
+
+EDGE_S0 = 0
+EDGE_S1 = 1
+EDGE_T0 = 2
+EDGE_T1 = 3
+EDGE_NAMES = ("s0", "s1", "t0", "t1")
+
+# (face, edge) -> (adjacent face, shared edge, along reversed)
+CUBE_EDGES = {
+    (FACE_POSITIVE_X, EDGE_S0): (FACE_POSITIVE_Z, EDGE_S1, False),
+    (FACE_POSITIVE_X, EDGE_S1): (FACE_NEGATIVE_Z, EDGE_S0, False),
+    (FACE_POSITIVE_X, EDGE_T0): (FACE_POSITIVE_Y, EDGE_S1, True),
+    (FACE_POSITIVE_X, EDGE_T1): (FACE_NEGATIVE_Y, EDGE_S1, False),
+    (FACE_NEGATIVE_X, EDGE_S0): (FACE_NEGATIVE_Z, EDGE_S1, False),
+    (FACE_NEGATIVE_X, EDGE_S1): (FACE_POSITIVE_Z, EDGE_S0, False),
+    (FACE_NEGATIVE_X, EDGE_T0): (FACE_POSITIVE_Y, EDGE_S0, False),
+    (FACE_NEGATIVE_X, EDGE_T1): (FACE_NEGATIVE_Y, EDGE_S0, True),
+    (FACE_POSITIVE_Y, EDGE_S0): (FACE_NEGATIVE_X, EDGE_T0, False),
+    (FACE_POSITIVE_Y, EDGE_S1): (FACE_POSITIVE_X, EDGE_T0, True),
+    (FACE_POSITIVE_Y, EDGE_T0): (FACE_NEGATIVE_Z, EDGE_T0, True),
+    (FACE_POSITIVE_Y, EDGE_T1): (FACE_POSITIVE_Z, EDGE_T0, False),
+    (FACE_NEGATIVE_Y, EDGE_S0): (FACE_NEGATIVE_X, EDGE_T1, True),
+    (FACE_NEGATIVE_Y, EDGE_S1): (FACE_POSITIVE_X, EDGE_T1, False),
+    (FACE_NEGATIVE_Y, EDGE_T0): (FACE_POSITIVE_Z, EDGE_T1, False),
+    (FACE_NEGATIVE_Y, EDGE_T1): (FACE_NEGATIVE_Z, EDGE_T1, True),
+    (FACE_POSITIVE_Z, EDGE_S0): (FACE_NEGATIVE_X, EDGE_S1, False),
+    (FACE_POSITIVE_Z, EDGE_S1): (FACE_POSITIVE_X, EDGE_S0, False),
+    (FACE_POSITIVE_Z, EDGE_T0): (FACE_POSITIVE_Y, EDGE_T1, False),
+    (FACE_POSITIVE_Z, EDGE_T1): (FACE_NEGATIVE_Y, EDGE_T0, False),
+    (FACE_NEGATIVE_Z, EDGE_S0): (FACE_POSITIVE_X, EDGE_S1, False),
+    (FACE_NEGATIVE_Z, EDGE_S1): (FACE_NEGATIVE_X, EDGE_S0, False),
+    (FACE_NEGATIVE_Z, EDGE_T0): (FACE_POSITIVE_Y, EDGE_T0, True),
+    (FACE_NEGATIVE_Z, EDGE_T1): (FACE_NEGATIVE_Y, EDGE_T1, True),
+}
+
+ONE = 1 << 32
+HALF = 0x3F000000
+SIGN = 0x80000000
+POSITIVE_INFINITY = 0x7F800000
+
+
+def round_half_up(value):
+    return math.floor(value + Fraction(1, 2))
+
+
+# 2^18 / (1 + i / 256)^2
+GQ = tuple(round_half_up(Fraction(1 << 34, (256 + i) ** 2)) for i in range(257))
+
+
+# face selection
+
+def magnitude_key(bits):
+    """Orders |fp32| like the real magnitudes, with NaN as zero and subnormals read as zero."""
+    bits = f32_daz(bits)
+    if f32_is_nan(bits):
+        return 0
+    return bits & 0x7FFFFFFF
+
+
+def select_face(direction):
+    """Face (layer) of a direction of three fp32 bit patterns."""
+    x, y, z = (magnitude_key(c) for c in direction)
+    if z >= x and z >= y:
+        axis = 2
+    elif y >= x:
+        axis = 1
+    else:
+        axis = 0
+    major = direction[axis]
+    negative = f32_sign(major) and not f32_is_nan(major)
+    return 2 * axis + int(negative)
+
+
+def face_component(face, which, vector):
+    """sc (which 0), tc (1) or A (2) of ``vector`` on ``face``, as fp32 bits with subnormals read as zero."""
+    component, negated = FACE_AXES[face][which]
+    bits = f32_daz(vector[component])
+    return bits ^ SIGN if negated else bits
+
+
+def is_degenerate(face, direction):
+    if any(f32_is_inf(c) or f32_is_nan(c) for c in direction):
+        return True
+    return f32_is_zero(face_component(face, 2, direction))
+
+
+# centre
+
+def centre(coordinate, major):
+    """(coordinate + A) / (2A) rounded once to fp32, for finite operands with A > 0."""
+    exact = (f32_fraction(coordinate) + f32_fraction(major)) / (2 * f32_fraction(major))
+    if exact == 0:
+        return 0
+    bits = fp32_round_fraction(exact)
+    if f32_is_subnormal(bits) or f32_is_zero(bits):
+        return 0
+    return bits
+
+
+# derivatives
+
+def _product(a, b):
+    """('nan', 0), ('inf', sign) or ('finite', exact value) of a * b."""
+    if f32_is_inf(a) or f32_is_inf(b):
+        if f32_is_zero(a) or f32_is_zero(b):
+            return "nan", 0
+        return "inf", f32_sign(a) ^ f32_sign(b)
+    return "finite", f32_fraction(a) * f32_fraction(b)
+
+
+def numerator(a, b, c, d):
+    """a * b - c * d, exact and rounded once to fp32, with the special values of the quotient-rule numerators."""
+    operands = [f32_daz(value) for value in (a, b, c, d)]
+    if any(f32_is_nan(value) for value in operands):
+        return F32_QNAN
+    first_kind, first = _product(operands[0], operands[1])
+    second_kind, second = _product(operands[2], operands[3])
+    if first_kind == "nan" or second_kind == "nan":
+        return F32_QNAN
+    if first_kind == "inf" and second_kind == "inf":
+        if first == second:
+            return F32_QNAN
+        return (SIGN if first else 0) | POSITIVE_INFINITY
+    if first_kind == "inf":
+        return (SIGN if first else 0) | POSITIVE_INFINITY
+    if second_kind == "inf":
+        return (0 if second else SIGN) | POSITIVE_INFINITY
+    exact = first - second
+    if exact == 0:
+        return 0
+    bits = fp32_round_fraction(exact)
+    if f32_is_subnormal(bits) or f32_is_zero(bits):
+        return 0
+    return bits
+
+
+def reciprocal_square(major):
+    """(q, e) with q / 2^18 close to 1 / (1 + F / 2^23)^2 and e the unbiased exponent of A."""
+    exponent = ((major >> 23) & 0xFF) - 127
+    fraction = major & 0x7FFFFF
+    i = fraction >> 15
+    j = (fraction >> 5) & 1023
+    q = GQ[i] - (((GQ[i] - GQ[i + 1]) * j) >> 10)
+    return q, exponent
+
+
+def face_derivative(numerator_bits, major):
+    """D = N * q * 2^(-2e - 19) truncated to 24 significant bits, as fp32 bits."""
+    if f32_is_nan(numerator_bits):
+        return F32_QNAN
+    sign = numerator_bits & SIGN
+    if f32_is_inf(numerator_bits):
+        return sign | POSITIVE_INFINITY
+    if f32_is_zero(numerator_bits) or f32_is_subnormal(numerator_bits):
+        return 0
+    q, exponent = reciprocal_square(major)
+    mantissa, scale = f32_mant_exp(numerator_bits)
+    product = mantissa * q
+    scale += -2 * exponent - 19
+    excess = product.bit_length() - 24
+    if excess > 0:
+        product >>= excess
+        scale += excess
+    top = product.bit_length() - 1 + scale
+    if top < -126:
+        return 0
+    if top >= 128:
+        return sign | POSITIVE_INFINITY
+    normalised = product << (24 - product.bit_length())
+    return sign | ((top + 127) << 23) | (normalised & 0x7FFFFF)
+
+
+def pair_numerators(face, p, q):
+    """(Ns, Nt) of the vector pair (P, Q) on ``face``."""
+    major_p = face_component(face, 2, p)
+    major_q = face_component(face, 2, q)
+    ns = numerator(face_component(face, 0, p), major_q, face_component(face, 0, q), major_p)
+    nt = numerator(face_component(face, 1, p), major_q, face_component(face, 1, q), major_p)
+    return ns, nt
+
+
+@dataclass
+class CubeLane:
+    face: int = FACE_POSITIVE_X
+    degenerate: bool = True
+    sc: int = 0
+    tc: int = 0
+    major: int = 0
+    s: int = HALF
+    t: int = HALF
+    numerators: tuple = (0, 0, 0, 0)
+    derivatives: tuple = (0, 0, 0, 0)
+    folds: list = field(default_factory=list)
+
+
+def derivative_pairs(directions, explicit_x, explicit_y, lane, explicit):
+    """((P, Q) for x, (P, Q) for y) of one lane."""
+    own = directions[lane]
+    if explicit:
+        return (explicit_x[lane], own), (explicit_y[lane], own)
+    x_pair = (directions[(lane & 2) | 1], directions[lane & 2])
+    y_pair = (directions[(lane & 1) | 2], directions[lane & 1])
+    return x_pair, y_pair
+
+
+def cube_lane(directions, explicit_x, explicit_y, lane, explicit):
+    """Face, centre (s, t) and the four face-space derivatives of one lane.
+
+    ``directions``, ``explicit_x`` and ``explicit_y`` hold one (x, y, z)
+    fp32 bit triple per lane. The derivatives are ds/dx, dt/dx, ds/dy and
+    dt/dy in that order.
+    """
+    direction = directions[lane]
+    face = select_face(direction)
+    result = CubeLane(face=face)
+    if is_degenerate(face, direction):
+        return result
+    result.degenerate = False
+    result.sc = face_component(face, 0, direction)
+    result.tc = face_component(face, 1, direction)
+    result.major = face_component(face, 2, direction)
+    result.s = centre(result.sc, result.major)
+    result.t = centre(result.tc, result.major)
+    x_pair, y_pair = derivative_pairs(directions, explicit_x, explicit_y, lane, explicit)
+    ns_x, nt_x = pair_numerators(face, *x_pair)
+    ns_y, nt_y = pair_numerators(face, *y_pair)
+    result.numerators = (ns_x, nt_x, ns_y, nt_y)
+    result.derivatives = tuple(face_derivative(n, result.major) for n in result.numerators)
+    return result
+
+
+# folding
+
+def face_coordinate(bits):
+    """floor(c * 2^32) clamped to [-2^32, 2^33 - 1], NaN as 0."""
+    if f32_is_nan(bits):
+        return 0
+    if f32_is_inf(bits):
+        return -ONE if f32_sign(bits) else 2 * ONE - 1
+    return min(max(f32_floor_scaled(bits, 32), -ONE), 2 * ONE - 1)
+
+
+def fold_probe(face, s_bits, t_bits):
+    """(face, U, V) of a probe at face coordinates (s, t), with 0 <= U, V <= 2^32."""
+    u = face_coordinate(s_bits)
+    v = face_coordinate(t_bits)
+    u_outside = u < 0 or u > ONE
+    v_outside = v < 0 or v > ONE
+    if not u_outside and not v_outside:
+        return face, u, v
+    if u_outside and v_outside:
+        return face, min(max(u, 0), ONE), min(max(v, 0), ONE)
+    if u_outside:
+        edge, depth, along = (EDGE_S0, -u, v) if u < 0 else (EDGE_S1, u - ONE, v)
+    else:
+        edge, depth, along = (EDGE_T0, -v, u) if v < 0 else (EDGE_T1, v - ONE, u)
+    adjacent, shared, reversed_along = CUBE_EDGES[(face, edge)]
+    across = depth if shared in (EDGE_S0, EDGE_T0) else ONE - depth
+    if reversed_along:
+        along = ONE - along
+    if shared in (EDGE_S0, EDGE_S1):
+        return adjacent, across, along
+    return adjacent, along, across
+
+
+def fold_texel(face, x, y, size):
+    """(face, x, y) of footprint texel (x, y) of a probe on ``face`` in a level of ``size`` texels."""
+    x_outside = not 0 <= x < size
+    y_outside = not 0 <= y < size
+    if not x_outside and not y_outside:
+        return face, x, y
+    if x_outside and y_outside:
+        return face, min(max(x, 0), size - 1), min(max(y, 0), size - 1)
+    if x_outside:
+        edge, along = (EDGE_S0 if x < 0 else EDGE_S1), y
+    else:
+        edge, along = (EDGE_T0 if y < 0 else EDGE_T1), x
+    adjacent, shared, reversed_along = CUBE_EDGES[(face, edge)]
+    if reversed_along:
+        along = size - 1 - along
+    across = 0 if shared in (EDGE_S0, EDGE_T0) else size - 1
+    if shared in (EDGE_S0, EDGE_S1):
+        return adjacent, across, along
+    return adjacent, along, across
+
+
+def axis_texels(m, size, point):
+    """(i0, i1, fraction) of a folded coordinate m (32 fraction bits) in a level of ``size`` texels."""
+    position = (m * size) >> 24
+    if point:
+        index = position >> 8
+        return index, index, 0
+    shifted = position - 128
+    return shifted >> 8, (shifted >> 8) + 1, shifted & 255
