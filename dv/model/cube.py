@@ -11,7 +11,6 @@ from .fp import (
     f32_is_nan,
     f32_is_subnormal,
     f32_is_zero,
-    f32_mant_exp,
     f32_sign,
     fp32_round_fraction,
 )
@@ -71,6 +70,7 @@ CUBE_EDGES = {
 
 ONE = 1 << 32
 HALF = 0x3F000000
+ONE_BITS = 0x3F800000
 SIGN = 0x80000000
 POSITIVE_INFINITY = 0x7F800000
 
@@ -135,6 +135,28 @@ def centre(coordinate, major):
 
 # derivatives
 
+NUMERATOR_NAN = float("nan")
+NUMERATOR_INFINITY = float("inf")
+
+
+def round_significant(value, bits=24):
+    """Exact rational rounded to ``bits`` significant bits, nearest even, with no exponent range."""
+    if value == 0:
+        return Fraction(0)
+    magnitude = abs(value)
+    exponent = magnitude.numerator.bit_length() - magnitude.denominator.bit_length()
+    if Fraction(2) ** exponent > magnitude:
+        exponent -= 1
+    quantum = Fraction(2) ** (exponent - bits + 1)
+    scaled = magnitude / quantum
+    integer = scaled.numerator // scaled.denominator
+    remainder = scaled - integer
+    if remainder > Fraction(1, 2) or (remainder == Fraction(1, 2) and integer & 1):
+        integer += 1
+    rounded = integer * quantum
+    return -rounded if value < 0 else rounded
+
+
 def _product(a, b):
     """('nan', 0), ('inf', sign) or ('finite', exact value) of a * b."""
     if f32_is_inf(a) or f32_is_inf(b):
@@ -145,29 +167,26 @@ def _product(a, b):
 
 
 def numerator(a, b, c, d):
-    """a * b - c * d, exact and rounded once to fp32, with the special values of the quotient-rule numerators."""
+    """a * b - c * d, exact and rounded once to 24 significant bits.
+
+    The result is a Fraction, or a float infinity or NaN.
+    """
     operands = [f32_daz(value) for value in (a, b, c, d)]
     if any(f32_is_nan(value) for value in operands):
-        return F32_QNAN
+        return NUMERATOR_NAN
     first_kind, first = _product(operands[0], operands[1])
     second_kind, second = _product(operands[2], operands[3])
     if first_kind == "nan" or second_kind == "nan":
-        return F32_QNAN
+        return NUMERATOR_NAN
     if first_kind == "inf" and second_kind == "inf":
         if first == second:
-            return F32_QNAN
-        return (SIGN if first else 0) | POSITIVE_INFINITY
+            return NUMERATOR_NAN
+        return -NUMERATOR_INFINITY if first else NUMERATOR_INFINITY
     if first_kind == "inf":
-        return (SIGN if first else 0) | POSITIVE_INFINITY
+        return -NUMERATOR_INFINITY if first else NUMERATOR_INFINITY
     if second_kind == "inf":
-        return (0 if second else SIGN) | POSITIVE_INFINITY
-    exact = first - second
-    if exact == 0:
-        return 0
-    bits = fp32_round_fraction(exact)
-    if f32_is_subnormal(bits) or f32_is_zero(bits):
-        return 0
-    return bits
+        return NUMERATOR_INFINITY if second else -NUMERATOR_INFINITY
+    return round_significant(first - second)
 
 
 def reciprocal_square(major):
@@ -180,19 +199,18 @@ def reciprocal_square(major):
     return q, exponent
 
 
-def face_derivative(numerator_bits, major):
-    """D = N * q * 2^(-2e - 19) truncated to 24 significant bits, as fp32 bits."""
-    if f32_is_nan(numerator_bits):
-        return F32_QNAN
-    sign = numerator_bits & SIGN
-    if f32_is_inf(numerator_bits):
-        return sign | POSITIVE_INFINITY
-    if f32_is_zero(numerator_bits) or f32_is_subnormal(numerator_bits):
+def face_derivative(value, major):
+    """D = N * q * 2^(-2e - 19) truncated to 24 significant bits, as fp32 bits, from a numerator of ``numerator``."""
+    if isinstance(value, float):
+        if math.isnan(value):
+            return F32_QNAN
+        return (SIGN if value < 0 else 0) | POSITIVE_INFINITY
+    if value == 0:
         return 0
+    sign = SIGN if value < 0 else 0
     q, exponent = reciprocal_square(major)
-    mantissa, scale = f32_mant_exp(numerator_bits)
-    product = mantissa * q
-    scale += -2 * exponent - 19
+    product = abs(value.numerator) * q
+    scale = -(value.denominator.bit_length() - 1) - 2 * exponent - 19
     excess = product.bit_length() - 24
     if excess > 0:
         product >>= excess
@@ -206,8 +224,19 @@ def face_derivative(numerator_bits, major):
     return sign | ((top + 127) << 23) | (normalised & 0x7FFFFF)
 
 
-def pair_numerators(face, p, q):
+def aliases(face, p, q):
+    """True when an implicit pair lies more than a quarter turn apart on ``face`` (A(P) <= 0 or A(Q) <= 0)."""
+    for vector in (p, q):
+        major = face_component(face, 2, vector)
+        if not f32_is_nan(major) and (f32_is_zero(major) or f32_sign(major)):
+            return True
+    return False
+
+
+def pair_numerators(face, p, q, implicit=False):
     """(Ns, Nt) of the vector pair (P, Q) on ``face``."""
+    if implicit and aliases(face, p, q):
+        return NUMERATOR_INFINITY, NUMERATOR_INFINITY
     major_p = face_component(face, 2, p)
     major_q = face_component(face, 2, q)
     ns = numerator(face_component(face, 0, p), major_q, face_component(face, 0, q), major_p)
@@ -221,10 +250,10 @@ class CubeLane:
     degenerate: bool = True
     sc: int = 0
     tc: int = 0
-    major: int = 0
+    major: int = ONE_BITS
     s: int = HALF
     t: int = HALF
-    numerators: tuple = (0, 0, 0, 0)
+    numerators: tuple = (Fraction(0),) * 4
     derivatives: tuple = (0, 0, 0, 0)
     folds: list = field(default_factory=list)
 
@@ -244,7 +273,7 @@ def cube_lane(directions, explicit_x, explicit_y, lane, explicit):
 
     ``directions``, ``explicit_x`` and ``explicit_y`` hold one (x, y, z)
     fp32 bit triple per lane. The derivatives are ds/dx, dt/dx, ds/dy and
-    dt/dy in that order.
+    dt/dy in that order. A degenerate lane keeps sc = tc = +0 and A = 1.0.
     """
     direction = directions[lane]
     face = select_face(direction)
@@ -258,8 +287,8 @@ def cube_lane(directions, explicit_x, explicit_y, lane, explicit):
     result.s = centre(result.sc, result.major)
     result.t = centre(result.tc, result.major)
     x_pair, y_pair = derivative_pairs(directions, explicit_x, explicit_y, lane, explicit)
-    ns_x, nt_x = pair_numerators(face, *x_pair)
-    ns_y, nt_y = pair_numerators(face, *y_pair)
+    ns_x, nt_x = pair_numerators(face, *x_pair, implicit=not explicit)
+    ns_y, nt_y = pair_numerators(face, *y_pair, implicit=not explicit)
     result.numerators = (ns_x, nt_x, ns_y, nt_y)
     result.derivatives = tuple(face_derivative(n, result.major) for n in result.numerators)
     return result
@@ -290,6 +319,9 @@ def fold_probe(face, s_bits, t_bits):
         edge, depth, along = (EDGE_S0, -u, v) if u < 0 else (EDGE_S1, u - ONE, v)
     else:
         edge, depth, along = (EDGE_T0, -v, u) if v < 0 else (EDGE_T1, v - ONE, u)
+
+    # no direction past an edge projects beyond the centre line of the adjacent face
+    depth = min(depth, ONE // 2)
     adjacent, shared, reversed_along = CUBE_EDGES[(face, edge)]
     across = depth if shared in (EDGE_S0, EDGE_T0) else ONE - depth
     if reversed_along:

@@ -252,14 +252,16 @@ def test_centre_ties_round_to_even():
 # derivatives
 
 def reference_numerator(a, b, c, d):
-    """a * b - c * d for moderate finite fp32 operands, exact in float64 and rounded once to fp32."""
+    """a * b - c * d for moderate finite fp32 operands, exact in float64 and rounded once to 24 bits."""
     first = float(f32_fraction(a)) * float(f32_fraction(b))
     second = float(f32_fraction(c)) * float(f32_fraction(d))
     difference = first - second
     assert Fraction(difference) == f32_fraction(a) * f32_fraction(b) - f32_fraction(c) * f32_fraction(d)
-    if difference == 0:
-        return 0
-    return int(np.array([np.float32(difference)]).view(np.uint32)[0])
+    return Fraction(float(np.float32(difference)))
+
+
+def is_nan(value):
+    return isinstance(value, float) and math.isnan(value)
 
 
 def test_numerator_against_float64():
@@ -271,36 +273,71 @@ def test_numerator_against_float64():
 
 def test_numerator_special_values():
     one, two, three = f32_bits(1.0), f32_bits(2.0), f32_bits(3.0)
-    big = f32_bits(3.0e38)
-    tiny = f32_bits(2.0 ** -70)
     assert numerator(one, two, two, one) == 0
     assert numerator(f32_bits(-1.0), two, f32_bits(-2.0), one) == 0
-    assert numerator(NAN, one, one, one) == NAN
-    assert numerator(one, one, one, NEGATIVE_NAN) == NAN
-    assert numerator(INFINITY, 0, one, one) == NAN
-    assert numerator(one, one, NEGATIVE_ZERO, NEGATIVE_INFINITY) == NAN
-    assert numerator(INFINITY, one, INFINITY, one) == NAN
-    assert numerator(INFINITY, one, NEGATIVE_INFINITY, one) == INFINITY
-    assert numerator(INFINITY, f32_bits(-1.0), three, one) == NEGATIVE_INFINITY
-    assert numerator(one, one, INFINITY, one) == NEGATIVE_INFINITY
-    assert numerator(one, one, INFINITY, f32_bits(-1.0)) == INFINITY
-    # overflow of the exact difference and flush of a small one
-    assert numerator(big, big, one, one) == INFINITY
-    assert numerator(big, f32_bits(-4.0), big, f32_bits(4.0)) == NEGATIVE_INFINITY
-    assert numerator(tiny, tiny, 0, one) == 0
-    assert numerator(0, one, tiny, tiny) == 0
-    assert numerator(f32_bits(2.0 ** -63), f32_bits(2.0 ** -63), 0, one) == f32_bits(2.0 ** -126)
+    assert is_nan(numerator(NAN, one, one, one))
+    assert is_nan(numerator(one, one, one, NEGATIVE_NAN))
+    assert is_nan(numerator(INFINITY, 0, one, one))
+    assert is_nan(numerator(one, one, NEGATIVE_ZERO, NEGATIVE_INFINITY))
+    assert is_nan(numerator(INFINITY, one, INFINITY, one))
+    assert numerator(INFINITY, one, NEGATIVE_INFINITY, one) == math.inf
+    assert numerator(INFINITY, f32_bits(-1.0), three, one) == -math.inf
+    assert numerator(one, one, INFINITY, one) == -math.inf
+    assert numerator(one, one, INFINITY, f32_bits(-1.0)) == math.inf
     # subnormal operands read as zero
     assert numerator(0x00000001, one, 0x80000003, one) == 0
+    # ties of the exact difference go to the even significand
+    quarter_ulp = f32_bits(2.0 ** -24)
+    assert numerator(f32_bits(1 + 2.0 ** -23), one, quarter_ulp, one) == 1
+    assert numerator(f32_bits(1 + 2.0 ** -22), one, quarter_ulp, one) == 1 + Fraction(1, 2 ** 22)
+    assert numerator(f32_bits(-1 - 2.0 ** -22), one, quarter_ulp, f32_bits(-1.0)) == -1 - Fraction(1, 2 ** 22)
     # one rounding of the exact difference 1 + 2^-24 + 2^-46, which rounds up where a rounded product would tie to 1
-    assert numerator(f32_bits(1 + 2.0 ** -23), f32_bits(1 + 2.0 ** -23), f32_bits(3 * 2.0 ** -24), f32_bits(1.0)) \
-        == f32_bits(1 + 2.0 ** -23)
+    assert numerator(f32_bits(1 + 2.0 ** -23), f32_bits(1 + 2.0 ** -23), f32_bits(3 * 2.0 ** -24), one) \
+        == 1 + Fraction(1, 2 ** 23)
+
+
+def test_numerator_has_no_exponent_range():
+    one = f32_bits(1.0)
+    big = f32_bits(3.0e38)
+    tiny = f32_bits(2.0 ** -70)
+    assert numerator(big, big, one, one) == round_to_bits(f32_fraction(big) ** 2 - 1)
+    assert numerator(big, f32_bits(-4.0), big, f32_bits(4.0)) == -8 * f32_fraction(big) ** 1
+    assert numerator(tiny, tiny, 0, one) == Fraction(1, 2 ** 140)
+    assert numerator(0, one, tiny, tiny) == -Fraction(1, 2 ** 140)
+    smallest = f32_bits(2.0 ** -126)
+    assert numerator(smallest, smallest, 0, one) == Fraction(1, 2 ** 252)
+    largest = 0x7F7FFFFF
+    assert numerator(largest, largest, f32_bits(-1.0), largest) == round_to_bits(
+        f32_fraction(largest) ** 2 + f32_fraction(largest))
+    # rounding keeps 24 significant bits at any exponent
+    odd = f32_bits((2 ** 24 - 1) * 2.0 ** -100)
+    assert numerator(odd, odd, 0, one) == round_to_bits(f32_fraction(odd) ** 2)
+    assert numerator(odd, odd, 0, one) == Fraction(2 ** 24 - 2, 2 ** 176)
+
+
+def round_to_bits(value):
+    """Nearest even with 24 significant bits, by decimal-free integer arithmetic."""
+    assert value != 0
+    magnitude = abs(value)
+    exponent = 0
+    while magnitude >= 2 ** 24:
+        magnitude /= 2
+        exponent += 1
+    while magnitude < 2 ** 23:
+        magnitude *= 2
+        exponent -= 1
+    floor = magnitude.numerator // magnitude.denominator
+    rest = magnitude - floor
+    if rest > Fraction(1, 2) or (rest == Fraction(1, 2) and floor % 2):
+        floor += 1
+    rounded = Fraction(floor) * Fraction(2) ** exponent
+    return -rounded if value < 0 else rounded
 
 
 def test_derivative_truncation():
     rng = seeded("cube_derivative_truncation")
     for _ in range(2000):
-        n = f32_bits(rng.choice([-1, 1]) * rng.uniform(1, 2) * 2.0 ** rng.randint(-20, 20))
+        n = round_to_bits(Fraction(rng.choice([-1, 1]) * rng.uniform(1, 2)) * Fraction(2) ** rng.randint(-150, 150))
         major = f32_bits(rng.uniform(1, 2) * 2.0 ** rng.randint(-10, 10))
         exponent = ((major >> 23) & 0xFF) - 127
         fraction = major & 0x7FFFFF
@@ -308,34 +345,66 @@ def test_derivative_truncation():
         low = math.floor(Fraction(2 ** 34, (256 + i) ** 2) + Fraction(1, 2))
         high = math.floor(Fraction(2 ** 34, (257 + i) ** 2) + Fraction(1, 2))
         q = low - (((low - high) * j) >> 10)
-        exact = f32_fraction(n) * q * Fraction(2) ** (-2 * exponent - 19)
+        exact = n * q * Fraction(2) ** (-2 * exponent - 19)
         magnitude = abs(exact)
-        top = math.floor(math.log2(magnitude))
-        while Fraction(2) ** top > magnitude:
+        top = magnitude.numerator.bit_length() - magnitude.denominator.bit_length()
+        if Fraction(2) ** top > magnitude:
             top -= 1
-        while Fraction(2) ** (top + 1) <= magnitude:
-            top += 1
-        quantum = Fraction(2) ** (top - 23)
-        truncated = math.floor(magnitude / quantum) * quantum
-        expected = f32_bits(float(-truncated if exact < 0 else truncated))
+        if top < -126:
+            expected = 0
+        elif top >= 128:
+            expected = INFINITY | (NEGATIVE_ZERO if n < 0 else 0)
+        else:
+            quantum = Fraction(2) ** (top - 23)
+            truncated = math.floor(magnitude / quantum) * quantum
+            expected = f32_bits(float(-truncated if exact < 0 else truncated))
+            # within 2^-15 of the true quotient N / (2 A^2)
+            true = n / (2 * f32_fraction(major) ** 2)
+            assert abs(f32_fraction(expected) / true - 1) < Fraction(1, 2 ** 15)
         assert face_derivative(n, major) == expected
-        # within 2^-15 of the true quotient N / (2 A^2)
-        true = f32_fraction(n) / (2 * f32_fraction(major) ** 2)
-        assert abs(f32_fraction(expected) / true - 1) < Fraction(1, 2 ** 15)
 
 
 def test_derivative_special_values():
     one = f32_bits(1.0)
-    assert face_derivative(NAN, one) == NAN
-    assert face_derivative(NEGATIVE_INFINITY, one) == NEGATIVE_INFINITY
-    assert face_derivative(0, one) == 0
-    assert face_derivative(f32_bits(2.0), one) == one
-    assert face_derivative(f32_bits(-2.0), f32_bits(2.0)) == f32_bits(-0.25)
-    assert face_derivative(f32_bits(1.0), f32_bits(2.0 ** -70)) == INFINITY
-    assert face_derivative(f32_bits(-1.0), f32_bits(2.0 ** 70)) == 0
-    assert face_derivative(f32_bits(2.0 ** -100), f32_bits(2.0 ** 13)) == 0
-    assert face_derivative(f32_bits(2.0 ** -100), f32_bits(2.0 ** 10)) == f32_bits(2.0 ** -121)
-    assert face_derivative(f32_bits(2.0 ** -100), f32_bits(2.0 ** -12)) == f32_bits(2.0 ** -77)
+    assert face_derivative(math.nan, one) == NAN
+    assert face_derivative(-math.inf, one) == NEGATIVE_INFINITY
+    assert face_derivative(math.inf, f32_bits(3.0)) == INFINITY
+    assert face_derivative(Fraction(0), one) == 0
+    assert face_derivative(Fraction(2), one) == one
+    assert face_derivative(Fraction(-2), f32_bits(2.0)) == f32_bits(-0.25)
+    assert face_derivative(Fraction(1), f32_bits(2.0 ** -70)) == INFINITY
+    assert face_derivative(Fraction(-1), f32_bits(2.0 ** 70)) == 0
+    assert face_derivative(Fraction(1, 2 ** 100), f32_bits(2.0 ** 13)) == 0
+    assert face_derivative(Fraction(1, 2 ** 100), f32_bits(2.0 ** 10)) == f32_bits(2.0 ** -121)
+    assert face_derivative(Fraction(1, 2 ** 100), f32_bits(2.0 ** -12)) == f32_bits(2.0 ** -77)
+    # numerators outside the fp32 range still give an fp32 derivative
+    assert face_derivative(Fraction(1, 2 ** 140), f32_bits(2.0 ** -20)) == f32_bits(2.0 ** -101)
+    assert face_derivative(Fraction(2 ** 140), f32_bits(2.0 ** 20)) == f32_bits(2.0 ** 99)
+
+
+def test_aliasing_implicit_pairs_take_the_coarsest_level():
+    """Lanes a quarter turn apart: lane 1 looks down -X, which on the +Z face of lane 0 has A = 0."""
+    directions = [bits3(v) for v in ((0.1, 0.2, 1.0), (-1.0, 0.0, 0.0), (0.1, 0.3, 1.0), (0.2, 0.3, 1.0))]
+    lane = cube_lane(directions, None, None, 0, False)
+    assert FACE_NAMES[lane.face] == "+Z"
+    assert lane.numerators[:2] == (math.inf, math.inf)
+    assert lane.derivatives[:2] == (INFINITY, INFINITY)
+    assert all(isinstance(n, Fraction) for n in lane.numerators[2:])
+    # a negative major on the lane's face, and a degenerate neighbour with A = -0
+    for other in ((0.3, 0.1, -1.0), (0.0, 0.0, -0.0)):
+        directions[1] = bits3(other)
+        assert cube_lane(directions, None, None, 0, False).derivatives[:2] == (INFINITY, INFINITY)
+    # a NaN neighbour is no aliasing pair, and its NaN numerators give NaN derivatives
+    directions[1] = (f32_bits(0.1), NAN, f32_bits(1.0))
+    result = cube_lane(directions, None, None, 0, False)
+    assert is_nan(result.numerators[1]) and result.derivatives[1] == NAN
+    assert result.numerators[0] == 0
+    directions[1] = (INFINITY, 0, f32_bits(1.0))
+    assert cube_lane(directions, None, None, 0, False).derivatives[0] == INFINITY
+    # explicit derivatives with a negative A(P) are ordinary pairs
+    explicit = [bits3((0.0, 0.0, -1.0))] * 4
+    result = cube_lane([bits3((0.1, 0.2, 1.0))] * 4, explicit, explicit, 0, True)
+    assert result.derivatives[0] == f32_bits(float(np.float32(0.1)) / 2)
 
 
 def test_explicit_derivative_follows_the_centre():
@@ -462,8 +531,8 @@ def test_parallel_derivative_gives_no_footprint():
         model.sample(request)
         lane = model.last_trace.lanes[0]
         assert FACE_NAMES[lane.cube.face] == "+Z"
-        numerators = [abs(f32_value(n)) for n in lane.cube.numerators[:2]]
-        assert 0 < max(numerators) <= 2.0 ** -22, numerators
+        numerators = [abs(n) for n in lane.cube.numerators[:2]]
+        assert 0 < max(numerators) <= Fraction(1, 2 ** 22), numerators
         texels = [abs(f32_value(d)) * size for d in lane.cube.derivatives]
         assert max(texels) < 2.0 ** -10, texels
         assert lane.probes == 1
@@ -481,18 +550,19 @@ def test_probe_far_past_the_edge_folds_once_and_clamps():
     lane = model.last_trace.lanes[0]
     assert FACE_NAMES[lane.cube.face] == "+X" and lane.probes == 16
 
-    positions = [f32_value(probe_position(lane.cube.s, lane.feline.step_u, n)) for n in range(-15, 16, 2)]
-    farthest = min(positions)
+    positions = [probe_position(lane.cube.s, lane.feline.step_u, n) for n in range(-15, 16, 2)]
+    farthest = min(f32_value(p) for p in positions)
     assert 87 <= -farthest * size <= 90, farthest * size
-    far_probes = [index for index, s in enumerate(positions) if s * size < -size]
-    assert far_probes
+    held = [index for index, p in enumerate(positions) if f32_value(p) < -0.5]
+    folded = [index for index, p in enumerate(positions) if -0.5 <= f32_value(p) < 0]
+    assert held and folded
 
     for index, (face, u, v) in enumerate(lane.cube.folds):
-        if index in far_probes:
-            # folded once across s0 of +X onto +Z (shared edge s1), then held at the far edge of +Z
-            assert FACE_NAMES[face] == "+Z"
-            assert u == 0
-            assert v == ONE // 2
+        if index in held:
+            # folded once across s0 of +X onto +Z (shared edge s1) and held at its centre line
+            assert (FACE_NAMES[face], u, v) == ("+Z", ONE // 2, ONE // 2)
+        elif index in folded:
+            assert (FACE_NAMES[face], u, v) == ("+Z", ONE + math.floor(f32_value(positions[index]) * 2 ** 32), ONE // 2)
         assert 0 <= u <= ONE and 0 <= v <= ONE
 
     for read in lane.texels:
@@ -500,10 +570,9 @@ def test_probe_far_past_the_edge_folds_once_and_clamps():
         assert 0 <= read.x < width and 0 <= read.y < width
         start = texture.level_start(read.level, read.layer)
         assert start <= read.address < start + texture.level_bytes(read.level)
-        if read.probe in far_probes:
-            # the probe sits on the s0 edge of +Z, and its texels left of that edge are read from -X (shared s1)
-            name = FACE_NAMES[read.layer]
-            assert (name, read.x) in (("+Z", 0), ("-X", width - 1)), (name, read.x, read.level)
+        if read.probe in held:
+            # a footprint at the centre line of +Z reads +Z alone, in its middle columns
+            assert FACE_NAMES[read.layer] == "+Z" and read.x in (width // 2 - 1, width // 2), (read.x, read.level)
 
 
 def expected_footprint(name, s, t, size):
@@ -578,8 +647,12 @@ def test_probe_fold_limits():
     # both coordinates outside clamp on the same face
     assert fold_probe(0, f32_bits(-0.5), f32_bits(1.5)) == (0, 0, ONE)
     # a depth beyond the face is held at the far edge of the adjacent face
-    assert fold_probe(0, f32_bits(-3.0), HALF) == (4, 0, ONE // 2)
-    assert fold_probe(0, INFINITY, HALF) == (5, ONE - 1, ONE // 2)
+    # a depth past half a face is held at the centre line of the adjacent face
+    assert fold_probe(0, f32_bits(-3.0), HALF) == (4, ONE // 2, ONE // 2)
+    assert fold_probe(0, f32_bits(-0.5), HALF) == (4, ONE // 2, ONE // 2)
+    assert fold_probe(0, f32_bits(-0.25), HALF) == (4, 3 * ONE // 4, ONE // 2)
+    assert fold_probe(0, INFINITY, HALF) == (5, ONE // 2, ONE // 2)
+    assert fold_probe(0, NEGATIVE_INFINITY, f32_bits(0.25)) == (4, ONE // 2, ONE // 4)
     assert fold_probe(0, NAN, HALF) == (0, 0, ONE // 2)
     # the edge itself stays on the face
     assert fold_probe(2, f32_bits(1.0), 0) == (2, ONE, 0)
