@@ -658,6 +658,17 @@ def test_probe_fold_limits():
     assert fold_probe(2, f32_bits(1.0), 0) == (2, ONE, 0)
 
 
+def test_point_sample_on_the_far_edge_reads_the_adjacent_face():
+    # (1, 0, 1) ties x with z, so +Z is selected with s = 1.0 exactly, and x0 = W is taken from +X across s1
+    size = 8
+    model, _ = cube_model(size, levels=1, samplers=[SamplerDescriptor(filter=FILTER_POINT)])
+    model.sample(Request.from_floats(1.0, 0.0, 1.0))
+    lane = model.last_trace.lanes[0]
+    assert (FACE_NAMES[lane.cube.face], lane.cube.s, lane.cube.t) == ("+Z", f32_bits(1.0), HALF)
+    assert lane.cube.folds == [(4, ONE, ONE // 2)]
+    assert lane_reads(model.last_trace) == {0: (0, 0, size // 2)}
+
+
 # placement
 
 def edge_quad(name, s, t):
