@@ -394,6 +394,13 @@ def test_aliasing_implicit_pairs_take_the_coarsest_level():
     for other in ((0.3, 0.1, -1.0), (0.0, 0.0, -0.0)):
         directions[1] = bits3(other)
         assert cube_lane(directions, None, None, 0, False).derivatives[:2] == (INFINITY, INFINITY)
+    # the aliasing rule comes before the special values
+    directions[1] = (NAN, f32_bits(0.1), f32_bits(-1.0))
+    assert cube_lane(directions, None, None, 0, False).numerators[:2] == (math.inf, math.inf)
+    directions[1] = (f32_bits(0.1), f32_bits(0.1), NEGATIVE_INFINITY)
+    assert cube_lane(directions, None, None, 0, False).numerators[:2] == (math.inf, math.inf)
+    directions[1] = (f32_bits(0.1), f32_bits(0.1), 0x80000001)
+    assert cube_lane(directions, None, None, 0, False).numerators[:2] == (math.inf, math.inf)
     # a NaN neighbour is no aliasing pair, and its NaN numerators give NaN derivatives
     directions[1] = (f32_bits(0.1), NAN, f32_bits(1.0))
     result = cube_lane(directions, None, None, 0, False)
