@@ -382,6 +382,39 @@ def test_derivative_special_values():
     assert face_derivative(Fraction(2 ** 140), f32_bits(2.0 ** 20)) == f32_bits(2.0 ** 99)
 
 
+def test_wide_numerators_keep_the_derivative():
+    """Directions of 2^70 and 2^-64 on +X with explicit derivatives of the same size along -z give -0.5.
+
+    The numerators are -2^140 and -2^-128, outside the fp32 range.
+    """
+    for scale in (2.0 ** 70, 2.0 ** -64):
+        lane = cube_lane([bits3((scale, 0.0, 0.0))] * 4, [bits3((0.0, 0.0, scale))] * 4, [bits3((0.0, scale, 0.0))] * 4, 0, True)
+        assert FACE_NAMES[lane.face] == "+X"
+        assert lane.numerators == (-Fraction(scale) ** 2, 0, 0, -Fraction(scale) ** 2)
+        assert lane.derivatives == (f32_bits(-0.5), 0, 0, f32_bits(-0.5))
+
+
+def test_opposite_lanes_alias_instead_of_a_small_footprint():
+    """Lanes (1, 0, 0.01) on +X and (-1, 0, 0.01) on -X on a 1024 face.
+
+    The plain quotient rule gives ds/dx = -0.01, about 10 texels, although the
+    whole cube lies between the two pixels. Each x pair has A(P) = -1 on the
+    lane's face, so the numerators are +infinity and the lane takes the
+    coarsest level.
+    """
+    size = 1024
+    model, _ = cube_model(size, samplers=[SamplerDescriptor(filter=FILTER_TRILINEAR)])
+    directions = [(1.0, 0.0, 0.01), (-1.0, 0.0, 0.01), (1.0, 0.001, 0.01), (-1.0, 0.001, 0.01)]
+    plain = (-0.01 * 1.0 - (-0.01) * -1.0) / 2 * size
+    assert 10 < abs(plain) < 11
+    model.sample(Request.from_floats(*[[d[i] for d in directions] for i in range(3)]))
+    for index, lane in enumerate(model.last_trace.lanes):
+        assert FACE_NAMES[lane.cube.face] == ("+X", "-X")[index & 1]
+        assert lane.cube.numerators[:2] == (math.inf, math.inf)
+        assert lane.cube.derivatives[:2] == (INFINITY, INFINITY)
+        assert (lane.lod_raw, lane.level, lane.blend) == (8191, 10, 0)
+
+
 def test_aliasing_implicit_pairs_take_the_coarsest_level():
     """Lanes a quarter turn apart: lane 1 looks down -X, which on the +Z face of lane 0 has A = 0."""
     directions = [bits3(v) for v in ((0.1, 0.2, 1.0), (-1.0, 0.0, 0.0), (0.1, 0.3, 1.0), (0.2, 0.3, 1.0))]
