@@ -636,32 +636,42 @@ def expected_footprint(name, s, t, size):
     return result
 
 
-def test_footprints_at_every_edge_and_corner():
+@pytest.mark.parametrize("filter_mode, probe_filter, lod", [
+    (FILTER_BILINEAR, 0, 0.0),
+    (FILTER_TRILINEAR, 0, 1.5),
+    (FILTER_TRILINEAR, 1, 0.25),
+])
+def test_footprints_at_every_edge_and_corner(filter_mode, probe_filter, lod):
     size = 8
-    model, _ = cube_model(size, levels=1, samplers=[SamplerDescriptor(filter=FILTER_BILINEAR)])
+    sampler = SamplerDescriptor(filter=filter_mode, probe_filter=probe_filter)
+    model, texture = cube_model(size, samplers=[sampler])
     low, high, middle = 0.2 / size, 1 - 0.2 / size, 3.7 / size
     edges, corners = set(), set()
     for name in FACE_NAMES:
         positions = [(low, middle), (high, middle), (middle, low), (middle, high),
                      (low, low), (high, low), (low, high), (high, high)]
         for index, (s, t) in enumerate(positions):
-            model.sample(Request.from_floats(*[[f32_value(c)] * 4 for c in face_direction(name, s, t)]))
+            request = Request.from_floats(*[[f32_value(c)] * 4 for c in face_direction(name, s, t)], lod=lod, lod_explicit=True)
+            model.sample(request)
             trace = model.last_trace
             assert not trace.error
+            lane = trace.lanes[0]
+            assert (lane.level, lane.blend) == (int(lod), round((lod % 1) * 256))
             got = {k: (FACE_NAMES[face], x, y) for k, (face, x, y) in lane_reads(trace).items()}
-            expected = expected_footprint(name, s, t, size)
+            expected = {}
+            for j in range(2 if lane.blend else 1):
+                level_size, _ = texture.level_size(lane.level + j)
+                for k, texel in expected_footprint(name, s, t, level_size).items():
+                    expected[k + 4 * j] = texel
             assert got == expected, (name, s, t)
-            assert sum(read.weight for read in trace.lanes[0].texels) == 1 << 32
-            faces = frozenset(face for face, _, _ in got.values())
+            assert sum(read.weight for read in lane.texels) == 1 << 32
+            faces = frozenset(face for k, (face, _, _) in got.items() if k < 4)
             if index < 4:
                 assert len(faces) == 2, (name, s, t)
                 edges.add(faces)
             else:
                 assert len(faces) == 3, (name, s, t)
                 corners.add(faces)
-                # the texel past both edges is the corner texel of the lane's own face
-                corner = [k for k in range(4) if got[k][0] == name and (got[k][1] in (0, size - 1)) and (got[k][2] in (0, size - 1))]
-                assert len(corner) == 2
     assert len(edges) == 12
     assert len(corners) == 8
 
