@@ -21,7 +21,6 @@ FACE_POSITIVE_Y = 2
 FACE_NEGATIVE_Y = 3
 FACE_POSITIVE_Z = 4
 FACE_NEGATIVE_Z = 5
-FACES = 6
 FACE_NAMES = ("+X", "-X", "+Y", "-Y", "+Z", "-Z")
 
 # (component, negated) of sc, tc and A per face
