@@ -195,6 +195,8 @@ class Scoreboard:
         if request.deriv_explicit:
             lines.append(f"  derivatives: dudx={[f'{x:08x}' for x in request.dudx]} dvdx={[f'{x:08x}' for x in request.dvdx]}"
                          f" dudy={[f'{x:08x}' for x in request.dudy]} dvdy={[f'{x:08x}' for x in request.dvdy]}")
+            if any(request.drdx) or any(request.drdy):
+                lines.append(f"  derivatives: drdx={[f'{x:08x}' for x in request.drdx]} drdy={[f'{x:08x}' for x in request.drdy]}")
         for expected in entry.expected:
             lines.append(f"  expected: {expected.describe()}")
         lines.append(f"  seen:     {response.describe()}")
@@ -202,6 +204,10 @@ class Scoreboard:
             lane = entry.trace.lanes[0]
             lines.append(f"  model lane 0: lod_raw={lane.lod_raw} lod={lane.lod} lod_c={lane.lod_clamped} level={lane.level}"
                          f" blend={lane.blend} layer={lane.layer} texels={[(t.level, t.x, t.y, t.weight) for t in lane.texels]}")
+            for index, other in enumerate(entry.trace.lanes):
+                cube = getattr(other, "cube", None)
+                if cube is not None:
+                    lines.append(f"  model lane {index} cube: {cube}")
         return "\n".join(lines)
 
     def fail(self, text):

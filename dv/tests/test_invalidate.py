@@ -1,7 +1,9 @@
 import cocotb
 
-from cases import textures
+from axi_memory import TEXTURE_ID
+from cases import cubes, textures
 from cpt_tb import CptTb
+from elements import add_element_texture
 from model import (
     INVALIDATE_SAMPLERS,
     INVALIDATE_TEXELS,
@@ -11,7 +13,10 @@ from model import (
     SamplerDescriptor,
 )
 from cpt_tb import tiled_bytes
-from quads import quad, random_quad
+from model.descriptors import TYPE_CUBE
+from model.formats import FORMAT_BC1, FORMAT_BC3, FORMAT_RGBA8_UNORM
+from model.memory import LINE_BYTES
+from quads import quad, random_cube_quad, random_quad
 
 
 def centre(x, y, width, height):
@@ -221,4 +226,100 @@ async def test_texel_fill_in_flight_not_kept(dut):
         line = texture.texel_address(0, 0, 4 * tile_x + 1, 1) // 64
         fills = [entry for entry in tb.axi.fills()[fills_before:] if entry[2] // 64 == line]
         assert len(fills) == 2, f"line {line:#x} was filled {len(fills)} times, expected the fill in flight and one refetch"
+    await tb.finish()
+
+
+def rewrite_elements(memory, texture, fmt, generator, layers):
+    """New level 0 element codes for the given layers of a texture, one element at a time."""
+    step = 4 if fmt in (FORMAT_BC1, FORMAT_BC3) else 1
+    size = {FORMAT_BC1: 8, FORMAT_BC3: 16}.get(fmt, 4)
+    width, height = texture.level_size(0)
+    for layer in layers:
+        codes = generator(0, layer, width, height)
+        for ey in range(len(codes)):
+            for ex in range(len(codes[0])):
+                memory.write(texture.texel_address(0, layer, ex * step, ey * step), int(codes[ey][ex]).to_bytes(size, "little"))
+
+
+@cocotb.test(timeout_time=30, timeout_unit="ms")
+async def test_invalidate_cube_and_block_quads_in_flight(dut):
+    """Texel and descriptor invalidates while cube quads (RGBA8 and BC1 faces) and BC3 and BC1 2D quads are queued;
+    every response is checked, and the quads sent again afterwards refetch their lines and descriptors."""
+    tb = CptTb(dut, "invalidate_cube_and_block_in_flight", latency=160)
+    await tb.start()
+    tb.axi.reorder = True
+    tb.axi.jitter = 60
+    tb.driver.gap_probability = 0.2
+    shapes = {
+        0: (FORMAT_RGBA8_UNORM, 16, TYPE_CUBE, cubes.face_rgba8),
+        1: (FORMAT_BC1, 16, TYPE_CUBE, cubes.face_bc1),
+        2: (FORMAT_BC3, 32, 0, lambda seed: textures.block_noise("bc3", seed)),
+        3: (FORMAT_BC1, 24, 0, lambda seed: textures.block_noise("bc1", seed)),
+    }
+    placed = {}
+    for tex, (fmt, size, kind, pattern) in shapes.items():
+        layers = 6 if kind == TYPE_CUBE else 1
+        placed[tex] = add_element_texture(tb, tex, size, size, pattern(f"invalidate_in_flight_{tex}"), fmt, kind=kind, layers=layers)
+    # a spare cube descriptor swapped in for texture 0
+    add_element_texture(tb, 9, 16, 16, cubes.face_rgba8("invalidate_in_flight_spare"), FORMAT_RGBA8_UNORM, kind=TYPE_CUBE, layers=6)
+    descriptors = {tex: tb.memory.read(tb.model.texture_address(tex), 64) for tex in (0, 9)}
+    for index, (filter_mode, max_probes) in enumerate(((1, 1), (2, 1), (3, 8), (0, 1))):
+        tb.add_sampler(index, filter=filter_mode, max_probes=max_probes)
+
+    def traffic(count):
+        requests = []
+        for _ in range(count):
+            tex = tb.rng.randrange(4)
+            fmt, size, kind, _ = shapes[tex]
+            smp = tb.rng.randrange(4)
+            if kind == TYPE_CUBE:
+                requests.append(random_cube_quad(tb.rng, size, tex, smp, size.bit_length()))
+            else:
+                requests.append(random_quad(tb.rng, size, size, tex=tex, smp=smp, levels=size.bit_length()))
+        return requests
+
+    rounds = (("texels", INVALIDATE_TEXELS), ("textures", INVALIDATE_TEXTURES), ("all", INVALIDATE_TEXELS | INVALIDATE_TEXTURES | INVALIDATE_SAMPLERS))
+    for round_index, (name, mask) in enumerate(rounds):
+        requests = traffic(140)
+        for request in requests:
+            tb.send(request)
+        await tb.cycles(tb.rng.randrange(150, 300))
+        in_flight = len(tb.scoreboard.outstanding)
+        fills_pending = len(tb.axi.pending)
+        cube_in_flight = sum(1 for entry in tb.scoreboard.outstanding if entry.request.tex in (0, 1))
+        block_in_flight = sum(1 for entry in tb.scoreboard.outstanding if entry.request.tex in (1, 2, 3))
+
+        def change(memory, name=name, round_index=round_index):
+            if name in ("texels", "all"):
+                for tex, (fmt, size, kind, pattern) in shapes.items():
+                    layers = [round_index % 6, (round_index + 3) % 6] if kind == TYPE_CUBE else [0]
+                    rewrite_elements(memory, placed[tex], fmt, pattern(f"invalidate_in_flight_{tex}_new_{round_index}"), layers)
+            if name in ("textures", "all"):
+                current = memory.read(tb.model.texture_address(0), 64)
+                memory.write(tb.model.texture_address(0), descriptors[9] if current == descriptors[0] else descriptors[0])
+
+        tb.scoreboard.open_window(mask, memory_change=change)
+        await tb.invalidate(mask)
+        tb.scoreboard.close_window(mask)
+        fills_at_invalidate = len(tb.axi.fills())
+        reads_at_invalidate = len(tb.axi.log)
+        tb.log.info("%s invalidate with %d quads (%d cube, %d BC) and %d fills in flight", name, in_flight, cube_in_flight,
+                    block_in_flight, fills_pending)
+        assert cube_in_flight and block_in_flight and fills_pending, "the invalidate did not meet cube quads, BC quads and fills in flight"
+        await tb.drain()
+
+        # the same quads again: every line they read and every descriptor they use is fetched after the invalidate
+        again = requests[:30]
+        for request in again:
+            tb.send(type(request)(**request.__dict__))
+        await tb.drain()
+        traces = [done.trace for done in tb.scoreboard.completed[-len(again):]]
+        needed = {line for trace in traces if trace is not None and not trace.error for line in trace.lines}
+        fetched = {entry[2] // LINE_BYTES for entry in tb.axi.fills()[fills_at_invalidate:]}
+        missing = needed - fetched
+        assert not missing, f"{name}: {len(missing)} lines read after the invalidate were never fetched again, first {min(missing):#x}"
+        if mask & INVALIDATE_TEXTURES:
+            descriptor_reads = {entry[2] for entry in tb.axi.log[reads_at_invalidate:] if entry[1] == TEXTURE_ID}
+            used = {tb.model.texture_address(request.tex) for request in again}
+            assert used <= descriptor_reads, f"{name}: texture descriptors {sorted(used - descriptor_reads)} were not read again"
     await tb.finish()

@@ -1,17 +1,18 @@
+import copy
 import math
 import time
 
 import cocotb
 
-from cases import textures
+from cases import cubes, textures
 from cpt_tb import CptTb, report_target
 from elements import add_element_texture, random_generator
 from model import INVALIDATE_TEXELS, REG_PARAM, Request
-from model.cache import Residency
-from model.descriptors import FILTER_ANISOTROPIC, FILTER_BILINEAR, FILTER_POINT, FILTER_TRILINEAR
+from model.cache import EvictionError, Residency
+from model.descriptors import FILTER_ANISOTROPIC, FILTER_BILINEAR, FILTER_POINT, FILTER_TRILINEAR, TYPE_CUBE
 from model.formats import FORMAT_BC1, FORMAT_BC3, FORMAT_BC4, FORMAT_BC5, FORMAT_NAMES, FORMAT_R32F, FORMAT_RGBA16F, FORMAT_RGBA8_UNORM
 from model.texel import WRAP_MIRROR, WRAP_REPEAT
-from quads import quad
+from quads import located_cube_quad, quad
 
 HIT_LATENCY_LIMIT = 32
 
@@ -513,5 +514,98 @@ async def test_format_hit_throughput(dut):
         report_target(f"hit_throughput_{FORMAT_NAMES[fmt]}", quads_per_cycle=f"{rate:.3f}", limit=f"{limit:.3f}", probes=1)
         if rate < limit:
             failures.append(f"{FORMAT_NAMES[fmt]} ran at {rate:.3f} quads per cycle, limit {limit:.3f}")
+    await tb.finish()
+    assert not failures, "; ".join(failures)
+
+
+# cube edges and corners
+
+CUBE_SIZE = 16
+CUBE_MODES = {"bilinear": (0, 1), "trilinear": (1, 1), "aniso_nmax_1": (2, 1), "aniso_nmax_8": (3, 8), "aniso_nmax_16": (4, 16)}
+
+
+async def set_up_cube(tb):
+    add_element_texture(tb, 0, CUBE_SIZE, CUBE_SIZE, cubes.face_rgba8("perf_cube"), FORMAT_RGBA8_UNORM, kind=TYPE_CUBE, layers=6)
+    await tb.apb_write(REG_PARAM + 4 * PARAMETER_SET_UNIT, 0x10040100)
+    tb.add_sampler(0, filter=FILTER_BILINEAR)
+    tb.add_sampler(1, filter=FILTER_TRILINEAR)
+    for index, max_probes in ((2, 1), (3, 8), (4, 16)):
+        tb.add_sampler(index, filter=FILTER_ANISOTROPIC, max_probes=max_probes, parameter_set=PARAMETER_SET_UNIT)
+
+
+def cube_location_quads(tb, place, mode, count):
+    """``count`` quads on cube edges or corners whose Nmax in the model is that of ``mode`` and that read two or three
+    faces, explicit and implicit derivatives."""
+    smp, nmax = CUBE_MODES[mode]
+    points = ([point(tb.rng.uniform(-0.8, 0.8)) for _, _, point in cubes.cube_edges()] if place == "edge"
+              else [direction for _, _, direction in cubes.cube_corners()])
+    requests = []
+    residency = Residency()
+    for attempt in range(40 * count):
+        if len(requests) == count:
+            break
+        centre = points[attempt % len(points)]
+        major = 12.0 if nmax > 1 else tb.rng.uniform(0.6, 1.5)
+        request = located_cube_quad(tb.rng, CUBE_SIZE, centre, major, 1.0, explicit=attempt % 2 == 0, smp=smp, lod=0.5 if smp == 1 else 0.0)
+        model = tb.model.clone()
+        model.sample(request)
+        trace = model.last_trace
+        faces = {(read.address - trace.texture.base * 256) // (trace.texture.layer_stride * 256) for lane in trace.lanes for read in lane.texels}
+        if probe_count(trace) != nmax or len(faces) < (2 if place == "edge" else 3):
+            continue
+        # keep the warm set inside the ways of every set, so that the measurement never rests on an evicted line
+        trial = copy.deepcopy(residency)
+        try:
+            trial.access(trace)
+        except EvictionError:
+            continue
+        residency = trial
+        requests.append(request)
+    assert len(requests) == count, f"{place} {mode}: only {len(requests)} quads with Nmax {nmax} fit the cache in the model"
+    return requests
+
+
+@cocotb.test(timeout_time=40, timeout_unit="ms")
+async def test_cube_hit_latency(dut):
+    """Hitting cube quads alone on edges and corners, bilinear, trilinear and anisotropic with Nmax 1, 8 and 16."""
+    tb = CptTb(dut, "cube_hit_latency", latency=160)
+    await tb.start()
+    await set_up_cube(tb)
+    failures = []
+    for place in ("edge", "corner"):
+        for mode in CUBE_MODES:
+            await tb.invalidate(INVALIDATE_TEXELS)
+            done = await warm_then_measure(tb, cube_location_quads(tb, place, mode, 6), back_to_back=False)
+            nmax = max(probe_count(entry.trace) for entry in done)
+            latencies = [entry.first_valid_cycle - entry.accept_cycle for entry in done]
+            limit = HIT_LATENCY_LIMIT + nmax - 1
+            report_target(f"cube_latency_{place}_{mode}", cycles=max(latencies), min_cycles=min(latencies), limit=limit, nmax=nmax)
+            if max(latencies) > limit:
+                failures.append(f"{place} {mode}: {max(latencies)} cycles, limit {limit}")
+    await tb.finish()
+    assert not failures, "; ".join(failures)
+
+
+@cocotb.test(timeout_time=40, timeout_unit="ms")
+async def test_cube_hit_throughput(dut):
+    """Back-to-back hitting cube quads on edges and corners: one quad per Nmax cycles."""
+    tb = CptTb(dut, "cube_hit_throughput", latency=160)
+    await tb.start()
+    await set_up_cube(tb)
+    failures = []
+    for place in ("edge", "corner"):
+        for mode in CUBE_MODES:
+            await tb.invalidate(INVALIDATE_TEXELS)
+            requests = cube_location_quads(tb, place, mode, 8)
+            residency, fills = await warm(tb, requests)
+            stream = await send_back_to_back(tb, requests, 48 // len(requests) if CUBE_MODES[mode][1] == 1 else 2)
+            check_hits(tb, residency, fills, stream)
+            nmax = max(probe_count(entry.trace) for entry in stream)
+            rate = stream_rate(stream)
+            limit = 1.0 / nmax
+            report_target(f"cube_throughput_{place}_{mode}", quads_per_cycle=f"{rate:.4f}", limit=f"{limit:.4f}", nmax=nmax,
+                          quads=len(stream))
+            if rate < limit * 0.999:
+                failures.append(f"{place} {mode}: {rate:.4f} quads per cycle, limit {limit:.4f}")
     await tb.finish()
     assert not failures, "; ".join(failures)

@@ -1,0 +1,530 @@
+import math
+
+import cocotb
+
+from cases import cubes, textures
+from cpt_tb import CptTb
+from elements import add_element_texture, constant_element, element_colour
+from model import INVALIDATE_SAMPLERS, INVALIDATE_TEXELS, INVALIDATE_TEXTURES, REG_ERROR, REG_PARAM, Request, SamplerDescriptor
+from model.descriptors import FILTER_ANISOTROPIC, FILTER_BILINEAR, FILTER_POINT, FILTER_TRILINEAR, TYPE_CUBE
+from model.formats import (
+    FORMAT_BC1,
+    FORMAT_BC3,
+    FORMAT_BC4,
+    FORMAT_BC5,
+    FORMAT_NAMES,
+    FORMAT_R32F,
+    FORMAT_RG16,
+    FORMAT_RGB10A2,
+    FORMAT_RGBA16F,
+    FORMAT_RGBA8_SNORM,
+    FORMAT_RGBA8_SRGB,
+    FORMAT_RGBA8_UNORM,
+    element_size,
+    is_block_compressed,
+)
+from model.fp import f32_bits, f32_value
+from model.memory import LINE_BYTES, RESP_DECERR, RESP_SLVERR
+from quads import cube_lanes, cube_quad, located_cube_quad, random_cube_quad
+
+FILTERS = (FILTER_POINT, FILTER_BILINEAR, FILTER_TRILINEAR, FILTER_ANISOTROPIC)
+FILTER_NAMES = {FILTER_POINT: "point", FILTER_BILINEAR: "bilinear", FILTER_TRILINEAR: "trilinear", FILTER_ANISOTROPIC: "anisotropic"}
+PATTERNS = {
+    FORMAT_RGBA8_UNORM: cubes.face_rgba8,
+    FORMAT_RGBA16F: cubes.face_rgba16f,
+    FORMAT_R32F: cubes.face_r32f,
+    FORMAT_BC1: cubes.face_bc1,
+    FORMAT_BC3: cubes.face_bc3,
+}
+PARAMETER_SET_UNIT = 2
+UNIT_FACTORS = 0x10040100
+
+
+def add_cube(tb, index, size, fmt, seed, levels=None):
+    """Cube map of ``size`` square faces with distinct face patterns and a full mip chain unless ``levels`` is given."""
+    return add_element_texture(tb, index, size, size, PATTERNS[fmt](seed), fmt, levels=levels, kind=TYPE_CUBE, layers=6)
+
+
+def face_of(texture, address):
+    """Face of a texel read, from its address and the layer stride."""
+    offset = (address - texture.base * 256) % (1 << 40)
+    return offset // (texture.layer_stride * 256)
+
+
+def faces_read(trace, lanes=range(4)):
+    if trace.error or not trace.lanes:
+        return set()
+    return {face_of(trace.texture, read.address) for lane in lanes for read in trace.lanes[lane].texels}
+
+
+def sample_now(tb, request):
+    """Model trace of a request without touching the scoreboard's model state."""
+    twin = tb.model.clone()
+    twin.sample(request)
+    return twin.last_trace
+
+
+def texel_step(size):
+    """Length in direction units of one texel near the middle of a face whose major component is 1."""
+    return 2.0 / size
+
+
+def stress(tb):
+    tb.driver.gap_probability = 0.3
+    tb.monitor.ready_probability = 0.7
+    tb.axi.reorder = True
+    tb.axi.jitter = 40
+
+
+def add_filter_samplers(tb, first=0, max_probes=16, parameter_set=0):
+    """One sampler per filter mode, wrap fields set to values that a cube map must ignore."""
+    samplers = {}
+    for offset, filter_mode in enumerate(FILTERS):
+        tb.add_sampler(first + offset, filter=filter_mode, max_probes=max_probes, parameter_set=parameter_set,
+                       wrap_u=offset % 4, wrap_v=3 - offset % 4, border=(0x3F800000, 0, 0x3F800000, 0))
+        samplers[filter_mode] = first + offset
+    return samplers
+
+
+# quads at edges and corners
+
+def located_quad(rng, size, centre, filter_mode, explicit, smp, tex):
+    """A quad around ``centre`` (a point on an edge or corner), one to three texels per pixel, stretched up to
+    twelve times for the anisotropic filter."""
+    pixel = 2.0 ** rng.uniform(-1.0, 1.5)
+    major = pixel * (rng.uniform(2.0, 12.0) if filter_mode == FILTER_ANISOTROPIC else 1.0)
+    jitter = [rng.uniform(0.8, 1.25) for _ in range(4)] if explicit else None
+    return located_cube_quad(rng, size, centre, major, pixel, explicit, jitter=jitter, smp=smp, tex=tex)
+
+
+def edge_and_corner_quads(tb, size, samplers, tex, repeats=2):
+    """(location name, faces, request) for quads on all twelve edges and eight corners in every filter mode,
+    implicit and explicit derivatives."""
+    cases = []
+    rng = tb.rng
+    for name, faces, point in cubes.cube_edges():
+        for filter_mode in FILTERS:
+            for explicit in (False, True):
+                for _ in range(repeats):
+                    centre = point(rng.uniform(-0.85, 0.85))
+                    cases.append((name, faces, located_quad(rng, size, centre, filter_mode, explicit, samplers[filter_mode], tex)))
+    for name, faces, direction in cubes.cube_corners():
+        for filter_mode in FILTERS:
+            for explicit in (False, True):
+                for _ in range(repeats):
+                    cases.append((name, faces, located_quad(rng, size, direction, filter_mode, explicit, samplers[filter_mode], tex)))
+    return cases
+
+
+async def edges_and_corners(dut, name, fmt, size):
+    tb = CptTb(dut, name, latency=60)
+    await tb.start()
+    tb.driver.gap_probability = 0.1
+    tb.monitor.ready_probability = 0.9
+    add_cube(tb, 0, size, fmt, name)
+    samplers = add_filter_samplers(tb)
+    cases = edge_and_corner_quads(tb, size, samplers, 0)
+    reached = {}
+    for location, faces, request in cases:
+        seen = faces_read(sample_now(tb, request))
+        reached[location] = reached.get(location, False) or set(faces) <= seen
+        tb.send(request)
+    await tb.finish()
+    missed = sorted(location for location, hit in reached.items() if not hit)
+    tb.log.info("%d quads at %d edges and corners, %s", len(cases), len(reached), FORMAT_NAMES[fmt])
+    assert len(reached) == 20, f"{len(reached)} locations, expected 12 edges and 8 corners"
+    assert not missed, f"no quad at {missed} read every face of the location in the model"
+
+
+@cocotb.test(timeout_time=20, timeout_unit="ms")
+async def test_cube_edges_corners_rgba8(dut):
+    """Quads across all twelve edges and eight corners, every filter, implicit and explicit derivatives, 16-texel RGBA8 faces."""
+    await edges_and_corners(dut, "cube_edges_corners_rgba8", FORMAT_RGBA8_UNORM, 16)
+
+
+@cocotb.test(timeout_time=20, timeout_unit="ms")
+async def test_cube_edges_corners_rgba16f(dut):
+    """The same on 12-texel RGBA16F faces, whose size is not a multiple of the tile."""
+    await edges_and_corners(dut, "cube_edges_corners_rgba16f", FORMAT_RGBA16F, 12)
+
+
+@cocotb.test(timeout_time=20, timeout_unit="ms")
+async def test_cube_edges_corners_bc3(dut):
+    """The same on 32-texel BC3 faces (16-byte elements)."""
+    await edges_and_corners(dut, "cube_edges_corners_bc3", FORMAT_BC3, 32)
+
+
+# anisotropic probe folded across an edge
+
+def outer_probe_offset(tb, request, lane=0):
+    """Offset in face units (s, t) of the outermost probe of a lane from its centre, from the model's Feline setup."""
+    trace = sample_now(tb, request)
+    feline = trace.lanes[lane].feline
+    if feline is None or feline.probes < 2:
+        return 0.0, 0.0, trace
+    half = (feline.probes - 1) / 2
+    return half * f32_value(feline.step_u), half * f32_value(feline.step_v), trace
+
+
+def past_edge_request(face, edge, along, major, smp, tex):
+    """Lane 0 at 0.9 across the face towards ``edge`` (s0, s1, t0 or t1), the x derivative ``major`` face units
+    across it, the y derivative one texel of a 64-texel face along it. The other lanes sit at the face centre."""
+    across = 0.1 if edge in ("s0", "t0") else 0.9
+    s, t = (across, along) if edge in ("s0", "s1") else (along, across)
+    normal, s_axis, t_axis = cubes.FACE_FRAMES[face]
+    direction = cubes.face_direction(face, s, t)
+    across_axis, along_axis = (s_axis, t_axis) if edge in ("s0", "s1") else (t_axis, s_axis)
+    sign = -1.0 if edge in ("s0", "t0") else 1.0
+    dx = cubes.scale(across_axis, 2.0 * major * sign)
+    dy = cubes.scale(along_axis, 2.0 / 64)
+    centre = cubes.face_direction(face, 0.5, 0.5)
+    return cube_lanes([direction, centre, centre, centre], dx=dx, dy=dy, smp=smp, tex=tex), (s, t)
+
+
+def probe_past_edge(tb, face, edge, along, smp, tex, target_texels=88.0, size=64):
+    """Scale the major derivative until the model puts the outermost probe ``target_texels`` past the edge."""
+    major = 1.5
+    for _ in range(8):
+        request, (s, t) = past_edge_request(face, edge, along, major, smp, tex)
+        offset_s, offset_t, trace = outer_probe_offset(tb, request)
+        reach = abs(offset_s) if edge in ("s0", "s1") else abs(offset_t)
+        start = s if edge in ("s0", "s1") else t
+        to_edge = start if edge in ("s0", "t0") else 1.0 - start
+        past = (reach - to_edge) * size
+        if abs(past - target_texels) < 0.75:
+            return request, past, trace
+        if reach <= 0:
+            major *= 2
+            continue
+        major *= (target_texels / size + to_edge) / reach
+    raise AssertionError(f"face {cubes.FACE_NAMES[face]} edge {edge}: no derivative puts a probe {target_texels} texels past the edge")
+
+
+def outer_probe_faces(trace, offset, edge):
+    """Faces of the texels of the lane 0 probe that lies past ``edge``."""
+    lane = trace.lanes[0]
+    towards = offset > 0 if edge in ("s1", "t1") else offset < 0
+    probe = lane.probes - 1 if towards else 0
+    return {face_of(trace.texture, read.address) for read in lane.texels if read.probe == probe}
+
+
+@cocotb.test(timeout_time=20, timeout_unit="ms")
+async def test_cube_probe_88_texels_past_edge(dut):
+    """An anisotropic probe 88 texels past the edge of a 64-texel face folds once and is clamped inside the adjacent face."""
+    tb = CptTb(dut, "cube_probe_88_texels_past_edge", latency=60)
+    await tb.start()
+    add_cube(tb, 0, 64, FORMAT_RGBA8_UNORM, "cube_probe_past_edge")
+    await tb.apb_write(REG_PARAM + 4 * PARAMETER_SET_UNIT, UNIT_FACTORS)
+    tb.add_sampler(0, filter=FILTER_ANISOTROPIC, max_probes=16, parameter_set=PARAMETER_SET_UNIT)
+    tb.add_sampler(1, filter=FILTER_ANISOTROPIC, max_probes=16, parameter_set=0, probe_filter=1)
+    missed = []
+    for face in range(6):
+        for edge in ("s0", "s1", "t0", "t1"):
+            for along, smp in ((0.3, 0), (0.72, 1)):
+                request, past, trace = probe_past_edge(tb, face, edge, along, smp, 0)
+                offset_s, offset_t, _ = outer_probe_offset(tb, request)
+                faces = outer_probe_faces(trace, offset_s if edge in ("s0", "s1") else offset_t, edge)
+                if cubes.ADJACENT[(face, edge)] not in faces:
+                    missed.append(f"{cubes.FACE_NAMES[face]} {edge} along {along}: outer probe reads faces {sorted(faces)}")
+                tb.log.info("face %s edge %s along %.2f: outer probe %.1f texels past the edge, %d probes, reads faces %s",
+                            cubes.FACE_NAMES[face], edge, along, past, trace.lanes[0].probes, sorted(faces))
+                tb.send(request)
+    await tb.finish()
+    assert not missed, f"{len(missed)} outer probes do not read the adjacent face in the model, first: {missed[0]}"
+
+
+# derivatives parallel to the direction
+
+@cocotb.test(timeout_time=20, timeout_unit="ms")
+async def test_cube_parallel_derivatives(dut):
+    """Derivative vectors parallel to the direction give a zero footprint: the quotient-rule numerators cancel
+    to the rounding level of fp32 and must not be reduced to setup precision first."""
+    tb = CptTb(dut, "cube_parallel_derivatives", latency=60)
+    await tb.start()
+    add_cube(tb, 0, 64, FORMAT_RGBA8_UNORM, "cube_parallel_derivatives")
+    await tb.apb_write(REG_PARAM + 4 * PARAMETER_SET_UNIT, UNIT_FACTORS)
+    samplers = add_filter_samplers(tb, max_probes=16, parameter_set=PARAMETER_SET_UNIT)
+    rng = tb.rng
+    requests = []
+    for _ in range(40):
+        direction = tuple(rng.uniform(-1.0, 1.0) * 2.0 ** rng.uniform(-2, 2) for _ in range(3))
+        direction = tuple(f32_value(f32_bits(x)) for x in direction)
+        for filter_mode in (FILTER_TRILINEAR, FILTER_ANISOTROPIC):
+            smp = samplers[filter_mode]
+            factors = [rng.choice([1.0, -1.0, 3.7, 0.3141, 100.0, -1000.0]) for _ in range(2)]
+            dx = cubes.scale(direction, factors[0])
+            dy = cubes.scale(direction, factors[1])
+            requests.append(cube_lanes([direction] * 4, dx=dx, dy=dy, smp=smp))
+            # implicit: the four lanes on one ray
+            lengths = [1.0, rng.uniform(1.001, 3.0), rng.uniform(0.3, 0.999), rng.uniform(1.5, 8.0)]
+            requests.append(cube_lanes([cubes.scale(direction, k) for k in lengths], smp=smp))
+    wide = []
+    for request in requests:
+        trace = sample_now(tb, request)
+        for lane in trace.lanes:
+            # zero footprint: a trilinear LOD below a quarter texel, or one anisotropic probe of radius one texel
+            if (lane.lod_raw > -512 and trace.sampler.filter == FILTER_TRILINEAR) or lane.lod_raw > 0 or lane.probes > 1:
+                wide.append((request, lane.lod_raw, lane.probes))
+        tb.send(request)
+    await tb.finish()
+    assert not wide, f"{len(wide)} lanes with parallel derivatives have a footprint in the model, first lod_raw and probes {wide[0][1:]}"
+
+
+# degenerate directions and face selection ties
+
+DEGENERATE_VALUES = (0.0, -0.0, float("nan"), float("inf"), float("-inf"), 2.0 ** -130, -(2.0 ** -130), 1.0, -1.0, 0.5, -0.75)
+
+
+@cocotb.test(timeout_time=20, timeout_unit="ms")
+async def test_cube_degenerate_directions(dut):
+    """Zero, subnormal, NaN and infinite direction components, alone and mixed with finite lanes."""
+    tb = CptTb(dut, "cube_degenerate_directions", latency=60)
+    await tb.start()
+    add_cube(tb, 0, 8, FORMAT_RGBA8_UNORM, "cube_degenerate")
+    samplers = add_filter_samplers(tb)
+    rng = tb.rng
+    specials = [(0.0, 0.0, 0.0), (-0.0, -0.0, -0.0), (0.0, -0.0, 0.0), (float("nan"),) * 3, (float("nan"), 0.0, -0.0),
+                (float("inf"), 0.0, 0.0), (0.0, float("-inf"), 0.0), (1.0, float("inf"), 1.0), (float("inf"), float("inf"), float("-inf")),
+                (1.0, float("nan"), 0.5), (float("nan"), 1.0, 0.25), (2.0 ** -130, -(2.0 ** -130), 2.0 ** -131), (-(2.0 ** -135), 0.0, 0.0),
+                (2.0 ** -130, 0.5, 0.25), (3.0e38, 3.0e38, 1.0), (1e-30, -1e-30, 1e-30)]
+    for direction in specials:
+        for filter_mode in FILTERS:
+            ordinary = [cubes.face_direction(rng.randrange(6), rng.uniform(0.1, 0.9), rng.uniform(0.1, 0.9)) for _ in range(3)]
+            tb.send(cube_lanes([direction] * 4, smp=samplers[filter_mode]))
+            tb.send(cube_lanes([direction] + ordinary, smp=samplers[filter_mode]))
+            tb.send(cube_lanes(ordinary[:2] + [direction] + ordinary[2:], smp=samplers[filter_mode]))
+            tb.send(cube_lanes([ordinary[0]] * 4, dx=direction, dy=(0.01, 0.0, 0.02), smp=samplers[filter_mode]))
+            tb.send(cube_lanes([direction] * 4, dx=(0.1, 0.0, 0.0), dy=direction, smp=samplers[filter_mode]))
+    for _ in range(120):
+        lanes = [tuple(rng.choice(DEGENERATE_VALUES) for _ in range(3)) for _ in range(4)]
+        explicit = rng.random() < 0.4
+        pick = lambda: tuple(rng.choice(DEGENERATE_VALUES) * 0.1 for _ in range(3))
+        if explicit:
+            tb.send(cube_lanes(lanes, dx=[pick() for _ in range(4)], dy=[pick() for _ in range(4)], smp=rng.choice(list(samplers.values()))))
+        else:
+            tb.send(cube_lanes(lanes, smp=rng.choice(list(samplers.values()))))
+    await tb.finish()
+
+
+@cocotb.test(timeout_time=20, timeout_unit="ms")
+async def test_cube_face_selection_ties(dut):
+    """Directions with equal magnitudes on two or three axes, signed zeros on the major axis, and lanes of one quad
+    on different faces."""
+    tb = CptTb(dut, "cube_face_selection_ties", latency=60)
+    await tb.start()
+    add_cube(tb, 0, 8, FORMAT_RGBA8_UNORM, "cube_ties")
+    samplers = add_filter_samplers(tb)
+    rng = tb.rng
+    ties = []
+    for a in (1.0, -1.0):
+        for b in (1.0, -1.0):
+            for c in (0.5, -0.5, 1.0, -1.0, 0.0, -0.0):
+                ties += [(a, b, c), (a, c, b), (c, a, b)]
+    ties += [(0.75, -0.75, 0.75), (2.0 ** -126, 2.0 ** -126, 0.0), (-0.0, 1.0, -1.0), (3.0e38, -3.0e38, 3.0e38)]
+    layers_seen = set()
+    for tie in ties:
+        for filter_mode in (FILTER_POINT, FILTER_BILINEAR, FILTER_TRILINEAR, FILTER_ANISOTROPIC):
+            # a quarter texel around the tie, lanes on up to three faces
+            step = texel_step(8) / 4
+            request = cube_quad(tie, (step, 0.0, -step), (0.0, -step, step), smp=samplers[filter_mode])
+            trace = sample_now(tb, request)
+            layers_seen |= {lane.layer for lane in trace.lanes}
+            tb.send(request)
+            tb.send(cube_lanes([tie] * 4, smp=samplers[filter_mode]))
+            tb.send(cube_lanes([tie] * 4, dx=(step, step, 0.0), dy=(0.0, step, -step), smp=samplers[filter_mode]))
+    await tb.finish()
+    assert layers_seen == set(range(6)), f"the tie quads reach faces {sorted(layers_seen)} in the model, expected all six"
+
+
+# constant colours
+
+CONSTANT_CASES = (
+    (FORMAT_RGBA8_UNORM, 0x80FF4010),
+    (FORMAT_RGBA8_SNORM, 0x7F81C033),
+    (FORMAT_RGBA8_SRGB, 0x40A0E0FF),
+    (FORMAT_RGB10A2, 0xC00FF3FF),
+    (FORMAT_RG16, 0xFFFF1234),
+    (FORMAT_RGBA16F, 0x3C00_B800_0001_7BFF),
+    (FORMAT_R32F, f32_bits(-3.140625)),
+    (FORMAT_R32F, 0x3EAAAAAB),
+    (FORMAT_BC1, textures.bc1_block(textures.rgb565(31, 40, 3), textures.rgb565(2, 17, 29), [2] * 16)),
+    (FORMAT_BC1, textures.bc1_block(0x1234, 0xFEDC, [3] * 16)),
+    (FORMAT_BC3, textures.bc3_block(textures.bc4_block(200, 17, [4] * 16), textures.bc1_block(0x1234, 0xFEDC, [3] * 16))),
+    (FORMAT_BC4, textures.bc4_block(3, 250, [3] * 16)),
+    (FORMAT_BC5, textures.bc5_block(textures.bc4_block(255, 1, [7] * 16), textures.bc4_block(77, 77, [5] * 16))),
+)
+CONSTANT_SIZES = (1, 3, 8, 13)
+
+
+def lane_colour(fmt, code):
+    """Expected lane of a constant texture: the decoded colour, or the fp32 value for R32F (-0 returns +0)."""
+    channels = element_colour(fmt, code)
+    if fmt == FORMAT_R32F:
+        value = 0 if channels[0] == 0x80000000 else channels[0]
+        return (value & 0xFFFF, value >> 16, 0, 0)
+    return tuple(0 if half == 0x8000 else half for half in channels)
+
+
+async def constant_cubes(tb, filters, count):
+    tb.driver.gap_probability = 0.2
+    tb.monitor.ready_probability = 0.8
+    colours = {}
+    samplers = []
+    tex = 0
+    for fmt, code in CONSTANT_CASES:
+        for size in CONSTANT_SIZES:
+            add_element_texture(tb, tex, size, size, constant_element(fmt, code), fmt, kind=TYPE_CUBE, layers=6)
+            colours[tex] = (lane_colour(fmt, code), size)
+            tex += 1
+    for index, filter_mode in enumerate(filters * 4):
+        tb.add_sampler(index, filter=filter_mode, probe_filter=index % 2, wrap_u=index % 4, wrap_v=(index + 1) % 4,
+                       lod_bias=(index * 37) % 512 - 256, max_probes=1 + (index * 5) % 16, parameter_set=index % 4)
+        samplers.append(index)
+    for _ in range(count):
+        index = tb.rng.randrange(tex)
+        size = colours[index][1]
+        tb.send(random_cube_quad(tb.rng, size, index, tb.rng.choice(samplers), size.bit_length()))
+    await tb.finish()
+    wrong = 0
+    for done in tb.scoreboard.completed:
+        colour = colours[done.request.tex][0]
+        if done.response.error or any(lane != colour for lane in done.response.lanes):
+            wrong += 1
+            if wrong < 5:
+                tb.log.error("constant cube %d returned %s, colour %s", done.request.tex, done.response.describe(), colour)
+    assert wrong == 0, f"{wrong} responses differ from the constant colour"
+
+
+@cocotb.test(timeout_time=20, timeout_unit="ms")
+async def test_cube_constant_colour(dut):
+    """Constant cube maps in every format return their exact colour in point, bilinear and trilinear filtering."""
+    tb = CptTb(dut, "cube_constant_colour", latency=40)
+    await tb.start()
+    await constant_cubes(tb, (FILTER_POINT, FILTER_BILINEAR, FILTER_TRILINEAR), 260)
+
+
+@cocotb.test(timeout_time=20, timeout_unit="ms")
+async def test_cube_constant_colour_anisotropic(dut):
+    """The same with anisotropic filtering, every parameter set and probe filter."""
+    tb = CptTb(dut, "cube_constant_colour_anisotropic", latency=40)
+    await tb.start()
+    await constant_cubes(tb, (FILTER_ANISOTROPIC,), 160)
+
+
+# random traffic per format
+
+def random_cube_samplers(tb, first=0):
+    """Samplers over every filter and probe filter, several maxProbes, parameter sets and LOD controls."""
+    indices = []
+    for offset in range(16):
+        filter_mode = FILTERS[offset % 4]
+        tb.add_sampler(first + offset, filter=filter_mode, probe_filter=(offset // 4) % 2, max_probes=(1, 4, 8, 16)[(offset // 2) % 4],
+                       parameter_set=offset % 4, wrap_u=offset % 4, wrap_v=(offset // 4) % 4, lod_bias=(offset * 53) % 600 - 300,
+                       min_lod=(offset % 3) * 64, max_lod=0xFFF - (offset % 2) * 3500, border=(0x3F800000,) * 4)
+        indices.append(first + offset)
+    return indices
+
+
+def error_beats(tb, texture, size, rng, count=2):
+    """Beats of ``count`` random level 0 and 1 lines of random faces, marked to fail every fill of their line."""
+    marked = []
+    for _ in range(count):
+        level = rng.randrange(min(2, texture.levels))
+        level_size = max(1, size >> level)
+        address = texture.texel_address(level, rng.randrange(6), rng.randrange(level_size), rng.randrange(level_size))
+        beat = (address // LINE_BYTES) * LINE_BYTES + 32 * rng.randrange(2)
+        tb.memory.set_error(beat, rng.choice([RESP_SLVERR, RESP_DECERR]))
+        marked.append(beat)
+    return marked
+
+
+async def random_cube_traffic(dut, name, fmt, size, phases=4, per_phase=60):
+    """Random cube quads against the model with request gaps, response backpressure, reordered fills, a fill error
+    phase and an invalidate under traffic in every phase."""
+    tb = CptTb(dut, name, latency=100)
+    await tb.start()
+    stress(tb)
+    levels = size.bit_length()
+    texture = add_cube(tb, 0, size, fmt, name)
+    add_cube(tb, 1, size, fmt, name + "_other")
+    samplers = random_cube_samplers(tb)
+    rng = tb.rng
+    errors = 0
+    for phase in range(phases):
+        await tb.drain()
+        # the cache holds nothing from before the marks, so every reader of a marked line sees the error
+        await tb.invalidate(INVALIDATE_TEXELS)
+        marked = error_beats(tb, texture, size, rng) if phase % 2 == 1 else []
+        for _ in range(per_phase):
+            tb.send(random_cube_quad(rng, size, rng.choice([0, 0, 0, 1]), rng.choice(samplers), levels))
+        await tb.cycles(rng.randrange(60, 200))
+        kind = phase % 3
+        if kind == 0:
+            mask = INVALIDATE_TEXELS
+
+            def change(memory, phase=phase):
+                write_face(memory, texture, fmt, PATTERNS[fmt](f"{name}_rewrite_{phase}"), phase % 6)
+        elif kind == 1:
+            mask = INVALIDATE_TEXTURES
+
+            def change(memory):
+                first, second = memory.read(tb.model.texture_address(0), 64), memory.read(tb.model.texture_address(1), 64)
+                memory.write(tb.model.texture_address(0), second)
+                memory.write(tb.model.texture_address(1), first)
+        else:
+            mask = INVALIDATE_SAMPLERS
+            target = rng.choice(samplers)
+
+            def change(memory, target=target):
+                sampler = SamplerDescriptor.unpack(memory.read(tb.model.sampler_address(target), 32))
+                sampler.filter = (sampler.filter + 1) % 4
+                memory.write(tb.model.sampler_address(target), sampler.pack())
+        in_flight = len(tb.scoreboard.outstanding)
+        tb.scoreboard.open_window(mask, memory_change=change)
+        await tb.invalidate(mask)
+        tb.scoreboard.close_window(mask)
+        tb.log.info("phase %d: invalidate %d with %d quads in flight, %d lines marked to fail", phase, mask, in_flight, len(marked))
+        await tb.drain()
+        errors += sum(1 for done in tb.scoreboard.completed[-per_phase:] if done.response.error)
+        for beat in marked:
+            tb.memory.clear_error(beat)
+    await tb.finish()
+    tb.log.info("%d responses, %d with the error flag", len(tb.scoreboard.completed), errors)
+    await tb.apb_read(REG_ERROR, tb.model.error)
+
+
+def write_face(memory, texture, fmt, generator, face):
+    """Rewrite level 0 of one face with new element codes, one element at a time."""
+    size = element_size(fmt)
+    step = 4 if is_block_compressed(fmt) else 1
+    width, height = texture.level_size(0)
+    codes = generator(0, face, width, height)
+    rows, columns = len(codes), len(codes[0])
+    for ey in range(rows):
+        for ex in range(columns):
+            memory.write(texture.texel_address(0, face, ex * step, ey * step), int(codes[ey][ex]).to_bytes(size, "little"))
+
+
+@cocotb.test(timeout_time=40, timeout_unit="ms")
+async def test_cube_random_rgba8(dut):
+    await random_cube_traffic(dut, "cube_random_rgba8_a", FORMAT_RGBA8_UNORM, 16)
+
+
+@cocotb.test(timeout_time=40, timeout_unit="ms")
+async def test_cube_random_rgba16f(dut):
+    await random_cube_traffic(dut, "cube_random_rgba16f_a", FORMAT_RGBA16F, 12)
+
+
+@cocotb.test(timeout_time=40, timeout_unit="ms")
+async def test_cube_random_r32f(dut):
+    await random_cube_traffic(dut, "cube_random_r32f_a", FORMAT_R32F, 16)
+
+
+@cocotb.test(timeout_time=40, timeout_unit="ms")
+async def test_cube_random_bc1(dut):
+    await random_cube_traffic(dut, "cube_random_bc1_a", FORMAT_BC1, 32)
+
+
+@cocotb.test(timeout_time=40, timeout_unit="ms")
+async def test_cube_random_bc3(dut):
+    await random_cube_traffic(dut, "cube_random_bc3_a", FORMAT_BC3, 20)
