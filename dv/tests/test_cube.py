@@ -97,22 +97,25 @@ def located_quad(rng, size, centre, filter_mode, explicit, smp, tex):
     return located_cube_quad(rng, size, centre, major, pixel, explicit, jitter=jitter, smp=smp, tex=tex)
 
 
-def edge_and_corner_quads(tb, size, samplers, tex, repeats=2):
-    """(location name, faces, request) for quads on all twelve edges and eight corners in every filter mode,
-    implicit and explicit derivatives."""
-    cases = []
+def edge_and_corner_quads(tb, size, samplers, tex, repeats=2, tries=8):
+    """(location, filter, explicit, reached, request) for quads on all twelve edges and eight corners in every filter
+    mode, with implicit and explicit derivatives. Candidates whose texels in the model cover every face of the
+    location are kept first, so ``reached`` is False only when none of ``tries`` candidates covered them."""
+    locations = [(name, faces, point) for name, faces, point in cubes.cube_edges()]
+    locations += [(name, faces, lambda w, direction=direction: direction) for name, faces, direction in cubes.cube_corners()]
     rng = tb.rng
-    for name, faces, point in cubes.cube_edges():
+    cases = []
+    for name, faces, point in locations:
         for filter_mode in FILTERS:
             for explicit in (False, True):
-                for _ in range(repeats):
-                    centre = point(rng.uniform(-0.85, 0.85))
-                    cases.append((name, faces, located_quad(rng, size, centre, filter_mode, explicit, samplers[filter_mode], tex)))
-    for name, faces, direction in cubes.cube_corners():
-        for filter_mode in FILTERS:
-            for explicit in (False, True):
-                for _ in range(repeats):
-                    cases.append((name, faces, located_quad(rng, size, direction, filter_mode, explicit, samplers[filter_mode], tex)))
+                reaching, others = [], []
+                for _ in range(tries):
+                    request = located_quad(rng, size, point(rng.uniform(-0.85, 0.85)), filter_mode, explicit, samplers[filter_mode], tex)
+                    (reaching if set(faces) <= faces_read(sample_now(tb, request)) else others).append(request)
+                    if len(reaching) == repeats:
+                        break
+                for request in (reaching + others)[:repeats]:
+                    cases.append((name, filter_mode, explicit, bool(reaching), request))
     return cases
 
 
@@ -124,16 +127,15 @@ async def edges_and_corners(dut, name, fmt, size):
     add_cube(tb, 0, size, fmt, name)
     samplers = add_filter_samplers(tb)
     cases = edge_and_corner_quads(tb, size, samplers, 0)
-    reached = {}
-    for location, faces, request in cases:
-        seen = faces_read(sample_now(tb, request))
-        reached[location] = reached.get(location, False) or set(faces) <= seen
+    for _, _, _, _, request in cases:
         tb.send(request)
     await tb.finish()
-    missed = sorted(location for location, hit in reached.items() if not hit)
-    tb.log.info("%d quads at %d edges and corners, %s", len(cases), len(reached), FORMAT_NAMES[fmt])
-    assert len(reached) == 20, f"{len(reached)} locations, expected 12 edges and 8 corners"
-    assert not missed, f"no quad at {missed} read every face of the location in the model"
+    missed = sorted({(location, FILTER_NAMES[filter_mode], "explicit" if explicit else "implicit")
+                     for location, filter_mode, explicit, reached, _ in cases if not reached})
+    locations = {location for location, _, _, _, _ in cases}
+    tb.log.info("%d quads at %d edges and corners, %s", len(cases), len(locations), FORMAT_NAMES[fmt])
+    assert len(locations) == 20, f"{len(locations)} locations, expected 12 edges and 8 corners"
+    assert not missed, f"{len(missed)} location, filter and derivative cases never read every face of the location in the model, first {missed[0]}"
 
 
 @cocotb.test(timeout_time=20, timeout_unit="ms")
@@ -272,6 +274,16 @@ async def test_cube_parallel_derivatives(dut):
 
 # degenerate directions and face selection ties
 
+HALF = 0x3F000000
+
+
+def degenerate(direction):
+    """A direction with an infinite or NaN component, or whose components all read as zero, samples its face centre."""
+    if any(math.isinf(x) or math.isnan(x) for x in direction):
+        return True
+    return all(abs(x) < 2.0 ** -126 for x in direction)
+
+
 DEGENERATE_VALUES = (0.0, -0.0, float("nan"), float("inf"), float("-inf"), 2.0 ** -130, -(2.0 ** -130), 1.0, -1.0, 0.5, -0.75)
 
 
@@ -287,7 +299,12 @@ async def test_cube_degenerate_directions(dut):
                 (float("inf"), 0.0, 0.0), (0.0, float("-inf"), 0.0), (1.0, float("inf"), 1.0), (float("inf"), float("inf"), float("-inf")),
                 (1.0, float("nan"), 0.5), (float("nan"), 1.0, 0.25), (2.0 ** -130, -(2.0 ** -130), 2.0 ** -131), (-(2.0 ** -135), 0.0, 0.0),
                 (2.0 ** -130, 0.5, 0.25), (3.0e38, 3.0e38, 1.0), (1e-30, -1e-30, 1e-30)]
+    disagree = []
     for direction in specials:
+        trace = sample_now(tb, cube_lanes([direction] * 4, smp=samplers[FILTER_BILINEAR]))
+        centre = (trace.lanes[0].cube.s, trace.lanes[0].cube.t)
+        if degenerate(direction) != (centre == (HALF, HALF)):
+            disagree.append((direction, centre))
         for filter_mode in FILTERS:
             ordinary = [cubes.face_direction(rng.randrange(6), rng.uniform(0.1, 0.9), rng.uniform(0.1, 0.9)) for _ in range(3)]
             tb.send(cube_lanes([direction] * 4, smp=samplers[filter_mode]))
@@ -304,6 +321,7 @@ async def test_cube_degenerate_directions(dut):
         else:
             tb.send(cube_lanes(lanes, smp=rng.choice(list(samplers.values()))))
     await tb.finish()
+    assert not disagree, f"the model and the degenerate-lane rule disagree on {disagree}"
 
 
 @cocotb.test(timeout_time=20, timeout_unit="ms")
@@ -425,14 +443,14 @@ def random_cube_samplers(tb, first=0):
     return indices
 
 
-def error_beats(tb, texture, size, rng, count=2):
-    """Beats of ``count`` random level 0 and 1 lines of random faces, marked to fail every fill of their line."""
+def error_beats(tb, requests, rng, count=3):
+    """Beats of lines that ``count`` of the requests read in the model, marked to fail every fill of their line."""
     marked = []
-    for _ in range(count):
-        level = rng.randrange(min(2, texture.levels))
-        level_size = max(1, size >> level)
-        address = texture.texel_address(level, rng.randrange(6), rng.randrange(level_size), rng.randrange(level_size))
-        beat = (address // LINE_BYTES) * LINE_BYTES + 32 * rng.randrange(2)
+    for request in rng.sample(requests, count):
+        trace = sample_now(tb, request)
+        if trace.error or not trace.lines:
+            continue
+        beat = rng.choice(trace.lines) * LINE_BYTES + 32 * rng.randrange(2)
         tb.memory.set_error(beat, rng.choice([RESP_SLVERR, RESP_DECERR]))
         marked.append(beat)
     return marked
@@ -454,9 +472,10 @@ async def random_cube_traffic(dut, name, fmt, size, phases=4, per_phase=60):
         await tb.drain()
         # the cache holds nothing from before the marks, so every reader of a marked line sees the error
         await tb.invalidate(INVALIDATE_TEXELS)
-        marked = error_beats(tb, texture, size, rng) if phase % 2 == 1 else []
-        for _ in range(per_phase):
-            tb.send(random_cube_quad(rng, size, rng.choice([0, 0, 0, 1]), rng.choice(samplers), levels))
+        requests = [random_cube_quad(rng, size, rng.choice([0, 0, 0, 1]), rng.choice(samplers), levels) for _ in range(per_phase)]
+        marked = error_beats(tb, requests, rng) if phase % 2 == 1 else []
+        for request in requests:
+            tb.send(request)
         await tb.cycles(rng.randrange(60, 200))
         kind = phase % 3
         if kind == 0:
@@ -491,6 +510,7 @@ async def random_cube_traffic(dut, name, fmt, size, phases=4, per_phase=60):
     await tb.finish()
     tb.log.info("%d responses, %d with the error flag", len(tb.scoreboard.completed), errors)
     await tb.apb_read(REG_ERROR, tb.model.error)
+    assert errors > 0, "no quad read a line marked to fail"
 
 
 def write_face(memory, texture, fmt, generator, face):
