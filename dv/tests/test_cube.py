@@ -37,6 +37,7 @@ PATTERNS = {
     FORMAT_BC3: cubes.face_bc3,
 }
 PARAMETER_SET_UNIT = 2
+HALF_FACE = 1 << 31
 UNIT_FACTORS = 0x10040100
 
 
@@ -202,17 +203,19 @@ def probe_past_edge(tb, face, edge, along, smp, tex, target_texels=88.0, size=64
     raise AssertionError(f"face {cubes.FACE_NAMES[face]} edge {edge}: no derivative puts a probe {target_texels} texels past the edge")
 
 
-def outer_probe_faces(trace, offset, edge):
-    """Faces of the texels of the lane 0 probe that lies past ``edge``."""
+def outer_probe(trace, offset, edge):
+    """Probe index of lane 0 that lies past ``edge``, its fold (face, U, V) and the faces of its texels."""
     lane = trace.lanes[0]
     towards = offset > 0 if edge in ("s1", "t1") else offset < 0
     probe = lane.probes - 1 if towards else 0
-    return {face_of(trace.texture, read.address) for read in lane.texels if read.probe == probe}
+    faces = {face_of(trace.texture, read.address) for read in lane.texels if read.probe == probe}
+    return probe, lane.cube.folds[probe], faces
 
 
 @cocotb.test(timeout_time=20, timeout_unit="ms")
 async def test_cube_probe_88_texels_past_edge(dut):
-    """An anisotropic probe 88 texels past the edge of a 64-texel face folds once and is clamped inside the adjacent face."""
+    """An anisotropic probe 88 texels past the edge of a 64-texel face folds once onto the adjacent face, where its
+    depth is held to half a face."""
     tb = CptTb(dut, "cube_probe_88_texels_past_edge", latency=60)
     await tb.start()
     add_cube(tb, 0, 64, FORMAT_RGBA8_UNORM, "cube_probe_past_edge")
@@ -225,14 +228,15 @@ async def test_cube_probe_88_texels_past_edge(dut):
             for along, smp in ((0.3, 0), (0.72, 1)):
                 request, past, trace = probe_past_edge(tb, face, edge, along, smp, 0)
                 offset_s, offset_t, _ = outer_probe_offset(tb, request)
-                faces = outer_probe_faces(trace, offset_s if edge in ("s0", "s1") else offset_t, edge)
-                if cubes.ADJACENT[(face, edge)] not in faces:
-                    missed.append(f"{cubes.FACE_NAMES[face]} {edge} along {along}: outer probe reads faces {sorted(faces)}")
-                tb.log.info("face %s edge %s along %.2f: outer probe %.1f texels past the edge, %d probes, reads faces %s",
-                            cubes.FACE_NAMES[face], edge, along, past, trace.lanes[0].probes, sorted(faces))
+                probe, fold, faces = outer_probe(trace, offset_s if edge in ("s0", "s1") else offset_t, edge)
+                adjacent = cubes.ADJACENT[(face, edge)]
+                if fold[0] != adjacent or HALF_FACE not in fold[1:] or adjacent not in faces:
+                    missed.append(f"{cubes.FACE_NAMES[face]} {edge} along {along}: probe {probe} folds to {fold}, reads faces {sorted(faces)}")
+                tb.log.info("face %s edge %s along %.2f: probe %d of %d %.1f texels past the edge, folded to %s, reads faces %s",
+                            cubes.FACE_NAMES[face], edge, along, probe, trace.lanes[0].probes, past, fold, sorted(faces))
                 tb.send(request)
     await tb.finish()
-    assert not missed, f"{len(missed)} outer probes do not read the adjacent face in the model, first: {missed[0]}"
+    assert not missed, f"{len(missed)} outer probes are not held half a face into the adjacent face in the model, first: {missed[0]}"
 
 
 # derivatives parallel to the direction
@@ -322,6 +326,46 @@ async def test_cube_degenerate_directions(dut):
             tb.send(cube_lanes(lanes, smp=rng.choice(list(samplers.values()))))
     await tb.finish()
     assert not disagree, f"the model and the degenerate-lane rule disagree on {disagree}"
+
+
+def aliasing_pairs(directions, lane):
+    """Indices (0 for x, 1 for y) of the implicit pairs of a lane with A(P) <= 0 or A(Q) <= 0 on the lane's own face."""
+    face = cubes.select_face(directions[lane])
+    pairs = (((lane & 2) | 1, lane & 2), ((lane & 1) | 2, lane & 1))
+    return [index for index, pair in enumerate(pairs) if any(cubes.major_of(face, directions[other]) <= 0 for other in pair)]
+
+
+@cocotb.test(timeout_time=20, timeout_unit="ms")
+async def test_cube_aliasing_implicit_pairs(dut):
+    """Implicit quads whose neighbouring lanes lie more than a quarter turn apart on a lane's face: the lane's
+    derivatives are +infinity and it takes the coarsest level."""
+    tb = CptTb(dut, "cube_aliasing_implicit_pairs", latency=60)
+    await tb.start()
+    add_cube(tb, 0, 16, FORMAT_RGBA8_UNORM, "cube_aliasing")
+    samplers = add_filter_samplers(tb)
+    rng = tb.rng
+    wrong = []
+    aliasing = 0
+    for _ in range(48):
+        directions = []
+        for lane in range(4):
+            face = rng.randrange(6)
+            directions.append(cubes.scale(cubes.face_direction(face, rng.uniform(0.05, 0.95), rng.uniform(0.05, 0.95)), 2.0 ** rng.uniform(-2, 2)))
+        directions = [tuple(f32_value(f32_bits(c)) for c in direction) for direction in directions]
+        expected = {lane: aliasing_pairs(directions, lane) for lane in range(4)}
+        aliasing += sum(1 for pairs in expected.values() if pairs)
+        for filter_mode in FILTERS:
+            request = cube_lanes(directions, smp=samplers[filter_mode])
+            trace = sample_now(tb, request)
+            for lane, pairs in expected.items():
+                derivatives = trace.lanes[lane].cube.derivatives
+                if any(derivatives[i] != 0x7F800000 for i in range(4) if i // 2 in pairs):
+                    wrong.append((lane, [f"{d:08x}" for d in derivatives]))
+            tb.send(request)
+    await tb.finish()
+    tb.log.info("%d aliasing lanes", aliasing)
+    assert aliasing > 20, f"only {aliasing} lanes with an aliasing pair"
+    assert not wrong, f"{len(wrong)} aliasing lanes without +infinity derivatives in the model, first {wrong[0]}"
 
 
 @cocotb.test(timeout_time=20, timeout_unit="ms")

@@ -186,3 +186,20 @@ ADJACENT = {
     (4, "s0"): 1, (4, "s1"): 0, (4, "t0"): 2, (4, "t1"): 3,
     (5, "s0"): 0, (5, "s1"): 1, (5, "t0"): 2, (5, "t1"): 3,
 }
+
+
+def select_face(direction):
+    """Face of a finite direction by the largest magnitude, z before y before x on ties."""
+    x, y, z = (abs(c) for c in direction)
+    if z >= x and z >= y:
+        axis = 2
+    elif y >= x:
+        axis = 1
+    else:
+        axis = 0
+    return axis_face(axis, math.copysign(1.0, direction[axis]) < 0)
+
+
+def major_of(face, vector):
+    """A(P) of a vector on a face, the component along the face normal."""
+    return dot(FACE_FRAMES[face][0], vector)
