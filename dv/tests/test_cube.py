@@ -368,6 +368,63 @@ async def test_cube_aliasing_implicit_pairs(dut):
     assert not wrong, f"{len(wrong)} aliasing lanes without +infinity derivatives in the model, first {wrong[0]}"
 
 
+def scaled_request(request, shift):
+    """The request with every direction and derivative component multiplied by 2^shift, or None when one of them
+    would leave the normal fp32 range, so that the scaling is exact."""
+    fields = {}
+    for name in ("u", "v", "r", "dudx", "dvdx", "drdx", "dudy", "dvdy", "drdy"):
+        values = []
+        for bits in getattr(request, name):
+            value = f32_value(bits)
+            scaled = math.ldexp(value, shift)
+            if value != 0 and not 2.0 ** -126 <= abs(scaled) < 2.0 ** 127:
+                return None
+            values.append(f32_bits(scaled))
+        fields[name] = tuple(values)
+    return Request(**{**request.__dict__, **fields})
+
+
+@cocotb.test(timeout_time=20, timeout_unit="ms")
+async def test_cube_scaled_directions(dut):
+    """Directions and explicit derivatives scaled by powers of two from 2^-100 to 2^100 give the response of the
+    unscaled quad: the numerators are rounded to 24 bits with no exponent range, and the centre and derivatives are
+    quotients of them."""
+    tb = CptTb(dut, "cube_scaled_directions", latency=60)
+    await tb.start()
+    add_cube(tb, 0, 16, FORMAT_RGBA8_UNORM, "cube_scaled")
+    samplers = add_filter_samplers(tb)
+    rng = tb.rng
+    differ = []
+    sent = 0
+    for shift in (-100, -64, -40, 40, 64, 100):
+        for filter_mode in FILTERS:
+            for explicit in (False, True):
+                for _ in range(3):
+                    centre = random_direction_on_cube(rng)
+                    base = located_cube_quad(rng, 16, centre, 2.0 ** rng.uniform(-1, 3), 2.0 ** rng.uniform(-1, 1), explicit,
+                                             smp=samplers[filter_mode])
+                    scaled = scaled_request(base, shift)
+                    if scaled is None:
+                        continue
+                    expected = model_response(tb, base)
+                    if model_response(tb, scaled) != expected:
+                        differ.append((shift, FILTER_NAMES[filter_mode], explicit))
+                    tb.send(base)
+                    tb.send(scaled)
+                    sent += 1
+    await tb.finish()
+    assert sent > 100, f"only {sent} quads could be scaled exactly"
+    assert not differ, f"{len(differ)} scaled quads differ from the unscaled ones in the model, first {differ[0]}"
+
+
+def random_direction_on_cube(rng):
+    return cubes.face_direction(rng.randrange(6), rng.uniform(0.0, 1.0), rng.uniform(0.0, 1.0))
+
+
+def model_response(tb, request):
+    return tb.model.clone().sample(request)
+
+
 @cocotb.test(timeout_time=20, timeout_unit="ms")
 async def test_cube_face_selection_ties(dut):
     """Directions with equal magnitudes on two or three axes, signed zeros on the major axis, and lanes of one quad
