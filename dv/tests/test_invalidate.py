@@ -266,28 +266,34 @@ async def test_invalidate_cube_and_block_quads_in_flight(dut):
     for index, (filter_mode, max_probes) in enumerate(((1, 1), (2, 1), (3, 8), (0, 1))):
         tb.add_sampler(index, filter=filter_mode, max_probes=max_probes)
 
+    def traffic_quad(tex, smp):
+        fmt, size, kind, _ = shapes[tex]
+        if kind == TYPE_CUBE:
+            return random_cube_quad(tb.rng, size, tex, smp, size.bit_length())
+        return random_quad(tb.rng, size, size, tex=tex, smp=smp, levels=size.bit_length())
+
     def traffic(count):
-        requests = []
-        for _ in range(count):
-            tex = tb.rng.randrange(4)
-            fmt, size, kind, _ = shapes[tex]
-            smp = tb.rng.randrange(4)
-            if kind == TYPE_CUBE:
-                requests.append(random_cube_quad(tb.rng, size, tex, smp, size.bit_length()))
-            else:
-                requests.append(random_quad(tb.rng, size, size, tex=tex, smp=smp, levels=size.bit_length()))
-        return requests
+        return [traffic_quad(tb.rng.randrange(4), tb.rng.randrange(4)) for _ in range(count)]
 
     rounds = (("texels", INVALIDATE_TEXELS), ("textures", INVALIDATE_TEXTURES), ("all", INVALIDATE_TEXELS | INVALIDATE_TEXTURES | INVALIDATE_SAMPLERS))
     for round_index, (name, mask) in enumerate(rounds):
+        # warm descriptors and a cold texel cache, so that the round's quads queue behind fills
+        for tex in shapes:
+            for smp in range(4):
+                tb.send(traffic_quad(tex, smp))
+        await tb.drain()
+        await tb.invalidate(INVALIDATE_TEXELS)
         requests = traffic(140)
         for request in requests:
             tb.send(request)
-        await tb.cycles(tb.rng.randrange(150, 300))
+        for _ in range(600):
+            cube_in_flight = sum(1 for entry in tb.scoreboard.outstanding if entry.request.tex in (0, 1))
+            block_in_flight = sum(1 for entry in tb.scoreboard.outstanding if entry.request.tex in (1, 2, 3))
+            if cube_in_flight >= 8 and block_in_flight >= 8 and tb.axi.pending:
+                break
+            await tb.cycles(1)
         in_flight = len(tb.scoreboard.outstanding)
         fills_pending = len(tb.axi.pending)
-        cube_in_flight = sum(1 for entry in tb.scoreboard.outstanding if entry.request.tex in (0, 1))
-        block_in_flight = sum(1 for entry in tb.scoreboard.outstanding if entry.request.tex in (1, 2, 3))
 
         def change(memory, name=name, round_index=round_index):
             if name in ("texels", "all"):
