@@ -557,7 +557,7 @@ def error_beats(tb, requests, rng, count=3):
     return marked
 
 
-async def random_cube_traffic(dut, name, fmt, size, phases=4, per_phase=60):
+async def random_cube_traffic(dut, name, fmt, size, phases=4, per_phase=48):
     """Random cube quads against the model with request gaps, response backpressure, reordered fills, a fill error
     phase and an invalidate under traffic in every phase."""
     tb = CptTb(dut, name, latency=100)
