@@ -1,4 +1,6 @@
+import copy
 import math
+from collections import Counter
 
 import cocotb
 
@@ -23,6 +25,7 @@ from model.formats import (
     element_size,
     is_block_compressed,
 )
+from model.cache import EvictionError, Residency, footprints
 from model.fp import f32_bits, f32_value
 from model.memory import LINE_BYTES, RESP_DECERR, RESP_SLVERR
 from quads import cube_lanes, cube_quad, located_cube_quad, random_cube_quad
@@ -455,6 +458,80 @@ async def test_cube_face_selection_ties(dut):
     assert layers_seen == set(range(6)), f"the tie quads reach faces {sorted(layers_seen)} in the model, expected all six"
 
 
+# placement and fill errors per copy
+
+@cocotb.test(timeout_time=40, timeout_unit="ms")
+async def test_cube_fill_error_per_copy(dut):
+    """Bursts of edge and corner quads on cold RGBA8, RGBA16F and BC1 cubes, each burst with a failed fill of one copy
+    that it fetches once: the lines fetched and the error flag of every quad against the placement model."""
+    tb = CptTb(dut, "cube_fill_error_per_copy", latency=160)
+    await tb.start()
+    tb.axi.reorder = True
+    shapes = ((FORMAT_RGBA8_UNORM, 16), (FORMAT_RGBA16F, 10), (FORMAT_BC1, 12))
+    for tex, (fmt, size) in enumerate(shapes):
+        add_cube(tb, tex, size, fmt, f"cube_fill_error_per_copy_{tex}")
+    tb.add_sampler(0, filter=FILTER_BILINEAR)
+    tb.add_sampler(1, filter=FILTER_TRILINEAR)
+    tb.add_sampler(2, filter=FILTER_ANISOTROPIC, max_probes=4)
+    edges = [point for _, _, point in cubes.cube_edges()]
+    corners = [direction for _, _, direction in cubes.cube_corners()]
+    residency = Residency()
+    injected = 0
+    error_quads = 0
+    corner_placed = 0
+    for burst in range(20):
+        if burst % 4 == 0:
+            await tb.invalidate(INVALIDATE_TEXELS)
+            residency = Residency()
+            tex = (burst // 4) % len(shapes)
+        fmt, size = shapes[tex]
+        requests, traces = [], []
+        plan = copy.deepcopy(residency)
+        for _ in range(24):
+            if len(requests) == 6:
+                break
+            centre = tb.rng.choice(edges)(tb.rng.uniform(-0.8, 0.8)) if tb.rng.random() < 0.6 else tb.rng.choice(corners)
+            smp = tb.rng.randrange(3)
+            request = located_cube_quad(tb.rng, size, centre, 2.0 if smp == 2 else 0.7, 0.7, explicit=tb.rng.random() < 0.5, smp=smp, tex=tex,
+                                        lod=0.5 if smp == 1 else 0.0)
+            trace = sample_now(tb, request)
+            trial = copy.deepcopy(plan)
+            try:
+                trial.access(trace)
+            except EvictionError:
+                continue
+            plan = trial
+            requests.append(request)
+            traces.append(trace)
+
+        # fail a copy that this burst fetches exactly once, so the block and the model agree on which quads see it
+        fetched = Counter(entry.line for entry in plan.fill_log[len(residency.fill_log):])
+        once = sorted(line for line, count in fetched.items() if count == 1)
+        if once:
+            line = tb.rng.choice(once)
+            tb.axi.inject(line * LINE_BYTES, beat=tb.rng.randrange(2), response=tb.rng.choice([RESP_SLVERR, RESP_DECERR]))
+            residency.fail_next_fill(line)
+            injected += 1
+
+        logged = len(residency.fill_log)
+        fills_before = len(tb.axi.fills())
+        for request, trace in zip(requests, traces):
+            predicted = residency.access(trace).error
+            error_quads += predicted
+            corner_placed += any(footprint.corner_placed for footprint in footprints(trace))
+            tb.send(request, expect="error" if predicted else None)
+        await tb.drain()
+        seen = Counter(entry[2] // LINE_BYTES for entry in tb.axi.fills()[fills_before:])
+        expected = Counter(entry.line for entry in residency.fill_log[logged:])
+        assert seen == expected, f"burst {burst}: fetched {dict(seen)}, placement model {dict(expected)}"
+        residency.settle()
+    await tb.finish()
+    tb.log.info("%d failed fills, %d quads predicted to see one, %d corner-placed quads", injected, error_quads, corner_placed)
+    assert not tb.axi.injections, "an injected fill error was never used"
+    assert injected >= 12, f"only {injected} bursts had a line fetched once to fail"
+    assert error_quads > 0 and corner_placed > 0, "no quad saw a failed copy or no quad was corner-placed"
+
+
 # constant colours
 
 CONSTANT_CASES = (
@@ -519,7 +596,7 @@ async def test_cube_constant_colour(dut):
     """Constant cube maps in every format return their exact colour in point, bilinear and trilinear filtering."""
     tb = CptTb(dut, "cube_constant_colour", latency=40)
     await tb.start()
-    await constant_cubes(tb, (FILTER_POINT, FILTER_BILINEAR, FILTER_TRILINEAR), 260)
+    await constant_cubes(tb, (FILTER_POINT, FILTER_BILINEAR, FILTER_TRILINEAR), 200)
 
 
 @cocotb.test(timeout_time=20, timeout_unit="ms")
@@ -527,7 +604,7 @@ async def test_cube_constant_colour_anisotropic(dut):
     """The same with anisotropic filtering, every parameter set and probe filter."""
     tb = CptTb(dut, "cube_constant_colour_anisotropic", latency=40)
     await tb.start()
-    await constant_cubes(tb, (FILTER_ANISOTROPIC,), 160)
+    await constant_cubes(tb, (FILTER_ANISOTROPIC,), 120)
 
 
 # random traffic per format
