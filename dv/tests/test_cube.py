@@ -319,6 +319,12 @@ async def test_cube_degenerate_directions(dut):
             tb.send(cube_lanes(ordinary[:2] + [direction] + ordinary[2:], smp=samplers[filter_mode]))
             tb.send(cube_lanes([ordinary[0]] * 4, dx=direction, dy=(0.01, 0.0, 0.02), smp=samplers[filter_mode]))
             tb.send(cube_lanes([direction] * 4, dx=(0.1, 0.0, 0.0), dy=direction, smp=samplers[filter_mode]))
+    # a NaN major component with its sign bit set still selects the positive face
+    for r_bits in (0xFFC00000, 0xFF800001, 0x7F800001):
+        for filter_mode in FILTERS:
+            request = cube_lanes([(0.0, 0.0, 0.0), (-0.0, 0.0, 0.0), (0.0, -0.0, 0.0), (0.0, 0.0, 0.0)], smp=samplers[filter_mode])
+            request.r = (r_bits, r_bits, 0x80000000 | r_bits, r_bits)
+            tb.send(request)
     for _ in range(120):
         lanes = [tuple(rng.choice(DEGENERATE_VALUES) for _ in range(3)) for _ in range(4)]
         explicit = rng.random() < 0.4
