@@ -20,13 +20,14 @@ FIELDS = ["id", "unit", "kind", "file", "line", "old", "new", "test", "status"]
 ACTIVE_ROWS = 30
 MAX_WAIVED = 2
 
-UNITS = ["req", "desc", "aniso", "probe", "addr", "tag", "data", "fmt", "filt", "ret", "axi"]
+UNITS = ["req", "desc", "cube", "aniso", "probe", "addr", "tag", "data", "fmt", "filt", "ret", "axi"]
 
 # the test each unit's mutants run against: its own unit testbench where it has one,
 # otherwise the top-level test that leans hardest on it
 UNIT_TESTS = {
     "req": "top:test_textures.test_checkerboard_random",
     "desc": "top:test_cache.test_descriptor_miss_back_to_back",
+    "cube": "unit:cube",
     "aniso": "top:test_textures.test_lod_controls",
     "probe": "top:test_textures.test_checkerboard_random",
     "addr": "top:test_textures.test_wrap_seams_non_tile_multiple",
