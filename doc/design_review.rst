@@ -1,7 +1,7 @@
 Design review
 =============
 
-The plan was reviewed twice before and during design, and its texel cache once more when it changed. Reviewers who had no part in it worked concrete cases through it (operations meeting on one state, full queues, errors and resets in mid-operation) and recomputed its budgets. Every fault that could be shown with a failing case is listed here with the fix and the test or run that covers it. Tests are named as ``module.test`` under ``dv/tests``.
+The plan was reviewed twice before and during design, its texel cache once more when it changed, and the cube change before its RTL. Reviewers who had no part in it worked concrete cases through it (operations meeting on one state, full queues, errors and resets in mid-operation) and recomputed its budgets. Every fault that could be shown with a failing case is listed here with the fix and the test or run that covers it. Tests are named as ``module.test`` under ``dv/tests``.
 
 First review
 ------------
@@ -37,7 +37,7 @@ First review
    * - A probe cycle split into two passes reads one bank twice for different lines, and the second read overwrites the texels of the first.
      - serious
      - Superseded by the texel cache change below. No probe cycle is split any more, and each texel entry of a pass names its own tag bank, row parity and column, so no read can overwrite another.
-     - ``test_textures.test_wrap_seams_non_tile_multiple``, ``test_perf.test_seam_hits``, the ``cpt_data`` checker that compares every texel read with the bytes its fill wrote. Cube edges are not built.
+     - ``test_textures.test_wrap_seams_non_tile_multiple``, ``test_perf.test_seam_hits``, ``test_cube.test_cube_edges_corners_rgba8`` (and the RGBA16F and BC3 variants), ``test_perf.test_cube_hit_latency``, the ``cpt_data`` checker that compares every texel read with the bytes its fill wrote.
    * - Four cold lines of one footprint in four tag banks with the same set and way are written into one bank row, and three return another line's texels.
      - serious
      - The bank row is {tag bank, set, way}.
@@ -76,12 +76,12 @@ Second review
      - ``test_perf.test_seam_sixteen_probes`` (the 12-wide case by name, 47 cycles), ``test_perf.test_seam_hits``
    * - An anisotropic cube probe 88 texels past a 64-texel face edge folds into the adjacent face outside its level.
      - serious
-     - The specification clamps a probe and its texels to the adjacent face after one fold.
-     - Comes with cube maps. No test yet.
+     - The specification folds a probe once onto the adjacent face and holds it in the near half of that face (see the review of the cube change below), and folds each texel that leaves the probe's face once.
+     - ``test_cube.test_cube_probe_88_texels_past_edge`` (the case by name on a 64-texel face, every response against the model), model test ``test_cube.test_probe_far_past_the_edge_folds_once_and_clamps`` (every texel read lies inside the adjacent face's level)
    * - Cube derivatives by the quotient rule at 8-bit precision cancel to a value of about 10 texels where the true value is zero.
      - moderate
-     - The specification evaluates the quotient-rule products and differences in fp32 and rounds only the resulting derivatives to setup precision.
-     - Comes with cube maps. No test yet.
+     - The specification forms each quotient-rule numerator from two exact products with one rounding to 24 bits, and reduces only the resulting texel-space derivative to setup precision.
+     - ``test_cube.test_cube_parallel_derivatives``, model test ``test_cube.test_parallel_derivative_gives_no_footprint`` (the setup-precision rule gives (6, -8) texels on a 1024-texel face, the specified one under 2^-10 texels, one probe at level 0)
    * - A 40-bit table base written as two 32-bit halves, or a parameter set written field by field, is used half updated by a descriptor miss or a quad in flight.
      - serious
      - Each table base (address bits 39:8) and each parameter set is one 32-bit register, replaced whole in one cycle.
@@ -129,22 +129,22 @@ Cube maps moved the face selection and the quotient-rule derivatives out of ``cp
    * - An anisotropic probe 88 texels past edge s1 of a 64-texel +X face is clamped to the far edge of the adjacent face, and its footprint then folds again onto the face opposite the lane's own. No direction past an edge projects beyond the centre line of the adjacent face.
      - moderate
      - The fold depth is held to half a face, so a folded probe stays in the near half of the adjacent face and no texel of the opposite face is read. The fold stays linear, which places a deep probe further from the edge than the projection would.
-     - COVER_F1
+     - ``test_cube.test_cube_probe_88_texels_past_edge``, model tests ``test_cube.test_probe_far_past_the_edge_folds_once_and_clamps`` and ``test_cube.test_probe_fold_limits``, ``cpt_addr`` unit test ``test_cubefold.test_cube_random`` (coordinates from -2.5 to 3.5 faces)
    * - A direction of magnitude 2^70 with an explicit derivative of the same size gives a numerator of 2^140, which an fp32 numerator turns into infinity, and a direction of 2^-64 flushes it to zero, where the derivative is -0.5 in both cases.
      - minor
      - The numerators keep a wider exponent and only the derivative is limited to the fp32 range.
-     - COVER_F2
+     - ``test_cube.test_cube_scaled_directions`` (every direction and derivative scaled by 2^k up to 2^100 gives the same response), model tests ``test_cube.test_wide_numerators_keep_the_derivative`` and ``test_cube.test_numerator_has_no_exponent_range``, ``cpt_cube`` unit test ``test_cube.test_exponent_range``
    * - Two lanes of a quad almost opposite each other, (1, 0, 0.01) on +X and (-1, 0, 0.01) on -X, give implicit derivatives of about 10 texels on a 1024-texel face, where the whole cube lies between the two pixels.
      - minor
      - An implicit pair whose directions lie more than a quarter turn apart on the lane's face gets infinite numerators, so the lane takes the coarsest level.
-     - COVER_F3
+     - ``test_cube.test_cube_aliasing_implicit_pairs``, model tests ``test_cube.test_opposite_lanes_alias_instead_of_a_small_footprint`` (the reviewer's case with numbers) and ``test_cube.test_aliasing_implicit_pairs_take_the_coarsest_level``, ``cpt_cube`` unit test ``test_cube.test_implicit_aliasing``
    * - A degenerate lane (zero, NaN or infinite direction) leaks NaN or infinity into the implicit derivatives of its neighbours, and the record does not say how a degenerate lane's own centre operands are written.
      - minor
      - The neighbours follow the IEEE rules into the existing treatment of NaN and infinite derivatives, and a degenerate lane is written with sc = tc = +0 and A = 1.0, so the centre divider gives exactly 0.5 without a flag.
-     - COVER_F4
+     - ``test_cube.test_cube_degenerate_directions``, model test ``test_cube.test_degenerate_lanes_sample_the_face_centre``, ``cpt_cube`` unit test ``test_cube.test_special_values``
    * - The cube queue timing was stated two ways. Read as a registered push at edge 5, a quad in stage 1 of ``cpt_aniso`` pops an empty queue and every later quad pairs with the previous quad's record, silently.
      - minor
      - The push is driven by the stage 4 logic at edge 4 with no register of its own, the record carries the quad's slot, and the checker of ``cpt_aniso`` compares the slot at every pop and forbids a pop of an empty queue.
-     - COVER_F5
+     - the ``cpt_aniso`` checker (``a_cube_head_valid``, ``a_cube_pop``, ``a_cube_head_slot``) and the ``cpt_cube`` checker in every top-level test, ``test_perf.test_cube_hit_latency`` and ``test_perf.test_cube_hit_throughput`` (back-to-back quads at the minimum latency), ``cpt_cube`` unit test ``test_cube.test_latency``
 
 Also checked and found sound: the cube edge table (all 24 entries derived from the face table, the table is its own inverse and every corner joins the right three faces); texel indices in [-1, W] after the fold and agreement of probe and texel folds at a seam; point filtering at s = 1.0; zero-weight texels at the 1x1 level; BC faces whose size is not a multiple of 4; face selection on ties, -0 and NaN; the implicit and explicit numerators against the quotient rule and their continuity across an edge; the parallel-derivative case (numerators near 4.5e-10, about 4e-6 texels on a 16384 face); the GQ table (19 bits, neighbour differences at most 2036, relative error of q at most 2.5e-5); the cube queue depth (at most 13 records wait, through a descriptor miss, and every quad pushes and pops once); descriptor invalidation; the unchanged 32-cycle budget; corner placement with texels from two or three faces.

@@ -1,7 +1,7 @@
 Test plan
 =========
 
-The block is verified at the top level against the Python reference model (``dv/model``), which predicts every response bit from the specification. The cocotb testbench (``dv/tests``) drives requests with random gaps, applies random response backpressure, serves memory through an AXI read model with a fixed latency, any-order returns and error injection by address and beat, and scores every response in order. Every test runs with the bound assertion checkers on and from random initial state. ``cpt_tag``, the hardest unit, has its own testbench (``dv/units/tag``) against a cycle-exact model of the cache protocol, and the protocol itself is model-checked in Murphi (``make model``).
+The block is verified at the top level against the Python reference model (``dv/model``), which predicts every response bit from the specification. The cocotb testbench (``dv/tests``) drives requests with random gaps, applies random response backpressure, serves memory through an AXI read model with a fixed latency, any-order returns and error injection by address and beat, and scores every response in order. Every test runs with the bound assertion checkers on and from random initial state. ``cpt_tag``, the hardest unit, has its own testbench (``dv/units/tag``) against a cycle-exact model of the cache protocol, and the protocol itself is model-checked in Murphi (``make model``). ``cpt_cube``, the centre divider of ``cpt_aniso`` and ``cpt_addr`` have testbenches of their own for the cube arithmetic and folding (``dv/units/cube``, ``dv/units/centre``, ``dv/units/cubefold``).
 
 Built features
 --------------
@@ -29,21 +29,10 @@ Built features
      - ``test_registers``, ``test_reset`` (every port offered an access in every cycle from reset release, reset in mid-traffic)
    * - Performance
      - ``test_perf`` (hit latency and throughput in the interior and at repeat seams of sizes 3, 5, 9, 12 and 13 in RGBA8 and RGBA16F, 16-probe footprints on the u seam, streaming trilinear in 8x8-quad tiles and in scanline order 512 and 2048 texels wide, hit latency and throughput of BC1, BC3, BC4, BC5 and R32F quads)
+   * - Cube maps
+     - ``test_cube`` (quads straddling each of the 12 edges and 8 corners in point, bilinear, trilinear and anisotropic filtering with implicit and explicit derivatives, in RGBA8, RGBA16F and BC3; the anisotropic probe 88 texels past the edge of a 64-texel face; derivatives parallel to the direction; degenerate directions and face-selection ties; aliasing implicit pairs; directions and derivatives scaled by powers of two up to 2^100; fill errors on one copy of an edge line; constant colours in every format and filter mode; random traffic in RGBA8, RGBA16F, R32F, BC1 and BC3 with gaps, backpressure, fill errors and invalidates), ``test_invalidate.test_invalidate_cube_and_block_quads_in_flight``, ``test_perf.test_cube_hit_latency`` and ``test_perf.test_cube_hit_throughput``. The unit testbenches of ``cpt_cube`` (``dv/units/cube``), of the centre divider (``dv/units/centre``) and of the ``cpt_addr`` folding (``dv/units/cubefold``) check every output against exact Python implementations of the specification written in the tests, and the model tests (``dv/model/tests/test_cube.py``) check the model's edge table against the geometry of the faces.
    * - Anisotropic filtering and probe filters
      - ``test_aniso`` (derivatives (13,0) and (12,5) on 64x64 with one level, three probes at level 0 with the high-quality preset, and with a full chain past the 1x1 level, one probe, both presets and both probe filters; iProbes clamped to maxProbes 1, 2, 7 and 16 with widening; magnification below one texel on both axes; ceiling-rule sets whose blurFactor times aliasFactor is 2 or more; every probe count from 1 to 16; lanes of one quad with different counts, the largest in each lane in turn; constant colour in every filter mode, parameter set and probe filter; the Gaussian probe filter in point, bilinear and trilinear filtering; random anisotropic traffic with backpressure), ``test_perf`` (hit latency and throughput of anisotropic quads with Nmax 1, 2, 8 and 16 and with mixed lane counts), model tests ``dv/model/tests/test_feline.py`` (constant tables against the specification, rows summing to one, clamps, ceiling rule, agreement with the double-precision Feline equations) and ``test_ewa.py`` (mean error of each parameter set and probe filter against the float EWA reference)
-
-Features not built yet
-----------------------
-
-Each case below has its rule in the specification and becomes a test when its feature is built.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Feature
-     - Planned tests
-   * - Cube maps
-     - a derivative parallel to the direction (zero after the quotient rule in fp32); a 64x64-face cube with an anisotropic lane reaching 88 texels past the face edge, checked to fold once and clamp to the adjacent face; footprints across face edges and corners; cube seams with invalidation in flight
 
 Anisotropic error against the EWA reference
 -------------------------------------------
@@ -108,7 +97,7 @@ The run fails when a row's result differs from its status in the table, when a r
 
 Mutant builds are kept cheap without losing the assertions. Verilator keeps the modules apart (``-fno-inline``), the checkers are read from the worktree rather than the copy, and ``ccache`` compiles only the C++ of the mutated module. The rest comes from the cache filled by the unmutated build. Each mutant is compiled with one job at Verilator's default C++ optimisation, because only one module is recompiled and a model compiled at ``-O0`` simulated about eight times slower.
 
-After the texel cache, Feline and format work was merged, ``make mutants-refresh`` followed eight rows whose lines had moved, four rows were drawn for ``cpt_addr`` and ``cpt_data`` (m37 to m40), and the rows in ``cpt_probe`` and ``cpt_fmt_half`` that had survived were given the tests that reach their lines (``test_aniso.test_random_aniso_traffic``, ``test_aniso.test_odd_and_even_counts``, ``test_aniso.test_lane_counts_differ`` and ``test_border.test_border_colour_conversion``). The full ``make mutants`` that followed took 513 s with five workers on a shared machine, of which the unmutated build with its tests took 127 s. m37 survived it against ``test_textures.test_wrap_seams_non_tile_multiple``, which uses no clamp-to-edge sampler, and was killed when run alone against ``test_textures.test_checkerboard_random``, which its row now names.
+After the texel cache, Feline and format work was merged, ``make mutants-refresh`` followed eight rows whose lines had moved, four rows were drawn for ``cpt_addr`` and ``cpt_data`` (m37 to m40), and the rows in ``cpt_probe`` and ``cpt_fmt_half`` that had survived were given the tests that reach their lines (``test_aniso.test_random_aniso_traffic``, ``test_aniso.test_odd_and_even_counts``, ``test_aniso.test_lane_counts_differ`` and ``test_border.test_border_colour_conversion``). The full ``make mutants`` that followed took 513 s with five workers on a shared machine, of which the unmutated build with its tests took 127 s. m37 survived it against ``test_textures.test_wrap_seams_non_tile_multiple``, which uses no clamp-to-edge sampler, and was killed when run alone against ``test_textures.test_checkerboard_random``, which its row now names. When cube maps were merged, ``make mutants-refresh`` followed six rows whose lines had moved, m22 was proved equivalent again on the changed ``cpt_req``, and two rows were drawn for the new unit ``cpt_cube`` (m41 and m42), which run against its own testbench.
 
 .. list-table::
    :header-rows: 1
@@ -116,7 +105,7 @@ After the texel cache, Feline and format work was merged, ``make mutants-refresh
    * - Result
      - Rows
    * - killed by the row's test
-     - 30
+     - 32
    * - proved equivalent by ``eqy`` (m22)
      - 1
    * - waived (m02, m16)
@@ -126,6 +115,6 @@ After the texel cache, Feline and format work was merged, ``make mutants-refresh
    * - removed because the synthesis read refuses them (m05, m19, m20, m30)
      - 4
 
-Of the 35 rows in force, 17 are on control lines and 18 on data lines.
+Of the 37 rows in force, 18 are on control lines and 19 on data lines.
 
 A row leaves the table only when its line is gone or it does not build, and new draws only add rows. After RTL changes, ``make mutants-refresh`` follows a line that moved when its old text occurs once in the file, marks rows whose line is gone as removed (kept in the table with the reason, so that ids are never reused) and draws one replacement of the same unit and kind for each. ``make mutants-draw MUTANT_UNITS=tag MUTANT_COUNT=2`` adds rows for changed units. A survivor gets a test that kills it, added to the test module of its unit, or an equivalence argument by ``eqy`` or ``mcy``. At most two rows are waived, each with its reason in the status column.
