@@ -11,14 +11,20 @@ UNITS ?= $(sort $(notdir $(patsubst %/Makefile,%,$(wildcard $(DV_UNITS)/*/Makefi
 
 .PHONY: all clean
 
+# the testbenches build and run side by side, each printing its log when it ends
+UNIT_JOBS ?= $(shell nproc)
+
 all:
 	@rm -rf $(RESULTS)
 	@mkdir -p $(RESULTS)
-	@for unit in $(UNITS); do \
-	  $(MAKE) --no-print-directory -C $(DV_UNITS)/$$unit UNIT_BUILD=$(UNITS_BUILD)/$$unit \
-	    RESULT_FILE=$(RESULTS)/$$unit.xml || true; \
-	done
+	@$(MAKE) --no-print-directory -k -j $(UNIT_JOBS) $(addprefix unit-,$(UNITS)) || true
 	@$(PYTHON) $(CPT_ROOT)/dv/tests/summary.py $(RESULTS) --modules "$(UNITS)"
+
+unit-%:
+	@mkdir -p $(UNITS_BUILD)/$*
+	@$(MAKE) --no-print-directory -C $(DV_UNITS)/$* UNIT_BUILD=$(UNITS_BUILD)/$* \
+	  RESULT_FILE=$(RESULTS)/$*.xml > $(UNITS_BUILD)/$*/run.log 2>&1 || true; \
+	  cat $(UNITS_BUILD)/$*/run.log
 
 clean:
 	rm -rf $(UNITS_BUILD)
