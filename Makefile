@@ -9,7 +9,7 @@ YOSYS ?= yosys
 SIM_F := rtl/cpt_sim.f
 CHECKERS := $(sort $(wildcard rtl/checkers/*.sv))
 
-.PHONY: all lint lint-verilator lint-slang lint-checkers elab test test-model test-top test-init-seeds test-units model synth mutants mutants-refresh mutants-draw clean
+.PHONY: all lint lint-verilator lint-slang lint-checkers elab test test-model test-top test-init-seeds test-units model synth formal mutants mutants-refresh mutants-draw clean
 
 all: lint test elab
 
@@ -56,6 +56,12 @@ init-seed-%:
 
 model:
 	bash model/murphi/run.sh
+
+# FORMAL_JOBS proofs side by side, each stopped after FORMAL_TIMEOUT seconds
+FORMAL_JOBS ?= 2
+FORMAL_TIMEOUT ?= 300
+formal:
+	FORMAL_BUILD=$(BUILD)/formal FORMAL_JOBS=$(FORMAL_JOBS) FORMAL_TIMEOUT=$(FORMAL_TIMEOUT) bash formal/run.sh
 
 synth:
 	bash syn/run_synth.sh

@@ -1,0 +1,84 @@
+#!/usr/bin/env bash
+# every task of every formal/*.sby, FORMAL_JOBS at a time; any result but PASS fails
+set -u
+root=$(cd "$(dirname "$0")/.." && pwd)
+out=${FORMAL_BUILD:-$root/build/formal}
+jobs=${FORMAL_JOBS:-2}
+limit=${FORMAL_TIMEOUT:-300}
+
+for tool in sby yosys yosys-smtbmc yices-smt2 yosys-abc timeout; do
+  command -v "$tool" > /dev/null || { echo "formal: missing tool $tool"; exit 1; }
+done
+mkdir -p "$out"
+
+proofs=()
+for file in "$root"/formal/*.sby; do
+  name=$(basename "$file" .sby)
+  tasks=$(sby --dumptasks "$file") || { echo "formal: cannot read $file"; exit 1; }
+  [ -n "$tasks" ] || { echo "formal: $file has no tasks"; exit 1; }
+  for task in $tasks; do
+    proofs+=("$name:$task")
+  done
+done
+[ ${#proofs[@]} -gt 0 ] || { echo "formal: no proofs found"; exit 1; }
+
+run_proof() {
+  local name=$1 task=$2
+  local dir=$out/${name}_$task
+  rm -f "$dir.rc"
+  (cd "$root/formal" && timeout "$limit" sby -f -d "$dir" "$name.sby" "$task" > "$dir.log" 2>&1)
+  echo $? > "$dir.rc"
+}
+
+for proof in "${proofs[@]}"; do
+  while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do
+    wait -n
+  done
+  run_proof "${proof%%:*}" "${proof#*:}" &
+done
+wait
+
+option() {
+  awk -v section="$2" -v key="$3" '
+    /^\[/ { inside = ($0 == "[" section "]"); next }
+    inside && key == "" && NF { print; exit }
+    inside && $1 == key { print $2; exit }' <<< "$1"
+}
+
+status=0
+printf '%-24s %-8s %-16s %s\n' proof result engine depth
+for proof in "${proofs[@]}"; do
+  name=${proof%%:*}
+  task=${proof#*:}
+  dir=$out/${name}_$task
+  config=$(sby --dumpcfg "$root/formal/$name.sby" "$task")
+  mode=$(option "$config" options mode)
+  depth=$(option "$config" options depth)
+  engine=$(option "$config" engines "")
+  depth=${depth:-20}
+
+  rc=$(cat "$dir.rc" 2> /dev/null || echo missing)
+  if [ "$rc" = 124 ]; then
+    result=TIMEOUT
+  elif [ -f "$dir/status" ]; then
+    result=$(awk '{ print $1; exit }' "$dir/status")
+  else
+    result=ERROR
+  fi
+  [ "$rc" = 0 ] || [ "$result" != PASS ] || result=ERROR
+
+  case "$mode:$engine" in
+    prove:abc*) bound="unbounded (pdr)" ;;
+    prove:*) bound="unbounded (k-induction, k = $depth)" ;;
+    bmc:*) bound="bounded, $depth cycles from reset" ;;
+    cover:*) bound="covers within $depth cycles" ;;
+    *) bound="unknown mode $mode" ;;
+  esac
+
+  printf '%-24s %-8s %-16s %s\n' "$name:$task" "${result:-ERROR}" "$engine" "$bound"
+  if [ "$result" != PASS ]; then
+    status=1
+    echo "  log: $dir.log"
+  fi
+done
+exit $status
