@@ -129,3 +129,69 @@ After the texel cache, Feline and format work was merged, ``make mutants-refresh
 Of the 35 rows in force, 17 are on control lines and 18 on data lines.
 
 A row leaves the table only when its line is gone or it does not build, and new draws only add rows. After RTL changes, ``make mutants-refresh`` follows a line that moved when its old text occurs once in the file, marks rows whose line is gone as removed (kept in the table with the reason, so that ids are never reused) and draws one replacement of the same unit and kind for each. ``make mutants-draw MUTANT_UNITS=tag MUTANT_COUNT=2`` adds rows for changed units. A survivor gets a test that kills it, added to the test module of its unit, or an equivalence argument by ``eqy`` or ``mcy``. At most two rows are waived, each with its reason in the status column.
+
+Formal
+------
+
+``make formal`` runs the SymbiYosys proofs in ``formal/``, two at a time, and prints one line per proof with its result, engine and depth. Any result other than a pass fails the target: a counterexample, an error, an induction that does not close, a cover statement that is not reached, or a proof stopped after ``FORMAL_TIMEOUT`` seconds (300 by default). Every harness starts in reset and constrains only the protocol of the unit's neighbours. Each property is written again as a concurrent assertion in a bound checker (``rtl/checkers/cpt_fifo_ram_formal_chk.sv``, ``cpt_ret_formal_chk.sv``, ``cpt_axi_formal_chk.sv`` and ``cpt_tag_fill_formal_chk.sv``), so that Verilator checks it in every top-level test. The checkers keep a full reference queue or per-id state where the harness tracks one entry.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Proof
+     - Design and size
+     - Engine and depth
+     - Properties
+   * - ``cpt_fifo_ram:depth4``, ``depth6``
+     - ``cpt_fifo_ram`` at depths 4 and 6 (a power of two and a wrap at a non-power of two), 3-bit entries
+     - ``abc pdr``, unbounded
+     - ``count``, ``full`` and ``out_valid`` follow a shadow count, so no entry is lost or duplicated. An entry picked at any push leaves after exactly the entries that were ahead of it, with its own data.
+   * - ``cpt_ret:prove``
+     - ``cpt_ret`` at full size (16-entry return queue, 192 slots)
+     - ``smtbmc`` with yices, k-induction with k = 4, unbounded
+     - Every response carries the slot at the head of the slot table, so responses leave in allocation order. ``resp_valid`` is high exactly while the return path holds a finished quad. A quad picked at any finish leaves once, after the quads ahead of it, with its own slot and error flag. Every response releases one slot and returns one credit.
+   * - ``cpt_fill:bmc``
+     - ``cpt_axi`` and ``cpt_tag_fill`` joined as in ``cpt_top``, full size (96 trackers, 128 ids)
+     - ``smtbmc`` with bitwuzla, bounded, 14 cycles from reset
+     - For a fill id picked at reset, no AR with that id is issued while any of its beats is owed or while its fill is open. Every fill beat reaches the fill side exactly once in the next cycle, with its data, error and last flag, and never the descriptor side. Every delivered beat is written to a data bank exactly once in the cycle after, and every last beat completes its fill exactly once, failed when either beat failed.
+   * - ``cpt_fill:rows``
+     - as above
+     - ``smtbmc`` with bitwuzla, bounded, 10 cycles from reset
+     - Both beats of the tracked id's fill write one row and its completion names that row. While that fill is open no other fill writes its row. Writes land only on ways that were allocated and have not completed (for one row picked at reset).
+
+Each proof file also has a ``cover`` task, which must reach a full queue, a tracked entry leaving at full occupancy, a failed fill completing, and the tracked fill id issued a second time after its first fill completed (cycle 12).
+
+The harnesses assume the following of the environment:
+
+- Users push into ``cpt_fifo_ram`` only when it is not full, as each holds a credit per entry.
+- Quads reach ``cpt_ret`` in slot order, only for allocated slots, and only with one of the 16 return credits. The tag table is modelled as holding each slot's own number, so ``resp_tag`` names the slot.
+- Memory returns R beats only for outstanding ids, ``ARLEN`` + 1 of them with ``RLAST`` on the last, in any order across ids, and only while ``RREADY`` is high. ``ARREADY`` is free.
+- The descriptor fetcher holds a request until it is taken. The APB port is idle.
+- ``cpt_tag`` allocates only when ``trk_free`` is high for the slot and never allocates a way whose fill is pending.
+
+The line address and element class stored in the 96 trackers are cut points in the fill proofs (they take a free value in every cycle), because with the line storage in place the yices run had not finished cycle 5 after five minutes. No fill property reads the AR address, and a cut point can only add behaviour, so a pass still holds for the design. The allocation of a row to a tracker is not visible at the ports of ``cpt_tag_fill``. The formal proofs therefore show that a fill keeps one row of its own, but not that it is the row that was allocated to it. The simulation checker ``cpt_tag_fill_formal_chk.sv`` checks that every write lands on an allocated, pending row.
+
+The induction invariants of ``cpt_ret:prove`` name flops inside ``cpt_ret``, ``cpt_fifo_ram`` and the RAM model, so a change to those internals needs the invariants updated. The fill proofs use only the ports of ``cpt_axi`` and ``cpt_tag_fill``.
+
+``make formal`` took 161 s and 134 s in two runs with two jobs on a shared machine. ``cpt_fifo_ram`` at depth 16 also closed under ``abc pdr``, in 271 s, which is too long for the target. ``abc pdr`` on ``cpt_ret`` without the induction invariants did not close in 10 minutes.
+
+Each proof was run once on a copy of the RTL with a deliberate test bug, which is never applied to the design:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Proof
+     - Deliberate test bug in the copy
+     - Result
+   * - ``cpt_fifo_ram:depth4``
+     - the second head flop loads the push data where it should load the RAM word
+     - fails on the order assertion at cycle 7
+   * - ``cpt_ret:prove``
+     - the bypass is taken while the return queue holds quads
+     - induction fails, and a 12-cycle BMC of the copy breaks the count of held quads at cycle 5
+   * - ``cpt_fill:bmc``
+     - a tracker is freed at its first beat
+     - fails at cycle 9, because the second beat is neither written nor completed
+   * - ``cpt_fill:rows``
+     - the last beat is written to the row of the beat before it
+     - fails at cycle 9, because another fill writes the tracked row

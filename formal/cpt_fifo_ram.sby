@@ -22,6 +22,7 @@ cover: chparam -set DEPTH 6 -set WIDTH 3 cpt_fifo_ram_formal
 prep -top cpt_fifo_ram_formal
 flatten
 opt -full
+# the ram wrapper's row select is out of range before the first read, which the aiger flow refuses
 techmap t:$shiftx
 opt -fast
 setundef -anyseq

@@ -6,7 +6,7 @@ out=${FORMAL_BUILD:-$root/build/formal}
 jobs=${FORMAL_JOBS:-2}
 limit=${FORMAL_TIMEOUT:-300}
 
-for tool in sby yosys yosys-smtbmc yices-smt2 yosys-abc timeout; do
+for tool in sby yosys yosys-smtbmc yices-smt2 bitwuzla yosys-abc timeout; do
   command -v "$tool" > /dev/null || { echo "formal: missing tool $tool"; exit 1; }
 done
 mkdir -p "$out"

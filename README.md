@@ -74,7 +74,8 @@ Each line is a failing or missing check, with its reason.
 - The Murphi cycle model of `cpt_tag` was cut to stay under five minutes (no fill errors, two tag banks with two trackers, one lane per tag bank), as the cache protocol chapter states.
 - `cpt_addr`, `cpt_data` and `cpt_aniso` have no testbench of their own. They are covered by the top-level tests and their bound checkers.
 - `.ci/run` took 949 s and 1,308 s in the last two clean-clone runs on an 8-core machine, of which the mutant rows took about 450 s. On a 2-core machine the mutant rows are not expected to fit in the 30-minute budget, and `make mutants` then reports the rows it could not start as not run, which fails the run.
-- The coverage and formal (SymbiYosys) targets and `make pnr` are not set up. The synthesized netlist has not been simulated.
+- The coverage target and `make pnr` are not set up. The synthesized netlist has not been simulated.
+- The fill proofs of `make formal` are bounded (14 cycles from reset for id reuse and beat routing, 10 cycles for the rows that beats land on), because the solver slows sharply past these depths at full size. They show that a fill keeps one row of its own, not that it is the row allocated to its tracker, which only the simulation checker covers. No formal proof covers progress (that a fill is requested or a response leaves within a bound).
 
 
 ## Layout
@@ -87,6 +88,7 @@ Each line is a failing or missing check, with its reason.
 | `dv/units/` | unit testbenches |
 | `doc/` | `interface.rst` (specification), `architecture.rst`, `cache_protocol.rst`, `design_review.rst`, `test_plan.rst` |
 | `model/murphi/` | Murphi models of the texel cache protocol |
+| `formal/` | SymbiYosys harnesses and proof files, and the script behind `make formal` |
 | `syn/` | OpenROAD flow configuration and constraints |
 | `sw/cpt_regs.h` | register and descriptor header for software |
 
@@ -101,6 +103,7 @@ The test command is `make test`. CI runs `.ci/run`, which installs the pinned Py
 | `make mutants` | every row of `dv/mutants.tsv` against its test, on a copy of the RTL each (`make mutants-refresh` follows moved lines and replaces rows whose line is gone) |
 | `make elab` | Yosys reads the whole design and checks for latches, loops, undriven and multiply driven nets |
 | `make model` | the Murphi models (outside CI, installs `rumur`) |
+| `make formal` | the SymbiYosys proofs in `formal/` (FIFO order, in-order return, fill id reuse and beat routing), one line per proof, failing on any result but a pass |
 | `make synth` | OpenROAD flow synthesis for ASAP7 and OpenSTA at the slow corner (outside CI) |
 
 Verilator 5.052, slang, Yosys 0.69 and the OpenROAD flow are expected on `PATH` (and `FLOW_HOME` for synthesis).
