@@ -195,3 +195,5 @@ Each proof was run once on a copy of the RTL with a deliberate test bug, which i
    * - ``cpt_fill:rows``
      - the last beat is written to the row of the beat before it
      - fails at cycle 9, because another fill writes the tracked row
+
+The bypass fault was also run in simulation on a copy. ``test_cache.test_output_backpressure`` stops on ``a_bypass_only_empty`` of ``cpt_ret_chk.sv``, and with that checker removed from the copy it stops on ``a_oldest_first`` of ``cpt_ret_formal_chk.sv``. The other formal checkers were not run against a deliberate fault in simulation.
