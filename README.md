@@ -16,13 +16,14 @@ Capraia-TMU is a texture mapping unit for the shader cluster of a headset GPU. I
 
 ## Status
 
-Every unit is built and wired, and every filter mode runs end to end through the texel cache with real misses, fills, hit under miss and in-order return. The top-level tests compare every response bit for bit with the Python reference model. Cube maps are the one feature of the first release that is not built.
+Every unit is built and wired, and every filter mode runs end to end through the texel cache with real misses, fills, hit under miss and in-order return, in 2D textures, 2D arrays and cube maps. The top-level tests compare every response bit for bit with the Python reference model. Every feature of the first release is built, and what is still missing or missed is in the known-issues list below.
 
 Features that work:
 - point, bilinear, trilinear and anisotropic filtering with implicit or explicit derivatives, LOD bias, explicit LOD and sampler LOD clamps
 - anisotropic filtering by the Feline algorithm: longer-vector major and shortest side-or-diagonal minor radius, two-part length approximation, radii clamped to one texel, lengthFactor, round-to-nearest or ceiling probe counts with widening, 1 to 16 probes, a single probe at the 1x1 level, a stepping vector from a 1/(N-1) table, symmetric probe patterns and a normalised Gaussian weight table
 - bilinear or mip-mapped Gaussian 2x2 probes per sampler, and four parameter sets (high-quality and high-efficiency presets from reset, two programmable)
-- 2D textures and 2D arrays, up to 16384 texels on a side with 15 levels
+- 2D textures, 2D arrays and cube maps, up to 16384 texels on a side with 15 levels
+- cube maps with face selection per lane, the face coordinates rounded exactly, face-space derivatives by the quotient rule with exact products (from the quad's directions or from explicit 3-component vectors), probes stepped in face coordinates, and probes and texels folded across edges and corners onto the adjacent faces, at the hit latency and rate of 2D textures
 - RGBA8 unorm, snorm and sRGB, RGB10A2, RG16, RGBA16F, R32F (filtered and returned in fp32), BC1, BC3, BC4 and BC5
 - repeat, mirror, clamp-to-edge and clamp-to-border wrapping, with the border colour converted per format
 - depth compare with all eight functions, filtered to fractional visibility in every filter mode
@@ -41,6 +42,7 @@ Features that work:
 | Anisotropic hit latency, Nmax 1, 2, 8, 16 and mixed lane counts | 32 + (Nmax - 1) cycles | 32, 33, 39, 47 cycles | `make test` (`test_perf.test_aniso_hit_latency`) |
 | Anisotropic hit throughput, same quads | 1 quad per Nmax cycles | 1.0000, 0.5000, 0.1250, 0.0625 quads per cycle | `make test` (`test_perf.test_aniso_hit_throughput`) |
 | 16-probe vertical footprint on the u seam of a 12-wide repeat texture | 47 cycles, 1 quad per 16 cycles | 47 cycles, 0.0625 quads per cycle | `make test` (`test_perf.test_seam_sixteen_probes`) |
+| Cube hit latency and throughput, quads on an edge and on a corner, bilinear, trilinear and anisotropic with Nmax 1, 8 and 16 | 32 + (Nmax - 1) cycles, 1 quad per Nmax cycles | 32, 39 and 47 cycles, 1.0000, 0.1250 and 0.0625 quads per cycle, at edges and corners alike | `make test` (`test_perf.test_cube_hit_latency`, `test_cube_hit_throughput`) |
 | Streaming 1:1 trilinear RGBA8, 160-cycle memory, 8x8-quad tiles, 2048 quads | at least 0.9 quads per cycle | 0.963 in steady state, 0.875 including the cold start | `make test` (`test_perf.test_streaming_trilinear_throughput`) |
 | The same stream in scanline order, 512 texels wide | at least 0.9 quads per cycle | 0.971 in steady state, 0.802 including the cold start | `make test` (`test_perf.test_streaming_trilinear_scanline_throughput`) |
 | The same stream in scanline order, 2048 texels wide | none (outside the stated workload) | 0.600 in steady state, 56.1 bytes per quad, because a level's group holds 256 lines, fewer than one line row of level 0 | `make test` (`test_perf.test_streaming_trilinear_scanline_wide`) |
@@ -62,17 +64,17 @@ Synthesis (`make synth`: the OpenROAD flow's synthesis for ASAP7 with the RAM ma
 
 Each line is a failing or missing check, with its reason.
 
-- Cube maps are not built. A cube descriptor that passes the checks is sampled like a 2D texture at layer 0. The tests of the cube rules in the test plan (cube seams, the 88-texels-past-the-edge probe, the parallel-derivative case) do not exist yet.
+- The cube fold is linear: a probe that leaves its face by a depth d lands at depth d on the adjacent face (held to half a face), where the projection of the same point would land nearer the edge, at d / (1 + 2d) in face units. Anisotropic footprints that reach far past an edge are therefore placed too deep into the adjacent face. The specification states this, and no test bounds the error, because the float EWA comparison covers 2D textures only.
 - The high-quality preset with bilinear probes misses its EWA error bound on one channel: 0.0201 on blue against 0.02 (`make test`, `dv/model/tests/test_ewa.py`, an expected failure). The other channels and every other preset and probe filter are within their bounds.
 - The two-part length approximation exceeds the 1.2% error stated in the Feline paper by a little: its worst error is +1.213% at b = 5a/32. The model test `test_length_within_stated_bound` is an expected failure.
-- Mutants (`dv/mutants.tsv`, each applied to a copy of the RTL, run by `make mutants` in CI): of the 35 rows in force, 30 are killed, m22 is proved equivalent by `eqy`, and m02 and m16 use both allowed waivers. Two survive and are listed here. m21 in `cpt_probe` gives a finished lane a wrong probe offset, which `cpt_addr` never reads because the lane is masked. m28 in `cpt_fp32_sub` changes only the sign of an exact zero derivative, which no unit reads. Neither has a test that kills it, and an `eqy` proof of its own module cannot hold because the module's output does change.
+- Mutants (`dv/mutants.tsv`, each applied to a copy of the RTL, run by `make mutants` in CI): of the 37 rows in force, 32 are killed, m22 is proved equivalent by `eqy`, and m02 and m16 use both allowed waivers. Two survive and are listed here. m21 in `cpt_probe` gives a finished lane a wrong probe offset, which `cpt_addr` never reads because the lane is masked. m28 in `cpt_fp32_sub` changes only the sign of an exact zero derivative, which no unit reads. Neither has a test that kills it, and an `eqy` proof of its own module cannot hold because the module's output does change.
 - The full-size `make synth` has not completed in two attempts, so the whole block has no synthesized cell count or worst slack yet. The best figures are the single-unit runs above, and six units have not been timed on this revision.
 - The exact R32F accumulators (about 86,000 cells per lane) and the per-texel data select of `cpt_data` (about 285,000 cells for 32 texels, each choosing one of 16 rows of 256 bits) are large. Selecting the level's group first would roughly halve the data select and has not been done.
 - The lookup cycle of `cpt_tag` now holds the offer ranking and four chained lowest-free encoders over the 96 tracker flops, and it has not been timed. The pass queue (8 entries of about 2,140 bits) occupies 47 `fakeregfile_32x46` macros with three quarters of their rows unused.
 - Test weaknesses: the aliasing test (`test_cache.test_aliased_element_sizes`) also passes on the earlier bank layout and has not been shown to catch a tag without the element class; the placement model in `dv/model/cache.py` is valid only while nothing is evicted, so its tests invalidate texels between phases; the random fill-error test fails only lines that are fetched once in a burst; depth compare is tested in 7 of the 11 formats; the EWA comparison uses maxProbes 16 and repeat wrapping only.
 - The Feline setup forms the LOD of the widened minor radius from log tables and the step length from a reciprocal table, as the specification states, so near a tie of the ceiling rule the two can take different branches.
 - The Murphi cycle model of `cpt_tag` was cut to stay under five minutes (no fill errors, two tag banks with two trackers, one lane per tag bank), as the cache protocol chapter states.
-- `cpt_addr`, `cpt_data` and `cpt_aniso` have no testbench of their own. They are covered by the top-level tests and their bound checkers.
+- `cpt_data` and `cpt_aniso` (apart from its centre divider) have no testbench of their own. They are covered by the top-level tests and their bound checkers. The `cpt_addr` testbench (`dv/units/cubefold`) checks every pass record of random and edge probe cycles against the folding, layout and placement rules.
 - `.ci/run` took 949 s and 1,308 s in the last two clean-clone runs on an 8-core machine, of which the mutant rows took about 450 s. On a 2-core machine the mutant rows are not expected to fit in the 30-minute budget, and `make mutants` then reports the rows it could not start as not run, which fails the run.
 - The coverage target and `make pnr` are not set up. The synthesized netlist has not been simulated.
 - The fill proofs of `make formal` are bounded (14 cycles from reset for id reuse and beat routing, 10 cycles for the rows that beats land on), because the solver slows sharply past these depths at full size. They show that a fill keeps one row of its own, not that it is the row allocated to its tracker, which only the simulation checker covers. No formal proof covers progress (that a fill is requested or a response leaves within a bound). `cpt_fifo_ram` is proved alone at depths 4 and 6 and inside `cpt_ret` at 16. Its depths 8 and 192 are checked only by the simulation checker.
@@ -85,7 +87,7 @@ Each line is a failing or missing check, with its reason.
 | `rtl/` | units (`cpt_*.v`), `include/` record and parameter files, `common/` RAM wrappers, the RAM-backed FIFO and the reset synchroniser, `sim/` macro simulation models, `checkers/` bound assertion checkers, file lists `cpt_top.f` (synthesis) and `cpt_sim.f` (simulation) |
 | `dv/model/` | Python and NumPy reference model |
 | `dv/tests/` | cocotb top-level testbench and tests, `cases/` generated test inputs |
-| `dv/units/` | unit testbenches |
+| `dv/units/` | unit testbenches of `cpt_tag`, `cpt_cube`, the centre divider, the `cpt_addr` folding and address path, `cpt_fmt` and `cpt_filt` |
 | `doc/` | `interface.rst` (specification), `architecture.rst`, `cache_protocol.rst`, `design_review.rst`, `test_plan.rst` |
 | `model/murphi/` | Murphi models of the texel cache protocol |
 | `formal/` | SymbiYosys harnesses and proof files, and the script behind `make formal` |
@@ -94,7 +96,7 @@ Each line is a failing or missing check, with its reason.
 
 ## Running
 
-The test command is `make test`. CI runs `.ci/run`, which installs the pinned Python packages into `build/venv` and `ccache` (with `apt-get`, when it is missing), runs `make lint test elab` and then `make mutants` with what is left of a 30-minute budget. Mutant rows that cannot start within the budget are reported as not run and fail CI.
+The test command is `make test`. CI runs `.ci/run`, which installs the pinned Python packages into `build/venv` and `ccache` (with `apt-get`, when it is missing), runs `make lint test elab formal` and then `make mutants` with what is left of a 30-minute budget. Mutant rows that cannot start within the budget are reported as not run and fail CI.
 
 | Target | What it does |
 |---|---|
