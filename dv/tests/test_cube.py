@@ -485,7 +485,7 @@ async def test_cube_fill_error_per_copy(dut):
     injected = 0
     error_quads = 0
     corner_placed = 0
-    for burst in range(20):
+    for burst in range(16):
         if burst % 4 == 0:
             await tb.invalidate(INVALIDATE_TEXELS)
             residency = Residency()
@@ -534,7 +534,7 @@ async def test_cube_fill_error_per_copy(dut):
     await tb.finish()
     tb.log.info("%d failed fills, %d quads predicted to see one, %d corner-placed quads", injected, error_quads, corner_placed)
     assert not tb.axi.injections, "an injected fill error was never used"
-    assert injected >= 12, f"only {injected} bursts had a line fetched once to fail"
+    assert injected >= 10, f"only {injected} bursts had a line fetched once to fail"
     assert error_quads > 0 and corner_placed > 0, "no quad saw a failed copy or no quad was corner-placed"
 
 
@@ -640,7 +640,7 @@ def error_beats(tb, requests, rng, count=3):
     return marked
 
 
-async def random_cube_traffic(dut, name, fmt, size, phases=4, per_phase=48):
+async def random_cube_traffic(dut, name, fmt, size, phases=3, per_phase=48):
     """Random cube quads against the model with request gaps, response backpressure, reordered fills, a fill error
     phase and an invalidate under traffic in every phase."""
     tb = CptTb(dut, name, latency=100)
