@@ -533,7 +533,7 @@ async def set_up_cube(tb):
         tb.add_sampler(index, filter=FILTER_ANISOTROPIC, max_probes=max_probes, parameter_set=PARAMETER_SET_UNIT)
 
 
-def cube_location_quads(tb, place, mode, count):
+def cube_location_quads(tb, place, mode, count, tex=0, size=CUBE_SIZE):
     """``count`` quads on cube edges or corners whose Nmax in the model is that of ``mode`` and that read two or three
     faces, explicit and implicit derivatives."""
     smp, nmax = CUBE_MODES[mode]
@@ -546,7 +546,7 @@ def cube_location_quads(tb, place, mode, count):
             break
         centre = points[attempt % len(points)]
         major = 12.0 if nmax > 1 else tb.rng.uniform(0.6, 1.5)
-        request = located_cube_quad(tb.rng, CUBE_SIZE, centre, major, 1.0, explicit=attempt % 2 == 0, smp=smp, lod=0.5 if smp == 1 else 0.0)
+        request = located_cube_quad(tb.rng, size, centre, major, 1.0, explicit=attempt % 2 == 0, smp=smp, tex=tex, lod=0.5 if smp == 1 else 0.0)
         model = tb.model.clone()
         model.sample(request)
         trace = model.last_trace
@@ -607,5 +607,38 @@ async def test_cube_hit_throughput(dut):
                           quads=len(stream))
             if rate < limit * 0.999:
                 failures.append(f"{place} {mode}: {rate:.4f} quads per cycle, limit {limit:.4f}")
+    await tb.finish()
+    assert not failures, "; ".join(failures)
+
+
+CUBE_FORMATS = {FORMAT_RGBA16F: (cubes.face_rgba16f, 12), FORMAT_R32F: (cubes.face_r32f, 16), FORMAT_BC1: (cubes.face_bc1, 16),
+                FORMAT_BC3: (cubes.face_bc3, 12)}
+
+
+@cocotb.test(timeout_time=60, timeout_unit="ms")
+async def test_cube_format_hits(dut):
+    """Bilinear and trilinear cube quads on edges and corners in RGBA16F, R32F, BC1 and BC3: each alone within
+    32 cycles, and back to back one per cycle."""
+    tb = CptTb(dut, "cube_format_hits", latency=160)
+    await tb.start()
+    await set_up_cube(tb)
+    failures = []
+    for tex, (fmt, (pattern, size)) in enumerate(CUBE_FORMATS.items(), start=1):
+        add_element_texture(tb, tex, size, size, pattern(f"perf_cube_{FORMAT_NAMES[fmt]}"), fmt, kind=TYPE_CUBE, layers=6)
+        latencies, rates = [], []
+        for place in ("edge", "corner"):
+            for mode in ("bilinear", "trilinear"):
+                await tb.invalidate(INVALIDATE_TEXELS)
+                singles, stream = await warm_then_time(tb, cube_location_quads(tb, place, mode, 6, tex=tex, size=size), repeats=4)
+                latencies += [entry.first_valid_cycle - entry.accept_cycle for entry in singles]
+                rates.append(stream_rate(stream))
+        report_target("cube_format_latency", format=FORMAT_NAMES[fmt], cycles=max(latencies), min_cycles=min(latencies),
+                      limit=HIT_LATENCY_LIMIT, quads=len(latencies))
+        report_target("cube_format_throughput", format=FORMAT_NAMES[fmt], quads_per_cycle=f"{min(rates):.3f}", limit="1.000",
+                      streams=len(rates))
+        if max(latencies) > HIT_LATENCY_LIMIT:
+            failures.append(f"{FORMAT_NAMES[fmt]}: {max(latencies)} cycles, limit {HIT_LATENCY_LIMIT}")
+        if min(rates) < 1.0:
+            failures.append(f"{FORMAT_NAMES[fmt]}: {min(rates):.3f} quads per cycle, limit 1.000")
     await tb.finish()
     assert not failures, "; ".join(failures)

@@ -34,6 +34,7 @@ Performance tests print lines such as `TARGET hit_latency cycles=32 min_cycles=3
 | `test_seam_sixteen_probes` | the same for vertical 16-probe footprints on the u seam (limit 47 cycles and one quad per 16 cycles), including the 12-wide case |
 | `test_cube_hit_latency` | worst latency of cube quads alone on the twelve edges and on the eight corners (each read two or three faces in the model), bilinear, trilinear and anisotropic with Nmax 1, 8 and 16, RGBA8 faces 16 texels wide, with the limit 32 + (Nmax - 1) cycles |
 | `test_cube_hit_throughput` | quads per cycle of the same kinds of quads back to back, with the limit one quad per Nmax cycles |
+| `test_cube_format_hits` | worst latency and lowest rate of bilinear and trilinear cube quads on edges and corners in RGBA16F, R32F, BC1 and BC3, with the limits 32 cycles and one quad per cycle |
 | `test_streaming_trilinear_throughput` | steady quads per cycle of 1:1 trilinear RGBA8 in 8x8-quad tiles against the 160-cycle memory, the rate including the cold start, the cycles to the first response and the bytes fetched per quad |
 | `test_streaming_trilinear_scanline_throughput` | the same in scanline order over a level 0 512 texels wide |
 | `test_streaming_trilinear_scanline_wide` | the same 2048 texels wide, reported without a target: a level's group holds 256 lines, fewer than one line row of that level 0, so lines are fetched again and the AXI port sets the rate |
