@@ -538,6 +538,36 @@ async def test_cube_fill_error_per_copy(dut):
     assert error_quads > 0 and corner_placed > 0, "no quad saw a failed copy or no quad was corner-placed"
 
 
+# reset
+
+@cocotb.test(timeout_time=20, timeout_unit="ms")
+async def test_cube_reset_mid_traffic(dut):
+    """rst_n asserted while cube quads wait behind a descriptor miss, so that cube records are queued, and later with
+    fills in flight; cube traffic after the last reset is checked against the model."""
+    tb = CptTb(dut, "cube_reset_mid_traffic", latency=120)
+    for round_index, wait in enumerate((12, 40, 180)):
+        await tb.start()
+        tb.driver.gap_probability = 0.1
+        tb.monitor.ready_probability = 0.6
+        tb.axi.reorder = True
+        add_cube(tb, 0, 16, FORMAT_RGBA8_UNORM, f"cube_reset_round_{round_index}")
+        samplers = random_cube_samplers(tb)
+        for _ in range(60):
+            tb.send(random_cube_quad(tb.rng, 16, 0, tb.rng.choice(samplers), 5))
+        await tb.cycles(wait)
+        abandoned = len(tb.scoreboard.outstanding)
+        assert abandoned, "no cube quads in flight at the reset point"
+        tb.log.info("round %d: reset %d cycles into traffic with %d quads outstanding and %d reads pending", round_index, wait,
+                    abandoned, len(tb.axi.pending))
+        await tb.reset(configure=False)
+    await tb.start()
+    add_cube(tb, 0, 16, FORMAT_RGBA8_UNORM, "cube_reset_final")
+    samplers = random_cube_samplers(tb)
+    for _ in range(80):
+        tb.send(random_cube_quad(tb.rng, 16, 0, tb.rng.choice(samplers), 5))
+    await tb.finish()
+
+
 # constant colours
 
 CONSTANT_CASES = (
