@@ -319,6 +319,15 @@ async def test_cube_degenerate_directions(dut):
             tb.send(cube_lanes(ordinary[:2] + [direction] + ordinary[2:], smp=samplers[filter_mode]))
             tb.send(cube_lanes([ordinary[0]] * 4, dx=direction, dy=(0.01, 0.0, 0.02), smp=samplers[filter_mode]))
             tb.send(cube_lanes([direction] * 4, dx=(0.1, 0.0, 0.0), dy=direction, smp=samplers[filter_mode]))
+    # infinite face derivatives along one axis, and a bias of -32 that keeps 16 probes, put the outer probes at
+    # infinite face coordinates
+    for face in range(6):
+        _, s_axis, t_axis = cubes.FACE_FRAMES[face]
+        direction = cubes.scale(cubes.face_direction(face, rng.uniform(0.2, 0.8), rng.uniform(0.2, 0.8)), 0.01)
+        for dx, dy in ((cubes.scale(s_axis, 3.0e38), cubes.scale(t_axis, 0.001)), (cubes.scale(t_axis, -3.0e38), cubes.scale(s_axis, 0.001)),
+                       (tuple(float("inf") * c for c in s_axis), cubes.scale(t_axis, 0.001))):
+            for bias in (0.0, -32.0):
+                tb.send(cube_lanes([direction] * 4, dx=dx, dy=dy, smp=samplers[FILTER_ANISOTROPIC], lod=bias))
     # a NaN major component with its sign bit set still selects the positive face
     for r_bits in (0xFFC00000, 0xFF800001, 0x7F800001):
         for filter_mode in FILTERS:
