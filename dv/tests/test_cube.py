@@ -28,7 +28,7 @@ from model.formats import (
 from model.cache import EvictionError, Residency, footprints
 from model.fp import f32_bits, f32_value
 from model.memory import LINE_BYTES, RESP_DECERR, RESP_SLVERR
-from quads import cube_lanes, cube_quad, located_cube_quad, random_cube_quad
+from quads import cube_lanes, cube_quad, located_cube_quad, quad, random_cube_quad
 
 FILTERS = (FILTER_POINT, FILTER_BILINEAR, FILTER_TRILINEAR, FILTER_ANISOTROPIC)
 FILTER_NAMES = {FILTER_POINT: "point", FILTER_BILINEAR: "bilinear", FILTER_TRILINEAR: "trilinear", FILTER_ANISOTROPIC: "anisotropic"}
@@ -88,6 +88,36 @@ def add_filter_samplers(tb, first=0, max_probes=16, parameter_set=0):
                        wrap_u=offset % 4, wrap_v=3 - offset % 4, border=(0x3F800000, 0, 0x3F800000, 0))
         samplers[filter_mode] = first + offset
     return samplers
+
+
+# descriptor checks
+
+@cocotb.test(timeout_time=10, timeout_unit="ms")
+async def test_cube_descriptor_checks(dut):
+    """Cube descriptors that are not square, do not hold six layers or hold more levels than the face size allows
+    make error quads on every use, cached or not, between ordinary 2D quads."""
+    tb = CptTb(dut, "cube_descriptor_checks", latency=60)
+    await tb.start()
+    tb.add_texture(0, 16, 16, textures.noise("cube_descriptor_checks"))
+    bad = {1: dict(width=8, height=4, layers=6), 2: dict(width=8, height=8, layers=5), 3: dict(width=8, height=8, layers=7),
+           4: dict(width=8, height=8, layers=1), 5: dict(width=8, height=8, layers=6, levels=5), 6: dict(width=4, height=8, layers=6, levels=1),
+           7: dict(width=16, height=16, layers=12)}
+    for tex, fields in bad.items():
+        tb.add_texture(tex, fields["width"], fields["height"], textures.noise(f"cube_descriptor_checks_{tex}"), kind=TYPE_CUBE,
+                       layers=fields["layers"], levels=fields.get("levels"))
+    samplers = add_filter_samplers(tb)
+    for _ in range(2):
+        for tex in bad:
+            for filter_mode in FILTERS:
+                request = cube_lanes([cubes.face_direction(face, 0.3, 0.6) for face in (0, 2, 4, 5)], smp=samplers[filter_mode], tex=tex)
+                assert sample_now(tb, request).error, f"texture {tex} passes the descriptor checks in the model"
+                tb.send(request)
+                tb.send(quad(tb.rng.uniform(0.1, 0.9), tb.rng.uniform(0.1, 0.9), (0.05, 0.0), (0.0, 0.05), smp=samplers[filter_mode]))
+    await tb.drain()
+    await tb.apb_read(REG_ERROR, tb.model.error)
+    errors = sum(1 for done in tb.scoreboard.completed if done.response.error)
+    await tb.finish()
+    assert errors == 2 * len(bad) * len(FILTERS), f"{errors} error responses, expected one for every cube quad"
 
 
 # quads at edges and corners
