@@ -5,6 +5,11 @@ ${CPT_ROOT}/rtl/common/cpt_ram_sp.v
 ${CPT_ROOT}/rtl/common/cpt_fifo_ram.v
 ${CPT_ROOT}/rtl/cpt_fp32_sub.v
 ${CPT_ROOT}/rtl/cpt_req.v
+${CPT_ROOT}/rtl/cpt_cube_gq.v
+${CPT_ROOT}/rtl/cpt_cube_cross.v
+${CPT_ROOT}/rtl/cpt_cube_numer.v
+${CPT_ROOT}/rtl/cpt_cube_lane.v
+${CPT_ROOT}/rtl/cpt_cube.v
 ${CPT_ROOT}/rtl/cpt_desc.v
 ${CPT_ROOT}/rtl/cpt_aniso_log2.v
 ${CPT_ROOT}/rtl/cpt_aniso_rcp.v
@@ -16,12 +21,18 @@ ${CPT_ROOT}/rtl/cpt_aniso_length.v
 ${CPT_ROOT}/rtl/cpt_aniso_diag.v
 ${CPT_ROOT}/rtl/cpt_aniso_step.v
 ${CPT_ROOT}/rtl/cpt_aniso_count.v
+${CPT_ROOT}/rtl/cpt_aniso_centre_srt.v
+${CPT_ROOT}/rtl/cpt_aniso_centre.v
 ${CPT_ROOT}/rtl/cpt_aniso_lane.v
 ${CPT_ROOT}/rtl/cpt_aniso.v
 ${CPT_ROOT}/rtl/cpt_probe_pos.v
 ${CPT_ROOT}/rtl/cpt_probe_weight.v
 ${CPT_ROOT}/rtl/cpt_probe.v
+${CPT_ROOT}/rtl/cpt_addr_cube_edge.v
+${CPT_ROOT}/rtl/cpt_addr_probe_fold.v
+${CPT_ROOT}/rtl/cpt_addr_texel_fold.v
 ${CPT_ROOT}/rtl/cpt_addr_axis.v
+${CPT_ROOT}/rtl/cpt_addr_coord.v
 ${CPT_ROOT}/rtl/cpt_addr_lane.v
 ${CPT_ROOT}/rtl/cpt_addr.v
 ${CPT_ROOT}/rtl/cpt_tag_bank.v

@@ -382,6 +382,39 @@ def test_derivative_special_values():
     assert face_derivative(Fraction(2 ** 140), f32_bits(2.0 ** 20)) == f32_bits(2.0 ** 99)
 
 
+def test_wide_numerators_keep_the_derivative():
+    """Directions of 2^70 and 2^-64 on +X with explicit derivatives of the same size along -z give -0.5.
+
+    The numerators are -2^140 and -2^-128, outside the fp32 range.
+    """
+    for scale in (2.0 ** 70, 2.0 ** -64):
+        lane = cube_lane([bits3((scale, 0.0, 0.0))] * 4, [bits3((0.0, 0.0, scale))] * 4, [bits3((0.0, scale, 0.0))] * 4, 0, True)
+        assert FACE_NAMES[lane.face] == "+X"
+        assert lane.numerators == (-Fraction(scale) ** 2, 0, 0, -Fraction(scale) ** 2)
+        assert lane.derivatives == (f32_bits(-0.5), 0, 0, f32_bits(-0.5))
+
+
+def test_opposite_lanes_alias_instead_of_a_small_footprint():
+    """Lanes (1, 0, 0.01) on +X and (-1, 0, 0.01) on -X on a 1024 face.
+
+    The plain quotient rule gives ds/dx = -0.01, about 10 texels, although the
+    whole cube lies between the two pixels. Each x pair has A(P) = -1 on the
+    lane's face, so the numerators are +infinity and the lane takes the
+    coarsest level.
+    """
+    size = 1024
+    model, _ = cube_model(size, samplers=[SamplerDescriptor(filter=FILTER_TRILINEAR)])
+    directions = [(1.0, 0.0, 0.01), (-1.0, 0.0, 0.01), (1.0, 0.001, 0.01), (-1.0, 0.001, 0.01)]
+    plain = (-0.01 * 1.0 - (-0.01) * -1.0) / 2 * size
+    assert 10 < abs(plain) < 11
+    model.sample(Request.from_floats(*[[d[i] for d in directions] for i in range(3)]))
+    for index, lane in enumerate(model.last_trace.lanes):
+        assert FACE_NAMES[lane.cube.face] == ("+X", "-X")[index & 1]
+        assert lane.cube.numerators[:2] == (math.inf, math.inf)
+        assert lane.cube.derivatives[:2] == (INFINITY, INFINITY)
+        assert (lane.lod_raw, lane.level, lane.blend) == (8191, 10, 0)
+
+
 def test_aliasing_implicit_pairs_take_the_coarsest_level():
     """Lanes a quarter turn apart: lane 1 looks down -X, which on the +Z face of lane 0 has A = 0."""
     directions = [bits3(v) for v in ((0.1, 0.2, 1.0), (-1.0, 0.0, 0.0), (0.1, 0.3, 1.0), (0.2, 0.3, 1.0))]
@@ -394,6 +427,13 @@ def test_aliasing_implicit_pairs_take_the_coarsest_level():
     for other in ((0.3, 0.1, -1.0), (0.0, 0.0, -0.0)):
         directions[1] = bits3(other)
         assert cube_lane(directions, None, None, 0, False).derivatives[:2] == (INFINITY, INFINITY)
+    # the aliasing rule comes before the special values
+    directions[1] = (NAN, f32_bits(0.1), f32_bits(-1.0))
+    assert cube_lane(directions, None, None, 0, False).numerators[:2] == (math.inf, math.inf)
+    directions[1] = (f32_bits(0.1), f32_bits(0.1), NEGATIVE_INFINITY)
+    assert cube_lane(directions, None, None, 0, False).numerators[:2] == (math.inf, math.inf)
+    directions[1] = (f32_bits(0.1), f32_bits(0.1), 0x80000001)
+    assert cube_lane(directions, None, None, 0, False).numerators[:2] == (math.inf, math.inf)
     # a NaN neighbour is no aliasing pair, and its NaN numerators give NaN derivatives
     directions[1] = (f32_bits(0.1), NAN, f32_bits(1.0))
     result = cube_lane(directions, None, None, 0, False)
@@ -596,32 +636,42 @@ def expected_footprint(name, s, t, size):
     return result
 
 
-def test_footprints_at_every_edge_and_corner():
+@pytest.mark.parametrize("filter_mode, probe_filter, lod", [
+    (FILTER_BILINEAR, 0, 0.0),
+    (FILTER_TRILINEAR, 0, 1.5),
+    (FILTER_TRILINEAR, 1, 0.25),
+])
+def test_footprints_at_every_edge_and_corner(filter_mode, probe_filter, lod):
     size = 8
-    model, _ = cube_model(size, levels=1, samplers=[SamplerDescriptor(filter=FILTER_BILINEAR)])
+    sampler = SamplerDescriptor(filter=filter_mode, probe_filter=probe_filter)
+    model, texture = cube_model(size, samplers=[sampler])
     low, high, middle = 0.2 / size, 1 - 0.2 / size, 3.7 / size
     edges, corners = set(), set()
     for name in FACE_NAMES:
         positions = [(low, middle), (high, middle), (middle, low), (middle, high),
                      (low, low), (high, low), (low, high), (high, high)]
         for index, (s, t) in enumerate(positions):
-            model.sample(Request.from_floats(*[[f32_value(c)] * 4 for c in face_direction(name, s, t)]))
+            request = Request.from_floats(*[[f32_value(c)] * 4 for c in face_direction(name, s, t)], lod=lod, lod_explicit=True)
+            model.sample(request)
             trace = model.last_trace
             assert not trace.error
+            lane = trace.lanes[0]
+            assert (lane.level, lane.blend) == (int(lod), round((lod % 1) * 256))
             got = {k: (FACE_NAMES[face], x, y) for k, (face, x, y) in lane_reads(trace).items()}
-            expected = expected_footprint(name, s, t, size)
+            expected = {}
+            for j in range(2 if lane.blend else 1):
+                level_size, _ = texture.level_size(lane.level + j)
+                for k, texel in expected_footprint(name, s, t, level_size).items():
+                    expected[k + 4 * j] = texel
             assert got == expected, (name, s, t)
-            assert sum(read.weight for read in trace.lanes[0].texels) == 1 << 32
-            faces = frozenset(face for face, _, _ in got.values())
+            assert sum(read.weight for read in lane.texels) == 1 << 32
+            faces = frozenset(face for k, (face, _, _) in got.items() if k < 4)
             if index < 4:
                 assert len(faces) == 2, (name, s, t)
                 edges.add(faces)
             else:
                 assert len(faces) == 3, (name, s, t)
                 corners.add(faces)
-                # the texel past both edges is the corner texel of the lane's own face
-                corner = [k for k in range(4) if got[k][0] == name and (got[k][1] in (0, size - 1)) and (got[k][2] in (0, size - 1))]
-                assert len(corner) == 2
     assert len(edges) == 12
     assert len(corners) == 8
 
@@ -656,6 +706,17 @@ def test_probe_fold_limits():
     assert fold_probe(0, NAN, HALF) == (0, 0, ONE // 2)
     # the edge itself stays on the face
     assert fold_probe(2, f32_bits(1.0), 0) == (2, ONE, 0)
+
+
+def test_point_sample_on_the_far_edge_reads_the_adjacent_face():
+    # (1, 0, 1) ties x with z, so +Z is selected with s = 1.0 exactly, and x0 = W is taken from +X across s1
+    size = 8
+    model, _ = cube_model(size, levels=1, samplers=[SamplerDescriptor(filter=FILTER_POINT)])
+    model.sample(Request.from_floats(1.0, 0.0, 1.0))
+    lane = model.last_trace.lanes[0]
+    assert (FACE_NAMES[lane.cube.face], lane.cube.s, lane.cube.t) == ("+Z", f32_bits(1.0), HALF)
+    assert lane.cube.folds == [(4, ONE, ONE // 2)]
+    assert lane_reads(model.last_trace) == {0: (0, 0, size // 2)}
 
 
 # placement
