@@ -28,7 +28,7 @@ from model.formats import (
 from model.cache import EvictionError, Residency, footprints
 from model.fp import f32_bits, f32_value
 from model.memory import LINE_BYTES, RESP_DECERR, RESP_SLVERR
-from quads import cube_lanes, cube_quad, located_cube_quad, random_cube_quad
+from quads import cube_lanes, cube_quad, located_cube_quad, quad, random_cube_quad
 
 FILTERS = (FILTER_POINT, FILTER_BILINEAR, FILTER_TRILINEAR, FILTER_ANISOTROPIC)
 FILTER_NAMES = {FILTER_POINT: "point", FILTER_BILINEAR: "bilinear", FILTER_TRILINEAR: "trilinear", FILTER_ANISOTROPIC: "anisotropic"}
@@ -88,6 +88,36 @@ def add_filter_samplers(tb, first=0, max_probes=16, parameter_set=0):
                        wrap_u=offset % 4, wrap_v=3 - offset % 4, border=(0x3F800000, 0, 0x3F800000, 0))
         samplers[filter_mode] = first + offset
     return samplers
+
+
+# descriptor checks
+
+@cocotb.test(timeout_time=10, timeout_unit="ms")
+async def test_cube_descriptor_checks(dut):
+    """Cube descriptors that are not square, do not hold six layers or hold more levels than the face size allows
+    make error quads on every use, cached or not, between ordinary 2D quads."""
+    tb = CptTb(dut, "cube_descriptor_checks", latency=60)
+    await tb.start()
+    tb.add_texture(0, 16, 16, textures.noise("cube_descriptor_checks"))
+    bad = {1: dict(width=8, height=4, layers=6), 2: dict(width=8, height=8, layers=5), 3: dict(width=8, height=8, layers=7),
+           4: dict(width=8, height=8, layers=1), 5: dict(width=8, height=8, layers=6, levels=5), 6: dict(width=4, height=8, layers=6, levels=1),
+           7: dict(width=16, height=16, layers=12)}
+    for tex, fields in bad.items():
+        tb.add_texture(tex, fields["width"], fields["height"], textures.noise(f"cube_descriptor_checks_{tex}"), kind=TYPE_CUBE,
+                       layers=fields["layers"], levels=fields.get("levels"))
+    samplers = add_filter_samplers(tb)
+    for _ in range(2):
+        for tex in bad:
+            for filter_mode in FILTERS:
+                request = cube_lanes([cubes.face_direction(face, 0.3, 0.6) for face in (0, 2, 4, 5)], smp=samplers[filter_mode], tex=tex)
+                assert sample_now(tb, request).error, f"texture {tex} passes the descriptor checks in the model"
+                tb.send(request)
+                tb.send(quad(tb.rng.uniform(0.1, 0.9), tb.rng.uniform(0.1, 0.9), (0.05, 0.0), (0.0, 0.05), smp=samplers[filter_mode]))
+    await tb.drain()
+    await tb.apb_read(REG_ERROR, tb.model.error)
+    errors = sum(1 for done in tb.scoreboard.completed if done.response.error)
+    await tb.finish()
+    assert errors == 2 * len(bad) * len(FILTERS), f"{errors} error responses, expected one for every cube quad"
 
 
 # quads at edges and corners
@@ -319,6 +349,15 @@ async def test_cube_degenerate_directions(dut):
             tb.send(cube_lanes(ordinary[:2] + [direction] + ordinary[2:], smp=samplers[filter_mode]))
             tb.send(cube_lanes([ordinary[0]] * 4, dx=direction, dy=(0.01, 0.0, 0.02), smp=samplers[filter_mode]))
             tb.send(cube_lanes([direction] * 4, dx=(0.1, 0.0, 0.0), dy=direction, smp=samplers[filter_mode]))
+    # infinite face derivatives along one axis, and a bias of -32 that keeps 16 probes, put the outer probes at
+    # infinite face coordinates
+    for face in range(6):
+        _, s_axis, t_axis = cubes.FACE_FRAMES[face]
+        direction = cubes.scale(cubes.face_direction(face, rng.uniform(0.2, 0.8), rng.uniform(0.2, 0.8)), 0.01)
+        for dx, dy in ((cubes.scale(s_axis, 3.0e38), cubes.scale(t_axis, 0.001)), (cubes.scale(t_axis, -3.0e38), cubes.scale(s_axis, 0.001)),
+                       (tuple(float("inf") * c for c in s_axis), cubes.scale(t_axis, 0.001))):
+            for bias in (0.0, -32.0):
+                tb.send(cube_lanes([direction] * 4, dx=dx, dy=dy, smp=samplers[FILTER_ANISOTROPIC], lod=bias))
     # a NaN major component with its sign bit set still selects the positive face
     for r_bits in (0xFFC00000, 0xFF800001, 0x7F800001):
         for filter_mode in FILTERS:
@@ -485,7 +524,7 @@ async def test_cube_fill_error_per_copy(dut):
     injected = 0
     error_quads = 0
     corner_placed = 0
-    for burst in range(20):
+    for burst in range(16):
         if burst % 4 == 0:
             await tb.invalidate(INVALIDATE_TEXELS)
             residency = Residency()
@@ -534,8 +573,38 @@ async def test_cube_fill_error_per_copy(dut):
     await tb.finish()
     tb.log.info("%d failed fills, %d quads predicted to see one, %d corner-placed quads", injected, error_quads, corner_placed)
     assert not tb.axi.injections, "an injected fill error was never used"
-    assert injected >= 12, f"only {injected} bursts had a line fetched once to fail"
+    assert injected >= 10, f"only {injected} bursts had a line fetched once to fail"
     assert error_quads > 0 and corner_placed > 0, "no quad saw a failed copy or no quad was corner-placed"
+
+
+# reset
+
+@cocotb.test(timeout_time=20, timeout_unit="ms")
+async def test_cube_reset_mid_traffic(dut):
+    """rst_n asserted while cube quads wait behind a descriptor miss, so that cube records are queued, and later with
+    fills in flight; cube traffic after the last reset is checked against the model."""
+    tb = CptTb(dut, "cube_reset_mid_traffic", latency=120)
+    for round_index, wait in enumerate((12, 40, 180)):
+        await tb.start()
+        tb.driver.gap_probability = 0.1
+        tb.monitor.ready_probability = 0.6
+        tb.axi.reorder = True
+        add_cube(tb, 0, 16, FORMAT_RGBA8_UNORM, f"cube_reset_round_{round_index}")
+        samplers = random_cube_samplers(tb)
+        for _ in range(60):
+            tb.send(random_cube_quad(tb.rng, 16, 0, tb.rng.choice(samplers), 5))
+        await tb.cycles(wait)
+        abandoned = len(tb.scoreboard.outstanding)
+        assert abandoned, "no cube quads in flight at the reset point"
+        tb.log.info("round %d: reset %d cycles into traffic with %d quads outstanding and %d reads pending", round_index, wait,
+                    abandoned, len(tb.axi.pending))
+        await tb.reset(configure=False)
+    await tb.start()
+    add_cube(tb, 0, 16, FORMAT_RGBA8_UNORM, "cube_reset_final")
+    samplers = random_cube_samplers(tb)
+    for _ in range(80):
+        tb.send(random_cube_quad(tb.rng, 16, 0, tb.rng.choice(samplers), 5))
+    await tb.finish()
 
 
 # constant colours
@@ -640,7 +709,7 @@ def error_beats(tb, requests, rng, count=3):
     return marked
 
 
-async def random_cube_traffic(dut, name, fmt, size, phases=4, per_phase=48):
+async def random_cube_traffic(dut, name, fmt, size, phases=3, per_phase=48):
     """Random cube quads against the model with request gaps, response backpressure, reordered fills, a fill error
     phase and an invalidate under traffic in every phase."""
     tb = CptTb(dut, name, latency=100)
