@@ -151,16 +151,35 @@ module cpt_aniso_chk (
   ));
 
   // cube queue: one pop per quad, as it leaves stage 1, from a queue holding its record
+  // the quad in stage 1 is held in a register here, because in Verilator $past of qd_data
+  // disagreed with a register capture of it on the first quad after a reset
+  logic stage1_valid;
+  logic stage1_cube;
+  logic [CPT_SLOT_W-1:0] stage1_slot;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stage1_valid <= 1'b0;
+    end else begin
+      stage1_valid <= qd_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (qd_valid) begin
+      stage1_cube <= qd_cube;
+      stage1_slot <= qd_data[QD_REQ_LSB+QR_SLOT_LSB+:CPT_SLOT_W];
+    end
+  end
+
   a_cube_pop :
-  assert property (ready |-> cube_pop == $past(qd_valid));
+  assert property (cube_pop == stage1_valid);
   a_cube_head_valid :
   assert property (cube_pop |-> cube_valid);
   a_cube_head_slot :
-  assert property (ready && cube_pop |-> cube_data[QC_SLOT_LSB+:CPT_SLOT_W] == $past(
-      qd_data[QD_REQ_LSB+QR_SLOT_LSB+:CPT_SLOT_W]
-  ));
+  assert property (cube_pop |-> cube_data[QC_SLOT_LSB+:CPT_SLOT_W] == stage1_slot);
   a_cube_record :
-  assert property (ready && cube_pop && $past(qd_cube) |-> &record_ok);
+  assert property (cube_pop && stage1_cube |-> &record_ok);
   a_cube_face :
   assert property (qa_valid |-> &face_ok);
   a_cube_centre_range :
