@@ -217,13 +217,13 @@ The face and the derivatives of a cube lane are needed by the second stage of ``
    * - 2
      - the two products of each numerator picked by the face, aligned and subtracted exactly, GQ table lookup of the lane's A
    * - 3
-     - numerators normalised and rounded to fp32, reciprocal-square interpolation q
+     - numerators normalised and their rounding increment found, reciprocal-square interpolation q
    * - 4
-     - D = N * q truncated to fp32, degenerate lanes cleared, record pushed into the cube queue
+     - the rounded numerator times q, truncated to fp32 as D (the increment is added inside the multiply), degenerate lanes cleared, record pushed into the cube queue
 
 The cube queue is a ``cpt_fifo_ram`` of 16 records of 916 bits (per lane: face, sc, tc, A and four derivatives, and the quad's slot). The logic of stage 4 drives the push at edge 4 with no register of its own, so the record is at the queue output from edge 4 on, which is the cycle in which the quad sits in stage 1 of ``cpt_aniso`` when no queue in front of it holds anything. The stage 2 logic of ``cpt_aniso`` reads it there and pops it at edge 5, and its checker compares the record's slot with the slot of the quad in stage 1. A degenerate lane is written with sc = tc = +0, A = 1.0 and four +0 derivatives, so the centre divider needs no flag and gives exactly 0.5. Quads never pass one another between the handshake and ``cpt_aniso``, and every accepted quad, cube or not and error or not, pushes exactly one record and pops it when it leaves stage 1 of ``cpt_aniso``, so the queue head always belongs to the quad in stage 1. A quad reaches stage 1 of ``cpt_aniso`` at least four cycles after its handshake, and at most the request queue (8), ``cpt_req`` and ``cpt_desc`` (4) and stage 1 hold quads whose records wait, so 16 records never overflow.
 
-For a cube quad, stage 2 of ``cpt_aniso`` takes the four derivatives of the record in place of the request derivatives, the level 0 width as the face size, and the face as the layer. The centre (sc + A) / (2A) is rounded exactly by a divider that runs from stage 2 to stage 9 beside the Feline setup, and the face coordinates s and t replace u and v in the quad record. ``cpt_probe`` places probes in face coordinates without change. ``cpt_addr`` folds each probe once onto a face and each texel that leaves the probe's face onto the adjacent face by the cube edge table, and it forms the line address of every texel from its own face, so a footprint reads up to three faces. Lines from different faces can share a tag bank, and such a footprint is placed by corner like a repeat seam, so cube edges and corners keep the hit latency and rate.
+For a cube quad, stage 2 of ``cpt_aniso`` takes the four derivatives of the record in place of the request derivatives, the level 0 width as the face size, and the face as the layer. The centre (sc + A) / (2A) is rounded exactly by a divider that runs from stage 2 to stage 9 beside the Feline setup (``cpt_aniso_centre``: sc aligned to A and added exactly with a sticky bit, the sum normalised, 28 iterations of a carry-save radix-2 SRT recurrence over five stages, and a final stage that finds the sign and exactness of the remainder without a carry chain and rounds one of the two quotient candidates), and the face coordinates s and t replace u and v in the quad record. ``cpt_probe`` places probes in face coordinates without change. ``cpt_addr`` folds each probe once onto a face and each texel that leaves the probe's face onto the adjacent face by the cube edge table, and it forms the line address of every texel from its own face, so a footprint reads up to three faces. Lines from different faces can share a tag bank, and such a footprint is placed by corner like a repeat seam, so cube edges and corners keep the hit latency and rate.
 
 Storage
 -------
