@@ -116,6 +116,9 @@ module cpt_addr (
   reg [TC_STRIDE_W-1:0] addr_stride_s4;
   reg [TC_STRIDE_W-1:0] addr_stride3_s4;
   reg [TC_STRIDE_W-1:0] addr_stride5_s4;
+  reg [TC_STRIDE_W-1:0] addr_stride_s5;
+  reg [TC_STRIDE_W-1:0] addr_stride3_s5;
+  reg [TC_STRIDE_W-1:0] addr_stride5_s5;
 
   always @(posedge clk) begin
     addr_stride_s3  <= addr_stride_s2;
@@ -124,16 +127,19 @@ module cpt_addr (
     addr_stride_s4  <= addr_stride_s3;
     addr_stride3_s4 <= addr_stride3_s3;
     addr_stride5_s4 <= addr_stride5_s3;
+    addr_stride_s5  <= addr_stride_s4;
+    addr_stride3_s5 <= addr_stride3_s4;
+    addr_stride5_s5 <= addr_stride5_s4;
   end
 
-  wire [FACES*TC_STRIDE_W-1:0] addr_face_offsets_s4 = {
-    addr_stride5_s4,
-    addr_stride_s4[TC_STRIDE_W-3:0],
+  wire [FACES*TC_STRIDE_W-1:0] addr_face_offsets_s5 = {
+    addr_stride5_s5,
+    addr_stride_s5[TC_STRIDE_W-3:0],
     2'b00,
-    addr_stride3_s4,
-    addr_stride_s4[TC_STRIDE_W-2:0],
+    addr_stride3_s5,
+    addr_stride_s5[TC_STRIDE_W-2:0],
     1'b0,
-    addr_stride_s4,
+    addr_stride_s5,
     {TC_STRIDE_W{1'b0}}
   };
 
@@ -157,6 +163,7 @@ module cpt_addr (
   wire addr_block_s2 = addr_carry_s2[CA_BLOCK_BIT];
   wire [ELEM_W-1:0] addr_elem_s2 = addr_carry_s2[CA_ELEM_LSB+:ELEM_W];
   wire addr_block_s3 = addr_carry_s3[CA_BLOCK_BIT];
+  wire [ELEM_W-1:0] addr_elem_s3 = addr_carry_s3[CA_ELEM_LSB+:ELEM_W];
   wire addr_block_s5 = addr_carry_s5[CA_BLOCK_BIT];
   wire [ELEM_W-1:0] addr_elem_s5 = addr_carry_s5[CA_ELEM_LSB+:ELEM_W];
   wire addr_err_s5 = addr_carry_s5[CA_ERR_BIT];
@@ -195,7 +202,8 @@ module cpt_addr (
           .block_s2(addr_block_s2),
           .elem_s2(addr_elem_s2),
           .block_s3(addr_block_s3),
-          .face_offsets_s4(addr_face_offsets_s4),
+          .elem_s3(addr_elem_s3),
+          .face_offsets_s5(addr_face_offsets_s5),
           .elem_s5(addr_elem_s5),
           .block_s5(addr_block_s5),
           .active_s5(addr_lmask_s5[lane] && !addr_err_s5),

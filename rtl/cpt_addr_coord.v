@@ -10,8 +10,10 @@ module cpt_addr_coord (
     width_s2,
     height_s2,
     block_s3,
+    elem_s3,
     x_s4,
     row_s4,
+    row_offset_s4,
     y_s4,
     face_s4,
     border_s4,
@@ -48,8 +50,10 @@ module cpt_addr_coord (
   input [LEVELS*SIZE_W-1:0] width_s2;
   input [LEVELS*SIZE_W-1:0] height_s2;
   input block_s3;
+  input [CPT_ECLASS_W-1:0] elem_s3;
   output [TEXELS*COORD_W-1:0] x_s4;
   output [TEXELS*ROW_W-1:0] row_s4;
+  output [TEXELS*COORD_W-1:0] row_offset_s4;
   output [TEXELS*COORD_W-1:0] y_s4;
   output [TEXELS*FACE_W-1:0] face_s4;
   output [TEXELS-1:0] border_s4;
@@ -240,6 +244,7 @@ module cpt_addr_coord (
   reg [TEXELS*COORD_W-1:0] x_q;
   reg [TEXELS*COORD_W-1:0] y_q;
   reg [TEXELS*ROW_W-1:0] row_q;
+  reg [TEXELS*COORD_W-1:0] row_offset_q;
   reg [TEXELS*FACE_W-1:0] face_q;
   reg [TEXELS-1:0] border_q;
   reg [LEVELS*FRAC_W-1:0] fx_q;
@@ -286,14 +291,30 @@ module cpt_addr_coord (
         wire x_out = (COL == 1) ? x1_out_s3[j] : x0_out_s3[j];
         wire y_out = (ROW == 1) ? y1_out_s3[j] : y0_out_s3[j];
 
-        // tile row of the texel, for the line address of the next stage
+        // tile row of the texel, and its line within the tile row (tile column * lines per
+        // tile + line in tile), for the line address of the next stage
+        wire [COORD_W-1:0] x = x_fold[c*COORD_W+:COORD_W];
         wire [COORD_W-1:0] y = y_fold[c*COORD_W+:COORD_W];
         wire [ROW_W-1:0] row = block_s3 ? {2'b00, y[COORD_W-1:4]} : y[COORD_W-1:2];
+        // bit 0 of the element column never selects a line
+        // verilator lint_off UNUSEDSIGNAL
+        wire [COORD_W-1:0] ex = block_s3 ? {2'b00, x[COORD_W-1:2]} : x;
+        // verilator lint_on UNUSEDSIGNAL
+        wire ey_half = block_s3 ? y[3] : y[1];
+        reg [COORD_W-1:0] row_offset;
+        always @(*) begin
+          case (elem_s3)
+            CPT_ELEM_8B: row_offset = {1'b0, ex[COORD_W-1:2], ey_half};
+            CPT_ELEM_16B: row_offset = {ex[COORD_W-1:2], ey_half, ex[1]};
+            default: row_offset = {2'b00, ex[COORD_W-1:2]};
+          endcase
+        end
 
         always @(posedge clk) begin
-          x_q[(T+c)*COORD_W+:COORD_W] <= x_fold[c*COORD_W+:COORD_W];
+          x_q[(T+c)*COORD_W+:COORD_W] <= x;
           y_q[(T+c)*COORD_W+:COORD_W] <= y;
           row_q[(T+c)*ROW_W+:ROW_W] <= row;
+          row_offset_q[(T+c)*COORD_W+:COORD_W] <= row_offset;
           face_q[(T+c)*FACE_W+:FACE_W] <= face_fold[c*FACE_W+:FACE_W];
           border_q[T+c] <= x_out || y_out;
         end
@@ -309,6 +330,7 @@ module cpt_addr_coord (
   assign x_s4 = x_q;
   assign y_s4 = y_q;
   assign row_s4 = row_q;
+  assign row_offset_s4 = row_offset_q;
   assign face_s4 = face_q;
   assign border_s4 = border_q;
   assign fx_s4 = fx_q;

@@ -17,7 +17,8 @@ module cpt_addr_lane (
     block_s2,
     elem_s2,
     block_s3,
-    face_offsets_s4,
+    elem_s3,
+    face_offsets_s5,
     elem_s5,
     block_s5,
     active_s5,
@@ -80,7 +81,8 @@ module cpt_addr_lane (
   input block_s2;
   input [CPT_ECLASS_W-1:0] elem_s2;
   input block_s3;
-  input [FACES*BASE_W-1:0] face_offsets_s4;
+  input [CPT_ECLASS_W-1:0] elem_s3;
+  input [FACES*BASE_W-1:0] face_offsets_s5;
   input [CPT_ECLASS_W-1:0] elem_s5;
   input block_s5;
   input active_s5;
@@ -143,6 +145,7 @@ module cpt_addr_lane (
   wire [TEXELS*COORD_W-1:0] x_s4;
   wire [TEXELS*COORD_W-1:0] y_s4;
   wire [TEXELS*ROW_W-1:0] row_s4;
+  wire [TEXELS*COORD_W-1:0] row_offset_s4;
   wire [TEXELS*FACE_W-1:0] face_s4;
   wire [TEXELS-1:0] border_s4;
   wire [LEVELS*FRAC_W-1:0] frac_x_s4;
@@ -160,8 +163,10 @@ module cpt_addr_lane (
       .width_s2(width_s2),
       .height_s2(height_s2),
       .block_s3(block_s3),
+      .elem_s3(elem_s3),
       .x_s4(x_s4),
       .row_s4(row_s4),
+      .row_offset_s4(row_offset_s4),
       .y_s4(y_s4),
       .face_s4(face_s4),
       .border_s4(border_s4),
@@ -225,8 +230,8 @@ module cpt_addr_lane (
     layer_s4 <= layer_s3;
   end
 
-  // first line of the tile row of every texel, in the texel's own face
-  reg [LINE_W-1:0] row_line_s5[0:TEXELS-1];
+  // line of every texel within its level; the face offset of a cube texel is added in stage 5
+  reg [LINE_W-1:0] level_line_s5[0:TEXELS-1];
   reg [COORD_W-1:0] x_s5[0:TEXELS-1];
   reg [COORD_W-1:0] y_s5[0:TEXELS-1];
   reg [FACE_W-1:0] face_s5[0:TEXELS-1];
@@ -240,28 +245,17 @@ module cpt_addr_lane (
   generate
     for (k = 0; k < TEXELS; k = k + 1) begin : g_row
       localparam LV = k / CORNERS;
-      wire [FACE_W-1:0] face = face_s4[k*FACE_W+:FACE_W];
-      wire [ ROW_W-1:0] row = row_s4[k*ROW_W+:ROW_W];
-      wire [LINE_W-1:0] lines = {{(LINE_W - LINES_W) {1'b0}}, row_lines_s4[LV]};
-      reg  [BASE_W-1:0] face_offset;
-      always @(*) begin
-        case (face)
-          3'd1: face_offset = face_offsets_s4[1*BASE_W+:BASE_W];
-          3'd2: face_offset = face_offsets_s4[2*BASE_W+:BASE_W];
-          3'd3: face_offset = face_offsets_s4[3*BASE_W+:BASE_W];
-          3'd4: face_offset = face_offsets_s4[4*BASE_W+:BASE_W];
-          3'd5: face_offset = face_offsets_s4[5*BASE_W+:BASE_W];
-          default: face_offset = face_offsets_s4[0+:BASE_W];
-        endcase
-      end
-      wire [LINE_W-1:0] level_line = {level_base_s4[LV], 2'b00};
-      wire [LINE_W-1:0] face_line = {face_offset, 2'b00};
+      wire [  ROW_W-1:0] row = row_s4[k*ROW_W+:ROW_W];
+      wire [COORD_W-1:0] row_offset = row_offset_s4[k*COORD_W+:COORD_W];
+      wire [ LINE_W-1:0] lines = {{(LINE_W - LINES_W) {1'b0}}, row_lines_s4[LV]};
+      wire [ LINE_W-1:0] level_line = {level_base_s4[LV], 2'b00};
 
       always @(posedge clk) begin
-        row_line_s5[k] <= level_line + face_line + {{(LINE_W - ROW_W) {1'b0}}, row} * lines;
+        level_line_s5[k] <= level_line + {{(LINE_W - ROW_W) {1'b0}}, row} * lines +
+            {{(LINE_W - COORD_W) {1'b0}}, row_offset};
         x_s5[k] <= x_s4[k*COORD_W+:COORD_W];
         y_s5[k] <= y_s4[k*COORD_W+:COORD_W];
-        face_s5[k] <= face;
+        face_s5[k] <= face_s4[k*FACE_W+:FACE_W];
         border_s5[k] <= border_s4[k];
       end
     end
@@ -310,12 +304,11 @@ module cpt_addr_lane (
       wire [FRAC_W-1:0] fy = frac_y_s5[LV*FRAC_W+:FRAC_W];
       wire [LAYER_SET_W-1:0] layer = layer_s5 ^ {1'b0, face_s5[k]};
 
-      // line = first line of the tile row + tile column * lines per tile + line in tile
       reg [COORD_W-1:0] lx;
       reg [COORD_W-1:0] ly;
       reg [EROW_W-1:0] row;
       reg [TE_COL_W-1:0] column;
-      reg [COORD_W-1:0] column_part;
+      reg [BASE_W-1:0] face_offset;
       always @(*) begin
         case (elem_s5)
           CPT_ELEM_8B: begin
@@ -323,26 +316,34 @@ module cpt_addr_lane (
             ly = ey >> 1;
             row = {1'b0, ey[0]};
             column = {ex[1:0], 1'b0};
-            column_part = {1'b0, ex[COORD_W-1:2], ey[1]};
           end
           CPT_ELEM_16B: begin
             lx = ex >> 1;
             ly = ey >> 1;
             row = {1'b0, ey[0]};
             column = {ex[0], 2'b00};
-            column_part = {ex[COORD_W-1:2], ey[1], ex[1]};
           end
           default: begin
             lx = ex >> 2;
             ly = ey >> 2;
             row = ey[1:0];
             column = {ey[1], ex[1:0]};
-            column_part = {2'b00, ex[COORD_W-1:2]};
           end
         endcase
       end
 
-      assign tex_line[k*LINE_W+:LINE_W] = row_line_s5[k] + {{(LINE_W - COORD_W) {1'b0}}, column_part};
+      always @(*) begin
+        case (face_s5[k])
+          3'd1: face_offset = face_offsets_s5[1*BASE_W+:BASE_W];
+          3'd2: face_offset = face_offsets_s5[2*BASE_W+:BASE_W];
+          3'd3: face_offset = face_offsets_s5[3*BASE_W+:BASE_W];
+          3'd4: face_offset = face_offsets_s5[4*BASE_W+:BASE_W];
+          3'd5: face_offset = face_offsets_s5[5*BASE_W+:BASE_W];
+          default: face_offset = face_offsets_s5[0+:BASE_W];
+        endcase
+      end
+
+      assign tex_line[k*LINE_W+:LINE_W] = level_line_s5[k] + {face_offset, 2'b00};
       assign tex_natural[k*BANK_W+:BANK_W] = {ly[0], lx[0]};
       assign tex_row[k*EROW_W+:EROW_W] = row;
       assign tex_col[k*TE_COL_W+:TE_COL_W] = column;
