@@ -1,7 +1,7 @@
 Test plan
 =========
 
-The block is verified at the top level against the Python reference model (``dv/model``), which predicts every response bit from the specification. The cocotb testbench (``dv/tests``) drives requests with random gaps, applies random response backpressure, serves memory through an AXI read model with a fixed latency, any-order returns and error injection by address and beat, and scores every response in order. Every test runs with the bound assertion checkers on and from random initial state. ``cpt_tag``, the hardest unit, has its own testbench (``dv/units/tag``) against a cycle-exact model of the cache protocol, and the protocol itself is model-checked in Murphi (``make model``).
+The block is verified at the top level against the Python reference model (``dv/model``), which predicts every response bit from the specification. The cocotb testbench (``dv/tests``) drives requests with random gaps, applies random response backpressure, serves memory through an AXI read model with a fixed latency, any-order returns and error injection by address and beat, and scores every response in order. Every test runs with the bound assertion checkers on and from random initial state. ``cpt_tag``, the hardest unit, has its own testbench (``dv/units/tag``) against a cycle-exact model of the cache protocol, and the protocol itself is model-checked in Murphi (``make model``). ``cpt_cube``, the centre divider of ``cpt_aniso`` and ``cpt_addr`` have testbenches of their own for the cube arithmetic and folding (``dv/units/cube``, ``dv/units/centre``, ``dv/units/cubefold``).
 
 Built features
 --------------
@@ -29,21 +29,10 @@ Built features
      - ``test_registers``, ``test_reset`` (every port offered an access in every cycle from reset release, reset in mid-traffic)
    * - Performance
      - ``test_perf`` (hit latency and throughput in the interior and at repeat seams of sizes 3, 5, 9, 12 and 13 in RGBA8 and RGBA16F, 16-probe footprints on the u seam, streaming trilinear in 8x8-quad tiles and in scanline order 512 and 2048 texels wide, hit latency and throughput of BC1, BC3, BC4, BC5 and R32F quads)
+   * - Cube maps
+     - ``test_cube`` (quads straddling each of the 12 edges and 8 corners in point, bilinear, trilinear and anisotropic filtering with implicit and explicit derivatives, in RGBA8, RGBA16F and BC3; the anisotropic probe 88 texels past the edge of a 64-texel face; derivatives parallel to the direction; degenerate directions and face-selection ties; aliasing implicit pairs; directions and derivatives scaled by powers of two up to 2^100; fill errors on one copy of an edge line; constant colours in every format and filter mode; random traffic in RGBA8, RGBA16F, R32F, BC1 and BC3 with gaps, backpressure, fill errors and invalidates), ``test_invalidate.test_invalidate_cube_and_block_quads_in_flight``, ``test_perf.test_cube_hit_latency`` and ``test_perf.test_cube_hit_throughput``. The unit testbenches of ``cpt_cube`` (``dv/units/cube``), of the centre divider (``dv/units/centre``) and of the ``cpt_addr`` folding (``dv/units/cubefold``) check every output against exact Python implementations of the specification written in the tests, and the model tests (``dv/model/tests/test_cube.py``) check the model's edge table against the geometry of the faces.
    * - Anisotropic filtering and probe filters
      - ``test_aniso`` (derivatives (13,0) and (12,5) on 64x64 with one level, three probes at level 0 with the high-quality preset, and with a full chain past the 1x1 level, one probe, both presets and both probe filters; iProbes clamped to maxProbes 1, 2, 7 and 16 with widening; magnification below one texel on both axes; ceiling-rule sets whose blurFactor times aliasFactor is 2 or more; every probe count from 1 to 16; lanes of one quad with different counts, the largest in each lane in turn; constant colour in every filter mode, parameter set and probe filter; the Gaussian probe filter in point, bilinear and trilinear filtering; random anisotropic traffic with backpressure), ``test_perf`` (hit latency and throughput of anisotropic quads with Nmax 1, 2, 8 and 16 and with mixed lane counts), model tests ``dv/model/tests/test_feline.py`` (constant tables against the specification, rows summing to one, clamps, ceiling rule, agreement with the double-precision Feline equations) and ``test_ewa.py`` (mean error of each parameter set and probe filter against the float EWA reference)
-
-Features not built yet
-----------------------
-
-Each case below has its rule in the specification and becomes a test when its feature is built.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Feature
-     - Planned tests
-   * - Cube maps
-     - a derivative parallel to the direction (zero after the quotient rule in fp32); a 64x64-face cube with an anisotropic lane reaching 88 texels past the face edge, checked to fold once and clamp to the adjacent face; footprints across face edges and corners; cube seams with invalidation in flight
 
 Anisotropic error against the EWA reference
 -------------------------------------------
@@ -108,7 +97,7 @@ The run fails when a row's result differs from its status in the table, when a r
 
 Mutant builds are kept cheap without losing the assertions. Verilator keeps the modules apart (``-fno-inline``), the checkers are read from the worktree rather than the copy, and ``ccache`` compiles only the C++ of the mutated module. The rest comes from the cache filled by the unmutated build. Each mutant is compiled with one job at Verilator's default C++ optimisation, because only one module is recompiled and a model compiled at ``-O0`` simulated about eight times slower.
 
-After the texel cache, Feline and format work was merged, ``make mutants-refresh`` followed eight rows whose lines had moved, four rows were drawn for ``cpt_addr`` and ``cpt_data`` (m37 to m40), and the rows in ``cpt_probe`` and ``cpt_fmt_half`` that had survived were given the tests that reach their lines (``test_aniso.test_random_aniso_traffic``, ``test_aniso.test_odd_and_even_counts``, ``test_aniso.test_lane_counts_differ`` and ``test_border.test_border_colour_conversion``). The full ``make mutants`` that followed took 513 s with five workers on a shared machine, of which the unmutated build with its tests took 127 s. m37 survived it against ``test_textures.test_wrap_seams_non_tile_multiple``, which uses no clamp-to-edge sampler, and was killed when run alone against ``test_textures.test_checkerboard_random``, which its row now names.
+After the texel cache, Feline and format work was merged, ``make mutants-refresh`` followed eight rows whose lines had moved, four rows were drawn for ``cpt_addr`` and ``cpt_data`` (m37 to m40), and the rows in ``cpt_probe`` and ``cpt_fmt_half`` that had survived were given the tests that reach their lines (``test_aniso.test_random_aniso_traffic``, ``test_aniso.test_odd_and_even_counts``, ``test_aniso.test_lane_counts_differ`` and ``test_border.test_border_colour_conversion``). The full ``make mutants`` that followed took 513 s with five workers on a shared machine, of which the unmutated build with its tests took 127 s. m37 survived it against ``test_textures.test_wrap_seams_non_tile_multiple``, which uses no clamp-to-edge sampler, and was killed when run alone against ``test_textures.test_checkerboard_random``, which its row now names. When cube maps were merged, ``make mutants-refresh`` followed six rows whose lines had moved, m22 was proved equivalent again on the changed ``cpt_req``, and two rows were drawn for the new unit ``cpt_cube`` (m41 and m42), which run against its own testbench.
 
 .. list-table::
    :header-rows: 1
@@ -116,7 +105,7 @@ After the texel cache, Feline and format work was merged, ``make mutants-refresh
    * - Result
      - Rows
    * - killed by the row's test
-     - 30
+     - 32
    * - proved equivalent by ``eqy`` (m22)
      - 1
    * - waived (m02, m16)
@@ -126,6 +115,74 @@ After the texel cache, Feline and format work was merged, ``make mutants-refresh
    * - removed because the synthesis read refuses them (m05, m19, m20, m30)
      - 4
 
-Of the 35 rows in force, 17 are on control lines and 18 on data lines.
+Of the 37 rows in force, 18 are on control lines and 19 on data lines.
 
 A row leaves the table only when its line is gone or it does not build, and new draws only add rows. After RTL changes, ``make mutants-refresh`` follows a line that moved when its old text occurs once in the file, marks rows whose line is gone as removed (kept in the table with the reason, so that ids are never reused) and draws one replacement of the same unit and kind for each. ``make mutants-draw MUTANT_UNITS=tag MUTANT_COUNT=2`` adds rows for changed units. A survivor gets a test that kills it, added to the test module of its unit, or an equivalence argument by ``eqy`` or ``mcy``. At most two rows are waived, each with its reason in the status column.
+
+Formal
+------
+
+``make formal`` runs the SymbiYosys proofs in ``formal/``, two at a time, and prints one line per proof with its result, engine and depth. Any result other than a pass fails the target: a counterexample, an error, an induction that does not close, a cover statement that is not reached, or a proof stopped after ``FORMAL_TIMEOUT`` seconds (300 by default). Every harness starts in reset and constrains only the protocol of the unit's neighbours. Each property is written again as a concurrent assertion in a bound checker (``rtl/checkers/cpt_fifo_ram_formal_chk.sv``, ``cpt_ret_formal_chk.sv``, ``cpt_axi_formal_chk.sv`` and ``cpt_tag_fill_formal_chk.sv``), so that Verilator checks it in every top-level test. The checkers keep a full reference queue or per-id state where the harness tracks one entry.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Proof
+     - Design and size
+     - Engine and depth
+     - Properties
+   * - ``cpt_fifo_ram:depth4``, ``depth6``
+     - ``cpt_fifo_ram`` at depths 4 and 6 (a power of two and a wrap at a non-power of two), 3-bit entries
+     - ``abc pdr``, unbounded
+     - ``count``, ``full`` and ``out_valid`` follow a shadow count, so no entry is lost or duplicated. An entry picked at any push leaves after exactly the entries that were ahead of it, with its own data.
+   * - ``cpt_ret:prove``
+     - ``cpt_ret`` at full size (16-entry return queue, 192 slots)
+     - ``smtbmc`` with yices, k-induction with k = 4, unbounded
+     - Every response carries the slot at the head of the slot table, so responses leave in allocation order. ``resp_valid`` is high exactly while the return path holds a finished quad. A quad picked at any finish leaves once, after the quads ahead of it, with its own slot and error flag. Every response releases one slot and returns one credit.
+   * - ``cpt_fill:bmc``
+     - ``cpt_axi`` and ``cpt_tag_fill`` joined as in ``cpt_top``, full size (96 trackers, 128 ids)
+     - ``smtbmc`` with bitwuzla, bounded, 14 cycles from reset
+     - For a fill id picked at reset, no AR with that id is issued while any of its beats is owed or while its fill is open. Every fill beat reaches the fill side exactly once in the next cycle, with its data, error and last flag, and never the descriptor side. Every delivered beat is written to a data bank exactly once in the cycle after, and every last beat completes its fill exactly once, failed when either beat failed.
+   * - ``cpt_fill:rows``
+     - as above
+     - ``smtbmc`` with bitwuzla, bounded, 10 cycles from reset
+     - Both beats of the tracked id's fill write one row and its completion names that row. While that fill is open no other fill writes its row. Writes land only on ways that were allocated and have not completed (for one row picked at reset).
+
+Each proof file also has a ``cover`` task, which must reach a full queue, a tracked entry leaving at full occupancy, a failed fill completing, and the tracked fill id issued a second time after its first fill completed (cycle 12).
+
+The harnesses assume the following of the environment:
+
+- Users push into ``cpt_fifo_ram`` only when it is not full, as each holds a credit per entry.
+- Quads reach ``cpt_ret`` in slot order, only for allocated slots, and only with one of the 16 return credits. The tag table is modelled as holding each slot's own number, so ``resp_tag`` names the slot.
+- Memory returns R beats only for outstanding ids, ``ARLEN`` + 1 of them with ``RLAST`` on the last, in any order across ids, and only while ``RREADY`` is high. ``ARREADY`` is free.
+- The descriptor fetcher holds a request until it is taken. The APB port is idle.
+- ``cpt_tag`` allocates only when ``trk_free`` is high for the slot and never allocates a way whose fill is pending.
+
+The line address and element class stored in the 96 trackers are cut points in the fill proofs (they take a free value in every cycle), because with the line storage in place the yices run had not finished cycle 5 after five minutes. No fill property reads the AR address, and a cut point can only add behaviour, so a pass still holds for the design. The allocation of a row to a tracker is not visible at the ports of ``cpt_tag_fill``. The formal proofs therefore show that a fill keeps one row of its own, but not that it is the row that was allocated to it. The simulation checker ``cpt_tag_fill_formal_chk.sv`` checks that every write lands on an allocated, pending row.
+
+The induction invariants of ``cpt_ret:prove`` name flops inside ``cpt_ret``, ``cpt_fifo_ram`` and the RAM model, so a change to those internals needs the invariants updated. The fill proofs use only the ports of ``cpt_axi`` and ``cpt_tag_fill``.
+
+``make formal`` took 161 s and 134 s in two runs with two jobs on a shared machine. ``cpt_fifo_ram`` at depth 16 also closed under ``abc pdr``, in 271 s, which is too long for the target. ``abc pdr`` on ``cpt_ret`` without the induction invariants did not close in 10 minutes.
+
+Each proof was run once on a copy of the RTL with a deliberate test bug, which is never applied to the design:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Proof
+     - Deliberate test bug in the copy
+     - Result
+   * - ``cpt_fifo_ram:depth4``
+     - the second head flop loads the push data where it should load the RAM word
+     - fails on the order assertion at cycle 7
+   * - ``cpt_ret:prove``
+     - the bypass is taken while the return queue holds quads
+     - induction fails, and a 12-cycle BMC of the copy breaks the count of held quads at cycle 5
+   * - ``cpt_fill:bmc``
+     - a tracker is freed at its first beat
+     - fails at cycle 9, because the second beat is neither written nor completed
+   * - ``cpt_fill:rows``
+     - the last beat is written to the row of the beat before it
+     - fails at cycle 9, because another fill writes the tracked row
+
+The bypass fault was also run in simulation on a copy. ``test_cache.test_output_backpressure`` stops on ``a_bypass_only_empty`` of ``cpt_ret_chk.sv``, and with that checker removed from the copy it stops on ``a_oldest_first`` of ``cpt_ret_formal_chk.sv``. The other formal checkers were not run against a deliberate fault in simulation.
