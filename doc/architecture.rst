@@ -225,6 +225,24 @@ The cube queue is a ``cpt_fifo_ram`` of 16 records of 916 bits (per lane: face, 
 
 For a cube quad, stage 2 of ``cpt_aniso`` takes the four derivatives of the record in place of the request derivatives, the level 0 width as the face size, and the face as the layer. The centre (sc + A) / (2A) is rounded exactly by a divider that runs from stage 2 to stage 9 beside the Feline setup (``cpt_aniso_centre``: sc aligned to A and added exactly with a sticky bit, the sum normalised, 28 iterations of a carry-save radix-2 SRT recurrence over five stages, and a final stage that finds the sign and exactness of the remainder without a carry chain and rounds one of the two quotient candidates), and the face coordinates s and t replace u and v in the quad record. ``cpt_probe`` places probes in face coordinates without change. ``cpt_addr`` folds each probe once onto a face and each texel that leaves the probe's face onto the adjacent face by the cube edge table, and it forms the line address of every texel from its own face, so a footprint reads up to three faces. Lines from different faces can share a tag bank, and such a footprint is placed by corner like a repeat seam, so cube edges and corners keep the hit latency and rate.
 
+The fold and the per-texel addresses fit the five cycles of ``cpt_addr`` because its first stage works on the probe record straight from the output register of ``cpt_probe``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Work per lane
+   * - 1
+     - fp32 to fixed point, fold decision and fold operand
+   * - 2
+     - product with the level sizes, edge table lookup for the probe's face
+   * - 3
+     - texel indices and fractions, texel fold, tile row and line offset
+   * - 4
+     - tile row times lines per row plus the level base
+   * - 5
+     - face offset (face times layer stride), set, placement, pass queue push
+
 Storage
 -------
 
