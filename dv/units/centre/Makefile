@@ -1,36 +1,7 @@
-CENTRE_TB := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))
-CPT_ROOT ?= $(abspath $(CENTRE_TB)/../../..)
-export CPT_ROOT
-
-UNIT_BUILD ?= $(CPT_ROOT)/build/units/centre
-RESULT_FILE ?= $(UNIT_BUILD)/results.xml
-
-SIM := verilator
-TOPLEVEL_LANG := verilog
+UNIT_TB := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))
+UNIT := centre
 COCOTB_TOPLEVEL := cpt_aniso_centre
 COCOTB_TEST_MODULES := test_centre
-COCOTB_HDL_TIMEUNIT := 1ns
-COCOTB_HDL_TIMEPRECISION := 1ps
-COCOTB_RESULTS_FILE := $(RESULT_FILE)
+UNIT_SOURCES = $(sort $(wildcard $(RTL)/cpt_aniso_centre*.v)) $(RTL)/checkers/cpt_aniso_centre_chk.sv
 
-SIM_BUILD := $(UNIT_BUILD)/sim_build
-RTL := $(CPT_ROOT)/rtl
-VERILOG_SOURCES := $(sort $(wildcard $(RTL)/cpt_aniso_centre*.v))
-VERILOG_SOURCES += $(RTL)/checkers/cpt_aniso_centre_chk.sv
-CUSTOM_COMPILE_DEPS := $(wildcard $(RTL)/include/*.vh)
-
-COMPILE_ARGS += +incdir+$(RTL)/include
-COMPILE_ARGS += --assert --x-initial unique --x-assign unique
-COMPILE_ARGS += -Wno-fatal -Wno-lint -Wno-style
-BUILD_ARGS += -j 2
-
-RAND_RESET_SEED ?= 1
-COCOTB_PLUSARGS += +verilator+rand+reset+2 +verilator+seed+$(RAND_RESET_SEED)
-
-# regular expression of test names, for example FILTER='test_fill_.*'
-FILTER ?=
-COCOTB_TEST_FILTER := $(if $(FILTER),'$(FILTER)')
-
-export PYTHONPATH := $(CENTRE_TB):$(CPT_ROOT)/dv:$(PYTHONPATH)
-
-include $(shell cocotb-config --makefiles)/Makefile.sim
+include $(UNIT_TB)/../unit.mk

@@ -1,37 +1,7 @@
-CUBEFOLD_TB := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))
-CPT_ROOT ?= $(abspath $(CUBEFOLD_TB)/../../..)
-export CPT_ROOT
-
-UNIT_BUILD ?= $(CPT_ROOT)/build/units/cubefold
-RESULT_FILE ?= $(UNIT_BUILD)/results.xml
-
-SIM := verilator
-TOPLEVEL_LANG := verilog
+UNIT_TB := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))
+UNIT := cubefold
 COCOTB_TOPLEVEL := cpt_addr
 COCOTB_TEST_MODULES := test_cubefold
-COCOTB_HDL_TIMEUNIT := 1ns
-COCOTB_HDL_TIMEPRECISION := 1ps
-COCOTB_RESULTS_FILE := $(RESULT_FILE)
+UNIT_SOURCES = $(sort $(wildcard $(RTL)/cpt_addr*.v)) $(RTL)/checkers/cpt_addr_chk.sv
 
-SIM_BUILD := $(UNIT_BUILD)/sim_build
-RTL := $(CPT_ROOT)/rtl
-VERILOG_SOURCES := $(sort $(wildcard $(RTL)/cpt_addr*.v))
-VERILOG_SOURCES += $(sort $(wildcard $(RTL)/common/*.v) $(wildcard $(RTL)/sim/*.v))
-VERILOG_SOURCES += $(wildcard $(RTL)/checkers/cpt_addr_chk.sv)
-CUSTOM_COMPILE_DEPS := $(wildcard $(RTL)/include/*.vh)
-
-COMPILE_ARGS += +incdir+$(RTL)/include
-COMPILE_ARGS += --assert --x-initial unique --x-assign unique
-COMPILE_ARGS += -Wno-fatal -Wno-lint -Wno-style
-BUILD_ARGS += -j 2
-
-RAND_RESET_SEED ?= 1
-COCOTB_PLUSARGS += +verilator+rand+reset+2 +verilator+seed+$(RAND_RESET_SEED)
-
-# regular expression of test names, for example FILTER='test_cube_.*'
-FILTER ?=
-COCOTB_TEST_FILTER := $(if $(FILTER),'$(FILTER)')
-
-export PYTHONPATH := $(CUBEFOLD_TB):$(CPT_ROOT)/dv:$(PYTHONPATH)
-
-include $(shell cocotb-config --makefiles)/Makefile.sim
+include $(UNIT_TB)/../unit.mk

@@ -1,37 +1,7 @@
-TAG_TB := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))
-CPT_ROOT ?= $(abspath $(TAG_TB)/../../..)
-export CPT_ROOT
-
-UNIT_BUILD ?= $(CPT_ROOT)/build/units/tag
-RESULT_FILE ?= $(UNIT_BUILD)/results.xml
-
-SIM := verilator
-TOPLEVEL_LANG := verilog
+UNIT_TB := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))
+UNIT := tag
 COCOTB_TOPLEVEL := cpt_tag
 COCOTB_TEST_MODULES := test_tag
-COCOTB_HDL_TIMEUNIT := 1ns
-COCOTB_HDL_TIMEPRECISION := 1ps
-COCOTB_RESULTS_FILE := $(RESULT_FILE)
+UNIT_SOURCES = $(RTL)/cpt_tag.v $(sort $(wildcard $(RTL)/cpt_tag_*.v)) $(RTL)/checkers/cpt_tag_chk.sv
 
-SIM_BUILD := $(UNIT_BUILD)/sim_build
-RTL := $(CPT_ROOT)/rtl
-VERILOG_SOURCES := $(RTL)/cpt_tag.v $(sort $(wildcard $(RTL)/cpt_tag_*.v))
-VERILOG_SOURCES += $(sort $(wildcard $(RTL)/common/*.v) $(wildcard $(RTL)/sim/*.v))
-VERILOG_SOURCES += $(wildcard $(RTL)/checkers/cpt_tag_chk.sv)
-CUSTOM_COMPILE_DEPS := $(wildcard $(RTL)/include/*.vh)
-
-COMPILE_ARGS += +incdir+$(RTL)/include
-COMPILE_ARGS += --assert --x-initial unique --x-assign unique
-COMPILE_ARGS += -Wno-fatal -Wno-lint -Wno-style
-BUILD_ARGS += -j 2
-
-RAND_RESET_SEED ?= 1
-COCOTB_PLUSARGS += +verilator+rand+reset+2 +verilator+seed+$(RAND_RESET_SEED)
-
-# regular expression of test names, for example FILTER='test_fill_.*'
-FILTER ?=
-COCOTB_TEST_FILTER := $(if $(FILTER),'$(FILTER)')
-
-export PYTHONPATH := $(TAG_TB):$(CPT_ROOT)/dv:$(PYTHONPATH)
-
-include $(shell cocotb-config --makefiles)/Makefile.sim
+include $(UNIT_TB)/../unit.mk
