@@ -9,7 +9,7 @@ YOSYS ?= yosys
 SIM_F := rtl/cpt_sim.f
 CHECKERS := $(sort $(wildcard rtl/checkers/*.sv))
 
-.PHONY: all lint lint-verilator lint-slang lint-checkers elab test test-model test-top test-init-seeds test-units model synth mutants mutants-refresh mutants-draw clean
+.PHONY: all lint lint-verilator lint-slang lint-checkers elab test test-model test-top test-init-seeds test-units model synth synth-unit mutants mutants-refresh mutants-draw clean
 
 all: lint test elab
 
@@ -59,6 +59,13 @@ model:
 
 synth:
 	bash syn/run_synth.sh
+
+# one unit as the top, for example make synth-unit UNIT=cpt_tag
+UNIT ?=
+
+synth-unit:
+	@test -n "$(UNIT)" || { echo "synth-unit: set UNIT, for example UNIT=cpt_tag" >&2; exit 1; }
+	CPT_UNIT=$(UNIT) bash syn/run_synth.sh
 
 # MUTANT_ARGS takes --jobs, --budget (seconds) and --update
 MUTANT_ARGS ?=

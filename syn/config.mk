@@ -1,8 +1,15 @@
 CPT_ROOT ?= $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
 
 export PLATFORM = asap7
+
+# CPT_UNIT names one unit to synthesize as the top, for make synth-unit
+CPT_UNIT ?=
+ifeq ($(CPT_UNIT),)
 export DESIGN_NAME = cpt_top
-export DESIGN_NICKNAME = cpt_top
+else
+export DESIGN_NAME = $(CPT_UNIT)
+endif
+export DESIGN_NICKNAME = $(DESIGN_NAME)
 
 export VERILOG_FILES = $(filter %.v,$(subst $${CPT_ROOT},$(CPT_ROOT),$(file < $(CPT_ROOT)/rtl/cpt_top.f)))
 export VERILOG_INCLUDE_DIRS = $(CPT_ROOT)/rtl/include
@@ -15,7 +22,9 @@ export SYNTH_ARGS = -noabc
 # slang names every module after its instance path, so the names are built from that.
 CPT_UNITS = rst_sync req desc aniso probe addr tag data fmt filt ret axi
 export SYNTH_HIERARCHICAL = 1
+ifeq ($(CPT_UNIT),)
 export SYNTH_KEEP_MODULES = $(foreach u,$(CPT_UNITS),cpt_$(u)$$cpt_top.u_$(u))
+endif
 
 # ram macros behind the cpt_ram wrappers
 CPT_MACROS = fakeregfile_128x64 fakeregfile_64x64 fakeregfile_32x46 fakeram7_64x256

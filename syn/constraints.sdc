@@ -1,5 +1,3 @@
-current_design cpt_top
-
 set clk_period 2500
 create_clock -name clk -period $clk_period [get_ports clk]
 
@@ -18,6 +16,10 @@ set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $io_inputs
 # synchroniser on one unbuffered net to every reset pin in the design, so its delay
 # means nothing until the reset tree is built after placement. paths from rst_n and
 # through rst_sync_n are left untimed here, and the buffered reset tree needs its own
-# recovery and removal check.
+# recovery and removal check. a unit synthesized alone has no synchroniser, and its
+# rst_n port already stands for the synchronised reset.
 set_false_path -from [get_ports rst_n]
-set_false_path -through [get_pins -of_objects [get_nets rst_sync_n]]
+set rst_sync_net [get_nets -quiet rst_sync_n]
+if {[llength $rst_sync_net] > 0} {
+  set_false_path -through [get_pins -of_objects $rst_sync_net]
+}

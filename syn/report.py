@@ -45,7 +45,7 @@ def need(found, name, path):
 
 
 def unit_module(unit):
-    return f"cpt_{unit[2:]}${TOP}.{unit}"
+    return f"cpt_{unit[2:]}$cpt_top.{unit}"
 
 
 # cell and macro counts
@@ -243,9 +243,14 @@ def owner(start, end):
 
 
 def main():
-    if len(sys.argv) != 2:
-        sys.exit("usage: report.py BUILD_DIR")
+    global TOP, UNITS
+    if len(sys.argv) not in (2, 3):
+        sys.exit("usage: report.py BUILD_DIR [TOP]")
     build = Path(sys.argv[1])
+    # a unit synthesized alone is reported as one row
+    if len(sys.argv) == 3 and sys.argv[2] != TOP:
+        TOP = sys.argv[2]
+        UNITS = []
     tail = Path("asap7") / TOP / "base"
     logs, reports, results = (build / d / tail for d in ("logs", "reports", "results"))
     failures = []
@@ -292,7 +297,8 @@ def main():
         print("error: worst path in the path list disagrees with report_worst_slack")
         return 1
 
-    print("make synth: cells, macros and worst setup slack (ps) at the WC corner, 2500 ps clock")
+    target = "make synth" if UNITS else f"make synth-unit UNIT={TOP}"
+    print(f"{target}: cells, macros and worst setup slack (ps) at the WC corner, 2500 ps clock, unplaced")
     print(f"{'unit':<10} {'cells':>8} {'macros':>6} {'slack':>9}  worst path")
     for unit in UNITS + [TOP]:
         cells, macros = area[unit]
@@ -311,7 +317,7 @@ def main():
         if not bad:
             continue
         failing = True
-        print(f"  {unit}: {len(bad)} endpoints below 0")
+        print(f"  {unit if UNITS else TOP}: {len(bad)} endpoints below 0")
         for slack, start, end in bad[:PATH_LIMIT]:
             print(f"    {slack:9.1f}  {start} -> {end}")
     if not failing:

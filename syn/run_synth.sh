@@ -3,7 +3,9 @@ set -euo pipefail
 
 root=${CPT_ROOT:?CPT_ROOT must name the repository root}
 flow=${FLOW_HOME:?FLOW_HOME must name the OpenROAD flow directory}
-build=${SYN_BUILD:-${BUILD:-$root/build}/syn}
+unit=${CPT_UNIT:-}
+top=${unit:-cpt_top}
+build=${SYN_BUILD:-${BUILD:-$root/build}/syn${unit:+-$unit}}
 export NUM_CORES=${NUM_CORES:-2}
 export TMPDIR=/tmp
 
@@ -13,7 +15,7 @@ if [ "${1:-}" = "--checks-only" ]; then
   checks_only=1
 fi
 
-orfs=(make -f "$flow/Makefile" DESIGN_CONFIG="$root/syn/config.mk" WORK_HOME="$build")
+orfs=(make -f "$flow/Makefile" DESIGN_CONFIG="$root/syn/config.mk" WORK_HOME="$build" CPT_UNIT="$unit")
 flow_var() {
   "${orfs[@]}" --no-print-directory "print-$1" | sed -n "s/^$1: //p"
 }
@@ -44,6 +46,7 @@ fi
 # setup at the slow corner, hold at the fast corner
 run_sta() {
   CPT_STA_CORNER=$1 \
+    CPT_STA_TOP=$top \
     CPT_STA_LIBS=$(flow_var "${1^^}_LIB_FILES") \
     CPT_STA_NETLIST="$results/1_2_yosys.v" \
     CPT_STA_SDC="$root/syn/constraints.sdc" \
@@ -58,7 +61,7 @@ fi
 
 # the report also explains a failed synthesis, so it runs in every case
 report_status=0
-python3 "$root/syn/report.py" "$build" || report_status=$?
+python3 "$root/syn/report.py" "$build" "$top" || report_status=$?
 
 if [ "$synth_status" -ne 0 ] || [ "$sta_status" -ne 0 ] || [ "$report_status" -ne 0 ]; then
   echo "synth: failed (flow $synth_status, sta $sta_status, report $report_status)" >&2

@@ -10,11 +10,13 @@ proc section {title} {
 foreach lib $::env(CPT_STA_LIBS) {
   read_liberty $lib
 }
+set top $::env(CPT_STA_TOP)
 read_verilog $::env(CPT_STA_NETLIST)
-link_design cpt_top
+link_design $top
 
-# the reset exception goes through this net, so a missing net must stop the run
-if {[llength [get_pins -quiet -of_objects [get_nets -quiet rst_sync_n]]] < 2} {
+# the reset exception of the whole block goes through this net, so a missing net
+# must stop the run
+if {$top eq "cpt_top" && [llength [get_pins -quiet -of_objects [get_nets -quiet rst_sync_n]]] < 2} {
   puts "error: net rst_sync_n not found in the netlist"
   exit 1
 }
