@@ -163,11 +163,25 @@ module cpt_tag_bank (
   assign lk_vic_ok = tag_vic_ok_s1;
   assign lk_vic_way = tag_vic_way_s1;
 
-  // allocation target
-  wire [CPT_SET_W-1:0] tag_al_set_s1 = lk_set[al_lane*CPT_SET_W+:CPT_SET_W];
+  // allocation target, decoded per lane ahead of the late al_valid
   wire [CPT_WAY_W-1:0] tag_al_way_s1 = tag_vic_way_s1[al_lane*CPT_WAY_W+:CPT_WAY_W];
   wire [CPT_LINE_ADDR_W-1:0] tag_al_addr_s1 = lk_addr[al_lane*CPT_LINE_ADDR_W+:CPT_LINE_ADDR_W];
-  wire [SETWAY_W-1:0] tag_al_setway_s1 = {tag_al_set_s1, tag_al_way_s1};
+  reg [LINES-1:0] tag_al_line_s1;
+  reg [CPT_SETS-1:0] tag_al_set_oh_s1;
+  always @* begin : alloc_target
+    integer i;
+    integer l;
+    integer s;
+    for (s = 0; s < CPT_SETS; s = s + 1) begin
+      tag_al_set_oh_s1[s] = 1'b0;
+      for (l = 0; l < CPT_LANES; l = l + 1) begin
+        tag_al_set_oh_s1[s] = tag_al_set_oh_s1[s] | ((al_lane == l[LANE_W-1:0]) & lk_set_oh[l*CPT_SETS+s]);
+      end
+    end
+    for (i = 0; i < LINES; i = i + 1) begin
+      tag_al_line_s1[i] = tag_al_set_oh_s1[i/CPT_WAYS] & (tag_al_way_s1 == i[CPT_WAY_W-1:0]);
+    end
+  end
 
   // per-line events of this cycle
   reg [LINES-1:0] tag_alloc_s1;
@@ -178,7 +192,7 @@ module cpt_tag_bank (
     integer i;
     integer l;
     for (i = 0; i < LINES; i = i + 1) begin
-      tag_alloc_s1[i] = al_valid & (tag_al_setway_s1 == i[SETWAY_W-1:0]);
+      tag_alloc_s1[i] = al_valid & tag_al_line_s1[i];
       tag_fill_done_s1[i] = cmp_valid & (cmp_setway == i[SETWAY_W-1:0]);
       tag_inc_s1[i] = 1'b0;
       tag_dec_s1[i] = 1'b0;
@@ -216,10 +230,14 @@ module cpt_tag_bank (
   end
 
   reg [CPT_SETS*CPT_WAY_W-1:0] tag_vptr_d;
-  always @* begin
-    tag_vptr_d = tag_vptr_q;
-    if (al_valid) begin
-      tag_vptr_d[tag_al_set_s1*CPT_WAY_W+:CPT_WAY_W] = tag_al_way_s1 + 1'b1;
+  always @* begin : next_pointer
+    integer s;
+    for (s = 0; s < CPT_SETS; s = s + 1) begin
+      if (al_valid & tag_al_set_oh_s1[s]) begin
+        tag_vptr_d[s*CPT_WAY_W+:CPT_WAY_W] = tag_al_way_s1 + 1'b1;
+      end else begin
+        tag_vptr_d[s*CPT_WAY_W+:CPT_WAY_W] = tag_vptr_q[s*CPT_WAY_W+:CPT_WAY_W];
+      end
     end
   end
 
@@ -240,9 +258,12 @@ module cpt_tag_bank (
   end
 
   // tags are datapath and need no reset, a line is matched only with hit set
-  always @(posedge clk) begin
-    if (al_valid) begin
-      tag_tags_q[tag_al_setway_s1*TAG_W+:TAG_W] <= {lk_eclass, tag_al_addr_s1};
+  always @(posedge clk) begin : tag_write
+    integer i;
+    for (i = 0; i < LINES; i = i + 1) begin
+      if (tag_alloc_s1[i]) begin
+        tag_tags_q[i*TAG_W+:TAG_W] <= {lk_eclass, tag_al_addr_s1};
+      end
     end
   end
 

@@ -74,36 +74,39 @@ module cpt_tag_fill (
   reg [CPT_TRACKERS*CPT_LINE_ADDR_W-1:0] tag_line_q;
   reg [CPT_TRACKERS*CPT_ECLASS_W-1:0] tag_eclass_q;
 
-  // four lowest free trackers; the chain reads only the busy flops, so it runs
-  // beside the tag compare
-  reg [CPT_TRACKERS-1:0] tag_free_left;
-  reg [SLOTS*CPT_TRACKERS-1:0] tag_free_oh;
-  reg [SLOTS-1:0] tag_free_any;
-  reg [SLOTS*CPT_TRK_W-1:0] tag_free_id;
-  always @* begin : lowest_free
+  // four lowest free trackers, held in flops a cycle ahead. allocations always take
+  // the lowest free trackers, so the next four are the unused candidates followed by
+  // the lowest four free trackers behind them, with a released tracker merged in.
+  reg [SLOTS*CPT_TRACKERS-1:0] tag_cand_q;
+  reg [SLOTS-1:0] tag_cand_any_q;
+
+  // free trackers behind the candidates, from flops only
+  reg [CPT_TRACKERS-1:0] tag_cand_all;
+  reg [CPT_TRACKERS-1:0] tag_back_left;
+  reg [SLOTS*CPT_TRACKERS-1:0] tag_back_oh;
+  reg [SLOTS-1:0] tag_back_any;
+  always @* begin : back_free
     integer k;
-    integer i;
-    tag_free_left = ~tag_busy_q;
+    tag_cand_all = {CPT_TRACKERS{1'b0}};
     for (k = 0; k < SLOTS; k = k + 1) begin
-      tag_free_oh[k*CPT_TRACKERS+:CPT_TRACKERS] = tag_free_left & (~tag_free_left + 1'b1);
-      tag_free_any[k] = |tag_free_left;
-      tag_free_left = tag_free_left & ~tag_free_oh[k*CPT_TRACKERS+:CPT_TRACKERS];
-      tag_free_id[k*CPT_TRK_W+:CPT_TRK_W] = {CPT_TRK_W{1'b0}};
-      for (i = 0; i < CPT_TRACKERS; i = i + 1) begin
-        tag_free_id[k*CPT_TRK_W+:CPT_TRK_W] = tag_free_id[k*CPT_TRK_W+:CPT_TRK_W] |
-            ({CPT_TRK_W{tag_free_oh[k*CPT_TRACKERS+i]}} & i[CPT_TRK_W-1:0]);
-      end
+      tag_cand_all = tag_cand_all | tag_cand_q[k*CPT_TRACKERS+:CPT_TRACKERS];
+    end
+    tag_back_left = ~tag_busy_q & ~tag_cand_all;
+    for (k = 0; k < SLOTS; k = k + 1) begin
+      tag_back_oh[k*CPT_TRACKERS+:CPT_TRACKERS] = tag_back_left & (~tag_back_left + 1'b1);
+      tag_back_any[k] = |tag_back_left;
+      tag_back_left = tag_back_left & ~tag_back_oh[k*CPT_TRACKERS+:CPT_TRACKERS];
     end
   end
 
-  assign trk_free = tag_free_any;
+  assign trk_free = tag_cand_any_q;
 
   reg [CPT_TRACKERS-1:0] tag_al_oh;
   always @* begin : alloc_decode
     integer k;
     tag_al_oh = {CPT_TRACKERS{1'b0}};
     for (k = 0; k < SLOTS; k = k + 1) begin
-      tag_al_oh = tag_al_oh | ({CPT_TRACKERS{al_valid[k]}} & tag_free_oh[k*CPT_TRACKERS+:CPT_TRACKERS]);
+      tag_al_oh = tag_al_oh | ({CPT_TRACKERS{al_valid[k]}} & tag_cand_q[k*CPT_TRACKERS+:CPT_TRACKERS]);
     end
   end
 
@@ -265,14 +268,89 @@ module cpt_tag_fill (
     end
   end
 
+  // next candidates
+  // the allocations of this cycle are candidates 0 to n-1, so the remaining list is
+  // shifted down by n and refilled from behind; a tracker freed by this cycle's last
+  // beat is then merged in at its place
+  wire [CPT_TRACKERS-1:0] tag_rel_oh = {{CPT_TRACKERS - 1{1'b0}}, tag_bw_valid_q & tag_bw_last_q} << tag_bw_id_q;
+  wire [CPT_TRACKERS-1:0] tag_rel_above = ~(tag_rel_oh | (tag_rel_oh - 1'b1));
+  wire tag_rel_valid = |tag_rel_oh;
+
+  reg [2*SLOTS*CPT_TRACKERS-1:0] tag_list_oh;
+  reg [2*SLOTS-1:0] tag_list_any;
+  reg [2*SLOTS-1:0] tag_list_after;
+  reg [SLOTS:0] tag_taken_n;
+  always @* begin : list_prep
+    integer j;
+    tag_list_oh  = {tag_back_oh, tag_cand_q};
+    tag_list_any = {tag_back_any, tag_cand_any_q};
+    for (j = 0; j < 2 * SLOTS; j = j + 1) begin
+      tag_list_after[j] = |(tag_list_oh[j*CPT_TRACKERS+:CPT_TRACKERS] & tag_rel_above);
+    end
+    for (j = 0; j <= SLOTS; j = j + 1) begin
+      tag_taken_n[j] = (j == 0 ? 1'b1 : al_valid[j-1]) & (j == SLOTS ? 1'b1 : ~al_valid[j]);
+    end
+  end
+
+  reg [SLOTS*CPT_TRACKERS-1:0] tag_keep_oh;
+  reg [SLOTS-1:0] tag_keep_any;
+  reg [SLOTS-1:0] tag_keep_after;
+  reg [SLOTS-1:0] tag_rel_before;
+  reg [SLOTS*CPT_TRACKERS-1:0] tag_cand_d;
+  reg [SLOTS-1:0] tag_cand_any_d;
+  always @* begin : list_next
+    integer k;
+    integer n;
+    for (k = 0; k < SLOTS; k = k + 1) begin
+      tag_keep_oh[k*CPT_TRACKERS+:CPT_TRACKERS] = {CPT_TRACKERS{1'b0}};
+      tag_keep_any[k] = 1'b0;
+      tag_keep_after[k] = 1'b0;
+      for (n = 0; n <= SLOTS; n = n + 1) begin
+        tag_keep_oh[k*CPT_TRACKERS+:CPT_TRACKERS] = tag_keep_oh[k*CPT_TRACKERS+:CPT_TRACKERS] |
+            ({CPT_TRACKERS{tag_taken_n[n]}} & tag_list_oh[(k+n)*CPT_TRACKERS+:CPT_TRACKERS]);
+        tag_keep_any[k] = tag_keep_any[k] | (tag_taken_n[n] & tag_list_any[k+n]);
+        tag_keep_after[k] = tag_keep_after[k] | (tag_taken_n[n] & tag_list_after[k+n]);
+      end
+      tag_rel_before[k] = tag_rel_valid & (~tag_keep_any[k] | tag_keep_after[k]);
+    end
+    for (k = 0; k < SLOTS; k = k + 1) begin
+      if (!tag_rel_before[k]) begin
+        tag_cand_d[k*CPT_TRACKERS+:CPT_TRACKERS] = tag_keep_oh[k*CPT_TRACKERS+:CPT_TRACKERS];
+        tag_cand_any_d[k] = tag_keep_any[k];
+      end else if (k > 0 && tag_rel_before[k-1]) begin
+        tag_cand_d[k*CPT_TRACKERS+:CPT_TRACKERS] = tag_keep_oh[(k-1)*CPT_TRACKERS+:CPT_TRACKERS];
+        tag_cand_any_d[k] = tag_keep_any[k-1];
+      end else begin
+        tag_cand_d[k*CPT_TRACKERS+:CPT_TRACKERS] = tag_rel_oh;
+        tag_cand_any_d[k] = 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin : cand_state
+    integer k;
+    if (!rst_n) begin
+      for (k = 0; k < SLOTS; k = k + 1) begin
+        tag_cand_q[k*CPT_TRACKERS+:CPT_TRACKERS] <= {{CPT_TRACKERS - 1{1'b0}}, 1'b1} << k;
+      end
+      tag_cand_any_q <= {SLOTS{1'b1}};
+    end else begin
+      tag_cand_q <= tag_cand_d;
+      tag_cand_any_q <= tag_cand_any_d;
+    end
+  end
+
+  // tracker fields, written through the candidate one-hots
   always @(posedge clk) begin : tracker_fields
     integer k;
+    integer i;
     for (k = 0; k < SLOTS; k = k + 1) begin
-      if (al_valid[k]) begin
-        tag_row_q[tag_free_id[k*CPT_TRK_W+:CPT_TRK_W]*ROW_W+:ROW_W] <= al_row[k*ROW_W+:ROW_W];
-        tag_line_q[tag_free_id[k*CPT_TRK_W+:CPT_TRK_W]*CPT_LINE_ADDR_W+:CPT_LINE_ADDR_W] <=
-            al_line[k*CPT_LINE_ADDR_W+:CPT_LINE_ADDR_W];
-        tag_eclass_q[tag_free_id[k*CPT_TRK_W+:CPT_TRK_W]*CPT_ECLASS_W+:CPT_ECLASS_W] <= al_eclass;
+      for (i = 0; i < CPT_TRACKERS; i = i + 1) begin
+        if (al_valid[k] && tag_cand_q[k*CPT_TRACKERS+i]) begin
+          tag_row_q[i*ROW_W+:ROW_W] <= al_row[k*ROW_W+:ROW_W];
+          tag_line_q[i*CPT_LINE_ADDR_W+:CPT_LINE_ADDR_W] <= al_line[k*CPT_LINE_ADDR_W+:CPT_LINE_ADDR_W];
+          tag_eclass_q[i*CPT_ECLASS_W+:CPT_ECLASS_W] <= al_eclass;
+        end
       end
     end
   end
