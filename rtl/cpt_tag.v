@@ -162,27 +162,45 @@ module cpt_tag (
   end
 
   // head pass
+  // the read pointer is kept once per line entry as well, so that the lookup fields
+  // of an entry are selected by a flop of their own and not by one net that fans out
+  // to the whole pass
+  reg [ENTRIES-1:0] tag_buf_rd_entry_q;
   wire [PS_W-1:0] tag_pass_s1 = tag_buf_rd_q ? tag_buf1_pass_q : tag_buf0_pass_q;
-  wire [ENTRIES-1:0] tag_own_raw_s1 = tag_buf_rd_q ? tag_buf1_own_q : tag_buf0_own_q;
-  wire [ENTRIES*LANE_W-1:0] tag_olane_s1 = tag_buf_rd_q ? tag_buf1_olane_q : tag_buf0_olane_q;
-  wire [ENTRIES*CPT_SETS-1:0] tag_set_oh_s1 = tag_buf_rd_q ? tag_buf1_set_oh_q : tag_buf0_set_oh_q;
   wire tag_head_s1 = tag_buf_count_q != 2'd0;
   wire tag_err_s1 = tag_pass_s1[PS_ERR_BIT];
   wire [CPT_ECLASS_W-1:0] tag_eclass_s1 = tag_pass_s1[PS_ECLASS_LSB+:CPT_ECLASS_W];
-  wire [ENTRIES-1:0] tag_own_s1 = tag_own_raw_s1 & {ENTRIES{tag_head_s1}};
 
+  reg [ENTRIES-1:0] tag_own_raw_s1;
+  reg [ENTRIES*LANE_W-1:0] tag_olane_s1;
+  reg [ENTRIES*CPT_SETS-1:0] tag_set_oh_s1;
   reg [ENTRIES-1:0] tag_line_valid_s1;
   reg [ENTRIES*CPT_LINE_ADDR_W-1:0] tag_addr_s1;
   reg [ENTRIES*CPT_SET_W-1:0] tag_set_s1;
   always @* begin : head_fields
     integer e;
     for (e = 0; e < ENTRIES; e = e + 1) begin
-      tag_line_valid_s1[e] = tag_pass_s1[PS_LINE_LSB+e*LE_W+LE_VALID_BIT] & ~tag_err_s1;
-      tag_addr_s1[e*CPT_LINE_ADDR_W+:CPT_LINE_ADDR_W] =
-          tag_pass_s1[PS_LINE_LSB+e*LE_W+LE_ADDR_LSB+:CPT_LINE_ADDR_W];
-      tag_set_s1[e*CPT_SET_W+:CPT_SET_W] = tag_pass_s1[PS_LINE_LSB+e*LE_W+LE_SET_LSB+:CPT_SET_W];
+      if (tag_buf_rd_entry_q[e]) begin
+        tag_own_raw_s1[e] = tag_buf1_own_q[e];
+        tag_olane_s1[e*LANE_W+:LANE_W] = tag_buf1_olane_q[e*LANE_W+:LANE_W];
+        tag_set_oh_s1[e*CPT_SETS+:CPT_SETS] = tag_buf1_set_oh_q[e*CPT_SETS+:CPT_SETS];
+        tag_line_valid_s1[e] = tag_buf1_pass_q[PS_LINE_LSB+e*LE_W+LE_VALID_BIT] & ~tag_buf1_pass_q[PS_ERR_BIT];
+        tag_addr_s1[e*CPT_LINE_ADDR_W+:CPT_LINE_ADDR_W] =
+            tag_buf1_pass_q[PS_LINE_LSB+e*LE_W+LE_ADDR_LSB+:CPT_LINE_ADDR_W];
+        tag_set_s1[e*CPT_SET_W+:CPT_SET_W] = tag_buf1_pass_q[PS_LINE_LSB+e*LE_W+LE_SET_LSB+:CPT_SET_W];
+      end else begin
+        tag_own_raw_s1[e] = tag_buf0_own_q[e];
+        tag_olane_s1[e*LANE_W+:LANE_W] = tag_buf0_olane_q[e*LANE_W+:LANE_W];
+        tag_set_oh_s1[e*CPT_SETS+:CPT_SETS] = tag_buf0_set_oh_q[e*CPT_SETS+:CPT_SETS];
+        tag_line_valid_s1[e] = tag_buf0_pass_q[PS_LINE_LSB+e*LE_W+LE_VALID_BIT] & ~tag_buf0_pass_q[PS_ERR_BIT];
+        tag_addr_s1[e*CPT_LINE_ADDR_W+:CPT_LINE_ADDR_W] =
+            tag_buf0_pass_q[PS_LINE_LSB+e*LE_W+LE_ADDR_LSB+:CPT_LINE_ADDR_W];
+        tag_set_s1[e*CPT_SET_W+:CPT_SET_W] = tag_buf0_pass_q[PS_LINE_LSB+e*LE_W+LE_SET_LSB+:CPT_SET_W];
+      end
     end
   end
+
+  wire [ENTRIES-1:0] tag_own_s1 = tag_own_raw_s1 & {ENTRIES{tag_head_s1}};
 
   // lines held by the head pass from earlier cycles
   reg [ENTRIES-1:0] tag_held_q;
@@ -374,6 +392,7 @@ module cpt_tag (
     if (!rst_n) begin
       tag_buf_wr_q <= 1'b0;
       tag_buf_rd_q <= 1'b0;
+      tag_buf_rd_entry_q <= {ENTRIES{1'b0}};
       tag_buf_count_q <= 2'd0;
       tag_ps_ready_q <= 1'b0;
       tag_held_q <= {ENTRIES{1'b0}};
@@ -382,6 +401,7 @@ module cpt_tag (
     end else begin
       tag_buf_wr_q <= tag_buf_wr_q ^ tag_accept_s0;
       tag_buf_rd_q <= tag_buf_rd_q ^ tag_done_s1;
+      tag_buf_rd_entry_q <= tag_buf_rd_entry_q ^ {ENTRIES{tag_done_s1}};
       tag_buf_count_q <= tag_buf_count_d;
       tag_ps_ready_q <= tag_buf_count_d != 2'd2;
       tag_held_q <= tag_done_s1 ? {ENTRIES{1'b0}} : tag_held_q | tag_taken_s1;

@@ -292,38 +292,45 @@ module cpt_tag_fill (
     end
   end
 
-  reg [SLOTS*CPT_TRACKERS-1:0] tag_keep_oh;
-  reg [SLOTS-1:0] tag_keep_any;
-  reg [SLOTS-1:0] tag_keep_after;
-  reg [SLOTS-1:0] tag_rel_before;
-  reg [SLOTS*CPT_TRACKERS-1:0] tag_cand_d;
-  reg [SLOTS-1:0] tag_cand_any_d;
+  // the list for every possible allocation count is formed from flops, and the count
+  // of this cycle only picks one of them
+  reg [(SLOTS+1)*SLOTS*CPT_TRACKERS-1:0] tag_next_oh;
+  reg [(SLOTS+1)*SLOTS-1:0] tag_next_any;
   always @* begin : list_next
     integer k;
     integer n;
-    for (k = 0; k < SLOTS; k = k + 1) begin
-      tag_keep_oh[k*CPT_TRACKERS+:CPT_TRACKERS] = {CPT_TRACKERS{1'b0}};
-      tag_keep_any[k] = 1'b0;
-      tag_keep_after[k] = 1'b0;
-      for (n = 0; n <= SLOTS; n = n + 1) begin
-        tag_keep_oh[k*CPT_TRACKERS+:CPT_TRACKERS] = tag_keep_oh[k*CPT_TRACKERS+:CPT_TRACKERS] |
-            ({CPT_TRACKERS{tag_taken_n[n]}} & tag_list_oh[(k+n)*CPT_TRACKERS+:CPT_TRACKERS]);
-        tag_keep_any[k] = tag_keep_any[k] | (tag_taken_n[n] & tag_list_any[k+n]);
-        tag_keep_after[k] = tag_keep_after[k] | (tag_taken_n[n] & tag_list_after[k+n]);
+    integer base;
+    reg [SLOTS-1:0] rel_before;
+    for (n = 0; n <= SLOTS; n = n + 1) begin
+      base = n * SLOTS;
+      for (k = 0; k < SLOTS; k = k + 1) begin
+        rel_before[k] = tag_rel_valid & (~tag_list_any[k+n] | tag_list_after[k+n]);
       end
-      tag_rel_before[k] = tag_rel_valid & (~tag_keep_any[k] | tag_keep_after[k]);
+      for (k = 0; k < SLOTS; k = k + 1) begin
+        if (!rel_before[k]) begin
+          tag_next_oh[(base+k)*CPT_TRACKERS+:CPT_TRACKERS] = tag_list_oh[(k+n)*CPT_TRACKERS+:CPT_TRACKERS];
+          tag_next_any[base+k] = tag_list_any[k+n];
+        end else if (k > 0 && rel_before[k-1]) begin
+          tag_next_oh[(base+k)*CPT_TRACKERS+:CPT_TRACKERS] = tag_list_oh[(k+n-1)*CPT_TRACKERS+:CPT_TRACKERS];
+          tag_next_any[base+k] = tag_list_any[k+n-1];
+        end else begin
+          tag_next_oh[(base+k)*CPT_TRACKERS+:CPT_TRACKERS] = tag_rel_oh;
+          tag_next_any[base+k] = 1'b1;
+        end
+      end
     end
-    for (k = 0; k < SLOTS; k = k + 1) begin
-      if (!tag_rel_before[k]) begin
-        tag_cand_d[k*CPT_TRACKERS+:CPT_TRACKERS] = tag_keep_oh[k*CPT_TRACKERS+:CPT_TRACKERS];
-        tag_cand_any_d[k] = tag_keep_any[k];
-      end else if (k > 0 && tag_rel_before[k-1]) begin
-        tag_cand_d[k*CPT_TRACKERS+:CPT_TRACKERS] = tag_keep_oh[(k-1)*CPT_TRACKERS+:CPT_TRACKERS];
-        tag_cand_any_d[k] = tag_keep_any[k-1];
-      end else begin
-        tag_cand_d[k*CPT_TRACKERS+:CPT_TRACKERS] = tag_rel_oh;
-        tag_cand_any_d[k] = 1'b1;
-      end
+  end
+
+  reg [SLOTS*CPT_TRACKERS-1:0] tag_cand_d;
+  reg [SLOTS-1:0] tag_cand_any_d;
+  always @* begin : list_pick
+    integer n;
+    tag_cand_d = {SLOTS * CPT_TRACKERS{1'b0}};
+    tag_cand_any_d = {SLOTS{1'b0}};
+    for (n = 0; n <= SLOTS; n = n + 1) begin
+      tag_cand_d = tag_cand_d |
+          ({SLOTS * CPT_TRACKERS{tag_taken_n[n]}} & tag_next_oh[n*SLOTS*CPT_TRACKERS+:SLOTS*CPT_TRACKERS]);
+      tag_cand_any_d = tag_cand_any_d | ({SLOTS{tag_taken_n[n]}} & tag_next_any[n*SLOTS+:SLOTS]);
     end
   end
 

@@ -26,7 +26,11 @@ module cpt_tag_chk (
     line_dec,
     line_cnt,
     trk_busy,
-    trk_alloc
+    trk_alloc,
+    trk_cand,
+    trk_cand_any,
+    buf_rd,
+    buf_rd_entry
 );
 
   // verilator lint_off UNUSEDPARAM
@@ -68,6 +72,10 @@ module cpt_tag_chk (
   input logic [LINES*CPT_REF_W-1:0] line_cnt;
   input logic [CPT_TRACKERS-1:0] trk_busy;
   input logic [CPT_TRACKERS-1:0] trk_alloc;
+  input logic [CPT_FILLS_PER_CYCLE*CPT_TRACKERS-1:0] trk_cand;
+  input logic [CPT_FILLS_PER_CYCLE-1:0] trk_cand_any;
+  input logic buf_rd;
+  input logic [CPT_PASS_LINES-1:0] buf_rd_entry;
 
   // rst_n is used only as an asynchronous reset, so assertions are gated by a flop it clears
   logic out_of_reset;
@@ -242,6 +250,41 @@ module cpt_tag_chk (
   a_order_depth :
   assert property (@(posedge clk) disable iff (!active) order_count <= 3'd3);
 
+
+  // tracker candidates are the four lowest free trackers
+  logic [CPT_FILLS_PER_CYCLE*CPT_TRACKERS-1:0] lowest_free;
+  logic [CPT_FILLS_PER_CYCLE-1:0] lowest_any;
+  always_comb begin
+    int found;
+    found = 0;
+    lowest_free = '0;
+    lowest_any = '0;
+    for (int i = 0; i < CPT_TRACKERS; i++) begin
+      if (!trk_busy[i] && found < CPT_FILLS_PER_CYCLE) begin
+        lowest_free[found*CPT_TRACKERS+i] = 1'b1;
+        lowest_any[found] = 1'b1;
+        found++;
+      end
+    end
+  end
+
+  logic cand_match;
+  always_comb begin
+    cand_match = trk_cand_any == lowest_any;
+    for (int k = 0; k < CPT_FILLS_PER_CYCLE; k++) begin
+      if (lowest_any[k] && trk_cand[k*CPT_TRACKERS+:CPT_TRACKERS] != lowest_free[k*CPT_TRACKERS+:CPT_TRACKERS]) begin
+        cand_match = 1'b0;
+      end
+    end
+  end
+
+  a_cand_lowest_free :
+  assert property (@(posedge clk) disable iff (!active) cand_match);
+
+  // copies of the input buffer read pointer
+  a_rd_copies :
+  assert property (@(posedge clk) disable iff (!active) buf_rd_entry == {CPT_PASS_LINES{buf_rd}});
+
 endmodule
 
 bind cpt_tag cpt_tag_chk u_chk (
@@ -308,5 +351,9 @@ bind cpt_tag cpt_tag_chk u_chk (
       gen_bank[0].u_bank.tag_cnt_q
     }),
     .trk_busy(u_fill.tag_busy_q),
-    .trk_alloc(u_fill.tag_al_oh)
+    .trk_alloc(u_fill.tag_al_oh),
+    .trk_cand(u_fill.tag_cand_q),
+    .trk_cand_any(u_fill.tag_cand_any_q),
+    .buf_rd(tag_buf_rd_q),
+    .buf_rd_entry(tag_buf_rd_entry_q)
 );
