@@ -89,6 +89,28 @@ module cpt_probe (
   wire probe_first = (probe_index == {INDEX_W{1'b0}});
   wire probe_last = ({1'b0, probe_index} == (nmax - ONE_PROBE));
 
+  // the queue read and the bypass write get their own last-cycle terms, from the queue
+  // head alone and from the arriving quad alone, so that the arriving quad's fields do
+  // not reach the queue's read and write enables through the source select
+  reg [COUNT_W-1:0] head_nmax;
+  reg arrival_single;
+  integer head_lane;
+
+  always @(*) begin
+    head_nmax = ONE_PROBE;
+    arrival_single = 1'b1;
+    for (head_lane = 0; head_lane < CPT_LANES; head_lane = head_lane + 1) begin
+      if (!queue_data[QA_ERR_BIT] && (queue_data[QA_NPROBE_LSB+head_lane*COUNT_W+:COUNT_W] > head_nmax)) begin
+        head_nmax = queue_data[QA_NPROBE_LSB+head_lane*COUNT_W+:COUNT_W];
+      end
+      if (qa_data[QA_NPROBE_LSB+head_lane*COUNT_W+:COUNT_W] > ONE_PROBE) begin
+        arrival_single = qa_data[QA_ERR_BIT];
+      end
+    end
+  end
+
+  wire head_last = ({1'b0, seq_index_q} == (head_nmax - ONE_PROBE));
+
   // sequencing and credits
   reg [CREDIT_W-1:0] credits_q;
   reg qq_credit_q;
@@ -96,9 +118,9 @@ module cpt_probe (
   wire issue = source_valid && (credits_q != {CREDIT_W{1'b0}});
   // a one-cycle quad issued straight from the input is never written, but still returns
   // its quad-queue credit
-  wire bypass_done = issue && bypass && probe_last;
+  wire bypass_done = issue && bypass && arrival_single;
 
-  assign queue_pop  = issue && queue_valid && probe_last;
+  assign queue_pop  = issue && queue_valid && head_last;
   assign queue_push = qa_valid && !bypass_done;
 
   always @(posedge clk or negedge rst_n) begin

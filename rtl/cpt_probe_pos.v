@@ -16,6 +16,7 @@ module cpt_probe_pos (
   localparam EXP_W = 10;
   localparam RES_EXP_W = 11;
   localparam OFFSET_W = 4;
+  localparam TZ_W = 5;
   localparam [FP32_W-1:0] QNAN = 32'h7fc00000;
 
   input clk;
@@ -42,7 +43,29 @@ module cpt_probe_pos (
 
   // exact offset, not normalised: bit 27 of the product weighs 2^(step_exp - 124), so the
   // operands are ordered by exponent while the product forms
-  wire [WIDE_W-1:0] off_mant = {4'b0, 1'b1, step[22:0]} * {24'b0, offset_mag};
+  // the product is taken as two base-4 digits of the magnitude, with three times the
+  // mantissa formed beside the magnitude, so that only one add follows it
+  wire [WIDE_W-1:0] step_mant = {4'b0, 1'b1, step[22:0]};
+  wire [WIDE_W-1:0] step_mant3 = step_mant + {step_mant[WIDE_W-2:0], 1'b0};
+  reg [WIDE_W-1:0] off_low;
+  reg [WIDE_W-1:0] off_high;
+
+  always @(*) begin
+    case (offset_mag[1:0])
+      2'd0: off_low = {WIDE_W{1'b0}};
+      2'd1: off_low = step_mant;
+      2'd2: off_low = {step_mant[WIDE_W-2:0], 1'b0};
+      default: off_low = step_mant3;
+    endcase
+    case (offset_mag[3:2])
+      2'd0: off_high = {WIDE_W{1'b0}};
+      2'd1: off_high = {step_mant[WIDE_W-3:0], 2'b0};
+      2'd2: off_high = {step_mant[WIDE_W-4:0], 3'b0};
+      default: off_high = {step_mant3[WIDE_W-3:0], 2'b0};
+    endcase
+  end
+
+  wire [WIDE_W-1:0] off_mant = off_low + off_high;
   wire off_sign = step[31] ^ offset_sign;
   wire [EXP_W-1:0] off_exp = {2'b0, step_exp} + 10'd3;
   wire [EXP_W-1:0] centre_exp_wide = {2'b0, centre_exp};
@@ -59,7 +82,39 @@ module cpt_probe_pos (
   wire small_sign = off_big ? centre_sign : off_sign;
   wire [5:0] align_shift = (exp_gap > 10'd32) ? 6'd32 : exp_gap[5:0];
   wire [ALIGN_W+SUM_W-1:0] small_wide = {small_mant, 3'b0, {SUM_W{1'b0}}} >> align_shift;
-  wire small_sticky = |small_wide[SUM_W-1:0];
+  // sticky bit from trailing zeros, so that it does not wait for the product and the
+  // shift. bit j of the smaller operand falls below the kept bits when j + 4 <= shift, and
+  // the trailing zeros of the offset are those of the step mantissa plus those of the
+  // offset magnitude.
+  reg [TZ_W-1:0] step_tz;
+  reg [TZ_W-1:0] centre_tz;
+  reg [TZ_W-1:0] mag_tz;
+  integer tz_index;
+
+  always @(*) begin
+    step_tz = 5'd23;
+    centre_tz = 5'd23;
+    for (tz_index = 22; tz_index >= 0; tz_index = tz_index - 1) begin
+      if (step[tz_index]) begin
+        step_tz = tz_index[TZ_W-1:0];
+      end
+      if (centre[tz_index]) begin
+        centre_tz = tz_index[TZ_W-1:0];
+      end
+    end
+    mag_tz = 5'd0;
+    for (tz_index = OFFSET_W - 1; tz_index >= 0; tz_index = tz_index - 1) begin
+      if (offset_mag[tz_index]) begin
+        mag_tz = tz_index[TZ_W-1:0];
+      end
+    end
+  end
+
+  wire [TZ_W:0] off_tz = {1'b0, step_tz} + {1'b0, mag_tz};
+  wire [TZ_W:0] centre_wide_tz = {1'b0, centre_tz} + 6'd4;
+  wire small_nonzero = off_big ? !centre_zero : (offset_mag != 4'd0);
+  wire [TZ_W:0] small_tz = off_big ? centre_wide_tz : off_tz;
+  wire small_sticky = small_nonzero && (small_tz + 6'd4 <= align_shift);
   wire [ALIGN_W-1:0] small_aligned = {
     small_wide[ALIGN_W+SUM_W-1:SUM_W+1], small_wide[SUM_W] | small_sticky
   };
