@@ -92,24 +92,25 @@ module cpt_probe (
   // the queue read and the bypass write get their own last-cycle terms, from the queue
   // head alone and from the arriving quad alone, so that the arriving quad's fields do
   // not reach the queue's read and write enables through the source select
-  reg [COUNT_W-1:0] head_nmax;
+  // the head's index never passes its last cycle, so the last cycle is the one after
+  // which no lane has a probe left
+  wire [COUNT_W-1:0] head_next = {1'b0, seq_index_q} + ONE_PROBE;
+  reg head_last;
   reg arrival_single;
   integer head_lane;
 
   always @(*) begin
-    head_nmax = ONE_PROBE;
+    head_last = 1'b1;
     arrival_single = 1'b1;
     for (head_lane = 0; head_lane < CPT_LANES; head_lane = head_lane + 1) begin
-      if (!queue_data[QA_ERR_BIT] && (queue_data[QA_NPROBE_LSB+head_lane*COUNT_W+:COUNT_W] > head_nmax)) begin
-        head_nmax = queue_data[QA_NPROBE_LSB+head_lane*COUNT_W+:COUNT_W];
+      if (queue_data[QA_NPROBE_LSB+head_lane*COUNT_W+:COUNT_W] > head_next) begin
+        head_last = queue_data[QA_ERR_BIT];
       end
       if (qa_data[QA_NPROBE_LSB+head_lane*COUNT_W+:COUNT_W] > ONE_PROBE) begin
         arrival_single = qa_data[QA_ERR_BIT];
       end
     end
   end
-
-  wire head_last = ({1'b0, seq_index_q} == (head_nmax - ONE_PROBE));
 
   // sequencing and credits
   reg [CREDIT_W-1:0] credits_q;

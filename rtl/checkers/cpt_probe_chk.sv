@@ -13,7 +13,10 @@ module cpt_probe_chk (
     queue_full,
     queue_count,
     credits,
-    issue
+    issue,
+    bypass,
+    probe_last,
+    bypass_done
 );
 
   `include "cpt_defs.vh"
@@ -40,6 +43,9 @@ module cpt_probe_chk (
   input logic [QCOUNT_W-1:0] queue_count;
   input logic [CREDIT_W-1:0] credits;
   input logic issue;
+  input logic bypass;
+  input logic probe_last;
+  input logic bypass_done;
 
   default clocking cb @(posedge clk);
   endclocking
@@ -202,6 +208,12 @@ module cpt_probe_chk (
   c_error :
   cover property (pc_valid && pc_error);
 
+  // the queue read and the bypass write use their own last-cycle terms
+  a_pop_at_last :
+  assert property (queue_pop == (issue && queue_valid && probe_last));
+  a_bypass_at_last :
+  assert property (bypass_done == (issue && bypass && probe_last));
+
 endmodule
 
 bind cpt_probe cpt_probe_chk u_chk (
@@ -219,5 +231,8 @@ bind cpt_probe cpt_probe_chk u_chk (
     .queue_full(queue_full),
     .queue_count(queue_count),
     .credits(credits_q),
-    .issue(issue)
+    .issue(issue),
+    .bypass(bypass),
+    .probe_last(probe_last),
+    .bypass_done(bypass_done)
 );
