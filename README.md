@@ -46,7 +46,22 @@ Features that work:
 | The same stream in scanline order, 2048 texels wide | none (outside the stated workload) | 0.600 in steady state, 56.1 bytes per quad, because a level's group holds 256 lines, fewer than one line row of level 0 | `make test` (`test_perf.test_streaming_trilinear_scanline_wide`) |
 | Mean absolute error against the float EWA reference, per channel | 0.02 (high quality), 0.03 (high efficiency, custom) | worst 0.0201 (high quality, bilinear probes), 0.0195 (high quality, Gaussian), at most 0.0197 for the others | `make test` (`dv/model/tests/test_ewa.py`) |
 
-Synthesis (`make synth`: the OpenROAD flow's synthesis for ASAP7 with the RAM macros, then OpenSTA at the slow and fast corners with a 2.5 ns clock and a per-unit report) is set up in `syn/`. A full-size run passed the flow's memory check (every array over 4,096 bits is a RAM macro behind a project wrapper) and was stopped in technology mapping, after about 85 minutes, when this revision was committed, so no cell count or slack of the whole block is claimed. It ran on this revision's RTL before two changes that add no array (a named port width in `cpt_aniso` and one carry-save tree module shared within `cpt_filt`). Single units synthesized by the same flow outside `make synth`, unplaced, at the slow corner with the project's constraints, gave these figures:
+Synthesis (`make synth`: the OpenROAD flow's synthesis for ASAP7 with the RAM macros, then OpenSTA at the slow and fast corners with a 2.5 ns clock and a per-unit report) is set up in `syn/`. A full-size run passed the flow's memory check (every array over 4,096 bits is a RAM macro behind a project wrapper) and was stopped in technology mapping, after about 85 minutes, when this revision was committed, so no cell count or slack of the whole block is claimed. It ran on this revision's RTL before two changes that add no array (a named port width in `cpt_aniso` and one carry-save tree module shared within `cpt_filt`).
+
+`make synth-unit UNIT=cpt_tag` runs the same flow with one unit as the top. It reads the same file list, configuration and constraints, keeps the unit's own submodules as separate modules as the full run does, maps arrays over 4,096 bits to the same RAM macros, and gives every port of the unit the project's input and output delays (30% of the cycle at the slow end). The unit's `rst_n` port stands for the synchronised reset and is left untimed, as `rst_sync_n` is in the full run. The report has one row with the unit's cells, macros and worst setup slack, the failing endpoints and the memory check. Figures are unplaced, at the slow corner, before any buffer tree or hold repair, so nets of high fanout are buffered only by the mapper. The units below were measured with `make synth-unit` on this revision:
+
+| Unit | Cells | Macros | Worst setup slack | Limiting path |
+|---|---|---|---|---|
+| `cpt_tag` | 265,976 | 0 | +460 ps | input buffer read pointer, tag compare, allocation grant, tracker address write |
+| `cpt_probe` | 54,538 | 32 | +75 ps | `qa_data` (an input port, on the queue bypass) through the probe offset and its product with the step to the alignment register of the position add |
+| `cpt_req` | 53,227 | 0 | +221 ps | second stage of an implicit derivative subtract (`cpt_fp32_sub`) to `rq_data` (an output port) |
+| `cpt_desc` | 26,670 | 32 | +476 ps | request queue head to its read request |
+| `cpt_ret` | 4,138 | 6 | +917 ps | `rs_data` to `tag_rd_slot`, port to port |
+| `cpt_axi` (with `cpt_apb_regs`) | 3,662 | 0 | +823 ps | `dr_valid` to `fr_ready`, port to port |
+
+Hold is checked at the fast corner in the same run. `cpt_probe`, `cpt_desc` and `cpt_ret` miss it by 21 ps on input ports that reach the write pins of a RAM macro without a gate between. Hold repair belongs to the flow's steps after clock tree synthesis, which have not been run. The other units meet hold.
+
+The units below were synthesized by the same flow outside `make synth`, before `make synth-unit` existed, at the slow corner with the project's constraints:
 
 | Unit | Cells | Worst setup path |
 |---|---|---|
@@ -55,8 +70,6 @@ Synthesis (`make synth`: the OpenROAD flow's synthesis for ASAP7 with the RAM ma
 | `cpt_data` | about 285,000 | 0.70 ns for the texel select, with the unbuffered queue-head and fill-write nets failing until placement builds their buffer trees |
 | `cpt_fmt` | about 240,000 for the 32 texel decoders | 1.88 ns arrival for the texel decode stage, 0.82 ns for the next stage |
 | `cpt_filt` | about 86,000 per R32F lane accumulator | 2.07 ns arrival for the worst R32F stage |
-
-`cpt_tag`, `cpt_probe`, `cpt_req`, `cpt_desc`, `cpt_ret` and `cpt_axi` were not timed on this revision.
 
 ### Known issues
 
