@@ -81,7 +81,7 @@ Reset clears ``hit``, ``pend``, ``err``, counts, victim pointers, trackers, the 
 Pipeline
 ~~~~~~~~
 
-A pass is accepted into a two-entry input buffer, held as two registers. In the cycle of its arrival the owner lanes and one-hot set selects of its entries are computed from ``ps_data`` and stored with it. The head of the buffer is the pass at the lookup stage. In one cycle it reads the four ways of each entry's set from the tag and state flops, compares the tags, chooses victims, offers and trackers, and updates the tags, state, counts, pointers and trackers at the edge. The four lowest free trackers are found by four chained priority encoders over the busy flops, which depend only on flops and run beside the tag compare. The next pass reads the updated flops in the following cycle, so no bypass is needed. A pass that completes is written to the pending-queue register at that edge and ``pd_valid`` is high in the next cycle.
+A pass is accepted into a two-entry input buffer, held as two registers. In the cycle of its arrival the owner lanes and one-hot set selects of its entries are computed from ``ps_data`` and stored with it. The head of the buffer is the pass at the lookup stage. In one cycle it reads the four ways of each entry's set from the tag and state flops, compares the tags, chooses victims, offers and trackers, and updates the tags, state, counts, pointers and trackers at the edge. The four lowest free trackers are held in flops, formed one cycle ahead from the candidates left unused, the next free trackers behind them and a tracker freed by a last beat, so the allocation grant needs no search over the busy flops in the lookup cycle. The input buffer's read pointer has one copy per line entry, to keep its fanout off the tag compare. The next pass reads the updated flops in the following cycle, so no bypass is needed. A pass that completes is written to the pending-queue register at that edge and ``pd_valid`` is high in the next cycle.
 
 The second buffer entry fills only while the head waits, and ``ps_ready`` is low only while both entries are full. ``ps_ready`` comes from a flop. It is low during reset and rises at the first edge after reset is released.
 
