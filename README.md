@@ -49,7 +49,7 @@ Features that work:
 | The same stream in scanline order, 2048 texels wide | none (outside the stated workload) | 0.600 in steady state, 56.1 bytes per quad, because a level's group holds 256 lines, fewer than one line row of level 0 | `make test` (`test_perf.test_streaming_trilinear_scanline_wide`) |
 | Mean absolute error against the float EWA reference, per channel | 0.02 (high quality), 0.03 (high efficiency, custom) | worst 0.0201 (high quality, bilinear probes), 0.0195 (high quality, Gaussian), at most 0.0197 for the others | `make test` (`dv/model/tests/test_ewa.py`) |
 
-Synthesis (`make synth`: the OpenROAD flow's synthesis for ASAP7 with the RAM macros, then OpenSTA at the slow and fast corners with a 2.5 ns clock and a per-unit report) is set up in `syn/`. A full-size run passed the flow's memory check (every array over 4,096 bits is a RAM macro behind a project wrapper) and was stopped in technology mapping, after about 85 minutes, when this revision was committed, so no cell count or slack of the whole block is claimed. It ran on this revision's RTL before two changes that add no array (a named port width in `cpt_aniso` and one carry-save tree module shared within `cpt_filt`).
+Synthesis (`make synth`: the OpenROAD flow's synthesis for ASAP7 with the RAM macros, then OpenSTA at the slow and fast corners with a 2.5 ns clock and a per-unit report) is set up in `syn/`. A full-size run passed the flow's memory check (every array over 4,096 bits is a RAM macro behind a project wrapper) and was stopped in technology mapping after about 85 minutes, so no cell count or slack of the whole block is claimed. That run was on the RTL before cube maps (which add `cpt_cube`, the cube queue and the centre dividers) and before the timing changes in `cpt_tag` and `cpt_probe`, and the full size has not been run since.
 
 `make synth-unit UNIT=cpt_tag` runs the same flow with one unit as the top. It reads the same file list, configuration and constraints, keeps the unit's own submodules as separate modules as the full run does, maps arrays over 4,096 bits to the same RAM macros, and gives every port of the unit the project's input and output delays (30% of the cycle at the slow end). The unit's `rst_n` port stands for the synchronised reset and is left untimed, as `rst_sync_n` is in the full run. The report has one row with the unit's cells, macros and worst setup slack, the failing endpoints and the memory check. Figures are unplaced, at the slow corner, before any buffer tree or hold repair, so nets of high fanout are buffered only by the mapper. The units below were measured with `make synth-unit` on this revision:
 
