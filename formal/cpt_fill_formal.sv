@@ -269,6 +269,10 @@ module cpt_fill_formal (
       if (rst_n && al_valid[k]) begin
         assume (trk_free[k]);
       end
+      // cpt_tag ranks its offers from 0 up, so the allocations of a cycle are a prefix
+      if (rst_n && (k > 0) && al_valid[k]) begin
+        assume (al_valid[k-1]);
+      end
     end
     if (rst_n && (|al_track_row)) begin
       assume (!row_pend_q);

@@ -135,6 +135,9 @@ module cpt_tag_fill_formal_chk (
   // the tag side allocates only free trackers and ways with no fill pending
   a_alloc_free :
   assert property (al_valid != '0 |-> (al_valid & ~trk_free) == '0);
+  // the allocations of a cycle take the lowest offer ranks, which the candidate list relies on
+  a_alloc_prefix :
+  assert property ((al_valid & (al_valid + 1'b1)) == '0);
   for (genvar k = 0; k < SLOTS; k++) begin : g_slot
     a_alloc_way_idle :
     assert property (al_valid[k] |-> !row_pend[al_row[k*ROW_W+:ROW_W]]);
