@@ -156,7 +156,7 @@ The harnesses assume the following of the environment:
 - Quads reach ``cpt_ret`` in slot order, only for allocated slots, and only with one of the 16 return credits. The tag table is modelled as holding each slot's own number, so ``resp_tag`` names the slot.
 - Memory returns R beats only for outstanding ids, ``ARLEN`` + 1 of them with ``RLAST`` on the last, in any order across ids, and only while ``RREADY`` is high. ``ARREADY`` is free.
 - The descriptor fetcher holds a request until it is taken. The APB port is idle.
-- ``cpt_tag`` allocates only when ``trk_free`` is high for the slot and never allocates a way whose fill is pending.
+- ``cpt_tag`` allocates only when ``trk_free`` is high for the slot, never allocates a way whose fill is pending, and allocates a prefix of the slots in a cycle (slot k only with slot k - 1), because its offers are ranked from 0 up. ``cpt_tag_fill`` keeps its next four free trackers in a list a cycle ahead and relies on the prefix, so the proofs failed without this assumption. The simulation checker asserts it (``a_alloc_prefix``) in every top-level test.
 
 The line address and element class stored in the 96 trackers are cut points in the fill proofs (they take a free value in every cycle), because with the line storage in place the yices run had not finished cycle 5 after five minutes. No fill property reads the AR address, and a cut point can only add behaviour, so a pass still holds for the design. The allocation of a row to a tracker is not visible at the ports of ``cpt_tag_fill``. The formal proofs therefore show that a fill keeps one row of its own, but not that it is the row that was allocated to it. The simulation checker ``cpt_tag_fill_formal_chk.sv`` checks that every write lands on an allocated, pending row.
 
