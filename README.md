@@ -93,7 +93,7 @@ Each line is a failing or missing check, with its reason.
 - The Feline setup forms the LOD of the widened minor radius from log tables and the step length from a reciprocal table, as the specification states, so near a tie of the ceiling rule the two can take different branches.
 - The Murphi cycle model of `cpt_tag` was cut to stay under five minutes (no fill errors, two tag banks with two trackers, one lane per tag bank), as the cache protocol chapter states.
 - `cpt_data` and `cpt_aniso` (apart from its centre divider) have no testbench of their own. They are covered by the top-level tests and their bound checkers. The `cpt_addr` testbench (`dv/units/cubefold`) checks every pass record of random and edge probe cycles against the folding, layout and placement rules.
-- `.ci/run` took 949 s and 1,308 s in the last two clean-clone runs on an 8-core machine, of which the mutant rows took about 450 s. On a 2-core machine the mutant rows are not expected to fit in the 30-minute budget, and `make mutants` then reports the rows it could not start as not run, which fails the run.
+- `.ci/run` took 995 s in the last clean-clone run on an 8-core machine, of which the mutant rows took 410 s (the proofs run beside the tests). On a 2-core machine the mutant rows are not expected to fit in the 30-minute budget, and `make mutants` then reports the rows it could not start as not run, which fails the run.
 - The coverage target and `make pnr` are not set up. The synthesized netlist has not been simulated.
 - The fill proofs of `make formal` are bounded (14 cycles from reset for id reuse and beat routing, 10 cycles for the rows that beats land on), because the solver slows sharply past these depths at full size. They show that a fill keeps one row of its own, not that it is the row allocated to its tracker, which only the simulation checker covers. No formal proof covers progress (that a fill is requested or a response leaves within a bound). `cpt_fifo_ram` is proved alone at depths 4 and 6 and inside `cpt_ret` at 16. Its depths 8 and 192 are checked only by the simulation checker.
 
