@@ -135,6 +135,29 @@ module cpt_aniso_lane (
   integer part;
   integer stage;
 
+  // derivative decode, zero and NaN read as a zero part
+  function deriv_zero;
+    input [FP32_W-2:0] value;
+    begin
+      deriv_zero = (value[30:23] == 8'd0) || ((value[30:23] == 8'd255) && (value[22:0] != 23'd0));
+    end
+  endfunction
+
+  function deriv_inf;
+    input [FP32_W-2:0] value;
+    begin
+      deriv_inf = (value[30:23] == 8'd255) && (value[22:0] == 23'd0);
+    end
+  endfunction
+
+  // step component: sign, exponent, top seven fraction bits and a sticky bit
+  function [COMP_W-1:0] deriv_comp;
+    input [FP32_W-1:0] value;
+    begin
+      deriv_comp = {value[31:16], (value[15:0] != 16'd0)};
+    end
+  endfunction
+
   // s1: capture, parts ax, bx, ay, by
   wire [FP32_W-1:0] deriv[0:PARTS-1];
 
@@ -155,12 +178,11 @@ module cpt_aniso_lane (
     if (stage_load[0]) begin
       for (part = 0; part < PARTS; part = part + 1) begin
         frac_s1_q[part] <= deriv[part][22:0];
-        exp_s1_q[part] <= deriv[part][30:23];
+        exp_s1_q[part]  <= deriv[part][30:23];
         sign_s1_q[part] <= deriv[part][31];
-        zero_s1_q[part] <= (deriv[part][30:23] == 8'd0) ||
-            ((deriv[part][30:23] == 8'd255) && (deriv[part][22:0] != 23'd0));
-        inf_s1_q[part] <= (deriv[part][30:23] == 8'd255) && (deriv[part][22:0] == 23'd0);
-        comp_s1_q[part] <= {deriv[part][31:16], (deriv[part][15:0] != 16'd0)};
+        zero_s1_q[part] <= deriv_zero(deriv[part][30:0]);
+        inf_s1_q[part]  <= deriv_inf(deriv[part][30:0]);
+        comp_s1_q[part] <= deriv_comp(deriv[part]);
       end
       coord_r_s1_q <= coord_r;
     end
@@ -185,12 +207,11 @@ module cpt_aniso_lane (
     for (part = 0; part < PARTS; part = part + 1) begin
       if (cube_s1) begin
         frac_s2[part] = cube_deriv[part][22:0];
-        exp_s2[part] = cube_deriv[part][30:23];
+        exp_s2[part]  = cube_deriv[part][30:23];
         sign_s2[part] = cube_deriv[part][31];
-        zero_s2[part] = (cube_deriv[part][30:23] == 8'd0) ||
-            ((cube_deriv[part][30:23] == 8'd255) && (cube_deriv[part][22:0] != 23'd0));
-        inf_s2[part] = (cube_deriv[part][30:23] == 8'd255) && (cube_deriv[part][22:0] == 23'd0);
-        comp_s2[part] = {cube_deriv[part][31:16], (cube_deriv[part][15:0] != 16'd0)};
+        zero_s2[part] = deriv_zero(cube_deriv[part][30:0]);
+        inf_s2[part]  = deriv_inf(cube_deriv[part][30:0]);
+        comp_s2[part] = deriv_comp(cube_deriv[part]);
       end else begin
         frac_s2[part] = frac_s1_q[part];
         exp_s2[part]  = exp_s1_q[part];
