@@ -1,4 +1,6 @@
+from collections import Counter
 from dataclasses import dataclass, field
+from itertools import product
 
 from .formats import element_size
 from .memory import LINE_BYTES
@@ -165,3 +167,150 @@ class Residency:
                 if state == "failed":
                     result.failed.append(copy)
         return result
+
+
+class UndecidedError(Exception):
+    """The allowed residency states of a phase grew past the branch limit, so the phase cannot be checked."""
+
+
+def passes(trace):
+    """Copies looked up by each pass (probe cycle) of a quad, in order, each copy once per pass."""
+    by_probe = {}
+    for footprint in footprints(trace):
+        lookups = by_probe.setdefault(footprint.probe, [])
+        for corner in sorted(footprint.copies):
+            copy = footprint.copies[corner]
+            if copy not in lookups:
+                lookups.append(copy)
+    return [by_probe[probe] for probe in sorted(by_probe)]
+
+
+def set_key(copy):
+    return (copy.group, copy.tag_bank, copy.set)
+
+
+class ResidencyChoices:
+    """Texel cache contents as every state that the specification allows, kept set by set.
+
+    The specification fixes which copy a lookup names and that a held line is
+    never evicted, but not which unheld way a miss in a full set replaces,
+    because that depends on when earlier passes release their lines. A test
+    therefore adds the quads of a phase (``add``), lets the block drain so that
+    no line is held, and closes the phase with the line addresses that the
+    block fetched (``close``). The phase is replayed from every allowed state
+    with every allowed victim (any copy of the set that the same pass does not
+    look up), and only the outcomes whose fetches equal the observed ones are
+    kept. Sets that share a fetched line address in a phase are replayed
+    together, because a fetch names only the address. Between phases only the
+    possible contents of each set are kept, not how the sets were correlated,
+    so the check accepts every allowed outcome and may accept a few more.
+    Failed fills are not modelled here.
+    """
+
+    def __init__(self, ways=WAYS, branch_limit=50000):
+        self.ways = ways
+        self.branch_limit = branch_limit
+        self.sets = {}
+        self.pending = []
+        self.fetched_lines = set()
+        self.refetches = 0
+
+    def invalidate(self):
+        assert not self.pending, "invalidate between phases only"
+        self.sets.clear()
+        self.fetched_lines.clear()
+
+    def add(self, trace):
+        self.pending.extend(passes(trace))
+
+    def possible(self, key):
+        return self.sets.get(key, {frozenset()})
+
+    def certain(self, copy):
+        """True when every allowed state holds ``copy``."""
+        return all(copy in state for state in self.possible(set_key(copy)))
+
+    def components(self):
+        """Groups of set keys that the phase's line addresses tie together."""
+        parent = {}
+
+        def find(key):
+            while parent[key] != key:
+                parent[key] = parent[parent[key]]
+                key = parent[key]
+            return key
+
+        first_key = {}
+        for lookups in self.pending:
+            for copy in lookups:
+                key = set_key(copy)
+                parent.setdefault(key, key)
+                other = first_key.setdefault(copy.line, key)
+                parent[find(key)] = find(other)
+        groups = {}
+        for key in parent:
+            groups.setdefault(find(key), []).append(key)
+        return [sorted(keys) for keys in groups.values()]
+
+    def replay(self, keys):
+        """Every (states, fetch counts) outcome of the phase for the sets ``keys``."""
+        index = {key: position for position, key in enumerate(keys)}
+        lines = sorted({copy.line for lookups in self.pending for copy in lookups if set_key(copy) in index})
+        line_index = {line: position for position, line in enumerate(lines)}
+        branches = {(states, (0,) * len(lines)) for states in product(*(self.possible(key) for key in keys))}
+        if len(branches) > self.branch_limit:
+            raise UndecidedError(f"{len(branches)} starting states for sets {keys}")
+        for lookups in self.pending:
+            held = {copy for copy in lookups if set_key(copy) in index}
+            for copy in lookups:
+                if copy not in held:
+                    continue
+                position = index[set_key(copy)]
+                following = set()
+                for states, counts in branches:
+                    state = states[position]
+                    if copy in state:
+                        following.add((states, counts))
+                        continue
+                    counts = list(counts)
+                    counts[line_index[copy.line]] += 1
+                    counts = tuple(counts)
+                    if len(state) < self.ways:
+                        choices = [state | {copy}]
+                    else:
+                        victims = state - held
+                        if not victims:
+                            raise ValueError(f"one pass needs more than {self.ways} lines of set {set_key(copy)}")
+                        choices = [(state - {victim}) | {copy} for victim in victims]
+                    for choice in choices:
+                        following.add((states[:position] + (choice,) + states[position + 1:], counts))
+                if len(following) > self.branch_limit:
+                    raise UndecidedError(f"{len(following)} outcomes for sets {keys}")
+                branches = following
+        return lines, branches
+
+    def close(self, fetched):
+        """End a phase with the Counter of line addresses that the block fetched; return the disagreements."""
+        problems = []
+        fetched = Counter(fetched)
+        named = set()
+        for keys in self.components():
+            lines, branches = self.replay(keys)
+            named.update(lines)
+            observed = tuple(fetched.get(line, 0) for line in lines)
+            kept = [states for states, counts in branches if counts == observed]
+            if not kept:
+                allowed = sorted({counts for _, counts in branches})
+                problems.append(f"lines {[hex(line) for line in lines]} fetched {observed}, allowed {allowed[:6]}")
+                # keep every outcome so that later phases are still checked
+                kept = [states for states, _ in branches]
+            for position, key in enumerate(keys):
+                self.sets[key] = {states[position] for states in kept}
+        # fetched again after an earlier phase, as another copy or after an eviction
+        self.refetches += sum(count for line, count in fetched.items() if line in self.fetched_lines)
+        self.fetched_lines.update(fetched)
+        unexpected = sorted(line for line in fetched if line not in named)
+        if unexpected:
+            problems.append(f"lines {[hex(line) for line in unexpected]} fetched but looked up by no quad of the phase")
+        self.pending = []
+        return problems

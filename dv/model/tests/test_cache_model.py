@@ -1,7 +1,9 @@
 import pytest
 
 from model import CptModel, Memory, Request, SamplerDescriptor, TextureDescriptor, cpt_model
-from model.cache import EvictionError, Residency, footprints
+from collections import Counter
+
+from model.cache import EvictionError, Residency, ResidencyChoices, UndecidedError, footprints, passes
 from model.descriptors import FILTER_BILINEAR, FILTER_TRILINEAR
 from model.texel import WRAP_MIRROR, WRAP_REPEAT
 
@@ -116,3 +118,110 @@ def test_mirror_seams_never_collide():
         for x, y in ((0.2, 0.2), (size - 0.2, size - 0.2), (0.2, size - 0.2)):
             for footprint in footprints(trace_at(model, x, y, size, size)):
                 assert not footprint.corner_placed
+
+
+def one_set_trace(model, *columns):
+    """Quad whose lanes sit at texel centres of line columns ``columns`` (multiples of 32 share tag bank 0 and set 0)."""
+    columns = (list(columns) * 4)[:4]
+    us = [(128.0 * (column % 4) + 0.5) / 512 for column in columns]
+    vs = [(128.0 * (column // 4) + 0.5) / 512 for column in columns]
+    model.sample(Request.from_floats(us, vs))
+    return model.last_trace
+
+
+def line_of(model, column):
+    return passes(one_set_trace(model, column))[0][0].line
+
+
+def test_choices_match_residency_while_nothing_is_evicted():
+    width, height = 13, 9
+    model = model_with(width, height, levels=2, filter_mode=FILTER_TRILINEAR)
+    exact = Residency()
+    choices = ResidencyChoices()
+    positions = [(x + 0.3, y + 0.6) for y in range(-1, height) for x in range(-1, width, 3)]
+    again = 0
+    for start in range(0, len(positions), 5):
+        logged = len(exact.fill_log)
+        earlier = {copy.line for copy in exact.fill_log[:logged]}
+        for x, y in positions[start:start + 5]:
+            trace = trace_at(model, x, y, width, height)
+            exact.access(trace)
+            choices.add(trace)
+        assert choices.close(Counter(copy.line for copy in exact.fill_log[logged:])) == []
+        again += sum(1 for copy in exact.fill_log[logged:] if copy.line in earlier)
+    assert all(len(states) == 1 for states in choices.sets.values())
+    assert {copy for states in choices.sets.values() for copy in next(iter(states))} == set(exact.copies)
+    # seam copies in other tag banks
+    assert choices.refetches == again > 0
+
+
+def test_fifth_line_may_evict_any_unheld_line():
+    model = model_with(512, 512)
+    lines = [line_of(model, column) for column in range(5)]
+    choices = ResidencyChoices()
+    for column in range(5):
+        choices.add(one_set_trace(model, column))
+    assert choices.close(Counter(lines)) == []
+    (key,) = choices.sets
+    assert len(choices.sets[key]) == 4
+    # line 2 looked up again: both a hit and a refetch are allowed, and each outcome narrows the states
+    hit, refetch = ResidencyChoices(), ResidencyChoices()
+    for cache, fetched in ((hit, {}), (refetch, {lines[2]: 1})):
+        cache.sets = {key: set(choices.sets[key])}
+        cache.add(one_set_trace(model, 2))
+        assert cache.close(Counter(fetched)) == []
+    assert all(any(copy.line == lines[2] for copy in state) for state in hit.sets[key])
+    assert len(hit.sets[key]) == 3
+    assert len(refetch.sets[key]) == 4
+    assert refetch.refetches == 0 and refetch.fetched_lines == {lines[2]}
+
+
+def test_fetch_of_a_resident_line_is_refused():
+    model = model_with(512, 512)
+    choices = ResidencyChoices()
+    choices.add(one_set_trace(model, 0, 1))
+    assert choices.close(Counter(line_of(model, column) for column in (0, 1))) == []
+    choices.add(one_set_trace(model, 0))
+    assert len(choices.close(Counter({line_of(model, 0): 1}))) == 1
+
+
+def test_missing_fetch_is_refused():
+    model = model_with(512, 512)
+    choices = ResidencyChoices()
+    choices.add(one_set_trace(model, 0, 1))
+    assert len(choices.close(Counter({line_of(model, 0): 1}))) == 1
+
+
+def test_fetch_that_no_quad_names_is_refused():
+    model = model_with(512, 512)
+    choices = ResidencyChoices()
+    choices.add(one_set_trace(model, 0))
+    problems = choices.close(Counter({line_of(model, 0): 1, line_of(model, 7): 1}))
+    assert len(problems) == 1 and "looked up by no quad" in problems[0]
+
+
+def test_lines_of_the_same_pass_are_never_victims():
+    model = model_with(512, 512)
+    lines = {column: line_of(model, column) for column in range(8)}
+    choices = ResidencyChoices()
+    choices.add(one_set_trace(model, 4, 5, 6, 7))
+    choices.add(one_set_trace(model, 0, 1, 2, 3))
+    # lines 4 to 7 are the only victims for the second pass, so they are all gone
+    choices.add(one_set_trace(model, 0, 1, 2, 4))
+    fetched = Counter({lines[column]: 1 for column in range(8)})
+    fetched[lines[4]] += 1
+    assert choices.close(fetched) == []
+    (key,) = choices.sets
+    assert choices.sets[key] == {frozenset(copy for lookups in passes(one_set_trace(model, 0, 1, 2, 4)) for copy in lookups)}
+    # line 3 was the only victim of the third pass, so it must be fetched again
+    choices.add(one_set_trace(model, 3))
+    assert len(choices.close(Counter())) == 1
+
+
+def test_too_many_outcomes_are_undecided():
+    model = model_with(512, 512)
+    choices = ResidencyChoices(branch_limit=2)
+    for column in range(6):
+        choices.add(one_set_trace(model, column))
+    with pytest.raises(UndecidedError):
+        choices.close(Counter(line_of(model, column) for column in range(6)))
