@@ -1,6 +1,5 @@
 from collections import Counter
 from dataclasses import dataclass, field
-from itertools import product
 
 from .formats import element_size
 from .memory import LINE_BYTES
@@ -252,60 +251,78 @@ class ResidencyChoices:
             groups.setdefault(find(key), []).append(key)
         return [sorted(keys) for keys in groups.values()]
 
-    def replay(self, keys):
-        """Every (states, fetch counts) outcome of the phase for the sets ``keys``."""
-        index = {key: position for position, key in enumerate(keys)}
-        lines = sorted({copy.line for lookups in self.pending for copy in lookups if set_key(copy) in index})
+    def replay(self, key, lines):
+        """Every (final state, fetch counts over ``lines``) outcome of the phase for one set."""
         line_index = {line: position for position, line in enumerate(lines)}
-        branches = {(states, (0,) * len(lines)) for states in product(*(self.possible(key) for key in keys))}
-        if len(branches) > self.branch_limit:
-            raise UndecidedError(f"{len(branches)} starting states for sets {keys}")
+        branches = {(state, (0,) * len(lines)) for state in self.possible(key)}
         for lookups in self.pending:
-            held = {copy for copy in lookups if set_key(copy) in index}
+            held = {copy for copy in lookups if set_key(copy) == key}
             for copy in lookups:
                 if copy not in held:
                     continue
-                position = index[set_key(copy)]
                 following = set()
-                for states, counts in branches:
-                    state = states[position]
+                for state, counts in branches:
                     if copy in state:
-                        following.add((states, counts))
+                        following.add((state, counts))
                         continue
                     counts = list(counts)
                     counts[line_index[copy.line]] += 1
                     counts = tuple(counts)
                     if len(state) < self.ways:
-                        choices = [state | {copy}]
-                    else:
-                        victims = state - held
-                        if not victims:
-                            raise ValueError(f"one pass needs more than {self.ways} lines of set {set_key(copy)}")
-                        choices = [(state - {victim}) | {copy} for victim in victims]
-                    for choice in choices:
-                        following.add((states[:position] + (choice,) + states[position + 1:], counts))
+                        following.add((state | {copy}, counts))
+                        continue
+                    victims = state - held
+                    if not victims:
+                        raise ValueError(f"one pass needs more than {self.ways} lines of set {key}")
+                    for victim in victims:
+                        following.add(((state - {victim}) | {copy}, counts))
                 if len(following) > self.branch_limit:
-                    raise UndecidedError(f"{len(following)} outcomes for sets {keys}")
+                    raise UndecidedError(f"{len(following)} outcomes for set {key}")
                 branches = following
-        return lines, branches
+        return branches
 
     def close(self, fetched):
-        """End a phase with the Counter of line addresses that the block fetched; return the disagreements."""
+        """End a phase with the Counter of line addresses that the block fetched; return the disagreements.
+
+        Each set is replayed alone, and the outcomes of the sets of one group
+        are then joined: an outcome is kept when some outcome of every other
+        set of the group makes the summed fetches equal the observed ones.
+        """
         problems = []
         fetched = Counter(fetched)
         named = set()
         for keys in self.components():
-            lines, branches = self.replay(keys)
+            lines = sorted({copy.line for lookups in self.pending for copy in lookups if set_key(copy) in keys})
             named.update(lines)
             observed = tuple(fetched.get(line, 0) for line in lines)
-            kept = [states for states, counts in branches if counts == observed]
-            if not kept:
-                allowed = sorted({counts for _, counts in branches})
-                problems.append(f"lines {[hex(line) for line in lines]} fetched {observed}, allowed {allowed[:6]}")
-                # keep every outcome so that later phases are still checked
-                kept = [states for states, _ in branches]
-            for position, key in enumerate(keys):
-                self.sets[key] = {states[position] for states in kept}
+            outcomes = [self.replay(key, lines) for key in keys]
+
+            def fits(total):
+                return all(part <= limit for part, limit in zip(total, observed))
+
+            def add(first, second):
+                return tuple(a + b for a, b in zip(first, second))
+
+            forward = [{(0,) * len(lines)}]
+            for branches in outcomes:
+                forward.append({add(total, counts) for total in forward[-1] for _, counts in branches if fits(add(total, counts))})
+            backward = [{(0,) * len(lines)}]
+            for branches in reversed(outcomes):
+                backward.insert(0, {add(total, counts) for total in backward[0] for _, counts in branches if fits(add(total, counts))})
+            if observed not in forward[-1]:
+                problems.append(f"lines {[hex(line) for line in lines]} fetched {observed}, which no allowed victim choice gives")
+                for key, branches in zip(keys, outcomes):
+                    self.sets[key] = {state for state, _ in branches}
+                continue
+            for position, (key, branches) in enumerate(zip(keys, outcomes)):
+                kept = set()
+                for state, counts in branches:
+                    for total in forward[position]:
+                        rest = tuple(o - t - c for o, t, c in zip(observed, total, counts))
+                        if rest in backward[position + 1]:
+                            kept.add(state)
+                            break
+                self.sets[key] = kept
         # fetched again after an earlier phase, as another copy or after an eviction
         self.refetches += sum(count for line, count in fetched.items() if line in self.fetched_lines)
         self.fetched_lines.update(fetched)
