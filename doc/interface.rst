@@ -965,11 +965,65 @@ The compare is of real values, so -0 equals +0 and the infinities are the extrem
 Filter
 ~~~~~~
 
-For each lane and channel the block forms the exact sum S of weight times texel over every texel of every probe of the quad and returns S / 2^32 rounded once. A constant texture therefore returns its exact colour in every mode (a constant -0 returns +0). Only texels with a non-zero weight take part.
+For each lane and channel of the fp16 formats the block forms the exact sum S of weight times texel over every texel of every probe of the quad and returns S / 2^32 rounded once to fp16 with round to nearest even. A constant texture therefore returns its exact colour in every mode (a constant -0 returns +0). Only texels with a non-zero weight take part. Subnormal results are kept, and a sum of exactly zero returns +0. When a texel holds a NaN, or both infinities occur, the channel is 0x7E00. Otherwise an infinity returns that infinity.
 
-For the fp16 formats S / 2^32 is rounded to fp16 with round to nearest even. Subnormal results are kept, and a sum of exactly zero returns +0. When a texel holds a NaN, or both infinities occur, the channel is 0x7E00. Otherwise an infinity returns that infinity.
+R32F accumulation
+^^^^^^^^^^^^^^^^^
 
-For R32F S / 2^32 is rounded once to 24 significant bits with round to nearest even. A rounded magnitude below 2^-126 returns +0, and a sum of exactly zero returns +0. When a texel holds a NaN, or both infinities occur, the result is 0x7FC00000, and otherwise an infinity returns that infinity. The lane returns the value in bits 31:0 with bits 63:32 zero.
+An R32F lane is not summed exactly, because the fp32 exponent range would need a sum of over 300 bits. It is accumulated in an extended float instead and rounded once at the end. The extended float of a lane is a window W, its exponent e, a sticky bit s and flags for NaN, +inf, -inf and -0. W is a 64-bit two's complement integer that stands for W * 2^(e - 182), so the product of a weight and a significand at exponent e is an integer in units of W. The 64 bits hold the 24 bits of a significand, the 32 fraction bits of a weight, 7 carry bits for the 128 terms that a lane can sum (16 probe cycles of 8 texels) and a sign. Because the weights of a lane sum to at most 2^32, \|W\| stays below 2^57 and W never overflows.
+
+A texel takes part when its weight w is not zero. A texel with a zero weight takes no part at all: it sets no flag and has no effect on the exponent, so a zero-weight texel of any value beside weighted ones (at a texel centre, or at a whole LOD) changes nothing. The R channel of a texel that takes part, with a subnormal read as zero of its sign, enters as follows:
+
+.. list-table::
+   :header-rows: 1
+
+   * - R channel
+     - Enters as
+   * - finite, not zero
+     - a term with sign bit b, biased exponent E (1 to 254) and significand M = 2^23 + fraction field
+   * - +0
+     - a term with E = 0 and M = 0
+   * - -0
+     - a term with E = 0 and M = 0
+   * - NaN
+     - no term, sets the NaN flag
+   * - +inf
+     - no term, sets the +inf flag
+   * - -inf
+     - no term, sets the -inf flag
+
+The -0 flag is set when every texel of the lane that takes part is -0 and at least one does.
+
+Probe cycle i of a lane with N probes holds its probe n = 2i - (N - 1), so the probes are added from the most negative n upward. A lane that has finished takes no part in later probe cycles. The first probe cycle of a lane starts from W = 0, e = 0 and s = 0, and every probe cycle is then added in four steps:
+
+1. The cycle exponent e_c is the largest E among the terms of the cycle, or 0 when it has none. The new exponent is e' = max(e, e_c).
+2. The window is realigned to e': W becomes floor(W / 2^(e' - e)), an arithmetic right shift, and s is set when W was not a multiple of 2^(e' - e), that is, when a bit shifted out was one. A shift of 64 or more leaves 0 or -1.
+3. Every term of the cycle adds T = floor((-1)^b * w * M / 2^(e' - E)) to W, and sets s when w * M is not a multiple of 2^(e' - E). The terms of a cycle are added exactly, so their order does not matter.
+4. e becomes e'.
+
+s is never cleared within a quad. Every discarded part is zero or positive, so the exact sum V = sum of (-1)^b * w * M * 2^(E - 182) over the lane's terms is at least W * 2^(e - 182), and equal to it exactly when s is clear. After the last probe cycle e is the largest E among all terms of the lane. When every term of a lane has the same exponent nothing is shifted, so W = V * 2^(182 - e) and s is clear.
+
+The result is decided in the order of the table below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Condition
+     - Result
+   * - NaN flag set, or both infinity flags set
+     - 0x7FC00000
+   * - +inf flag set
+     - 0x7F800000
+   * - -inf flag set
+     - 0xFF800000
+   * - -0 flag set
+     - 0x80000000
+   * - otherwise
+     - x = (W + s / 2) * 2^(e - 182), rounded to 24 significant bits with round to nearest even and no lower exponent bound. A rounded magnitude below 2^-126, and x = 0, return +0.
+
+The sticky bit thus counts as half a unit of W, below its last bit, so that a discarded remainder is never taken for an exact tie. x never rounds beyond the fp32 range, because \|V\| is at most the largest magnitude among the lane's terms and W differs from V by less than 144 units of W. The lane returns the value in bits 31:0 with bits 63:32 zero.
+
+A constant finite R32F texture returns its exact value in every filter mode and at every probe count, because its terms share one exponent and their weights sum to 2^32, so W = (-1)^b * M * 2^32 and s is clear. A constant texture of +inf, -inf or NaN returns 0x7F800000, 0xFF800000 or 0x7FC00000, and a constant -0 (or negative subnormal) texture returns 0x80000000. Depth compare gives texels of 1.0 (E = 127) and +0 only, so W = 2^23 times the sum of passing weights with s clear, and the visibility is that sum over 2^32 rounded once to 24 significant bits, as Depth compare states.
 
 Ordering
 --------
