@@ -31,7 +31,7 @@ from .lod import final_lod, raw_lod, select_level
 from .probe import PROBE_GAUSSIAN, axis_weights, probe_position
 from .memory import LINE_BYTES, Memory
 from .texel import axis_texels, layer_index
-from .texel_values import border_channels, depth_result, filter_single, single_lane, visibility
+from .texel_values import F32_ONE, border_channels, depth_result, filter_single, single_lane, visibility
 
 REG_ID = 0x000
 REG_TEX_BASE = 0x004
@@ -502,12 +502,24 @@ def border_read(lane, k, level, x, y, weight, texture, sampler):
 
 def lane_channels(texture, sampler, reference, texels):
     """Filtered result of one lane from its texel reads (memory and border)."""
+    if texture.fmt == FORMAT_R32F:
+        return single_lane(filter_single(probe_cycles(texture, sampler, reference, texels)))
     if sampler.compare:
         terms = [(t.weight, t.channels[0]) for t in texels]
         return depth_result(texture.fmt, visibility(sampler.compare_function, texture.fmt, reference, terms))
-    if texture.fmt == FORMAT_R32F:
-        return single_lane(filter_single([(t.weight, t.channels[0]) for t in texels]))
     return tuple(filter_channel([(t.weight, t.channels[channel]) for t in texels]) for channel in range(4))
+
+
+def probe_cycles(texture, sampler, reference, texels):
+    """(weight, fp32 code) texels of an R32F lane per probe cycle, compared first when depth compare is on."""
+    cycles = [[] for _ in range(1 + max((t.probe for t in texels), default=0))]
+    for t in texels:
+        code = t.channels[0]
+        if sampler.compare:
+            passed = visibility(sampler.compare_function, texture.fmt, reference, [(1, code)])
+            code = F32_ONE if passed else 0
+        cycles[t.probe].append((t.weight, code))
+    return cycles
 
 
 def filter_channel(terms):

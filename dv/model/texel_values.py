@@ -17,6 +17,7 @@ from .fp import (
 )
 
 F16_ONE = 0x3C00
+F32_ONE = 0x3F800000
 F32_INF = 0x7F800000
 
 COMPARE_NEVER = 0
@@ -144,43 +145,79 @@ def visibility(function, fmt, reference_bits, terms):
 
 
 def depth_result(fmt, passed):
-    """Lane channels of a compare result from the passing weight (of 2**32).
+    """fp16 lane channels of a compare result from the passing weight (of 2**32).
 
     Passing texels count as 1.0 and failing ones as +0 in R, G and B, and
-    every texel has A = 1.0, so alpha filters to exactly 1.0.
+    every texel has A = 1.0, so alpha filters to exactly 1.0. R32F compares
+    go through the R32F accumulation instead.
     """
-    if fmt == FORMAT_R32F:
-        return single_lane(round_single(Fraction(passed, 1 << 32)))
     value = f16_round_scaled(passed, 32)
     return (value, value, value, F16_ONE)
 
 
 # fp32 filter of R32F
 
-def filter_single(terms):
-    """Exact weighted sum of fp32 texels (weights sum to 2**32) rounded once to fp32, subnormal flushed."""
-    total = 0
-    positive_infinity = negative_infinity = False
-    for weight, bits in terms:
-        if weight == 0:
-            continue
-        bits = f32_daz(bits)
-        if f32_is_nan(bits):
-            return F32_QNAN
-        if f32_is_inf(bits):
-            if bits >> 31:
-                negative_infinity = True
+WINDOW_BITS = 64
+WINDOW_EXPONENT = 182
+F32_NEGATIVE_ZERO = 0x80000000
+
+
+def filter_single(cycles):
+    """R32F lane accumulated in the extended float of the specification and rounded once.
+
+    ``cycles`` lists the lane's probe cycles in order, each a list of
+    (weight, fp32 code) texels, weights in units of 2**-32.
+    """
+    window = exponent = 0
+    sticky = False
+    nan = positive_infinity = negative_infinity = False
+    taking_part = negative_zeros = 0
+    for cycle in cycles:
+        terms = []
+        for weight, bits in cycle:
+            if weight == 0:
+                continue
+            taking_part += 1
+            bits = f32_daz(bits)
+            if f32_is_nan(bits):
+                nan = True
+            elif f32_is_inf(bits):
+                if bits >> 31:
+                    negative_infinity = True
+                else:
+                    positive_infinity = True
             else:
-                positive_infinity = True
-            continue
-        total += weight * f32_fraction(bits)
-    if positive_infinity and negative_infinity:
+                biased = (bits >> 23) & 0xFF
+                significand = 0 if biased == 0 else (1 << 23) | (bits & 0x7FFFFF)
+                negative_zeros += bits == F32_NEGATIVE_ZERO
+                terms.append((bits >> 31, biased, weight * significand))
+
+        # realign to the largest exponent so far
+        aligned = max([exponent] + [biased for _, biased, _ in terms])
+        shift = aligned - exponent
+        if window % (1 << shift):
+            sticky = True
+        window >>= shift
+
+        # add the cycle's terms exactly, each truncated toward minus infinity
+        for sign, biased, product in terms:
+            drop = aligned - biased
+            if product % (1 << drop):
+                sticky = True
+            window += (-product if sign else product) >> drop
+        exponent = aligned
+        assert -(1 << (WINDOW_BITS - 1)) <= window < 1 << (WINDOW_BITS - 1), "R32F window overflow"
+
+    if nan or (positive_infinity and negative_infinity):
         return F32_QNAN
     if positive_infinity:
         return F32_INF
     if negative_infinity:
         return F32_INF | 0x80000000
-    return round_single(Fraction(total) / (1 << 32))
+    if taking_part and negative_zeros == taking_part:
+        return F32_NEGATIVE_ZERO
+    # the sticky bit counts as half a unit below the window
+    return round_single(Fraction(2 * window + sticky, 2) * Fraction(2) ** (exponent - WINDOW_EXPONENT))
 
 
 def round_single(value):
