@@ -124,6 +124,7 @@ class Residency:
         self.ways = ways
         self.copies = {}
         self.failing = {}
+        self.failing_copies = set()
         self.fill_log = []
 
     def invalidate(self):
@@ -132,6 +133,10 @@ class Residency:
     def fail_next_fill(self, line, count=1):
         """The next ``count`` fills of line address ``line`` return an error."""
         self.failing[line] = self.failing.get(line, 0) + count
+
+    def fail_copy(self, copy):
+        """The next fill of this copy returns an error, whichever fill of its line address comes first."""
+        self.failing_copies.add(copy)
 
     def settle(self):
         for copy in [copy for copy, state in self.copies.items() if state == "failed"]:
@@ -155,7 +160,10 @@ class Residency:
                     if self.occupancy(copy) >= self.ways:
                         raise EvictionError(f"set {copy.set} of tag bank {copy.tag_bank} in group {copy.group} needs a fifth way for line {copy.line:#x}")
                     state = "valid"
-                    if self.failing.get(copy.line, 0) > 0:
+                    if copy in self.failing_copies:
+                        self.failing_copies.discard(copy)
+                        state = "failed"
+                    elif self.failing.get(copy.line, 0) > 0:
                         self.failing[copy.line] -= 1
                         state = "failed"
                     self.copies[copy] = state
