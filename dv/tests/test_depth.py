@@ -8,8 +8,12 @@ from model import Request
 from model.descriptors import FILTER_ANISOTROPIC, FILTER_BILINEAR, FILTER_POINT, FILTER_TRILINEAR
 from model.formats import (
     FORMAT_BC1,
+    FORMAT_BC3,
     FORMAT_BC4,
+    FORMAT_BC5,
     FORMAT_R32F,
+    FORMAT_RG16,
+    FORMAT_RGB10A2,
     FORMAT_RGBA16F,
     FORMAT_RGBA8_SNORM,
     FORMAT_RGBA8_SRGB,
@@ -51,6 +55,16 @@ def half_levels(seed):
     return generate
 
 
+def packed_levels(seed, codes, mask):
+    """Red codes from a short list, so that neighbouring texels tie, with random bits in the other channels."""
+    def generate(level, layer, width, height):
+        rng = np.random.default_rng(textures.hashed(seed, level, layer))
+        red = rng.choice(np.array(codes, dtype=np.uint32), size=(height, width))
+        other = rng.integers(0, 1 << 32, size=(height, width), dtype=np.uint64).astype(np.uint32)
+        return red | (other & np.uint32(~mask & 0xFFFFFFFF))
+    return generate
+
+
 def block_levels(seed):
     def generate(level, layer, width, height):
         rng = np.random.default_rng(textures.hashed(seed, level, layer))
@@ -88,7 +102,11 @@ def texel_centre(x, y, width, height):
 TEXTURES = ((FORMAT_R32F, depth_texture("depth_r32f")), (FORMAT_RGBA8_UNORM, unorm_levels("depth_unorm")),
             (FORMAT_RGBA16F, half_levels("depth_half")), (FORMAT_BC4, block_levels("depth_bc4")),
             (FORMAT_RGBA8_SNORM, textures.noise("depth_snorm")), (FORMAT_RGBA8_SRGB, textures.noise("depth_srgb")),
-            (FORMAT_BC1, textures.block_noise("bc1", "depth_bc1")))
+            (FORMAT_BC1, textures.block_noise("bc1", "depth_bc1")),
+            (FORMAT_RGB10A2, packed_levels("depth_rgb10a2", (0, 341, 512, 1023), 0x3FF)),
+            (FORMAT_RG16, packed_levels("depth_rg16", (0, 0x4000, 0x8000, 0xFFFF), 0xFFFF)),
+            (FORMAT_BC3, textures.block_noise("bc3", "depth_bc3")),
+            (FORMAT_BC5, textures.block_noise("bc5", "depth_bc5")))
 
 
 def place_textures(tb, width=8, height=8):
@@ -122,8 +140,10 @@ async def test_depth_every_function_point(dut):
                 u, v = texel_centre(x, y, 8, 8)
                 tb.send(Request.from_floats([u] * 4, [v] * 4, tex=tex, smp=smp, ref=refs, lod=0.0, lod_explicit=True))
     await tb.finish()
-    seen = {done.response.lanes[0] for done in tb.scoreboard.completed if done.request.tex != 0}
-    assert (0x3C00, 0x3C00, 0x3C00, 0x3C00) in seen and (0, 0, 0, 0x3C00) in seen, "compares did not both pass and fail"
+    for tex, (fmt, _) in enumerate(TEXTURES):
+        seen = {done.response.lanes[0] for done in tb.scoreboard.completed if done.request.tex == tex}
+        passed, failed = ((0, 0x3F80, 0, 0), (0, 0, 0, 0)) if fmt == FORMAT_R32F else ((0x3C00,) * 4, (0, 0, 0, 0x3C00))
+        assert passed in seen and failed in seen, f"format {fmt}: compares did not both pass and fail"
 
 
 @cocotb.test(timeout_time=10, timeout_unit="ms")
@@ -138,7 +158,7 @@ async def test_depth_fractional_visibility(dut):
     samplers = []
     for index, filter_mode in enumerate((FILTER_BILINEAR, FILTER_TRILINEAR, FILTER_ANISOTROPIC)):
         samplers += add_compare_samplers(tb, filter_mode, wrap=(WRAP_REPEAT, WRAP_MIRROR, WRAP_CLAMP_EDGE)[index], first=8 * index)
-    for _ in range(300):
+    for _ in range(450):
         tex = tb.rng.randrange(len(TEXTURES))
         request = random_quad(tb.rng, 8, 8, tex=tex, smp=tb.rng.choice(samplers), levels=4, scale_log2=(-2.0, 3.0))
         request.ref = tuple(tb.rng.choice(candidates[tex]) for _ in range(4))
