@@ -52,10 +52,10 @@ NEW_FORMATS = (
 
 
 def lane_colour(fmt, code):
-    """Expected response lane of a constant texture: the decoded colour, or the fp32 value for R32F (-0 returns +0)."""
+    """Expected response lane of a constant texture: the decoded colour (-0 returns +0), or the fp32 value for R32F."""
     channels = element_colour(fmt, code)
     if fmt == FORMAT_R32F:
-        value = 0 if channels[0] == 0x80000000 else channels[0]
+        value = channels[0]
         return (value & 0xFFFF, value >> 16, 0, 0)
     return tuple(0 if half == 0x8000 else half for half in channels)
 
