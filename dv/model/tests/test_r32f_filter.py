@@ -256,7 +256,7 @@ def test_nan_and_infinities():
 
 
 def test_zero_weight_extremes_take_no_part():
-    # design review case D3: FLT_MAX of zero weight beside a weighted 5.0
+    # FLT_MAX of zero weight beside a weighted 5.0, as in the design review
     five = 0x40A00000
     for extreme in (FLT_MAX, FLT_MAX | NEGATIVE_ZERO, POSITIVE_INFINITY, NEGATIVE_INFINITY, QUIET_NAN, NEGATIVE_ZERO):
         assert filter_single([[(FULL, five), (0, extreme), (0, extreme), (0, extreme)]]) == five
@@ -310,7 +310,7 @@ CONSTANTS = [(POSITIVE_INFINITY, POSITIVE_INFINITY), (NEGATIVE_INFINITY, NEGATIV
 @pytest.mark.parametrize("mode", MODES, ids=lambda mode: f"filter{mode[0]}_probe{mode[1]}_max{mode[2]}")
 @pytest.mark.parametrize("constant,expected", CONSTANTS, ids=lambda value: f"{value:#010x}")
 def test_constant_textures_in_every_mode(mode, constant, expected):
-    # design review case D4
+    # constant special values, as in the design review
     width, height = 16, 16
     model = r32f_model(width, height, 5, lambda level, x, y: constant, mode_sampler(*mode, wrap_u=WRAP_REPEAT, wrap_v=WRAP_REPEAT))
     requests = [Request.from_floats([0.3] * 4, [0.55] * 4, lod=0.4),
@@ -326,7 +326,7 @@ def test_constant_textures_in_every_mode(mode, constant, expected):
 
 @pytest.mark.parametrize("clear", [FLT_MAX, FLT_MAX | NEGATIVE_ZERO, POSITIVE_INFINITY, QUIET_NAN])
 def test_zero_weight_extremes_at_texel_centres_and_whole_lods(clear):
-    # design review case D3 through the whole lane
+    # the zero-weight case of the design review through the whole lane
     five = 0x40A00000
     spots = {0: (5, 9), 1: (2, 4), 2: (1, 2), 3: (0, 1), 4: (0, 0)}
 
