@@ -4,8 +4,10 @@ from cases import textures
 from cpt_tb import CptTb, signal_int
 from model import INVALIDATE_SAMPLERS, INVALIDATE_TEXELS, INVALIDATE_TEXTURES, REG_STATUS
 from axi_memory import SAMPLER_ID, TEXTURE_ID
-from model.cache import footprints
-from model.descriptors import FILTER_BILINEAR, FILTER_POINT, FILTER_TRILINEAR
+from collections import Counter
+
+from model.cache import ResidencyChoices, footprints, passes, set_key
+from model.descriptors import FILTER_ANISOTROPIC, FILTER_BILINEAR, FILTER_POINT, FILTER_TRILINEAR
 from model.formats import FORMAT_RGBA16F, FORMAT_RGBA8_UNORM
 from model.texel import WRAP_MIRROR, WRAP_REPEAT
 from quads import point_quad, quad, random_quad
@@ -314,3 +316,56 @@ async def test_random_odd_sizes(dut):
     await tb.finish()
     tb.log.info("%d responses, %d quads with a corner-placed footprint", len(tb.scoreboard.completed), corner_placed)
     assert corner_placed > 50, f"only {corner_placed} quads reached a corner-placed footprint"
+
+
+@cocotb.test(timeout_time=120, timeout_unit="ms")
+async def test_long_random_stream_with_evictions(dut):
+    """Random quads over textures that overfill their sets, in short phases that drain but never invalidate: the lines
+    fetched in each phase are an outcome of some victim choice that the placement rules allow, and every response is
+    checked against the model."""
+    tb = CptTb(dut, "long_random_stream_with_evictions", latency=120)
+    await tb.start()
+    tb.driver.gap_probability = 0.1
+    tb.monitor.ready_probability = 0.8
+    tb.axi.interleave = True
+    tb.axi.jitter = 40
+    shapes = [(64, 64, FORMAT_RGBA8_UNORM), (48, 40, FORMAT_RGBA16F), (13, 9, FORMAT_RGBA8_UNORM), (32, 64, FORMAT_RGBA8_UNORM)]
+    for index, (width, height, fmt) in enumerate(shapes):
+        codes = textures.noise64 if fmt == FORMAT_RGBA16F else textures.noise
+        tb.add_texture(index, width, height, codes(f"long_random_stream_{index}"), fmt=fmt)
+    samplers = []
+    for filter_mode, wrap_u, wrap_v in ((FILTER_BILINEAR, WRAP_REPEAT, WRAP_REPEAT), (FILTER_TRILINEAR, WRAP_MIRROR, WRAP_REPEAT),
+                                        (FILTER_POINT, WRAP_REPEAT, WRAP_MIRROR), (FILTER_ANISOTROPIC, WRAP_REPEAT, WRAP_REPEAT)):
+        tb.add_sampler(len(samplers), filter=filter_mode, wrap_u=wrap_u, wrap_v=wrap_v, max_probes=4)
+        samplers.append(len(samplers))
+    await tb.invalidate(INVALIDATE_TEXELS)
+    choices = ResidencyChoices()
+    problems = []
+    looked_up = {}
+    phases = 120
+    for phase in range(phases):
+        fills_before = len(tb.axi.fills())
+        for _ in range(8):
+            tex = tb.rng.randrange(len(shapes))
+            width, height, _ = shapes[tex]
+            request = random_quad(tb.rng, width, height, tex=tex, smp=tb.rng.choice(samplers), span=(-0.2, 1.2),
+                                  scale_log2=(-2.0, 2.5), levels=max(width, height).bit_length())
+            tb.send(request)
+            twin = tb.model.clone()
+            twin.sample(request)
+            choices.add(twin.last_trace)
+            for lookups in passes(twin.last_trace):
+                for copy in lookups:
+                    looked_up.setdefault(set_key(copy), set()).add(copy)
+        await tb.drain()
+        fetched = Counter(entry[2] // 64 for entry in tb.axi.fills()[fills_before:])
+        for problem in choices.close(fetched):
+            problems.append(f"phase {phase}: {problem}")
+    overfilled = sum(1 for copies in looked_up.values() if len(copies) > 4)
+    tb.log.info("%d phases, %d fills, %d sets named more than four copies, %d lines fetched again in a later phase",
+                phases, len(tb.axi.fills()), overfilled, choices.refetches)
+    for problem in problems[:10]:
+        tb.log.error(problem)
+    await tb.finish()
+    assert not problems, f"{len(problems)} phases fetched lines that no allowed victim choice explains, first: {problems[0]}"
+    assert overfilled > 20 and choices.refetches > 50, "the stream did not evict enough to test the victim rules"
