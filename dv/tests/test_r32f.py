@@ -1,3 +1,5 @@
+from fractions import Fraction
+
 import cocotb
 import numpy as np
 
@@ -10,6 +12,7 @@ from model.formats import FORMAT_R32F
 from model.fp import f32_bits
 from model.probe import PROBE_GAUSSIAN
 from model.texel import WRAP_CLAMP_EDGE, WRAP_MIRROR, WRAP_REPEAT
+from model.texel_values import filter_single
 from quads import random_quad
 
 FLT_MAX = 0x7F7FFFFF
@@ -212,3 +215,55 @@ async def test_r32f_constant_specials_d4(dut):
             wrong.append(f"{name} smp {done.request.smp}: {[hex(c) for c in codes]}, expected {expected:#010x}")
     assert sixteen >= len(textures_of) * 2, f"only {sixteen} quads took 16 probes"
     assert not wrong, f"{len(wrong)} constant quads did not return the constant, first: {wrong[0]}"
+
+
+def exact_rounding(terms):
+    """fp32 code of the exact weighted sum rounded once to 24 bits (stimulus selection only, never an expected value)."""
+    total = Fraction(0)
+    for weight, bits in terms:
+        biased = (bits >> 23) & 0xFF
+        if biased:
+            value = Fraction((1 << 23) | (bits & 0x7FFFFF)) * Fraction(2) ** (biased - 150)
+            total += weight * (-value if bits >> 31 else value)
+    assert Fraction(float(total)) == total, "the sum does not fit a double"
+    return f32_bits(float(np.float32(float(total))))
+
+
+@cocotb.test(timeout_time=10, timeout_unit="ms")
+async def test_r32f_sticky_after_cancellation(dut):
+    """Two opposite texels cancel, a third 2**-30 of their size survives in the low bits of the window and a fourth,
+    far smaller, is truncated into the sticky bit: equal bilinear weights at the centre of a 2x2 texture, in every mode
+    that reads those weights. The cases are picked so that the window's result differs from the exact sum rounded once."""
+    tb = CptTb(dut, "r32f_sticky_after_cancellation", latency=40)
+    await tb.start()
+    cases = []
+    for big in (127, 200, 254, 70):
+        for survivor in ((1 << 23) + 1, (1 << 23) + 2, (1 << 23) + 3, (1 << 24) - 1):
+            for tiny_sign in (0, 1):
+                a = (0 << 31) | (big << 23)
+                b = (1 << 31) | (big << 23)
+                c = ((big - 30) << 23) | (survivor - (1 << 23))
+                d = (tiny_sign << 31) | ((big - 61) << 23)
+                cases.append(((a, b), (c, d)))
+    modes = [(FILTER_BILINEAR, 0), (FILTER_BILINEAR, PROBE_GAUSSIAN), (FILTER_TRILINEAR, 0), (FILTER_ANISOTROPIC, 0),
+             (FILTER_ANISOTROPIC, PROBE_GAUSSIAN)]
+    for smp, (filter_mode, probe_filter) in enumerate(modes):
+        tb.add_sampler(smp, filter=filter_mode, probe_filter=probe_filter, max_probes=16, wrap_u=WRAP_CLAMP_EDGE,
+                       wrap_v=WRAP_CLAMP_EDGE)
+    differing = 0
+    for tex, rows in enumerate(cases):
+        codes = np.array(rows, dtype=np.uint32)
+        add_element_texture(tb, tex, 2, 2, lambda level, layer, width, height, codes=codes: codes, FORMAT_R32F, levels=1)
+        quarter = Fraction(1, 4)
+        differing += exact_rounding([(quarter, bits) for row in rows for bits in row]) != result_of(tb, rows)
+        for smp in range(len(modes)):
+            # the centre of the texture, zero derivatives, so one probe with four equal weights
+            tb.send(Request.from_floats([0.5] * 4, [0.5] * 4, tex=tex, smp=smp, lod=0.0, lod_explicit=True))
+    await tb.finish()
+    tb.log.info("%d of %d textures give a window result other than the exact sum rounded once", differing, len(cases))
+    assert differing >= len(cases) // 2, "too few cases tell the window from an exact sum"
+
+
+def result_of(tb, rows):
+    """The model's result for the four equal weights of one texture."""
+    return filter_single([[(1 << 30, bits) for row in rows for bits in row]])
