@@ -1,3 +1,4 @@
+import copy as copy_module
 from collections import Counter
 from dataclasses import dataclass, field
 
@@ -126,9 +127,11 @@ class Residency:
         self.failing = {}
         self.failing_copies = set()
         self.fill_log = []
+        self.dead = Counter()
 
     def invalidate(self):
         self.copies.clear()
+        self.dead.clear()
 
     def fail_next_fill(self, line, count=1):
         """The next ``count`` fills of line address ``line`` return an error."""
@@ -141,9 +144,62 @@ class Residency:
     def settle(self):
         for copy in [copy for copy, state in self.copies.items() if state == "failed"]:
             del self.copies[copy]
+            self.dead[set_key(copy)] += 1
 
     def occupancy(self, copy):
         return sum(1 for other in self.copies if (other.group, other.tag_bank, other.set) == (copy.group, copy.tag_bank, copy.set))
+
+    def access_choices(self, trace):
+        """Every (residency, access) that looking up one quad can give, counting the ways of settled failed fills.
+
+        A failed fill leaves its way behind, matched by no lookup, until a
+        later fill replaces it. A miss in a set whose ways are all taken may
+        replace that way or any copy that the quad does not read, because the
+        specification leaves the victim free, so each choice is an outcome.
+        Only single-pass quads are handled.
+        """
+        held = {copy for footprint in footprints(trace) for copy in footprint.copies.values()}
+        branches = [(self, Access(), set())]
+        for footprint in footprints(trace):
+            for corner in sorted(footprint.copies):
+                copy = footprint.copies[corner]
+                following = []
+                for residency, result, seen in branches:
+                    if copy in seen:
+                        following.append((residency, result, seen))
+                        continue
+                    seen = seen | {copy}
+                    state = residency.copies.get(copy)
+                    if state is not None:
+                        (result.hits if state == "valid" else result.failed).append(copy)
+                        following.append((residency, result, seen))
+                        continue
+                    key = set_key(copy)
+                    victims = [None]
+                    if residency.occupancy(copy) + residency.dead[key] >= residency.ways:
+                        victims = (["dead"] if residency.dead[key] else [])
+                        victims += [other for other in residency.copies if set_key(other) == key and other not in held]
+                        if not victims:
+                            raise EvictionError(f"no way of set {key} is free for line {copy.line:#x}")
+                    for victim in victims:
+                        branch = copy_module.deepcopy(residency)
+                        outcome = copy_module.deepcopy(result)
+                        if victim == "dead":
+                            branch.dead[key] -= 1
+                        elif victim is not None:
+                            del branch.copies[victim]
+                        state = "valid"
+                        if copy in branch.failing_copies:
+                            branch.failing_copies.discard(copy)
+                            state = "failed"
+                        branch.copies[copy] = state
+                        branch.fill_log.append(copy)
+                        outcome.fills.append(copy)
+                        if state == "failed":
+                            outcome.failed.append(copy)
+                        following.append((branch, outcome, seen))
+                branches = following
+        return [(residency, result) for residency, result, _ in branches]
 
     def access(self, trace):
         """Look up every copy that a quad reads, in lane order, and fill the misses."""

@@ -225,3 +225,25 @@ def test_too_many_outcomes_are_undecided():
         choices.add(one_set_trace(model, column))
     with pytest.raises(UndecidedError):
         choices.close(Counter(line_of(model, column) for column in range(6)))
+
+
+def test_failed_fill_leaves_a_way_that_a_refetch_may_keep():
+    model = model_with(512, 512)
+    cache = Residency()
+    for column in range(3):
+        cache.access(one_set_trace(model, column))
+    failing = passes(one_set_trace(model, 3))[0][0]
+    cache.fail_copy(failing)
+    assert cache.access(one_set_trace(model, 3)).error
+    cache.settle()
+    (key,) = cache.dead
+    assert cache.dead[key] == 1 and failing not in cache.copies
+    # the refetch may replace the failed way or any of the three lines
+    outcomes = cache.access_choices(one_set_trace(model, 3))
+    assert len(outcomes) == 4
+    assert all(access.fills == [failing] and not access.error for _, access in outcomes)
+    assert sorted(residency.dead[key] for residency, _ in outcomes) == [0, 1, 1, 1]
+    # a line that the same quad reads is never the victim
+    outcomes = cache.access_choices(one_set_trace(model, 3, 0))
+    assert all(any(copy.line == line_of(model, 0) for copy in residency.copies) for residency, _ in outcomes)
+    assert len(outcomes) == 3
