@@ -13,14 +13,16 @@ Built features
      - Tests
    * - Filtering and numerics
      - ``test_constant`` (constant colour in every format, filter, wrap, size and layer, with the border colour equal to the constant, and a separate anisotropic case), ``test_textures`` (checkerboard, curved lines, bricks, text, odd sizes, magnification, mirror corner, seams, LOD controls, array layers, special coordinates, formats), ``test_edges`` (LOD edge values, large textures, address wrap)
+   * - R32F filtering
+     - ``test_r32f`` (every filter mode with 1, 2, 4, 8 and 16 probes and both probe filters on spread, full-range and special texels; cancelling sums; zero-weight FLT_MAX, -FLT_MAX, +inf and NaN beside a weighted 5.0 at texel centres and whole LODs; constant +inf, -inf, NaN, -0.0, the largest finite and the smallest normal values at 1 and 16 probes, both cases of the design review), model tests in ``dv/model/tests/test_r32f_filter.py`` (exact results where every term has one exponent, the window's error bound, order and scaling properties for mixed exponents, hand-worked sticky, truncation and probe-order cases, subnormals, signed zeros, NaN and infinities, constants in every mode, and depth compare)
    * - Formats
      - ``test_formats`` (random traffic in all eleven formats for 2D and array textures under gaps, backpressure, reordered and interleaved fills, persistent fill errors and texel invalidation with a rewritten beat; point samples at every texel of BC1, BC3, BC4 and BC5 blocks in both palette modes, BC1 transparent texels included; R32F NaN, infinities, subnormals, signed zeros and extreme values), model tests in ``dv/model/tests/test_formats.py`` against an independent float decoder
    * - Clamp to border
      - ``test_border`` (footprints across every edge in every format, part border and part texture; coordinates far outside, infinite, NaN and on -1, 0, 1 and 2; point filtering on both sides of each edge; every border colour converted in every format, including NaN, signed zeros, infinities, subnormals, values outside the unorm and snorm ranges and sRGB formats; random traffic; constant textures with a matching border)
    * - Depth compare
-     - ``test_depth`` (every function at texel centres with references equal to, one ulp below and one ulp above the texel, signed zeros, NaN and infinite references and texels; fractional visibility under bilinear, trilinear and anisotropic filtering; border texels compared through the converted border colour), in R32F, RGBA8 unorm, snorm and sRGB, RGBA16F, BC1 and BC4
+     - ``test_depth`` (every function at texel centres with references equal to, one ulp below and one ulp above the texel, signed zeros, NaN and infinite references and texels; fractional visibility under bilinear, trilinear and anisotropic filtering; border texels compared through the converted border colour), in all eleven formats, each of which must both pass and fail a compare at texel centres
    * - Texel cache
-     - ``test_cache`` (cold footprints across tile corners, hit under miss, four ways of a set, slot table and pending queue full, descriptor miss then back-to-back requests, output backpressure, AXI backpressure and interleave, RGBA8 and RGBA16F descriptors aliasing one buffer, random traffic over odd and non-tile-multiple sizes with repeat and mirror wrapping), ``test_placement`` (a fill error on one copy of a line after an interior warm-up and on a natural copy while seam copies are held, random bursts each with a failed fill of one copy, and the lines fetched by seam quads of every size pair, all checked per quad and per fetched line against the placement model), ``dv/units/tag``, and the placement model's own tests in ``dv/model/tests``
+     - ``test_cache`` (cold footprints across tile corners, hit under miss, four ways of a set, slot table and pending queue full, descriptor miss then back-to-back requests, output backpressure, AXI backpressure and interleave, RGBA8 and RGBA16F descriptors aliasing one buffer, random traffic over odd and non-tile-multiple sizes with repeat and mirror wrapping, a long random stream over textures that overfill their sets, drained after every eight quads and never invalidated), ``test_placement`` (a fill error on one copy of a line after an interior warm-up and on a natural copy while seam copies are held, random bursts with interleaved fills each with a failed fill on either beat of a line fetched once, of a line fetched as two copies (either copy may take the error), or of a line whose fill failed in an earlier burst (the failed way stays taken, and a refetch may replace it or any line its quad does not read), and the lines fetched by seam quads of every size pair, all checked per quad and per fetched line against the placement model), ``dv/units/tag``, and the placement model's own tests in ``dv/model/tests``. The long stream is checked against every residency that the victim choice allows: the specification leaves the victim among the ways that no pass holds free, so each phase is replayed from every possible state of each set with every allowed victim, and the lines that the block fetched must equal those of one replay. Sets are joined only within a phase, so the check may accept an outcome that no single victim sequence gives.
    * - Errors
      - ``test_errors`` (descriptor checks, descriptor read errors, fill errors on either beat)
    * - Ordering

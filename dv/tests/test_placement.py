@@ -119,6 +119,19 @@ async def test_fill_error_on_one_copy(dut):
     await tb.finish()
 
 
+def burst_runs(start, traces, patterns=False):
+    """Every residency (and error pattern of the quads) that looking up ``traces`` in order can leave."""
+    runs = [(start, [])]
+    for trace in traces:
+        runs = [(branch, pattern + [access.error]) for residency, pattern in runs for branch, access in residency.access_choices(trace)]
+    distinct = {}
+    for residency, pattern in runs:
+        key = (frozenset(residency.copies.items()), frozenset((+residency.dead).items()), tuple(pattern),
+               frozenset(Counter(entry.line for entry in residency.fill_log[len(start.fill_log):]).items()))
+        distinct.setdefault(key, (residency, pattern))
+    return list(distinct.values()) if patterns else [residency for residency, _ in distinct.values()]
+
+
 def full_footprints(trace):
     """True when every bilinear footprint of the quad reads four texels, so placement does not depend on zero weights."""
     return all(len(f.copies) == 4 for f in footprints(trace))
@@ -187,13 +200,17 @@ async def test_fills_per_placement(dut):
     assert not mismatches, f"{len(mismatches)} size pairs fetched other lines than the placement model, first: {mismatches[0]}"
 
 
-@cocotb.test(timeout_time=50, timeout_unit="ms")
+@cocotb.test(timeout_time=80, timeout_unit="ms")
 async def test_random_fill_errors_per_copy(dut):
-    """Bursts of seam and interior quads on odd sizes, each burst with a failed fill of one copy that the burst fetches
-    once: data and error flag per quad, and the lines fetched, against the placement model."""
+    """Bursts of seam and interior quads on odd sizes, each burst with a failed fill on either beat of one line, with
+    bursts of other IDs interleaved: data and error flag per quad, and the lines fetched, against the placement model.
+    The failed line is one that the burst fetches once, one that it fetches as two copies (either copy may take the
+    error, because the specification does not order the fills), or one whose fill failed in an earlier burst. Every
+    outcome that these choices and the victim choice allow is kept until the observations rule it out."""
     tb = CptTb(dut, "random_fill_errors_per_copy", latency=160)
     await tb.start()
-    tb.axi.reorder = True
+    tb.axi.interleave = True
+    tb.axi.jitter = 30
     shapes = [(9, 8, FORMAT_RGBA8_UNORM), (12, 5, FORMAT_RGBA8_UNORM), (13, 9, FORMAT_RGBA16F), (5, 12, FORMAT_RGBA16F)]
     texture_list = []
     for index, (width, height, fmt) in enumerate(shapes):
@@ -203,15 +220,23 @@ async def test_random_fill_errors_per_copy(dut):
     tb.add_sampler(0, filter=FILTER_BILINEAR, wrap_u=WRAP_REPEAT, wrap_v=WRAP_REPEAT)
     tb.add_sampler(1, filter=FILTER_TRILINEAR, wrap_u=WRAP_REPEAT, wrap_v=WRAP_REPEAT)
     tb.add_sampler(2, filter=FILTER_BILINEAR, wrap_u=WRAP_MIRROR, wrap_v=WRAP_REPEAT)
-    residency = Residency()
-    injected = 0
+    # descriptors are fetched first, so that every quad of a burst looks up its lines before a failed fill returns
+    for tex in range(len(shapes)):
+        for smp, _ in samplers:
+            tb.send(at_texel(0.5, 0.5, *shapes[tex][:2], tex=tex, smp=smp))
+    await tb.drain()
+    # every residency that the observations so far allow, because two copies of a failed line can meet one set of quads
+    candidates = [Residency()]
+    kinds = Counter()
     error_quads = 0
-    for burst in range(32):
-        # one texture per phase of four bursts keeps the working set inside the ways
-        if burst % 4 == 0:
+    failed_before = set()
+    for burst in range(40):
+        # one texture per phase of five bursts keeps the working set inside the ways
+        if burst % 5 == 0:
             await tb.invalidate(INVALIDATE_TEXELS)
-            residency.invalidate()
-            tex = (burst // 4) % len(shapes)
+            for candidate in candidates:
+                candidate.invalidate()
+            tex = (burst // 5) % len(shapes)
         width, height, _ = shapes[tex]
         requests = []
         for _ in range(8):
@@ -221,30 +246,67 @@ async def test_random_fill_errors_per_copy(dut):
             requests.append(at_texel(x, y, width, height, step=tb.rng.choice([0.25, 1.0]), tex=tex, smp=smp, lod=lod, lod_explicit=True))
         traces = [sample_now(tb, request) for request in requests]
 
-        # fail a line that this burst fetches exactly once, so the block and the model agree on which copy fails
-        plan = copy.deepcopy(residency)
-        for trace in traces:
-            plan.access(trace)
-        fetched = Counter(entry.line for entry in plan.fill_log[len(residency.fill_log):])
-        once = sorted(line for line, count in fetched.items() if count == 1)
-        if once and tb.rng.random() < 0.8:
-            line = tb.rng.choice(once)
-            tb.axi.inject(line * LINE_BYTES, beat=tb.rng.randrange(2), response=tb.rng.choice([RESP_SLVERR, RESP_DECERR]))
-            residency.fail_next_fill(line)
-            injected += 1
+        # the copies of each line that this burst fetches, the same in every outcome of every candidate residency
+        plans = [(candidate, run) for candidate in candidates for run in burst_runs(candidate, traces)]
+        fetched_by = [Counter(entry.line for entry in run.fill_log[len(candidate.fill_log):]) for candidate, run in plans]
+        steady = sorted(line for line in fetched_by[0] if all(fetched[line] == fetched_by[0][line] for fetched in fetched_by))
+        again = [line for line in steady if line in failed_before]
+        once = [line for line in steady if fetched_by[0][line] == 1]
+        twice = [line for line in steady if fetched_by[0][line] == 2]
+        pick = tb.rng.random()
+        line = None
+        if again and pick < 0.3:
+            line, kind = tb.rng.choice(again), "fetched again after a failed fill"
+        elif twice and pick < 0.65:
+            line, kind = tb.rng.choice(twice), "fetched as two copies"
+        elif once and pick < 0.95:
+            line, kind = tb.rng.choice(once), "fetched once"
 
-        logged = len(residency.fill_log)
+        # one start per candidate and per copy that may take the error, then every outcome of each
+        starts = [copy.deepcopy(candidate) for candidate in candidates]
+        if line is not None:
+            beat = tb.rng.randrange(2)
+            tb.axi.inject(line * LINE_BYTES, beat=beat, response=tb.rng.choice([RESP_SLVERR, RESP_DECERR]))
+            failed_before.add(line)
+            kinds[(kind, beat)] += 1
+            starts = []
+            for candidate in candidates:
+                copies = {entry for _, run in plans for entry in run.fill_log[len(candidate.fill_log):] if entry.line == line}
+                for failing in sorted(copies, key=repr):
+                    start = copy.deepcopy(candidate)
+                    start.fail_copy(failing)
+                    starts.append(start)
+        outcomes, patterns, fills = [], [], []
+        for start in starts:
+            for run in burst_runs(start, traces, patterns=True):
+                outcomes.append(run[0])
+                patterns.append(run[1])
+                fills.append(Counter(entry.line for entry in run[0].fill_log[len(start.fill_log):]))
+
         fills_before = len(tb.axi.fills())
-        for request, trace in zip(requests, traces):
-            predicted = residency.access(trace).error
-            error_quads += predicted
-            tb.send(request, expect="error" if predicted else None)
+        completed_before = len(tb.scoreboard.completed)
+        for index, request in enumerate(requests):
+            predicted = {pattern[index] for pattern in patterns}
+            tb.send(request, expect=None if predicted == {False} else "error" if predicted == {True} else "either")
         await tb.drain()
         seen = Counter(entry[2] // LINE_BYTES for entry in tb.axi.fills()[fills_before:])
-        expected = Counter(entry.line for entry in residency.fill_log[logged:])
-        assert seen == expected, f"burst {burst}: fetched {dict(seen)}, placement model {dict(expected)}"
-        residency.settle()
+        observed = [done.response.error for done in tb.scoreboard.completed[completed_before:]]
+        candidates = [outcome for outcome, pattern, counter in zip(outcomes, patterns, fills) if pattern == observed and counter == seen]
+        assert candidates, (f"burst {burst}: fetched {dict(seen)} with errors {observed}, placement model allows "
+                            f"{[(dict(counter), pattern) for counter, pattern in zip(fills, patterns)]}")
+        tb.log.info("burst %d: %s, fetched %s, errors %s, %d of %d outcomes kept", burst,
+                    f"failed line {line:#x} ({kind}, beat {beat})" if line is not None else "no failed fill",
+                    {f"{key:#x}": count for key, count in seen.items()}, "".join("E" if error else "." for error in observed),
+                    len(candidates), len(outcomes))
+        error_quads += sum(observed)
+        distinct = {}
+        for candidate in candidates:
+            candidate.settle()
+            distinct.setdefault((frozenset(candidate.copies.items()), frozenset((+candidate.dead).items())), candidate)
+        candidates = list(distinct.values())
     assert not tb.axi.injections, "an injected fill error was never used"
-    tb.log.info("%d failed fills, %d quads predicted to see one", injected, error_quads)
+    tb.log.info("failed fills by kind and beat: %s, %d quads saw one", dict(kinds), error_quads)
     await tb.finish()
-    assert injected > 10, f"only {injected} bursts had a line fetched once to fail"
+    for kind in ("fetched once", "fetched as two copies", "fetched again after a failed fill"):
+        assert sum(count for (name, _), count in kinds.items() if name == kind) >= 3, f"too few failed fills of lines {kind}"
+    assert {beat for _, beat in kinds} == {0, 1}, "errors were not injected on both beats"
