@@ -131,7 +131,7 @@ async def test_r32f_zero_weight_extreme_d3(dut):
     await tb.start()
     width = height = 16
     levels = 5
-    # the 5.0 texel of level L sits at (3 >> L ... ) so that every level has one
+    # one 5.0 texel in every level
     spots = {level: (max(0, 5 >> level), max(0, 9 >> level)) for level in range(levels)}
     clears = (FLT_MAX, FLT_MAX | 0x80000000, POSITIVE_INFINITY, QUIET_NAN)
     for tex, clear in enumerate(clears):
