@@ -14,7 +14,7 @@ Built features
    * - Filtering and numerics
      - ``test_constant`` (constant colour in every format, filter, wrap, size and layer, with the border colour equal to the constant, and a separate anisotropic case), ``test_textures`` (checkerboard, curved lines, bricks, text, odd sizes, magnification, mirror corner, seams, LOD controls, array layers, special coordinates, formats), ``test_edges`` (LOD edge values, large textures, address wrap)
    * - R32F filtering
-     - ``test_r32f`` (every filter mode with 1, 2, 4, 8 and 16 probes and both probe filters on spread, full-range and special texels; cancelling sums; zero-weight FLT_MAX, -FLT_MAX, +inf and NaN beside a weighted 5.0 at texel centres and whole LODs; constant +inf, -inf, NaN, -0.0, the largest finite and the smallest normal values at 1 and 16 probes, both cases of the design review), model tests in ``dv/model/tests/test_r32f_filter.py`` (exact results where every term has one exponent, the window's error bound, order and scaling properties for mixed exponents, hand-worked sticky, truncation and probe-order cases, subnormals, signed zeros, NaN and infinities, constants in every mode, and depth compare)
+     - ``test_r32f`` (every filter mode with 1, 2, 4, 8 and 16 probes and both probe filters on spread, full-range and special texels; cancelling sums; opposite texels that cancel beside a survivor in the low bits of the window and a texel truncated into the sticky bit, picked so that the window's result differs from the exact sum rounded once; zero-weight FLT_MAX, -FLT_MAX, +inf and NaN beside a weighted 5.0 at texel centres and whole LODs; constant +inf, -inf, NaN, -0.0, the largest finite and the smallest normal values at 1 and 16 probes, both cases of the design review), model tests in ``dv/model/tests/test_r32f_filter.py`` (exact results where every term has one exponent, the window's error bound, order and scaling properties for mixed exponents, hand-worked sticky, truncation and probe-order cases, subnormals, signed zeros, NaN and infinities, constants in every mode, and depth compare)
    * - Formats
      - ``test_formats`` (random traffic in all eleven formats for 2D and array textures under gaps, backpressure, reordered and interleaved fills, persistent fill errors and texel invalidation with a rewritten beat; point samples at every texel of BC1, BC3, BC4 and BC5 blocks in both palette modes, BC1 transparent texels included; R32F NaN, infinities, subnormals, signed zeros and extreme values), model tests in ``dv/model/tests/test_formats.py`` against an independent float decoder
    * - Clamp to border
