@@ -139,6 +139,7 @@ module cpt_filt (
 
       cpt_filt_single u_single (
           .clk(clk),
+          .rst_n(rst_n),
           .acc_en(s1_valid_q),
           .acc_start(start_q),
           .texel(lane_singles),

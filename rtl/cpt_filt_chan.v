@@ -38,61 +38,48 @@ module cpt_filt_chan (
   integer i;
 
   // significand times weight, specials kept aside
-  wire [TERMS*PRODUCT_W-1:0] product_s0;
-  wire [TERMS*SHIFT_W-1:0] shift_s0;
-  wire [TERMS-1:0] negative_s0;
-  wire [TERMS-1:0] nan_s0;
-  wire [TERMS-1:0] pinf_s0;
-  wire [TERMS-1:0] ninf_s0;
+  wire [TERMS*PRODUCT_W-1:0] product_s1;
+  wire [TERMS*SHIFT_W-1:0] shift_s1;
+  wire [TERMS-1:0] negative_s1;
+  wire [TERMS-1:0] term_nan_s1;
+  wire [TERMS-1:0] term_pinf_s1;
+  wire [TERMS-1:0] term_ninf_s1;
 
   generate
     for (term = 0; term < TERMS; term = term + 1) begin : g_term
-      wire [CPT_FP16_W-1:0] value = texel[term*CPT_FP16_W+:CPT_FP16_W];
-      wire [CPT_CWT_W-1:0] term_weight = weight[term*CPT_CWT_W+:CPT_CWT_W];
-      wire [EXP_W-1:0] exponent = value[CPT_FP16_W-2-:EXP_W];
-      wire special = &exponent;
-      wire subnormal = exponent == {EXP_W{1'b0}};
-      wire live = |term_weight;
-      wire infinite = special & live & ~|value[MANT_W-1:0];
-      wire [SIG_W-1:0] significand = special ? {SIG_W{1'b0}} : {~subnormal, value[MANT_W-1:0]};
-
-      assign product_s0[term*PRODUCT_W+:PRODUCT_W] =
-          {{CPT_CWT_W{1'b0}}, significand} * {{SIG_W{1'b0}}, term_weight};
-      assign shift_s0[term*SHIFT_W+:SHIFT_W] = subnormal ? {SHIFT_W{1'b0}} : exponent - 5'd1;
-      assign negative_s0[term] = value[CPT_FP16_W-1];
-      assign nan_s0[term] = special & live & (|value[MANT_W-1:0]);
-      assign pinf_s0[term] = infinite & ~value[CPT_FP16_W-1];
-      assign ninf_s0[term] = infinite & value[CPT_FP16_W-1];
+      cpt_filt_term #(
+          .EXP_W(EXP_W),
+          .MANT_W(MANT_W),
+          .KEEP_SUBNORMAL(1),
+          .LOW_W(CPT_CWT_W)
+      ) u_term (
+          .clk(clk),
+          .value(texel[term*CPT_FP16_W+:CPT_FP16_W]),
+          .weight(weight[term*CPT_CWT_W+:CPT_CWT_W]),
+          .product(product_s1[term*PRODUCT_W+:PRODUCT_W]),
+          .scale(shift_s1[term*SHIFT_W+:SHIFT_W]),
+          .negative(negative_s1[term]),
+          .nan(term_nan_s1[term]),
+          .pinf(term_pinf_s1[term]),
+          .ninf(term_ninf_s1[term])
+      );
     end
   endgenerate
 
-  // stage 1
-  reg [TERMS*PRODUCT_W-1:0] s1_product_q;
-  reg [TERMS*SHIFT_W-1:0] s1_shift_q;
-  reg [TERMS-1:0] s1_negative_q;
-  reg s1_nan_q;
-  reg s1_pinf_q;
-  reg s1_ninf_q;
-
-  always @(posedge clk) begin
-    s1_product_q <= product_s0;
-    s1_shift_q <= shift_s0;
-    s1_negative_q <= negative_s0;
-    s1_nan_q <= |nan_s0;
-    s1_pinf_q <= |pinf_s0;
-    s1_ninf_q <= |ninf_s0;
-  end
+  wire nan_s1 = |term_nan_s1;
+  wire pinf_s1 = |term_pinf_s1;
+  wire ninf_s1 = |term_ninf_s1;
 
   // align and apply the sign
   wire [TERMS*ACC_W-1:0] term_s1;
 
   generate
     for (term = 0; term < TERMS; term = term + 1) begin : g_align
-      wire [PRODUCT_W-1:0] product = s1_product_q[term*PRODUCT_W+:PRODUCT_W];
-      wire [SHIFT_W-1:0] shift = s1_shift_q[term*SHIFT_W+:SHIFT_W];
+      wire [PRODUCT_W-1:0] product = product_s1[term*PRODUCT_W+:PRODUCT_W];
+      wire [SHIFT_W-1:0] shift = shift_s1[term*SHIFT_W+:SHIFT_W];
       wire [ACC_W-1:0] aligned = {{(ACC_W - PRODUCT_W) {1'b0}}, product} << shift;
 
-      assign term_s1[term*ACC_W+:ACC_W] = s1_negative_q[term] ? ~aligned : aligned;
+      assign term_s1[term*ACC_W+:ACC_W] = negative_s1[term] ? ~aligned : aligned;
     end
   endgenerate
 
@@ -102,7 +89,7 @@ module cpt_filt_chan (
   always @(*) begin
     negatives_s1 = {COUNT_W{1'b0}};
     for (i = 0; i < TERMS; i = i + 1) begin
-      negatives_s1 = negatives_s1 + {{(COUNT_W - 1) {1'b0}}, s1_negative_q[i]};
+      negatives_s1 = negatives_s1 + {{(COUNT_W - 1) {1'b0}}, negative_s1[i]};
     end
   end
 
@@ -159,9 +146,9 @@ module cpt_filt_chan (
     if (acc_en) begin
       acc_sum_q   <= next_sum;
       acc_carry_q <= next_carry;
-      acc_nan_q   <= (acc_nan_q & ~acc_start) | s1_nan_q;
-      acc_pinf_q  <= (acc_pinf_q & ~acc_start) | s1_pinf_q;
-      acc_ninf_q  <= (acc_ninf_q & ~acc_start) | s1_ninf_q;
+      acc_nan_q   <= (acc_nan_q & ~acc_start) | nan_s1;
+      acc_pinf_q  <= (acc_pinf_q & ~acc_start) | pinf_s1;
+      acc_ninf_q  <= (acc_ninf_q & ~acc_start) | ninf_s1;
     end
   end
 

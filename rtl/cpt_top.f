@@ -52,7 +52,9 @@ ${CPT_ROOT}/rtl/cpt_fmt_gauss_table.v
 ${CPT_ROOT}/rtl/cpt_fmt.v
 ${CPT_ROOT}/rtl/cpt_filt_chan.v
 ${CPT_ROOT}/rtl/cpt_filt_csa.v
+${CPT_ROOT}/rtl/cpt_filt_lzc.v
 ${CPT_ROOT}/rtl/cpt_filt_single.v
+${CPT_ROOT}/rtl/cpt_filt_term.v
 ${CPT_ROOT}/rtl/cpt_filt_tree.v
 ${CPT_ROOT}/rtl/cpt_filt.v
 ${CPT_ROOT}/rtl/cpt_ret.v

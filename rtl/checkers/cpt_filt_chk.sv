@@ -4,7 +4,11 @@ module cpt_filt_chk (
     fi_valid,
     fi_data,
     rs_valid,
-    rs_data
+    rs_data,
+    single_loop_en,
+    single_window,
+    single_round_valid,
+    single_round_exp
 );
 
   `include "cpt_defs.vh"
@@ -16,6 +20,9 @@ module cpt_filt_chk (
   localparam int SUM_W = CPT_CWT_W + 5;
   localparam logic [SUM_W-1:0] WEIGHT_ONE = SUM_W'(1) << 32;
   localparam int RESULT_W = CPT_LANES * CPT_TEXEL_W;
+  localparam int WINDOW_W = 64;
+  localparam int WINDOW_RANGE_W = 57;
+  localparam int ROUND_EXP_W = 10;
 
   input logic clk;
   input logic rst_n;
@@ -23,6 +30,10 @@ module cpt_filt_chk (
   input logic [FI_W-1:0] fi_data;
   input logic rs_valid;
   input logic [RS_W-1:0] rs_data;
+  input logic single_loop_en;
+  input logic [CPT_LANES-1:0][WINDOW_W-1:0] single_window;
+  input logic single_round_valid;
+  input logic [CPT_LANES-1:0][ROUND_EXP_W-1:0] single_round_exp;
 
   default clocking cb @(posedge clk);
   endclocking
@@ -33,6 +44,17 @@ module cpt_filt_chk (
   wire [CPT_SLOT_W-1:0] fi_slot = fi_data[FI_SLOT_LSB+:CPT_SLOT_W];
   wire fi_single = fi_data[FI_FMT_LSB+:5] == CPT_FMT_R32F;
 
+  logic [CPT_LANES-1:0] window_in_range;
+  logic [CPT_LANES-1:0] round_in_range;
+
+  always_comb begin
+    for (int lane = 0; lane < CPT_LANES; lane++) begin
+      window_in_range[lane] = single_window[lane][WINDOW_W-1:WINDOW_RANGE_W] == '0
+          || single_window[lane][WINDOW_W-1:WINDOW_RANGE_W] == '1;
+      round_in_range[lane] = $signed(single_round_exp[lane]) < ROUND_EXP_W'(255);
+    end
+  end
+
   logic [CPT_LANES-1:0] single_upper_zero;
   logic [CPT_LANES-1:0] single_flushed;
 
@@ -40,7 +62,7 @@ module cpt_filt_chk (
     for (int lane = 0; lane < CPT_LANES; lane++) begin
       single_upper_zero[lane] = rs_data[RS_DATA_LSB+lane*CPT_TEXEL_W+32+:32] == '0;
       single_flushed[lane] = rs_data[RS_DATA_LSB+lane*CPT_TEXEL_W+23+:8] != '0
-          || rs_data[RS_DATA_LSB+lane*CPT_TEXEL_W+:32] == '0;
+          || rs_data[RS_DATA_LSB+lane*CPT_TEXEL_W+:31] == '0;
     end
   end
 
@@ -116,6 +138,11 @@ module cpt_filt_chk (
   assert property (rs_valid && $past(fi_single, LATENCY) |-> &single_flushed);
   a_format_held :
   assert property (fi_valid && open_q |-> fi_single == single_q);
+  // r32f window: weights of at most one keep it within 57 bits and the result finite
+  a_single_window :
+  assert property (single_loop_en |=> &window_in_range);
+  a_single_finite :
+  assert property (single_round_valid |-> &round_in_range);
   a_error_zero :
   assert property (rs_valid && rs_data[RS_ERR_BIT] |-> rs_data[RS_DATA_LSB+:RESULT_W] == '0);
 
@@ -127,5 +154,19 @@ bind cpt_filt cpt_filt_chk u_chk (
     .fi_valid(fi_valid),
     .fi_data(fi_data),
     .rs_valid(rs_valid),
-    .rs_data(rs_data)
+    .rs_data(rs_data),
+    .single_loop_en(g_lane[0].u_single.loop_en_q),
+    .single_window({
+      g_lane[3].u_single.window_q,
+      g_lane[2].u_single.window_q,
+      g_lane[1].u_single.window_q,
+      g_lane[0].u_single.window_q
+    }),
+    .single_round_valid(s4_valid_q && s4_single_q && !s4_err_q),
+    .single_round_exp({
+      g_lane[3].u_single.rounded_exp,
+      g_lane[2].u_single.rounded_exp,
+      g_lane[1].u_single.rounded_exp,
+      g_lane[0].u_single.rounded_exp
+    })
 );
