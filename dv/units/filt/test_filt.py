@@ -6,7 +6,6 @@ from cocotb.clock import Clock
 from cocotb.triggers import ReadOnly, RisingEdge, Timer
 
 from model.fp import f16_round_fraction
-from model.texel_values import round_single
 from units.include_params import P, field
 
 LANES = 4
@@ -20,15 +19,7 @@ SINGLE_NAN = 0x7FC00000
 HALF_NAN = 0x7E00
 
 
-# reference, written from the Filter rules
-
-
-def single_fraction(bits):
-    exponent, mantissa = (bits >> 23) & 0xFF, bits & 0x7FFFFF
-    if exponent == 0:
-        return Fraction(0)
-    value = Fraction((mantissa | (1 << 23)) * 2 ** max(exponent - 150, 0), 2 ** max(150 - exponent, 0))
-    return -value if bits >> 31 else value
+# reference, written from the Filter rules of the specification
 
 
 def half_fraction(bits):
@@ -37,47 +28,103 @@ def half_fraction(bits):
     return -value if bits >> 15 else value
 
 
+def expected_half(cycles, lane, shift):
+    total = Fraction(0)
+    nan = pinf = ninf = False
+    for texels, weights in cycles:
+        for k in range(TEXELS):
+            weight = weights[lane * TEXELS + k]
+            bits = (texels[lane * TEXELS + k] >> shift) & 0xFFFF
+            if weight == 0:
+                continue
+            if (bits >> 10) & 0x1F == 0x1F:
+                nan |= bits & 0x3FF != 0
+                pinf |= bits & 0x3FF == 0 and not bits >> 15
+                ninf |= bits & 0x3FF == 0 and bool(bits >> 15)
+                continue
+            total += weight * half_fraction(bits)
+    if nan or (pinf and ninf):
+        return HALF_NAN
+    if pinf:
+        return 0x7C00
+    if ninf:
+        return 0xFC00
+    return f16_round_fraction(total / 2**32)
+
+
+def round_single(numerator, scale):
+    """numerator * 2**scale rounded to 24 bits, nearest even, flushed below 2**-126."""
+    if numerator == 0:
+        return 0
+    sign = int(numerator < 0)
+    magnitude = abs(numerator)
+    drop = magnitude.bit_length() - 24
+    if drop > 0:
+        kept, rest, half = magnitude >> drop, magnitude & ((1 << drop) - 1), 1 << (drop - 1)
+        if rest > half or (rest == half and kept & 1):
+            kept += 1
+        if kept == 1 << 24:
+            kept, drop = kept >> 1, drop + 1
+    else:
+        kept = magnitude << -drop
+    biased = scale + drop + 23 + 127
+    if biased < 1:
+        return 0
+    assert biased < 255, "R32F result beyond the fp32 range"
+    return (sign << 31) | (biased << 23) | (kept & 0x7FFFFF)
+
+
+def expected_single(cycles, lane):
+    """The extended-float accumulation of R32F, probe cycle by probe cycle."""
+    window = exponent = 0
+    sticky = nan = pinf = ninf = False
+    took_part = False
+    all_negative_zero = True
+    for texels, weights in cycles:
+        terms = []
+        for k in range(TEXELS):
+            weight = weights[lane * TEXELS + k]
+            bits = texels[lane * TEXELS + k] & 0xFFFFFFFF
+            if weight == 0:
+                continue
+            took_part = True
+            sign, biased, fraction = bits >> 31, (bits >> 23) & 0xFF, bits & 0x7FFFFF
+            if not (sign and biased == 0):
+                all_negative_zero = False
+            if biased == 0xFF:
+                nan |= fraction != 0
+                pinf |= fraction == 0 and not sign
+                ninf |= fraction == 0 and bool(sign)
+            elif biased == 0:
+                terms.append((sign, 0, 0))
+            else:
+                terms.append((sign, biased, weight * ((1 << 23) | fraction)))
+        cycle_exponent = max((term[1] for term in terms), default=0)
+        realigned = max(exponent, cycle_exponent)
+        shift = realigned - exponent
+        sticky |= window % (1 << shift) != 0
+        window >>= shift
+        for sign, biased, product in terms:
+            shift = realigned - biased
+            sticky |= product % (1 << shift) != 0
+            window += (-product if sign else product) >> shift
+        exponent = realigned
+        assert -(1 << 63) <= window < 1 << 63, "window overflow"
+    if nan or (pinf and ninf):
+        return SINGLE_NAN
+    if pinf:
+        return 0x7F800000
+    if ninf:
+        return 0xFF800000
+    if took_part and all_negative_zero:
+        return 0x80000000
+    return round_single(2 * window + int(sticky), exponent - 183)
+
+
 def expected_lane(fmt, cycles, lane):
     if fmt == FORMAT_R32F:
-        channels = [(0, 32)]
-    else:
-        channels = [(16 * c, 16) for c in range(4)]
-    result = 0
-    for shift, width in channels:
-        total = Fraction(0)
-        nan = pinf = ninf = False
-        for texels, weights in cycles:
-            for k in range(TEXELS):
-                weight = weights[lane * TEXELS + k]
-                bits = (texels[lane * TEXELS + k] >> shift) & ((1 << width) - 1)
-                if weight == 0:
-                    continue
-                if width == 32:
-                    special = (bits >> 23) & 0xFF == 0xFF
-                    mantissa = bits & 0x7FFFFF
-                    negative = bits >> 31
-                else:
-                    special = (bits >> 10) & 0x1F == 0x1F
-                    mantissa = bits & 0x3FF
-                    negative = bits >> 15
-                if special:
-                    nan |= mantissa != 0
-                    pinf |= mantissa == 0 and not negative
-                    ninf |= mantissa == 0 and bool(negative)
-                    continue
-                total += weight * (single_fraction(bits) if width == 32 else half_fraction(bits))
-        if nan or (pinf and ninf):
-            value = SINGLE_NAN if width == 32 else HALF_NAN
-        elif pinf:
-            value = 0x7F800000 if width == 32 else 0x7C00
-        elif ninf:
-            value = 0xFF800000 if width == 32 else 0xFC00
-        elif width == 32:
-            value = round_single(total / 2**32)
-        else:
-            value = f16_round_fraction(total / 2**32)
-        result |= value << shift
-    return result
+        return expected_single(cycles, lane)
+    return sum(expected_half(cycles, lane, 16 * channel) << (16 * channel) for channel in range(4))
 
 
 # stimulus
@@ -106,9 +153,16 @@ def partition(rng, total, parts):
     return values
 
 
+def exact_partition(rng, total, parts):
+    """As partition, with what the zeroed parts held moved to one other part, so the sum is exact."""
+    values = partition(rng, total, parts)
+    values[rng.randrange(parts)] += total - sum(values)
+    return values
+
+
 def random_quad(rng, slot):
     fmt = FORMAT_R32F if rng.random() < 0.75 else FORMAT_RGBA16F
-    probes = rng.choice([1, 1, 2, 3, 4, 8])
+    probes = rng.choice([1, 1, 2, 3, 4, 8, 16])
     base_exponent = rng.choice([1, 2, 20, 100, 127, 200, 254])
     lane_weights = [partition(rng, 2**32, probes * TEXELS) for _ in range(LANES)]
     cycles = []
@@ -218,7 +272,7 @@ async def run(dut, quads, seed_name):
 
 @cocotb.test(timeout_time=5, timeout_unit="ms")
 async def test_exact_accumulation(dut):
-    """R32F and RGBA16F quads of one to eight probe cycles against the exact sum."""
+    """R32F and RGBA16F quads of one to sixteen probe cycles against the reference."""
     rng = random.Random("exact accumulation")
     await run(dut, [random_quad(rng, slot & 0xFF) for slot in range(300)], "exact accumulation drive")
 
@@ -228,3 +282,136 @@ async def test_short_negative_sums(dut):
     """Negative R32F sums with few significant bits, where the owed one reaches the mantissa."""
     rng = random.Random("short negative sums")
     await run(dut, [power_of_two_quad(rng, slot & 0xFF) for slot in range(200)], "short negative drive")
+
+
+def single_quad(slot, lanes):
+    """An R32F quad from per-lane lists of probe cycles, each a list of (weight, bits)."""
+    probes = max(len(cycles) for cycles in lanes)
+    quad_cycles = []
+    for probe in range(probes):
+        texels, weights = [0] * LANE_TEXELS, [0] * LANE_TEXELS
+        for lane, cycles in enumerate(lanes):
+            for k, (weight, bits) in enumerate(cycles[probe] if probe < len(cycles) else []):
+                texels[lane * TEXELS + k] = bits
+                weights[lane * TEXELS + k] = weight
+        quad_cycles.append((texels, weights))
+    return {"slot": slot, "fmt": FORMAT_R32F, "cycles": quad_cycles}
+
+
+FLT_MAX = 0x7F7FFFFF
+SMALLEST_NORMAL = 0x00800000
+CONSTANTS = [0x7F800000, 0xFF800000, 0x7FC00000, 0xFFFFFFFF, 0x80000000, 0x00000000, 0x80000001, FLT_MAX,
+             FLT_MAX | 0x80000000, SMALLEST_NORMAL, SMALLEST_NORMAL | 0x80000000, 0x3F800000, 0x40A00000, 0xC2F6E979]
+
+
+def constant_result(bits):
+    """What the specification returns for a constant texture of these bits."""
+    if (bits >> 23) & 0xFF == 0xFF and bits & 0x7FFFFF:
+        return SINGLE_NAN
+    if (bits >> 23) & 0xFF == 0:
+        return bits & 0x80000000
+    return bits
+
+
+@cocotb.test(timeout_time=5, timeout_unit="ms")
+async def test_constant_textures(dut):
+    """Constant R32F lanes (infinities, NaN, signed zeros, extremes) at 1 and 16 probe cycles."""
+    rng = random.Random("constant textures")
+    quads = []
+    for slot, bits in enumerate(CONSTANTS * 4):
+        lanes = []
+        for lane in range(LANES):
+            probes = 1 if lane < 2 else 16
+            weights = exact_partition(rng, 2**32, probes * TEXELS)
+            lanes.append([[(weights[p * TEXELS + k], bits) for k in range(TEXELS)] for p in range(probes)])
+        quads.append(single_quad(slot, lanes))
+    for quad in quads:
+        for lane in range(LANES):
+            bits = quad["cycles"][0][0][lane * TEXELS]
+            assert expected_lane(FORMAT_R32F, quad["cycles"], lane) == constant_result(bits)
+    await run(dut, quads, "constant drive")
+
+
+@cocotb.test(timeout_time=5, timeout_unit="ms")
+async def test_zero_weight_extremes(dut):
+    """Texels of extreme value with zero weight beside weighted ones take no part."""
+    rng = random.Random("zero weight extremes")
+    extremes = [FLT_MAX, FLT_MAX | 0x80000000, 0x7F800000, 0xFF800000, 0x7FC00000, 0x80000000, 0x7F000000]
+    quads = []
+    for slot in range(120):
+        lanes = []
+        for lane in range(LANES):
+            value = rng.choice([0x40A00000, 0xC0A00000, SMALLEST_NORMAL, 0x3F800000,
+                                (rng.getrandbits(1) << 31) | (rng.randint(1, 254) << 23) | rng.getrandbits(23)])
+            shape = rng.choice(["centre", "level", "second probe"])
+            if shape == "centre":
+                # a texel centre, weights 1, 0, 0, 0 in both levels
+                cycle = [(2**32 if k == 0 else 0, value if k == 0 else rng.choice(extremes)) for k in range(TEXELS)]
+                lanes.append([cycle])
+            elif shape == "level":
+                # a whole LOD, the second level with zero weight
+                weights = [rng.randint(1, 2**30) for _ in range(3)]
+                weights.append(2**32 - sum(weights))
+                cycle = [(weights[k], value) if k < 4 else (0, rng.choice(extremes)) for k in range(TEXELS)]
+                lanes.append([cycle])
+            else:
+                # a later probe cycle of zero weight beside one of weight one
+                first = [(2**32 if k == 0 else 0, value if k == 0 else rng.choice(extremes)) for k in range(TEXELS)]
+                second = [(0, rng.choice(extremes)) for _ in range(TEXELS)]
+                lanes.append([first, second] if rng.random() < 0.5 else [second, first])
+        quads.append(single_quad(slot, lanes))
+    for quad in quads:
+        for lane in range(LANES):
+            expected = expected_lane(FORMAT_R32F, quad["cycles"], lane)
+            live = [quad["cycles"][p][0][lane * TEXELS + k] for p in range(len(quad["cycles"])) for k in range(TEXELS)
+                    if quad["cycles"][p][1][lane * TEXELS + k]]
+            assert len(set(live)) == 1 and expected == live[0], "reference: zero-weight texels took part"
+    await run(dut, quads, "zero weight drive")
+
+
+@cocotb.test(timeout_time=5, timeout_unit="ms")
+async def test_growing_exponent(dut):
+    """Later probe cycles of larger exponent, so that earlier sums are shifted and set the sticky bit."""
+    rng = random.Random("growing exponent")
+    quads = []
+    for slot in range(200):
+        lanes = []
+        for lane in range(LANES):
+            probes = rng.choice([2, 3, 8, 16])
+            weights = partition(rng, 2**32, probes * TEXELS)
+            base = rng.randint(1, 200)
+            step = rng.choice([0, 1, 2, 5, 20, 40, 70])
+            cycles = []
+            for probe in range(probes):
+                cycle = []
+                for k in range(TEXELS):
+                    exponent = min(254, max(1, base + probe * step + rng.randint(-2, 0)))
+                    sign = rng.getrandbits(1) if rng.random() < 0.5 else int(probe % 2 == 0)
+                    cycle.append((weights[probe * TEXELS + k], (sign << 31) | (exponent << 23) | rng.getrandbits(23)))
+                cycles.append(cycle)
+            if rng.random() < 0.3:
+                cycles.reverse()
+            lanes.append(cycles)
+        quads.append(single_quad(slot & 0xFF, lanes))
+    await run(dut, quads, "growing exponent drive")
+
+
+@cocotb.test(timeout_time=5, timeout_unit="ms")
+async def test_cancellation_residue(dut):
+    """Exact cancellation with a small remainder far below the window, of either sign."""
+    rng = random.Random("cancellation residue")
+    quads = []
+    for slot in range(200):
+        lanes = []
+        for lane in range(LANES):
+            big = (rng.randint(100, 254) << 23) | rng.getrandbits(23)
+            small = (rng.getrandbits(1) << 31) | (rng.randint(1, 120) << 23) | rng.getrandbits(23)
+            half = rng.randint(1, 2**30)
+            rest = 2**32 - 2 * half
+            cycle = [(half, big), (half, big | 0x80000000), (rest, small)] + [(0, 0)] * (TEXELS - 3)
+            if rng.random() < 0.5:
+                lanes.append([cycle])
+            else:
+                lanes.append([cycle[2:], cycle[:2]])
+        quads.append(single_quad(slot & 0xFF, lanes))
+    await run(dut, quads, "cancellation drive")
