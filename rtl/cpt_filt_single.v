@@ -91,6 +91,8 @@ module cpt_filt_single (
       wire live = |term_weight;
       wire normal = exponent != {EXP_W{1'b0}} && exponent != {EXP_W{1'b1}};
       wire negative_zero = value[FP32_W-1] && exponent == {EXP_W{1'b0}};
+      wire [ZEROS_W-1:0] zeros_of_weight = weight_zeros(term_weight);
+      wire [ZEROS_W-1:0] zeros_of_fraction = fraction_zeros(value[MANT_W-1:0]);
 
       cpt_filt_term #(
           .EXP_W(EXP_W),
@@ -110,8 +112,7 @@ module cpt_filt_single (
       );
 
       assign rank_s0[term*EXP_W+:EXP_W] = live && normal ? exponent - 8'd1 : {EXP_W{1'b0}};
-      assign zeros_s0[term*ZEROS_W+:ZEROS_W] = weight_zeros(term_weight) +
-          fraction_zeros(value[MANT_W-1:0]);
+      assign zeros_s0[term*ZEROS_W+:ZEROS_W] = zeros_of_weight + zeros_of_fraction;
       assign counted_s0[term] = live && normal;
       assign negative_zero_s0[term] = live && negative_zero;
       assign other_s0[term] = live && !negative_zero;
@@ -353,8 +354,7 @@ module cpt_filt_single (
 
   // flush below the normal range, then the special values; the window cannot
   // reach the top exponent because the weights of a lane sum to at most one
-  wire [ROUND_W-1:0] rounded = {s4_exponent_q, s4_mantissa_q} +
-      {{(ROUND_W - 1) {1'b0}}, increment};
+  wire [ROUND_W-1:0] rounded = {s4_exponent_q, s4_mantissa_q} + {{(ROUND_W - 1) {1'b0}}, increment};
   wire [ROUND_EXP_W-1:0] rounded_exp = rounded[ROUND_W-1-:ROUND_EXP_W];
   wire flushed = s4_zero_q || rounded_exp[ROUND_EXP_W-1] || rounded_exp == {ROUND_EXP_W{1'b0}};
 

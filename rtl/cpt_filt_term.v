@@ -65,7 +65,7 @@ module cpt_filt_term (
     if (LOW_W < CPT_CWT_W) begin : g_split
       // the weight is split so that each multiply fits its stage, and the two
       // partial products are added after the register
-      reg [SIG_W+LOW_W-1:0] low_q;
+      reg [ SIG_W+LOW_W-1:0] low_q;
       reg [SIG_W+HIGH_W-1:0] high_q;
 
       always @(posedge clk) begin
