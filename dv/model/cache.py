@@ -1,3 +1,4 @@
+from collections import Counter
 from dataclasses import dataclass, field
 
 from .formats import element_size
@@ -123,6 +124,7 @@ class Residency:
         self.ways = ways
         self.copies = {}
         self.failing = {}
+        self.failing_copies = set()
         self.fill_log = []
 
     def invalidate(self):
@@ -131,6 +133,10 @@ class Residency:
     def fail_next_fill(self, line, count=1):
         """The next ``count`` fills of line address ``line`` return an error."""
         self.failing[line] = self.failing.get(line, 0) + count
+
+    def fail_copy(self, copy):
+        """The next fill of this copy returns an error, whichever fill of its line address comes first."""
+        self.failing_copies.add(copy)
 
     def settle(self):
         for copy in [copy for copy, state in self.copies.items() if state == "failed"]:
@@ -154,7 +160,10 @@ class Residency:
                     if self.occupancy(copy) >= self.ways:
                         raise EvictionError(f"set {copy.set} of tag bank {copy.tag_bank} in group {copy.group} needs a fifth way for line {copy.line:#x}")
                     state = "valid"
-                    if self.failing.get(copy.line, 0) > 0:
+                    if copy in self.failing_copies:
+                        self.failing_copies.discard(copy)
+                        state = "failed"
+                    elif self.failing.get(copy.line, 0) > 0:
                         self.failing[copy.line] -= 1
                         state = "failed"
                     self.copies[copy] = state
@@ -165,3 +174,168 @@ class Residency:
                 if state == "failed":
                     result.failed.append(copy)
         return result
+
+
+class UndecidedError(Exception):
+    """The allowed residency states of a phase grew past the branch limit, so the phase cannot be checked."""
+
+
+def passes(trace):
+    """Copies looked up by each pass (probe cycle) of a quad, in order, each copy once per pass."""
+    by_probe = {}
+    for footprint in footprints(trace):
+        lookups = by_probe.setdefault(footprint.probe, [])
+        for corner in sorted(footprint.copies):
+            copy = footprint.copies[corner]
+            if copy not in lookups:
+                lookups.append(copy)
+    return [by_probe[probe] for probe in sorted(by_probe)]
+
+
+def set_key(copy):
+    return (copy.group, copy.tag_bank, copy.set)
+
+
+class ResidencyChoices:
+    """Texel cache contents as every state that the specification allows, kept set by set.
+
+    The specification fixes which copy a lookup names and that a held line is
+    never evicted, but not which unheld way a miss in a full set replaces,
+    because that depends on when earlier passes release their lines. A test
+    therefore adds the quads of a phase (``add``), lets the block drain so that
+    no line is held, and closes the phase with the line addresses that the
+    block fetched (``close``). The phase is replayed from every allowed state
+    with every allowed victim (any copy of the set that the same pass does not
+    look up), and only the outcomes whose fetches equal the observed ones are
+    kept. Sets that share a fetched line address in a phase are replayed
+    together, because a fetch names only the address. Between phases only the
+    possible contents of each set are kept, not how the sets were correlated,
+    so the check accepts every allowed outcome and may accept a few more.
+    Failed fills are not modelled here.
+    """
+
+    def __init__(self, ways=WAYS, branch_limit=50000):
+        self.ways = ways
+        self.branch_limit = branch_limit
+        self.sets = {}
+        self.pending = []
+        self.fetched_lines = set()
+        self.refetches = 0
+
+    def invalidate(self):
+        assert not self.pending, "invalidate between phases only"
+        self.sets.clear()
+        self.fetched_lines.clear()
+
+    def add(self, trace):
+        self.pending.extend(passes(trace))
+
+    def possible(self, key):
+        return self.sets.get(key, {frozenset()})
+
+    def certain(self, copy):
+        """True when every allowed state holds ``copy``."""
+        return all(copy in state for state in self.possible(set_key(copy)))
+
+    def components(self):
+        """Groups of set keys that the phase's line addresses tie together."""
+        parent = {}
+
+        def find(key):
+            while parent[key] != key:
+                parent[key] = parent[parent[key]]
+                key = parent[key]
+            return key
+
+        first_key = {}
+        for lookups in self.pending:
+            for copy in lookups:
+                key = set_key(copy)
+                parent.setdefault(key, key)
+                other = first_key.setdefault(copy.line, key)
+                parent[find(key)] = find(other)
+        groups = {}
+        for key in parent:
+            groups.setdefault(find(key), []).append(key)
+        return [sorted(keys) for keys in groups.values()]
+
+    def replay(self, key, lines):
+        """Every (final state, fetch counts over ``lines``) outcome of the phase for one set."""
+        line_index = {line: position for position, line in enumerate(lines)}
+        branches = {(state, (0,) * len(lines)) for state in self.possible(key)}
+        for lookups in self.pending:
+            held = {copy for copy in lookups if set_key(copy) == key}
+            for copy in lookups:
+                if copy not in held:
+                    continue
+                following = set()
+                for state, counts in branches:
+                    if copy in state:
+                        following.add((state, counts))
+                        continue
+                    counts = list(counts)
+                    counts[line_index[copy.line]] += 1
+                    counts = tuple(counts)
+                    if len(state) < self.ways:
+                        following.add((state | {copy}, counts))
+                        continue
+                    victims = state - held
+                    if not victims:
+                        raise ValueError(f"one pass needs more than {self.ways} lines of set {key}")
+                    for victim in victims:
+                        following.add(((state - {victim}) | {copy}, counts))
+                if len(following) > self.branch_limit:
+                    raise UndecidedError(f"{len(following)} outcomes for set {key}")
+                branches = following
+        return branches
+
+    def close(self, fetched):
+        """End a phase with the Counter of line addresses that the block fetched; return the disagreements.
+
+        Each set is replayed alone, and the outcomes of the sets of one group
+        are then joined: an outcome is kept when some outcome of every other
+        set of the group makes the summed fetches equal the observed ones.
+        """
+        problems = []
+        fetched = Counter(fetched)
+        named = set()
+        for keys in self.components():
+            lines = sorted({copy.line for lookups in self.pending for copy in lookups if set_key(copy) in keys})
+            named.update(lines)
+            observed = tuple(fetched.get(line, 0) for line in lines)
+            outcomes = [self.replay(key, lines) for key in keys]
+
+            def fits(total):
+                return all(part <= limit for part, limit in zip(total, observed))
+
+            def add(first, second):
+                return tuple(a + b for a, b in zip(first, second))
+
+            forward = [{(0,) * len(lines)}]
+            for branches in outcomes:
+                forward.append({add(total, counts) for total in forward[-1] for _, counts in branches if fits(add(total, counts))})
+            backward = [{(0,) * len(lines)}]
+            for branches in reversed(outcomes):
+                backward.insert(0, {add(total, counts) for total in backward[0] for _, counts in branches if fits(add(total, counts))})
+            if observed not in forward[-1]:
+                problems.append(f"lines {[hex(line) for line in lines]} fetched {observed}, which no allowed victim choice gives")
+                for key, branches in zip(keys, outcomes):
+                    self.sets[key] = {state for state, _ in branches}
+                continue
+            for position, (key, branches) in enumerate(zip(keys, outcomes)):
+                kept = set()
+                for state, counts in branches:
+                    for total in forward[position]:
+                        rest = tuple(o - t - c for o, t, c in zip(observed, total, counts))
+                        if rest in backward[position + 1]:
+                            kept.add(state)
+                            break
+                self.sets[key] = kept
+        # fetched again after an earlier phase, as another copy or after an eviction
+        self.refetches += sum(count for line, count in fetched.items() if line in self.fetched_lines)
+        self.fetched_lines.update(fetched)
+        unexpected = sorted(line for line in fetched if line not in named)
+        if unexpected:
+            problems.append(f"lines {[hex(line) for line in unexpected]} fetched but looked up by no quad of the phase")
+        self.pending = []
+        return problems
