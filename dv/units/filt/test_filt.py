@@ -6,6 +6,7 @@ from cocotb.clock import Clock
 from cocotb.triggers import ReadOnly, RisingEdge, Timer
 
 from model.fp import f16_round_fraction
+from model.texel_values import filter_single
 from units.include_params import P, field
 
 LANES = 4
@@ -19,7 +20,7 @@ SINGLE_NAN = 0x7FC00000
 HALF_NAN = 0x7E00
 
 
-# reference, written from the Filter rules of the specification
+# expected values: fp16 written from the Filter rules, R32F from the model
 
 
 def half_fraction(bits):
@@ -52,73 +53,10 @@ def expected_half(cycles, lane, shift):
     return f16_round_fraction(total / 2**32)
 
 
-def round_single(numerator, scale):
-    """numerator * 2**scale rounded to 24 bits, nearest even, flushed below 2**-126."""
-    if numerator == 0:
-        return 0
-    sign = int(numerator < 0)
-    magnitude = abs(numerator)
-    drop = magnitude.bit_length() - 24
-    if drop > 0:
-        kept, rest, half = magnitude >> drop, magnitude & ((1 << drop) - 1), 1 << (drop - 1)
-        if rest > half or (rest == half and kept & 1):
-            kept += 1
-        if kept == 1 << 24:
-            kept, drop = kept >> 1, drop + 1
-    else:
-        kept = magnitude << -drop
-    biased = scale + drop + 23 + 127
-    if biased < 1:
-        return 0
-    assert biased < 255, "R32F result beyond the fp32 range"
-    return (sign << 31) | (biased << 23) | (kept & 0x7FFFFF)
-
-
 def expected_single(cycles, lane):
-    """The extended-float accumulation of R32F, probe cycle by probe cycle."""
-    window = exponent = 0
-    sticky = nan = pinf = ninf = False
-    took_part = False
-    all_negative_zero = True
-    for texels, weights in cycles:
-        terms = []
-        for k in range(TEXELS):
-            weight = weights[lane * TEXELS + k]
-            bits = texels[lane * TEXELS + k] & 0xFFFFFFFF
-            if weight == 0:
-                continue
-            took_part = True
-            sign, biased, fraction = bits >> 31, (bits >> 23) & 0xFF, bits & 0x7FFFFF
-            if not (sign and biased == 0):
-                all_negative_zero = False
-            if biased == 0xFF:
-                nan |= fraction != 0
-                pinf |= fraction == 0 and not sign
-                ninf |= fraction == 0 and bool(sign)
-            elif biased == 0:
-                terms.append((sign, 0, 0))
-            else:
-                terms.append((sign, biased, weight * ((1 << 23) | fraction)))
-        cycle_exponent = max((term[1] for term in terms), default=0)
-        realigned = max(exponent, cycle_exponent)
-        shift = realigned - exponent
-        sticky |= window % (1 << shift) != 0
-        window >>= shift
-        for sign, biased, product in terms:
-            shift = realigned - biased
-            sticky |= product % (1 << shift) != 0
-            window += (-product if sign else product) >> shift
-        exponent = realigned
-        assert -(1 << 63) <= window < 1 << 63, "window overflow"
-    if nan or (pinf and ninf):
-        return SINGLE_NAN
-    if pinf:
-        return 0x7F800000
-    if ninf:
-        return 0xFF800000
-    if took_part and all_negative_zero:
-        return 0x80000000
-    return round_single(2 * window + int(sticky), exponent - 183)
+    """The model's extended-float accumulation of one R32F lane."""
+    return filter_single([[(weights[lane * TEXELS + k], texels[lane * TEXELS + k] & 0xFFFFFFFF)
+                           for k in range(TEXELS)] for texels, weights in cycles])
 
 
 def expected_lane(fmt, cycles, lane):
