@@ -2,6 +2,7 @@ import copy
 from dataclasses import dataclass, field
 
 from .descriptors import (
+    DescriptorCache,
     FILTER_ANISOTROPIC,
     FILTER_POINT,
     FILTER_TRILINEAR,
@@ -54,7 +55,6 @@ ERROR_TEX_INVALID = 1 << 2
 ERROR_SMP_INVALID = 1 << 3
 ERROR_FILL = 1 << 4
 
-DESCRIPTOR_ENTRIES = 64
 LANES = 4
 
 
@@ -275,9 +275,10 @@ class CptModel:
     """Transaction-level reference of Capraia-TMU.
 
     The model processes requests in acceptance order. Its descriptor caches
-    follow the specification (64 entries, direct mapped on index bits 5:0,
-    cleared by invalidation and reset) because a cached descriptor decides
-    whether a descriptor read, and so a read error, happens. Texel reads see
+    follow the specification (64 entries each, fully associative on the
+    index, cleared by invalidation and reset, see ``DescriptorCache``)
+    because a held descriptor decides whether a descriptor read, and so a
+    read error, happens. Texel reads see
     the memory image. Every probe cycle is one cache pass, so timing needs no
     cache state. Which quads see a fill error on one copy of a line depends on
     placement and residency, which ``cache.Residency`` predicts for tests that
@@ -296,22 +297,22 @@ class CptModel:
         self.smp_base = 0
         self.params = list(PARAM_RESET)
         self.error = 0
-        self.texture_cache = [None] * DESCRIPTOR_ENTRIES
-        self.sampler_cache = [None] * DESCRIPTOR_ENTRIES
+        self.texture_cache = DescriptorCache()
+        self.sampler_cache = DescriptorCache()
 
     def clone(self, memory=None):
         twin = copy.copy(self)
         twin.memory = memory if memory is not None else self.memory
         twin.params = list(self.params)
-        twin.texture_cache = list(self.texture_cache)
-        twin.sampler_cache = list(self.sampler_cache)
+        twin.texture_cache = self.texture_cache.copy()
+        twin.sampler_cache = self.sampler_cache.copy()
         return twin
 
     def invalidate(self, mask):
         if mask & INVALIDATE_TEXTURES:
-            self.texture_cache = [None] * DESCRIPTOR_ENTRIES
+            self.texture_cache.clear()
         if mask & INVALIDATE_SAMPLERS:
-            self.sampler_cache = [None] * DESCRIPTOR_ENTRIES
+            self.sampler_cache.clear()
 
     # registers
 
@@ -363,14 +364,12 @@ class CptModel:
         return (self.smp_base * 256 + index * SAMPLER_BYTES) % (1 << 40)
 
     def _descriptor(self, cache, index, address, length, parse):
-        entry = cache[index % DESCRIPTOR_ENTRIES]
-        if entry is not None and entry[0] == index:
-            return entry[1], False
-        if self.memory.range_has_error(address, length):
-            return None, True
-        descriptor = parse(self.memory.read(address, length))
-        cache[index % DESCRIPTOR_ENTRIES] = (index, descriptor)
-        return descriptor, False
+        def read():
+            if self.memory.range_has_error(address, length):
+                return None, True
+            return parse(self.memory.read(address, length)), False
+
+        return cache.look_up(index, read)
 
     def texture(self, index):
         return self._descriptor(self.texture_cache, index, self.texture_address(index), TEXTURE_BYTES, TextureDescriptor.unpack)

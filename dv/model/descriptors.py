@@ -178,3 +178,61 @@ class SamplerDescriptor:
         if not self.valid or self.filter > 3 or self.probe_filter > 1:
             return False
         return self.wrap_u <= 3 and self.wrap_v <= 3
+
+
+DESCRIPTOR_ENTRIES = 64
+READ_SLOTS = 16
+
+
+class DescriptorCache:
+    """Look-up state of one descriptor kind, in request order.
+
+    The cache is fully associative on the 8-bit index. A look-up of a held
+    index hits, any other index is read. A read that fails leaves the index
+    not held. When all entries are held, the specification leaves the entry
+    to replace free except for the index of the previous quad, so the model
+    replaces the least recently used one and sets ``replaced``; from then on
+    its reads are one allowed outcome, not the only one, until the next
+    invalidate or reset. Merging onto a read in flight depends on timing and
+    is left to the tests, so a quad that follows a failed read is modelled
+    as reading the index again.
+    """
+
+    def __init__(self):
+        self.entries = {}
+        self.reads = []
+        self.failed = []
+        self.replaced = False
+
+    def clear(self):
+        self.entries = {}
+        self.replaced = False
+
+    def copy(self):
+        twin = DescriptorCache()
+        twin.entries = dict(self.entries)
+        twin.reads = list(self.reads)
+        twin.failed = list(self.failed)
+        twin.replaced = self.replaced
+        return twin
+
+    def holds(self, index):
+        return index in self.entries
+
+    def look_up(self, index, read):
+        """(descriptor, failed) of index, with ``read()`` giving (descriptor, failed) from memory on a miss."""
+        if index in self.entries:
+            descriptor = self.entries.pop(index)
+            self.entries[index] = descriptor
+            return descriptor, False
+        self.reads.append(index)
+        descriptor, failed = read()
+        if failed:
+            self.failed.append(index)
+            return None, True
+        if len(self.entries) >= DESCRIPTOR_ENTRIES:
+            # the least recently used entry is never the previous quad's index
+            del self.entries[next(iter(self.entries))]
+            self.replaced = True
+        self.entries[index] = descriptor
+        return descriptor, False
