@@ -71,3 +71,123 @@ def ewa_sample(level_images, u, v, dudx, dvdx, dudy, dvdy, alpha=ALPHA, max_radi
     texels = image[np.mod(grid_y, level_height), np.mod(grid_x, level_width)]
     return (texels * weights[..., None]).sum(axis=(0, 1)) / weights.sum()
 
+
+
+# cube maps
+
+def face_frames():
+    """(normal, s axis, t axis) of each face as unit vectors, from the sc, tc and A table of the specification."""
+    from .cube import FACE_AXES
+
+    frames = []
+    for axes in FACE_AXES:
+        vectors = []
+        for component, negated in (axes[2], axes[0], axes[1]):
+            vector = np.zeros(3)
+            vector[component] = -1.0 if negated else 1.0
+            vectors.append(vector)
+        frames.append(tuple(vectors))
+    return tuple(frames)
+
+
+FACE_FRAMES = face_frames()
+
+
+def cube_face_of(direction):
+    """Face of a direction by its largest magnitude, z before y before x on ties."""
+    x, y, z = (abs(c) for c in direction)
+    axis = 2 if z >= x and z >= y else 1 if y >= x else 0
+    return 2 * axis + int(direction[axis] < 0)
+
+
+def cube_footprint(direction, ddx, ddy):
+    """(face, s, t, ds/dx, dt/dx, ds/dy, dt/dy) of a direction and its two derivative vectors, in float.
+
+    The face coordinates are the central projection of the direction onto the
+    plane of its face, and the derivatives are those of the projection by the
+    quotient rule.
+    """
+    face = cube_face_of(direction)
+    normal, s_axis, t_axis = FACE_FRAMES[face]
+    direction = np.asarray(direction, dtype=np.float64)
+    major = float(direction @ normal)
+    sc, tc = float(direction @ s_axis), float(direction @ t_axis)
+    s = (sc / major + 1) / 2
+    t = (tc / major + 1) / 2
+    derivatives = []
+    for vector in (ddx, ddy):
+        vector = np.asarray(vector, dtype=np.float64)
+        d_major = float(vector @ normal)
+        derivatives.append((float(vector @ s_axis) * major - sc * d_major) / (2 * major * major))
+        derivatives.append((float(vector @ t_axis) * major - tc * d_major) / (2 * major * major))
+    return (face, s, t, derivatives[0], derivatives[1], derivatives[2], derivatives[3])
+
+
+def face_plane_texels(face, other, size):
+    """Positions of every texel centre of face ``other`` (a level ``size`` texels wide) projected onto the plane of
+    ``face``, in texel units of that plane at the same level, with the area factor of the projection.
+
+    Returns (x, y, area, in_front) arrays [size, size]. A texel is projected
+    from the cube centre, so it lands where its direction meets the plane.
+    Its area in the plane is its area on its own face divided by A^3, where A
+    is the major component of its direction on ``face`` (1 on ``face`` itself).
+    Texels with A <= 0 never reach the plane.
+    """
+    normal, s_axis, t_axis = FACE_FRAMES[face]
+    other_normal, other_s, other_t = FACE_FRAMES[other]
+    coordinates = (np.arange(size) + 0.5) / size * 2 - 1
+    grid_t, grid_s = np.meshgrid(coordinates, coordinates, indexing="ij")
+    directions = other_normal + grid_s[..., None] * other_s + grid_t[..., None] * other_t
+    major = directions @ normal
+    in_front = major > 1e-9
+    safe = np.where(in_front, major, 1.0)
+    s = ((directions @ s_axis) / safe + 1) / 2
+    t = ((directions @ t_axis) / safe + 1) / 2
+    return s * size - 0.5, t * size - 0.5, 1.0 / safe ** 3, in_front
+
+
+def ewa_cube_sample(face_chains, direction, ddx, ddy, alpha=ALPHA):
+    """Float reference of mip-mapped EWA filtering on a cube map, for comparison by error measures only.
+
+    The pixel's ellipse lies in the plane of the face that its direction
+    selects, from the face-space derivatives, with both radii at least one
+    texel of level 0, and one level is sampled as ``ewa_sample`` does (the
+    mip-mapped EWA of Section 4 of "Feline: Fast Elliptical Lines for
+    Anisotropic Texture Mapping", with the Gaussian filter of its Section 2.1).
+    Every texel of every face of that level is weighted at its central
+    projection onto the plane, by the Gaussian of its position in the ellipse
+    times its projected area, so a footprint that crosses an edge or a corner
+    reads the adjacent faces as the projection places them. ``face_chains[f]``
+    holds float arrays [w, w, channels] of face f from level 0 down.
+    """
+    face, s, t, dsdx, dtdx, dsdy, dtdy = cube_footprint(direction, ddx, ddy)
+    size = face_chains[face][0].shape[0]
+    major, minor, major_axis, minor_axis = footprint(dsdx * size, dtdx * size, dsdy * size, dtdy * size)
+    major = max(major, 1.0)
+    minor = max(minor, 1.0)
+    level = ewa_level(minor, len(face_chains[face]))
+    level_size = face_chains[face][level].shape[0]
+    scale = level_size / size
+    shape = np.column_stack([major_axis * major * scale, minor_axis * minor * scale])
+    inverse = np.linalg.inv(shape)
+    centre_x = s * level_size - 0.5
+    centre_y = t * level_size - 0.5
+
+    total = np.zeros(face_chains[face][level].shape[2])
+    weight_sum = 0.0
+    nearest = (math.inf, None)
+    for other in range(6):
+        x, y, area, in_front = face_plane_texels(face, other, level_size)
+        offsets = np.stack([x - centre_x, y - centre_y])
+        local = np.tensordot(inverse, offsets, axes=1)
+        distance_squared = np.where(in_front, local[0] ** 2 + local[1] ** 2, np.inf)
+        weights = np.where(distance_squared < 1.0, np.exp(-alpha * np.minimum(distance_squared, 1.0)) * area, 0.0)
+        image = face_chains[other][level]
+        total += (image * weights[..., None]).sum(axis=(0, 1))
+        weight_sum += weights.sum()
+        closest = np.unravel_index(np.argmin(distance_squared), distance_squared.shape)
+        if distance_squared[closest] < nearest[0]:
+            nearest = (distance_squared[closest], image[closest])
+    if weight_sum == 0.0:
+        return np.array(nearest[1], dtype=np.float64)
+    return total / weight_sum
