@@ -9,8 +9,11 @@ from cocotbext.axi.axi_channels import AxiARSink, AxiRSource
 from model.memory import BEAT_BYTES, RESP_DECERR, RESP_OKAY, RESP_SLVERR
 
 FILL_IDS = range(0, 96)
-TEXTURE_ID = 96
-SAMPLER_ID = 97
+TEXTURE_IDS = range(96, 112)
+SAMPLER_IDS = range(112, 128)
+# first ID of each kind of descriptor read
+TEXTURE_ID = TEXTURE_IDS.start
+SAMPLER_ID = SAMPLER_IDS.start
 
 
 @dataclass
@@ -131,10 +134,10 @@ class AxiReadMemory:
             problems.append(f"arcache {int(ar.arcache)}")
         if int(getattr(ar, "arprot", 0)) != 0:
             problems.append(f"arprot {int(ar.arprot)}")
-        if arid <= TEXTURE_ID:
+        if arid in FILL_IDS or arid in TEXTURE_IDS:
             if length != 1 or address % 64:
                 problems.append(f"id {arid} needs a 64-byte aligned two-beat burst")
-        elif arid == SAMPLER_ID:
+        elif arid in SAMPLER_IDS:
             if length != 0 or address % 32:
                 problems.append(f"id {arid} needs a 32-byte aligned single beat")
         else:
@@ -233,4 +236,5 @@ class AxiReadMemory:
                 self.current = None
 
 
-__all__ = ["AxiReadMemory", "RESP_OKAY", "RESP_SLVERR", "RESP_DECERR", "FILL_IDS", "TEXTURE_ID", "SAMPLER_ID"]
+__all__ = ["AxiReadMemory", "RESP_OKAY", "RESP_SLVERR", "RESP_DECERR", "FILL_IDS", "TEXTURE_IDS", "SAMPLER_IDS", "TEXTURE_ID",
+           "SAMPLER_ID"]

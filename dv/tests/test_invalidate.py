@@ -1,6 +1,5 @@
 import cocotb
 
-from axi_memory import TEXTURE_ID
 from cases import cubes, textures
 from cpt_tb import CptTb
 from elements import add_element_texture
@@ -146,18 +145,10 @@ async def test_parameter_write_under_traffic(dut):
     await tb.finish()
 
 
-async def wait_for_read(tb, read_id, count_before, limit=2000):
-    for _ in range(limit):
-        if sum(1 for entry in tb.axi.log if entry[1] == read_id) > count_before:
-            return
-        await tb.cycles(1)
-    raise AssertionError(f"no read with id {read_id} was issued")
-
-
 @cocotb.test(timeout_time=10, timeout_unit="ms")
 async def test_descriptor_read_in_flight_not_kept(dut):
     """A descriptor read in flight at an invalidate serves its waiting quad but is not kept for later quads."""
-    from axi_memory import SAMPLER_ID, TEXTURE_ID
+    from descriptor_reads import descriptor_reads
 
     tb = CptTb(dut, "descriptor_read_in_flight", latency=300)
     await tb.start()
@@ -165,12 +156,15 @@ async def test_descriptor_read_in_flight_not_kept(dut):
     new = tb.add_texture(8, 16, 16, textures.checkerboard(cell=2, colour0=textures.rgba(0, 0, 255), colour1=textures.rgba(255, 255, 0)), levels=1)
     tb.add_sampler(3, filter=1)
     tb.add_sampler(4, filter=0, wrap_u=1)
-    cases = (("texture", TEXTURE_ID, INVALIDATE_TEXTURES), ("sampler", SAMPLER_ID, INVALIDATE_SAMPLERS))
-    for name, read_id, mask in cases:
+    cases = (("texture", INVALIDATE_TEXTURES), ("sampler", INVALIDATE_SAMPLERS))
+    for name, mask in cases:
         await tb.invalidate(mask)
-        before = sum(1 for entry in tb.axi.log if entry[1] == read_id)
+        since = len(tb.axi.log)
         tb.send(quad(0.3, 0.3, (0.02, 0.0), (0.0, 0.02), tex=7, smp=3))
-        await wait_for_read(tb, read_id, before)
+        for _ in range(400):
+            if any(read.kind == name for read in descriptor_reads(tb, since)):
+                break
+            await tb.cycles(1)
 
         def rewrite(memory, name=name):
             if name == "texture":
@@ -186,7 +180,7 @@ async def test_descriptor_read_in_flight_not_kept(dut):
         for _ in range(3):
             tb.send(quad(0.3, 0.3, (0.02, 0.0), (0.0, 0.02), tex=7, smp=3))
         await tb.drain()
-        after = sum(1 for entry in tb.axi.log if entry[1] == read_id) - before
+        after = sum(1 for read in descriptor_reads(tb, since) if read.kind == name)
         tb.log.info("%s: %d descriptor reads", name, after)
         assert after == 2, f"{name}: {after} descriptor reads, expected the one in flight and one after the invalidate"
     await tb.finish()
@@ -325,7 +319,125 @@ async def test_invalidate_cube_and_block_quads_in_flight(dut):
         missing = needed - fetched
         assert not missing, f"{name}: {len(missing)} lines read after the invalidate were never fetched again, first {min(missing):#x}"
         if mask & INVALIDATE_TEXTURES:
-            descriptor_reads = {entry[2] for entry in tb.axi.log[reads_at_invalidate:] if entry[1] == TEXTURE_ID}
+            from descriptor_reads import descriptor_reads
+
+            addresses = {read.address for read in descriptor_reads(tb, reads_at_invalidate) if read.kind == "texture"}
             used = {tb.model.texture_address(request.tex) for request in again}
-            assert used <= descriptor_reads, f"{name}: texture descriptors {sorted(used - descriptor_reads)} were not read again"
+            assert used <= addresses, f"{name}: texture descriptors {sorted(used - addresses)} were not read again"
+    await tb.finish()
+
+
+async def invalidate_miss_round(tb, kind, index, old, new):
+    """Quads on ``index`` miss and merge onto its read, the descriptor is rewritten and invalidated before the read returns."""
+    from descriptor_reads import assert_id_table, pending_burst, reads_of, wait_for_reads
+
+    texture = kind == "texture"
+    mask = INVALIDATE_TEXTURES if texture else INVALIDATE_SAMPLERS
+    address = tb.model.texture_address(index) if texture else tb.model.sampler_address(index)
+    await tb.invalidate(mask)
+    since = len(tb.axi.log)
+    first = len(tb.scoreboard.completed)
+
+    def request(place):
+        u = (3.3 + place) / 16
+        return quad(u, 0.4, (0.9 / 16, 0.0), (0.0, 0.7 / 16), tex=index if texture else 7, smp=index if not texture else 3)
+
+    for place in range(4):
+        tb.send(request(place))
+    await wait_for_reads(tb, lambda: reads_of(tb, kind, index, since))
+    await tb.cycles(20)
+
+    def rewrite(memory):
+        current = memory.read(address, len(old))
+        memory.write(address, new if current == old else old)
+
+    tb.scoreboard.open_window(mask, memory_change=rewrite)
+    await tb.invalidate(mask)
+    tb.scoreboard.close_window(mask)
+    assert pending_burst(tb, address), f"{kind} {index}: the read returned before the invalidate"
+    for place in range(4):
+        tb.send(request(place))
+    await tb.drain()
+    done = tb.scoreboard.completed[first:]
+    before = [entry.matched for entry in done[:4]]
+    assert before == sorted(before), f"{kind} {index}: a quad used the old descriptor after one that used the new one ({before})"
+    reads = reads_of(tb, kind, index, since)
+    tb.log.info("%s %d: quads accepted before the invalidate used %s, %d reads", kind, index,
+                ["old" if match == 0 else "new" for match in before], len(reads))
+    assert len(reads) == 2, f"{kind} {index}: {len(reads)} reads, expected the one in flight and one after the invalidate"
+    assert reads[1].cycle > tb.last_apb_complete, f"{kind} {index}: the second read came before the invalidate completed"
+    assert_id_table(tb, since)
+
+
+@cocotb.test(timeout_time=20, timeout_unit="ms")
+async def test_invalidate_between_miss_and_return(dut):
+    """Quads merged onto a descriptor read in flight, the descriptor rewritten and invalidated before the read returns."""
+    tb = CptTb(dut, "invalidate_between_miss_and_return", latency=400)
+    await tb.start()
+    red = textures.checkerboard(cell=2, colour0=textures.rgba(255, 0, 0), colour1=textures.rgba(0, 255, 0))
+    blue = textures.checkerboard(cell=2, colour0=textures.rgba(0, 0, 255), colour1=textures.rgba(255, 255, 0))
+    old = tb.add_texture(7, 16, 16, red, levels=1)
+    new = tb.add_texture(8, 16, 16, blue, levels=1)
+    tb.add_sampler(3, filter=1)
+    point = tb.add_sampler(4, filter=0, wrap_u=1)
+    bilinear = SamplerDescriptor.unpack(tb.memory.read(tb.model.sampler_address(3), 32))
+    await invalidate_miss_round(tb, "texture", 7, old.pack(), new.pack())
+    await invalidate_miss_round(tb, "sampler", 3, bilinear.pack(), point.pack())
+    await tb.finish()
+
+
+@cocotb.test(timeout_time=20, timeout_unit="ms")
+async def test_invalidate_between_failed_read_and_head(dut):
+    """A descriptor read fails while its quad waits behind an older quad's slower read, and an invalidate comes before it reaches the head."""
+    from descriptor_reads import assert_id_table, error_prefix, pending_burst, reads_of, shared_samplers, shared_textures, wait_for_reads
+
+    tb = CptTb(dut, "invalidate_between_failed_read_and_head", latency=160)
+    await tb.start()
+    shared_textures(tb, [0, 50, 51])
+    shared_samplers(tb, [0, 50, 51])
+    for place in range(4):
+        tb.send(quad((3.3 + place) / 16, 0.4, (0.9 / 16, 0.0), (0.0, 0.7 / 16), tex=0, smp=0))
+    await tb.drain()
+    for kind, mask in (("texture", INVALIDATE_TEXTURES), ("sampler", INVALIDATE_SAMPLERS)):
+        texture = kind == "texture"
+
+        def request(index, place):
+            fields = dict(tex=index, smp=0) if texture else dict(tex=0, smp=index)
+            return quad((3.3 + place) / 16, 0.4, (0.9 / 16, 0.0), (0.0, 0.7 / 16), **fields)
+
+        slow = tb.model.texture_address(50) if texture else tb.model.sampler_address(50)
+        failing = tb.model.texture_address(51) if texture else tb.model.sampler_address(51)
+        await tb.invalidate(mask)
+        since = len(tb.axi.log)
+        first = len(tb.scoreboard.completed)
+        tb.axi.inject(failing, count=1)
+        tb.send(request(50, 0))
+        tb.send(request(51, 1), expect="error")
+        for place in range(3):
+            tb.send(request(51, place + 2), expect="either")
+
+        # the older quad's read is held back, so the failed read returns while its quad is not at the head
+        await wait_for_reads(tb, lambda: pending_burst(tb, slow) is not None)
+        pending_burst(tb, slow).due_cycle += 400
+        await wait_for_reads(tb, lambda: reads_of(tb, kind, 51, since) and pending_burst(tb, failing) is None
+                             and failing not in [burst.address for burst in tb.axi.in_flight.values()], limit=1000)
+        assert pending_burst(tb, slow) is not None, f"{kind}: the older read returned before the failed one"
+        tb.scoreboard.open_window(mask)
+        await tb.invalidate(mask)
+        tb.scoreboard.close_window(mask)
+        complete = tb.last_apb_complete
+        assert pending_burst(tb, slow) is not None, f"{kind}: the older read returned before the invalidate"
+        for place in range(2):
+            tb.send(request(51, place + 5))
+        await tb.drain()
+        done = tb.scoreboard.completed[first:]
+        flags = [entry.response.error for entry in done[1:5]]
+        assert not done[0].response.error and flags[0], f"{kind}: errors {[entry.response.error for entry in done]}"
+        assert error_prefix(flags[1:]), f"{kind}: errors of the quads after the failed read are not a prefix: {flags[1:]}"
+        assert not any(entry.response.error for entry in done[5:]), f"{kind}: a quad accepted after the invalidate got an error"
+        later = [read for read in reads_of(tb, kind, 51, since) if read.cycle > complete]
+        tb.log.info("%s: %d quads merged onto the failed read, %d reads of the index after the invalidate", kind, sum(flags[1:]), len(later))
+        assert len(later) == 1, f"{kind}: {len(later)} reads of index 51 after the invalidate, expected one"
+        assert_id_table(tb, since)
+        await tb.apb_write(0x014, 0x1F)
     await tb.finish()

@@ -7,7 +7,7 @@ import cocotb
 from cases import cubes, textures
 from cpt_tb import CptTb, report_target
 from elements import add_element_texture, random_generator
-from model import INVALIDATE_TEXELS, REG_PARAM, Request
+from model import INVALIDATE_SAMPLERS, INVALIDATE_TEXELS, INVALIDATE_TEXTURES, REG_PARAM, Request
 from model.cache import EvictionError, Residency
 from model.descriptors import FILTER_ANISOTROPIC, FILTER_BILINEAR, FILTER_POINT, FILTER_TRILINEAR, TYPE_CUBE
 from model.formats import FORMAT_BC1, FORMAT_BC3, FORMAT_BC4, FORMAT_BC5, FORMAT_NAMES, FORMAT_R32F, FORMAT_RGBA16F, FORMAT_RGBA8_UNORM
@@ -642,3 +642,135 @@ async def test_cube_format_hits(dut):
             failures.append(f"{FORMAT_NAMES[fmt]}: {min(rates):.3f} quads per cycle, limit 1.000")
     await tb.finish()
     assert not failures, "; ".join(failures)
+
+
+# descriptor look-ahead
+
+DESCRIPTOR_ROUND_ALLOWANCE = 16
+
+
+def descriptor_hit_quads(tb, pairs):
+    """One hitting bilinear quad per (texture, sampler) pair, at a few fixed places of a shared 16x16 image."""
+    requests = []
+    for position, (tex, smp) in enumerate(pairs):
+        x = 3.5 + 2 * (position % 4)
+        y = 4.5 + 3 * (position // 4 % 3)
+        requests.append(quad(x / 16, y / 16, (1 / 16, 0.0), (0.0, 1 / 16), tex=tex, smp=smp))
+    return requests
+
+
+def descriptor_read_count(tb, since):
+    from descriptor_reads import descriptor_reads
+
+    return len(descriptor_reads(tb, since))
+
+
+@cocotb.test(timeout_time=20, timeout_unit="ms")
+async def test_descriptor_miss_run(dut):
+    """Runs of 16 and 32 quads, each with a texture and a sampler not held, after an invalidate, with every texel held."""
+    from descriptor_reads import READ_SLOTS, assert_id_table, shared_samplers, shared_textures
+
+    latency = 160
+    tb = CptTb(dut, "descriptor_miss_run", latency=latency)
+    await tb.start()
+    shared_textures(tb, list(range(100, 132)))
+    shared_samplers(tb, list(range(140, 172)))
+    results = {}
+    for count in (16, 32):
+        pairs = [(100 + k, 140 + k) for k in range(count)]
+        requests = descriptor_hit_quads(tb, pairs)
+        residency, fills = await warm(tb, requests)
+        await tb.invalidate(INVALIDATE_TEXTURES | INVALIDATE_SAMPLERS)
+        since = len(tb.axi.log)
+        entries = await send_back_to_back(tb, requests)
+        check_hits(tb, residency, fills, entries)
+        span = entries[-1].first_valid_cycle - entries[0].accept_cycle
+        rounds = math.ceil(count / READ_SLOTS)
+        limit = rounds * (latency + DESCRIPTOR_ROUND_ALLOWANCE) + HIT_LATENCY_LIMIT + count - 1
+        reads = descriptor_read_count(tb, since)
+        report_target(f"descriptor_miss_run_{count}", cycles=span, limit=limit, memory_latencies=rounds,
+                      one_latency_figure=latency + HIT_LATENCY_LIMIT + count - 1, reads=reads)
+        assert reads == 2 * count, f"{reads} descriptor reads for {count} quads with new textures and samplers"
+        assert_id_table(tb, since)
+        results[count] = (span, limit)
+    await tb.finish()
+    for count, (span, limit) in results.items():
+        assert span <= limit, f"{count} quads with new descriptors took {span} cycles, limit {limit} ({math.ceil(count / 16)} memory latencies)"
+
+
+async def descriptor_hit_measure(tb, name, requests, alone):
+    """Latency of ``alone`` quads sent one at a time and rate of ``requests`` back to back, with no descriptor read."""
+    since = len(tb.axi.log)
+    fills = len(tb.axi.fills())
+    singles = await send_alone(tb, alone)
+    stream = await send_back_to_back(tb, requests)
+    reads = descriptor_read_count(tb, since)
+    refetched = len(tb.axi.fills()) - fills
+    latency = max(entry.first_valid_cycle - entry.accept_cycle for entry in singles)
+    rate = stream_rate(stream)
+    report_target(name, cycles=latency, limit=HIT_LATENCY_LIMIT, quads_per_cycle=f"{rate:.3f}", rate_limit="1.000",
+                  descriptor_reads=reads, quads=len(stream))
+    return latency, rate, reads, refetched
+
+
+@cocotb.test(timeout_time=20, timeout_unit="ms")
+async def test_d1_alternating_indices(dut):
+    """Textures and samplers 5, 69, 133 and 197 alternated after warm-up, at the hit latency and rate."""
+    from descriptor_reads import assert_id_table, shared_samplers, shared_textures
+
+    tb = CptTb(dut, "d1_alternating_indices", latency=160)
+    await tb.start()
+    indices = (5, 69, 133, 197)
+    shared_textures(tb, list(indices))
+    shared_samplers(tb, list(indices))
+    pairs = [(indices[k % 4], indices[(k + 1) % 4]) for k in range(200)]
+    requests = descriptor_hit_quads(tb, pairs)
+    since = len(tb.axi.log)
+    await warm(tb, requests[:12])
+    warm_reads = descriptor_read_count(tb, since)
+    latency, rate, reads, refetched = await descriptor_hit_measure(tb, "d1_alternating_indices", requests, requests[:16])
+    await tb.finish()
+    assert warm_reads == 8, f"{warm_reads} descriptor reads in the warm-up, expected one per index and kind"
+    assert_id_table(tb, since)
+    assert reads == 0 and refetched == 0, f"{reads} descriptor reads and {refetched} line fills after warm-up"
+    assert latency <= HIT_LATENCY_LIMIT, f"alternating indices: {latency} cycles, limit {HIT_LATENCY_LIMIT}"
+    assert rate >= 1.0, f"alternating indices: {rate:.3f} quads per cycle, limit 1.000"
+
+
+@cocotb.test(timeout_time=40, timeout_unit="ms")
+async def test_d1_sixty_four_then_another(dut):
+    """64 distinct textures and samplers are read once each and then hit; a 65th is read once and does not evict the previous quad's index."""
+    from descriptor_reads import assert_id_table, reads_of, shared_samplers, shared_textures
+
+    tb = CptTb(dut, "d1_sixty_four_then_another", latency=160)
+    await tb.start()
+    # four indices share each value of the low six bits, so no direct-mapped cache could hold them all
+    texture_indices = [(7 + 4 * k) % 256 for k in range(64)] + [200]
+    sampler_indices = [(3 + 4 * k) % 256 for k in range(64)] + [250]
+    last_texture, last_sampler = texture_indices[63], sampler_indices[63]
+    shared_textures(tb, texture_indices)
+    shared_samplers(tb, sampler_indices)
+    await warm(tb, descriptor_hit_quads(tb, [(texture_indices[0], sampler_indices[0])] * 12))
+    await tb.invalidate(INVALIDATE_TEXTURES | INVALIDATE_SAMPLERS)
+    start = since = len(tb.axi.log)
+    pairs = list(zip(texture_indices[:64], sampler_indices[:64]))
+    await warm(tb, descriptor_hit_quads(tb, pairs))
+    first_reads = descriptor_read_count(tb, since)
+    requests = descriptor_hit_quads(tb, pairs * 3)
+    latency, rate, reads, refetched = await descriptor_hit_measure(tb, "d1_sixty_four_indices", requests, requests[:16])
+    results = [("64 indices", first_reads == 128, latency, rate, reads, refetched)]
+
+    # the 65th of each kind, after a quad on the last of the 64, then alternating with it
+    since = len(tb.axi.log)
+    await warm(tb, descriptor_hit_quads(tb, [(last_texture, last_sampler), (200, 250)]))
+    another_reads = (len(reads_of(tb, "texture", 200, since)), len(reads_of(tb, "sampler", 250, since)))
+    extra = descriptor_read_count(tb, since)
+    requests = descriptor_hit_quads(tb, [(last_texture, last_sampler), (200, 250)] * 40)
+    latency, rate, reads, refetched = await descriptor_hit_measure(tb, "d1_sixty_fifth_index", requests, requests[:8])
+    results.append(("65th index", another_reads == (1, 1) and extra == 2, latency, rate, reads, refetched))
+    await tb.finish()
+    assert_id_table(tb, start)
+    for name, reads_right, latency, rate, reads, refetched in results:
+        assert reads_right, f"{name}: descriptor reads during warm-up are not one per new index ({first_reads}, {another_reads})"
+        assert reads == 0 and refetched == 0, f"{name}: {reads} descriptor reads and {refetched} fills while measured"
+        assert latency <= HIT_LATENCY_LIMIT and rate >= 1.0, f"{name}: {latency} cycles, {rate:.3f} quads per cycle"
