@@ -1,7 +1,7 @@
 Test plan
 =========
 
-The block is verified at the top level against the Python reference model (``dv/model``), which predicts every response bit from the specification. The cocotb testbench (``dv/tests``) drives requests with random gaps, applies random response backpressure, serves memory through an AXI read model with a fixed latency, any-order returns and error injection by address and beat, and scores every response in order. Every test runs with the bound assertion checkers on and from random initial state. ``cpt_tag``, the hardest unit, has its own testbench (``dv/units/tag``) against a cycle-exact model of the cache protocol, and the protocol itself is model-checked in Murphi (``make model``). ``cpt_cube``, the centre divider of ``cpt_aniso`` and ``cpt_addr`` have testbenches of their own for the cube arithmetic and folding (``dv/units/cube``, ``dv/units/centre``, ``dv/units/cubefold``).
+The block is verified at the top level against the Python reference model (``dv/model``), which predicts every response bit from the specification. The cocotb testbench (``dv/tests``) drives requests with random gaps, applies random response backpressure, serves memory through an AXI read model with a fixed latency, any-order returns and error injection by address and beat, and scores every response in order. Every test runs with the bound assertion checkers on and from random initial state. ``cpt_tag``, the hardest unit, has its own testbench (``dv/units/tag``) against a cycle-exact model of the cache protocol, and the protocol itself is model-checked in Murphi (``make model``). ``cpt_cube``, the centre divider of ``cpt_aniso`` and ``cpt_addr`` have testbenches of their own for the cube arithmetic and folding (``dv/units/cube``, ``dv/units/centre``, ``dv/units/cubefold``), and ``cpt_aniso`` has one for the whole setup (``dv/units/aniso``).
 
 Built features
 --------------
@@ -31,6 +31,10 @@ Built features
      - ``test_perf`` (hit latency and throughput in the interior and at repeat seams of sizes 3, 5, 9, 12 and 13 in RGBA8 and RGBA16F, 16-probe footprints on the u seam, streaming trilinear in 8x8-quad tiles and in scanline order 512 and 2048 texels wide, hit latency and throughput of BC1, BC3, BC4, BC5 and R32F quads)
    * - Cube maps
      - ``test_cube`` (quads straddling each of the 12 edges and 8 corners in point, bilinear, trilinear and anisotropic filtering with implicit and explicit derivatives, in RGBA8, RGBA16F and BC3; the anisotropic probe 88 texels past the edge of a 64-texel face; derivatives parallel to the direction; degenerate directions and face-selection ties; aliasing implicit pairs; directions and derivatives scaled by powers of two up to 2^100; fill errors on one copy of an edge line; constant colours in every format and filter mode; random traffic in RGBA8, RGBA16F, R32F, BC1 and BC3 with gaps, backpressure, fill errors and invalidates), ``test_invalidate.test_invalidate_cube_and_block_quads_in_flight``, ``test_perf.test_cube_hit_latency`` and ``test_perf.test_cube_hit_throughput``. The unit testbenches of ``cpt_cube`` (``dv/units/cube``), of the centre divider (``dv/units/centre``) and of the ``cpt_addr`` folding (``dv/units/cubefold``) check every output against exact Python implementations of the specification written in the tests, and the model tests (``dv/model/tests/test_cube.py``) check the model's edge table against the geometry of the faces.
+   * - Descriptor look-ahead
+     - ``test_descriptors`` (one quad with new descriptors on an empty block, indices 5, 69, 133 and 197 interleaved while their reads are in flight, 24 quads with new descriptors against the 16 read slots of each kind and the 16-quad request queue, 96 fills and 32 descriptor reads outstanding together on the AR channel, failed reads with quads merged onto them followed by a quad that reads again, reset with 32 descriptor reads in flight), ``test_invalidate`` (an invalidate between a miss and its return, with the descriptor rewritten, and between a failed read and the head of the request queue), ``test_perf`` (runs of 16 and 32 quads with new textures and samplers after an invalidate, and the cases of design review D1: indices 5, 69, 133 and 197 alternated, and 64 distinct indices then a 65th, at the hit latency and rate), model tests ``dv/model/tests/test_descriptor_cache.py``. Every descriptor read of these tests is checked against the ID table of the specification.
+   * - Anisotropic setup unit
+     - ``dv/units/aniso`` compares every field of the ``cpt_aniso`` output record (centre, stepping vector, layer, face, level, blend fraction, probe count, weight row, reference, slot, error flag and the descriptor copies) with the model's LOD, Feline and cube functions, on random 2D, array and cube quads under the reset and random parameter sets, zero, infinite, NaN, subnormal and extreme derivatives, ratios on the ties of both probe-count rules, explicit LODs at and one step either side of the 1x1 level, and cube records from directions and from raw face operands. It also checks the nine-cycle latency and that each cube record is popped once per quad. The unit's error quads are checked for slot and error flag only, because the specification does not give their other fields.
    * - Anisotropic filtering and probe filters
      - ``test_aniso`` (derivatives (13,0) and (12,5) on 64x64 with one level, three probes at level 0 with the high-quality preset, and with a full chain past the 1x1 level, one probe, both presets and both probe filters; iProbes clamped to maxProbes 1, 2, 7 and 16 with widening; magnification below one texel on both axes; ceiling-rule sets whose blurFactor times aliasFactor is 2 or more; every probe count from 1 to 16; lanes of one quad with different counts, the largest in each lane in turn; constant colour in every filter mode, parameter set and probe filter; the Gaussian probe filter in point, bilinear and trilinear filtering; random anisotropic traffic with backpressure), ``test_perf`` (hit latency and throughput of anisotropic quads with Nmax 1, 2, 8 and 16 and with mixed lane counts), model tests ``dv/model/tests/test_feline.py`` (constant tables against the specification, rows summing to one, clamps, ceiling rule, agreement with the double-precision Feline equations) and ``test_ewa.py`` (mean error of each parameter set and probe filter against the float EWA reference)
 
@@ -78,6 +82,99 @@ The float EWA reference (``dv/model/ewa.py``) filters with the Gaussian exp(-2 d
      - Gaussian
      - 0.0177, 0.0183, 0.0197, 0.0013
      - 0.03
+
+Cube maps are compared with a float EWA reference of the cube (``ewa_cube_sample`` in ``dv/model/ewa.py``), built from the same equations. The pixel's ellipse lies in the plane of the face that its direction selects, with the face-space derivatives of the projection, and every texel of every face of the chosen level is weighted at its central projection onto that plane, by the Gaussian of its position in the ellipse times its projected area (its area on its own face over A^3, with A the major component of its direction on the pixel's face). Inside a face this is the 2D reference. The cube maps are made from the same four patterns, each face turned and shifted so that the seams differ, at 64 texels per face with box-filtered chains. Each place has 160 footprints (four angles, anisotropy ratios 1 to 16, minor radii of 1 and 2.5 texels, random faces): inside faces, within three texels of an edge at an along-edge position between 0.3 and 0.7, the same past 0.75 of the half face from the face centre (where a linear fold errs most, design review case D2), and within three texels of a corner. The custom sets are measured on 2D textures only, to keep the run short. The figures below were measured by ``make test`` (``dv/model/tests/test_ewa_cube.py``).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Parameter set
+     - Probe filter
+     - Place
+     - Mean error R, G, B, A
+     - Bound
+   * - high quality
+     - bilinear
+     - inside
+     - 0.0172, 0.0187, 0.0193, 0.0007
+     - 0.02
+   * - high quality
+     - bilinear
+     - edge
+     - 0.0187, 0.0197, 0.0208, 0.0010
+     - 0.02, missed on B (expected failure)
+   * - high quality
+     - bilinear
+     - edge, far along
+     - 0.0191, 0.0200, 0.0212, 0.0010
+     - 0.02, missed on B (expected failure)
+   * - high quality
+     - bilinear
+     - corner
+     - 0.0256, 0.0274, 0.0280, 0.0006
+     - 0.02, missed on R, G and B (expected failure)
+   * - high quality
+     - Gaussian
+     - inside
+     - 0.0159, 0.0174, 0.0180, 0.0007
+     - 0.02
+   * - high quality
+     - Gaussian
+     - edge
+     - 0.0169, 0.0177, 0.0185, 0.0009
+     - 0.02
+   * - high quality
+     - Gaussian
+     - edge, far along
+     - 0.0195, 0.0202, 0.0216, 0.0011
+     - 0.02, missed on G and B (expected failure)
+   * - high quality
+     - Gaussian
+     - corner
+     - 0.0238, 0.0255, 0.0262, 0.0006
+     - 0.02, missed on R, G and B (expected failure)
+   * - high efficiency
+     - bilinear
+     - inside
+     - 0.0169, 0.0182, 0.0187, 0.0007
+     - 0.03
+   * - high efficiency
+     - bilinear
+     - edge
+     - 0.0180, 0.0193, 0.0201, 0.0009
+     - 0.03
+   * - high efficiency
+     - bilinear
+     - edge, far along
+     - 0.0194, 0.0199, 0.0207, 0.0008
+     - 0.03
+   * - high efficiency
+     - bilinear
+     - corner
+     - 0.0268, 0.0291, 0.0294, 0.0005
+     - 0.03
+   * - high efficiency
+     - Gaussian
+     - inside
+     - 0.0164, 0.0176, 0.0184, 0.0007
+     - 0.03
+   * - high efficiency
+     - Gaussian
+     - edge
+     - 0.0170, 0.0178, 0.0186, 0.0009
+     - 0.03
+   * - high efficiency
+     - Gaussian
+     - edge, far along
+     - 0.0199, 0.0207, 0.0216, 0.0009
+     - 0.03
+   * - high efficiency
+     - Gaussian
+     - corner
+     - 0.0261, 0.0284, 0.0287, 0.0005
+     - 0.03
+
+The high-quality preset misses its bound at corners and far along edges with both probe filters, and on one channel at edges with bilinear probes. The high-efficiency preset stays within its bound everywhere, with 0.0294 at corners. The model test ``test_d2_linear_fold_against_projection`` is an expected failure: the point of design review case D2 (8 texels past edge s1 of +X on a 256-texel level, 0.9 of the half face along the edge) is folded 6.8 texels along the edge from its projection, which the reference places at depth 7.53 and along-edge position 0.847 (``test_d2_projection_figures``).
 
 Random initial state
 --------------------

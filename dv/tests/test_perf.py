@@ -690,11 +690,12 @@ async def test_descriptor_miss_run(dut):
         reads = descriptor_read_count(tb, since)
         report_target(f"descriptor_miss_run_{count}", cycles=span, limit=limit, memory_latencies=rounds,
                       one_latency_figure=latency + HIT_LATENCY_LIMIT + count - 1, reads=reads)
+        results[count] = (span, limit, reads, since)
+    await tb.finish()
+    for count, (span, limit, reads, since) in results.items():
         assert reads == 2 * count, f"{reads} descriptor reads for {count} quads with new textures and samplers"
         assert_id_table(tb, since)
-        results[count] = (span, limit)
-    await tb.finish()
-    for count, (span, limit) in results.items():
+    for count, (span, limit, reads, since) in results.items():
         assert span <= limit, f"{count} quads with new descriptors took {span} cycles, limit {limit} ({math.ceil(count / 16)} memory latencies)"
 
 
