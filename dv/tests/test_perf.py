@@ -686,10 +686,12 @@ async def test_descriptor_miss_run(dut):
         check_hits(tb, residency, fills, entries)
         span = entries[-1].first_valid_cycle - entries[0].accept_cycle
         rounds = math.ceil(count / READ_SLOTS)
-        limit = rounds * (latency + DESCRIPTOR_ROUND_ALLOWANCE) + HIT_LATENCY_LIMIT + count - 1
+        # issue: three read data beats per quad (two of the texture descriptor, one of the sampler) on one R channel
+        issue = 3 * count
+        limit = rounds * (latency + DESCRIPTOR_ROUND_ALLOWANCE) + issue + HIT_LATENCY_LIMIT
         reads = descriptor_read_count(tb, since)
         report_target(f"descriptor_miss_run_{count}", cycles=span, limit=limit, memory_latencies=rounds,
-                      one_latency_figure=latency + HIT_LATENCY_LIMIT + count - 1, reads=reads)
+                      one_latency_figure=latency + DESCRIPTOR_ROUND_ALLOWANCE + issue + HIT_LATENCY_LIMIT, reads=reads)
         results[count] = (span, limit, reads, since)
     await tb.finish()
     for count, (span, limit, reads, since) in results.items():
