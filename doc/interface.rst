@@ -178,7 +178,27 @@ AXI4 read master
      - out
      - read data ready, always high out of reset
 
-IDs 0 to 95 carry texel line fills (64 bytes, two beats), ID 96 texture descriptor reads (64 bytes, two beats) and ID 97 sampler descriptor reads (32 bytes, one beat). At most one read is outstanding per ID. Reads with different IDs may complete in any order and their beats may interleave. The first beat of a burst carries the lower 32 bytes. ``m_axi_rresp`` values OKAY and EXOKAY are treated alike.
+.. list-table::
+   :header-rows: 1
+
+   * - IDs
+     - Reads
+     - Bytes
+     - Beats
+   * - 0 to 95
+     - texel line fills, one ID per fill tracker
+     - 64
+     - 2
+   * - 96 to 111
+     - texture descriptor reads, one ID per texture read slot (slot = ID - 96)
+     - 64
+     - 2
+   * - 112 to 127
+     - sampler descriptor reads, one ID per sampler read slot (slot = ID - 112)
+     - 32
+     - 1
+
+At most one read is outstanding per ID, so all 128 IDs can be outstanding at once. Descriptor reads take priority over fills on the AR channel. The order of descriptor reads among themselves, and which free slot a read takes, are not specified. Reads with different IDs may complete in any order and their beats may interleave. The first beat of a burst carries the lower 32 bytes. ``m_axi_rresp`` values OKAY and EXOKAY are treated alike.
 
 APB4 slave
 ~~~~~~~~~~
@@ -365,6 +385,31 @@ Descriptor checks
 ~~~~~~~~~~~~~~~~~
 
 A quad becomes an error quad when its texture descriptor has the valid bit clear, a format code above 10, type 3, a level count of 0 or above floor(log2(max(width, height))) + 1, or is a cube map whose width differs from its height or whose layer count is not 6. It also becomes an error quad when its sampler descriptor has the valid bit clear, a filter code above 3, a probe filter code above 1, or a wrap code above 3. The checks run on every use, including uses that hit in the descriptor caches.
+
+Descriptor caches
+~~~~~~~~~~~~~~~~~
+
+The block holds 64 texture descriptors and 64 sampler descriptors. Each cache is fully associative on the 8-bit index, so any 64 indices of one kind can be held at once. Accepted quads wait in a request queue of 16 quads, which a quad occupies from its request handshake until it leaves the descriptor stage. Quads leave the descriptor stage in request order, one per cycle, each once both its descriptors are present, so while the oldest quad waits for a descriptor read the block accepts at most 15 requests behind it.
+
+Each quad is looked up in request order, its texture index in the texture cache and its sampler index in the sampler cache, ahead of the oldest quad, and the look-up of a quad does not wait for the reads of the quads before it. The two kinds are looked up alike but separately. A look-up of index i has one of three outcomes:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Look-up finds
+     - Outcome
+   * - i held
+     - hit, no read
+   * - i being read for an earlier quad
+     - the quad is merged onto that read and uses its descriptor, no read
+   * - neither
+     - miss, one read of i at ``TEX_BASE * 256 + i * 64`` (or ``SMP_BASE * 256 + i * 32``) on a free read slot of that kind
+
+A miss needs a free read slot of its kind (16 per kind). While none is free, the look-up of that quad and of every later quad waits. A slot is freed when the quad that issued its read leaves the descriptor stage. An index whose read completed without error stays held until it is replaced or invalidated, and a held index is never read again.
+
+A miss replaces an entry only when all 64 entries of its kind hold an index, held or being read. Which entry is then replaced is not specified, except that it is never the entry that holds the index of that kind used by the previous quad in request order. Reads therefore follow exactly from the sequence of indices while at most 64 distinct indices of a kind have been used since the last reset, invalidate of that kind, or failed read of that kind. Each of them is read once, at its first use.
+
+A read that returns SLVERR or DECERR on any beat fails. The quad that issued it and every quad merged onto it get an error response, the index is not held afterwards, and a later look-up of it misses and reads it again. The Ordering section states which quads are merged onto a failed read and what an invalidate does to quads in flight.
 
 Texture memory layout
 ---------------------
@@ -981,8 +1026,14 @@ Responses leave in the order the requests were accepted, always. Wherever two op
 
    * - Case
      - Outcome
+   * - Quad whose descriptor read is in flight
+     - The quad and every later quad wait in the request queue until the read completes. Later quads in the request queue are still looked up, issue their own reads and merge onto reads in flight.
+   * - Quads that use one index while its read is in flight
+     - Every quad looked up after the miss and before the read completes is merged onto it and uses the same descriptor. Only one read of the index is in flight at a time.
+   * - Descriptor read fails while quads are merged onto it
+     - The quad that issued the read gets an error response, and so does every quad merged onto it. The quads merged onto a read of index i are a run of consecutive quads that use i, in request order, directly after the quad that issued it. A quad accepted later than the edge at which the last beat of the failed read transfers is never merged onto it. Of the quads that use i and are accepted between the issuing quad and that edge, the first ones (possibly none) are merged and get an error response, and the rest never use the failed read: the first of them misses and reads i again, and the others use that read or a later one.
    * - Descriptor invalidate while quads are in flight
-     - The caches are cleared at the edge after the APB write completes. Quads accepted from that edge on see only descriptors read after it. Quads accepted earlier may see the old or the new descriptor. A read in flight completes for its waiting quad and is not kept.
+     - The look-up state of the invalidated kind is cleared at the edge after the APB write completes, and quads accepted from that edge on use only descriptors read from memory after it. A quad accepted earlier uses, for each invalidated kind, either the descriptor that it would have used without the invalidate, or one read after the invalidate, always a whole descriptor of one read. The texture and sampler descriptors of a quad are decided separately. Among the quads accepted earlier that use one index, those that use a descriptor read after the invalidate come after those that use the earlier one, in request order. A read in flight at the invalidate completes for the quads already merged onto it, and no quad looked up after the invalidate uses it.
    * - Texel invalidate while quads and fills are in flight
      - Every line becomes unmatchable at the edge after the APB write completes. Quads accepted from that edge on read only texels fetched after it. Quads accepted earlier may see either. Fills in flight complete for the quads holding their lines.
    * - Parameter set write while quads are in flight
@@ -1009,7 +1060,7 @@ Every accepted request gets exactly one response. An error never removes a reque
    * - Cause
      - Response
    * - Descriptor read returns SLVERR or DECERR on any beat
-     - error, data zero, entry not cached, ERROR bit 0 or 1
+     - error and data zero for the quad that issued the read and for every quad merged onto it, the index is not held and a later look-up reads it again, ERROR bit 0 (texture) or 1 (sampler) set once per failed read
    * - Descriptor fails a check
      - error, data zero, ERROR bit 2 or 3
    * - Texel fill returns SLVERR or DECERR on either beat
@@ -1022,12 +1073,14 @@ Reset
 
 ``rst_n`` clears the block at once. While it is low, and until the internal reset is released, ``req_ready``, ``resp_valid``, ``m_axi_arvalid``, ``m_axi_rready`` and ``s_apb_pready`` are low. Each is driven from a flop cleared by the internal reset, so no port accepts a transfer before the logic behind it has left reset. Counting the first rising edge of ``clk`` at which ``rst_n`` is high as edge 1, the internal reset is released at edge 2 and ``req_ready``, ``m_axi_rready`` and ``s_apb_pready`` rise at edge 3, so the first transfer on each port can complete at edge 4.
 
-A reset abandons every request in flight without a response and clears the descriptor caches, the texel cache state and all registers. RAM contents are not cleared and are never read before they are written. The block has one clock domain and one reset. The AXI interconnect and memory must be reset together with the block, because a read beat issued before the reset could otherwise complete a new read with the same ID.
+A reset abandons every request in flight without a response and clears the descriptor caches, the texel cache state and all registers. Descriptor reads in flight are abandoned with their slots, and every index is read again at its first use after the reset. RAM contents are not cleared and are never read before they are written. The block has one clock domain and one reset. The AXI interconnect and memory must be reset together with the block, because a read beat issued before the reset could otherwise complete a new read with the same ID.
 
 Performance
 -----------
 
 A quad that hits in the descriptor and texel caches returns its response 32 + (Nmax - 1) cycles after its request, where Nmax is the largest probe count of its lanes. The count runs from the edge at which the request transfers to the edge at which ``resp_valid`` is first high. Quads issue back to back at one per Nmax cycles. This holds in every filter mode, format, wrap mode and texture type, at wrap seams and at cube edges and corners too, because the texel cache serves every probe cycle in one cycle. Every point, bilinear and trilinear quad has Nmax = 1. A quad hits in the texel cache when every line that it looks up is held, with its fill complete, in the tag bank where the placement rules below put it.
+
+A quad whose descriptors hit also waits for any older quad that waits for a descriptor read. Descriptor misses are looked up ahead of the oldest quad, with up to 16 texture and 16 sampler reads in flight, so a run of quads that use N new descriptors of one kind waits about N / 16 memory latencies rather than N.
 
 The block sustains at least 0.9 quads per cycle on the following streaming workload, with no output backpressure and a memory that answers every read after a fixed 160 cycles:
 
