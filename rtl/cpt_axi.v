@@ -23,8 +23,10 @@ module cpt_axi (
     dr_ready,
     dr_addr,
     dr_kind,
+    dr_slot,
     dd_valid,
     dd_kind,
+    dd_slot,
     dd_data,
     dd_last,
     dd_err,
@@ -95,8 +97,10 @@ module cpt_axi (
   output dr_ready;
   input [CPT_AXI_ADDR_W-1:0] dr_addr;
   input dr_kind;
+  input [CPT_DESC_SLOT_W-1:0] dr_slot;
   output dd_valid;
   output dd_kind;
+  output [CPT_DESC_SLOT_W-1:0] dd_slot;
   output [CPT_AXI_DATA_W-1:0] dd_data;
   output dd_last;
   output dd_err;
@@ -147,6 +151,7 @@ module cpt_axi (
   localparam [2:0] AR_PROT_DATA = 3'b000;
   localparam IDS = 1 << CPT_AXI_ID_W;
   localparam [CPT_AXI_ID_W-1:0] FILL_IDS = CPT_TRACKERS;
+  localparam DESC_ID_PAD_W = CPT_AXI_ID_W - CPT_DESC_SLOT_W;
 
   // request arbitration, descriptor reads first
   reg ar_open_q;
@@ -156,8 +161,9 @@ module cpt_axi (
   wire ar_take_fill = ar_take_ready && fr_valid && !dr_valid;
   wire ar_take = ar_take_desc || ar_take_fill;
 
-  wire [CPT_AXI_ID_W-1:0] ar_new_id = dr_valid ? (dr_kind ? CPT_DESC_ID_SMP : CPT_DESC_ID_TEX) :
-      fr_id;
+  wire [CPT_AXI_ID_W-1:0] desc_id = (dr_kind ? CPT_DESC_ID_SMP : CPT_DESC_ID_TEX) |
+      {{DESC_ID_PAD_W{1'b0}}, dr_slot};
+  wire [CPT_AXI_ID_W-1:0] ar_new_id = dr_valid ? desc_id : fr_id;
   wire [CPT_AXI_ADDR_W-1:0] ar_new_addr = dr_valid ? dr_addr : {fr_line, {AR_LINE_OFFSET_W{1'b0}}};
   wire [AR_LEN_W-1:0] ar_new_len = dr_valid ? (dr_kind ? AR_LEN_SMP : AR_LEN_TEX) : AR_LEN_LINE;
 
@@ -272,7 +278,7 @@ module cpt_axi (
   reg [IDS-1:0] id_busy_q;
   wire r_known = id_busy_q[r_id_q];
   wire r_accept = r_valid_q && r_known;
-  wire r_to_desc = (r_id_q == CPT_DESC_ID_TEX) || (r_id_q == CPT_DESC_ID_SMP);
+  wire r_to_desc = (r_id_q >= CPT_DESC_ID_TEX);
   wire r_to_fill = (r_id_q < FILL_IDS);
   wire [IDS-1:0] id_set = ar_handshake ? ({{(IDS - 1) {1'b0}}, 1'b1} << ar_id_q) : {IDS{1'b0}};
   wire [IDS-1:0] id_clear = (r_accept && r_last_q) ? ({{(IDS - 1) {1'b0}}, 1'b1} << r_id_q) :
@@ -294,7 +300,8 @@ module cpt_axi (
   assign fb_last = r_last_q;
 
   assign dd_valid = r_accept && r_to_desc;
-  assign dd_kind = (r_id_q == CPT_DESC_ID_SMP);
+  assign dd_kind = (r_id_q >= CPT_DESC_ID_SMP);
+  assign dd_slot = r_id_q[CPT_DESC_SLOT_W-1:0];
   assign dd_data = r_data_q;
   assign dd_last = r_last_q;
   assign dd_err = r_err_q;

@@ -14,8 +14,10 @@ module cpt_desc (
     dr_ready,
     dr_addr,
     dr_kind,
+    dr_slot,
     dd_valid,
     dd_kind,
+    dd_slot,
     dd_data,
     dd_last,
     dd_err,
@@ -48,8 +50,10 @@ module cpt_desc (
   input dr_ready;
   output [CPT_AXI_ADDR_W-1:0] dr_addr;
   output dr_kind;
+  output [CPT_DESC_SLOT_W-1:0] dr_slot;
   input dd_valid;
   input dd_kind;
+  input [CPT_DESC_SLOT_W-1:0] dd_slot;
   input [CPT_AXI_DATA_W-1:0] dd_data;
   input dd_last;
   input dd_err;
@@ -63,14 +67,14 @@ module cpt_desc (
   output err_tex_bad;
   output err_smp_bad;
 
-  localparam ENTRIES = 64;
-  localparam LINE_W = 6;
-  localparam ENTRY_TAG_W = CPT_TEXIDX_W - LINE_W;
   localparam TD_W = 512;
   localparam SD_W = 256;
-  localparam BEAT_W = 256;
   localparam QQ_CREDIT_W = 5;
   localparam RQ_COUNT_W = $clog2(CPT_RQ_DEPTH + 3);
+  localparam POS_W = $clog2(CPT_RQ_DEPTH) + 1;
+  localparam BUF_W = POS_W - 1;
+  localparam ENTRY_W = CPT_DESC_ENTRY_W;
+  localparam SLOT_W = CPT_DESC_SLOT_W;
   localparam [QQ_CREDIT_W-1:0] QQ_CREDITS = CPT_QQ_DEPTH;
   localparam KIND_TEX = 1'b0;
   localparam KIND_SMP = 1'b1;
@@ -102,220 +106,221 @@ module cpt_desc (
       .count(rq_count)
   );
 
-  // cache state
-  reg [ENTRIES-1:0] tex_valid_q;
-  reg [ENTRY_TAG_W-1:0] tex_tag_q[0:ENTRIES-1];
-  reg [ENTRIES-1:0] smp_valid_q;
-  reg [ENTRY_TAG_W-1:0] smp_tag_q[0:ENTRIES-1];
+  // queue positions: written, committed by the look-ahead, and at the head
+  reg [POS_W-1:0] wr_pos_q;
+  reg [POS_W-1:0] commit_pos_q;
+  reg [POS_W-1:0] head_pos_q;
+  reg b_valid_q;
 
-  // miss state of the head quad
-  reg tex_req_q;
-  reg smp_req_q;
-  reg tex_wait_q;
-  reg smp_wait_q;
-  reg tex_force_q;
-  reg smp_force_q;
-  reg tex_read_err_q;
-  reg smp_read_err_q;
-  reg tex_inv_q;
-  reg smp_inv_q;
-  reg tex_beat_q;
-  reg tex_beat_err_q;
-  reg [CPT_TEXIDX_W-1:0] tex_fill_index_q;
-  reg [CPT_SMPIDX_W-1:0] smp_fill_index_q;
-  reg [CPT_AXI_ADDR_W-1:0] tex_addr_q;
-  reg [CPT_AXI_ADDR_W-1:0] smp_addr_q;
-  reg [BEAT_W-1:0] tex_beat0_q;
+  // indices and look-ahead results by queue position
+  reg [CPT_TEXIDX_W-1:0] tex_index_q[0:CPT_RQ_DEPTH-1];
+  reg [CPT_SMPIDX_W-1:0] smp_index_q[0:CPT_RQ_DEPTH-1];
+  reg [CPT_RQ_DEPTH-1:0] tex_hit_q;
+  reg [CPT_RQ_DEPTH-1:0] smp_hit_q;
+  reg [ENTRY_W-1:0] tex_entry_q[0:CPT_RQ_DEPTH-1];
+  reg [ENTRY_W-1:0] smp_entry_q[0:CPT_RQ_DEPTH-1];
+  reg [SLOT_W-1:0] tex_slot_q[0:CPT_RQ_DEPTH-1];
+  reg [SLOT_W-1:0] smp_slot_q[0:CPT_RQ_DEPTH-1];
+
+  // stage a, from the queue or straight from the push
+  wire [POS_W-1:0] a_pos = commit_pos_q + {{(POS_W - 1) {1'b0}}, b_valid_q};
+  wire a_queued = (a_pos != wr_pos_q);
+  wire a_valid = a_queued || rq_valid;
+  wire [CPT_TEXIDX_W-1:0] a_tex_index = a_queued ? tex_index_q[a_pos[BUF_W-1:0]] :
+      rq_data[QR_TEXIDX_LSB+:CPT_TEXIDX_W];
+  wire [CPT_SMPIDX_W-1:0] a_smp_index = a_queued ? smp_index_q[a_pos[BUF_W-1:0]] :
+      rq_data[QR_SMPIDX_LSB+:CPT_SMPIDX_W];
+
+  // stage b
+  wire tex_b_hit;
+  wire smp_b_hit;
+  wire tex_b_can;
+  wire smp_b_can;
+  wire [ENTRY_W-1:0] tex_b_entry;
+  wire [ENTRY_W-1:0] smp_b_entry;
+  wire [SLOT_W-1:0] tex_b_slot;
+  wire [SLOT_W-1:0] smp_b_slot;
+  wire b_commit = b_valid_q && tex_b_can && smp_b_can;
+  wire b_load = a_valid && (!b_valid_q || b_commit);
+
+  // head record, from the results or from stage b when the head quad is there
+  wire head_in_b = (head_pos_q == commit_pos_q);
+  wire [BUF_W-1:0] head_index = head_pos_q[BUF_W-1:0];
+  wire head_known = !head_in_b || (b_valid_q && tex_b_hit && smp_b_hit);
+  wire h_tex_hit = head_in_b || tex_hit_q[head_index];
+  wire h_smp_hit = head_in_b || smp_hit_q[head_index];
+  wire [ENTRY_W-1:0] h_tex_entry = head_in_b ? tex_b_entry : tex_entry_q[head_index];
+  wire [ENTRY_W-1:0] h_smp_entry = head_in_b ? smp_b_entry : smp_entry_q[head_index];
+  wire [SLOT_W-1:0] h_tex_slot = tex_slot_q[head_index];
+  wire [SLOT_W-1:0] h_smp_slot = smp_slot_q[head_index];
+  wire h_tex_ready;
+  wire h_smp_ready;
+
   reg [QQ_CREDIT_W-1:0] qq_credits_q;
-
-  // lookup
-  wire [CPT_TEXIDX_W-1:0] tex_index_l = rq_head[QR_TEXIDX_LSB+:CPT_TEXIDX_W];
-  wire [CPT_SMPIDX_W-1:0] smp_index_l = rq_head[QR_SMPIDX_LSB+:CPT_SMPIDX_W];
-  wire [LINE_W-1:0] tex_line_l = tex_index_l[LINE_W-1:0];
-  wire [LINE_W-1:0] smp_line_l = smp_index_l[LINE_W-1:0];
-  wire [ENTRY_TAG_W-1:0] tex_entry_tag_l = tex_index_l[CPT_TEXIDX_W-1:LINE_W];
-  wire [ENTRY_TAG_W-1:0] smp_entry_tag_l = smp_index_l[CPT_SMPIDX_W-1:LINE_W];
-  wire tex_hit_l = tex_valid_q[tex_line_l] && (tex_tag_q[tex_line_l] == tex_entry_tag_l);
-  wire smp_hit_l = smp_valid_q[smp_line_l] && (smp_tag_q[smp_line_l] == smp_entry_tag_l);
-  wire tex_ready_l = tex_hit_l || tex_force_q;
-  wire smp_ready_l = smp_hit_l || smp_force_q;
-
-  wire miss_busy = tex_wait_q || smp_wait_q;
-  wire lookup_l = rq_head_valid && !miss_busy;
-  wire miss_l = lookup_l && !(tex_ready_l && smp_ready_l);
-  wire tex_miss_l = miss_l && !tex_ready_l;
-  wire smp_miss_l = miss_l && !smp_ready_l;
   wire qq_credit_held = (qq_credits_q != {QQ_CREDIT_W{1'b0}});
-  assign issue_l = lookup_l && tex_ready_l && smp_ready_l && qq_credit_held;
+  assign issue_l = rq_head_valid && head_known && h_tex_ready && h_smp_ready && qq_credit_held;
+
+  integer q;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wr_pos_q <= {POS_W{1'b0}};
+      commit_pos_q <= {POS_W{1'b0}};
+      head_pos_q <= {POS_W{1'b0}};
+      b_valid_q <= 1'b0;
+      tex_hit_q <= {CPT_RQ_DEPTH{1'b0}};
+      smp_hit_q <= {CPT_RQ_DEPTH{1'b0}};
+      for (q = 0; q < CPT_RQ_DEPTH; q = q + 1) begin
+        tex_index_q[q] <= {CPT_TEXIDX_W{1'b0}};
+        smp_index_q[q] <= {CPT_SMPIDX_W{1'b0}};
+        tex_entry_q[q] <= {ENTRY_W{1'b0}};
+        smp_entry_q[q] <= {ENTRY_W{1'b0}};
+        tex_slot_q[q]  <= {SLOT_W{1'b0}};
+        smp_slot_q[q]  <= {SLOT_W{1'b0}};
+      end
+    end else begin
+      if (rq_valid) begin
+        tex_index_q[wr_pos_q[BUF_W-1:0]] <= rq_data[QR_TEXIDX_LSB+:CPT_TEXIDX_W];
+        smp_index_q[wr_pos_q[BUF_W-1:0]] <= rq_data[QR_SMPIDX_LSB+:CPT_SMPIDX_W];
+        wr_pos_q <= wr_pos_q + 1'b1;
+      end
+
+      if (b_commit) begin
+        tex_hit_q[commit_pos_q[BUF_W-1:0]] <= tex_b_hit;
+        smp_hit_q[commit_pos_q[BUF_W-1:0]] <= smp_b_hit;
+        tex_entry_q[commit_pos_q[BUF_W-1:0]] <= tex_b_entry;
+        smp_entry_q[commit_pos_q[BUF_W-1:0]] <= smp_b_entry;
+        tex_slot_q[commit_pos_q[BUF_W-1:0]] <= tex_b_slot;
+        smp_slot_q[commit_pos_q[BUF_W-1:0]] <= smp_b_slot;
+        commit_pos_q <= commit_pos_q + 1'b1;
+      end
+      if (b_load) begin
+        b_valid_q <= 1'b1;
+      end else if (b_commit) begin
+        b_valid_q <= 1'b0;
+      end
+
+      if (issue_l) begin
+        head_pos_q <= head_pos_q + 1'b1;
+      end
+    end
+  end
+
+  // read requests, texture first, from one output register
+  wire tex_rd_valid;
+  wire smp_rd_valid;
+  wire [SLOT_W-1:0] tex_rd_slot;
+  wire [SLOT_W-1:0] smp_rd_slot;
+  wire [CPT_TEXIDX_W-1:0] tex_rd_index;
+  wire [CPT_SMPIDX_W-1:0] smp_rd_index;
+
+  reg dr_valid_q;
+  reg dr_kind_q;
+  reg [SLOT_W-1:0] dr_slot_q;
+  reg [CPT_AXI_ADDR_W-1:0] dr_addr_q;
+
+  wire dr_load = !dr_valid_q || dr_ready;
+  wire tex_rd_take = dr_load && tex_rd_valid;
+  wire smp_rd_take = dr_load && smp_rd_valid && !tex_rd_valid;
 
   // table addresses
-  wire [CPT_AXI_ADDR_W-1:0] tex_addr_l = {reg_tex_base, {CPT_TABLE_BASE_LSB{1'b0}}} + {{CPT_TD_PAD_W{1'b0}}, tex_index_l, {CPT_TD_BYTES_LOG2{1'b0}}};
-  wire [CPT_AXI_ADDR_W-1:0] smp_addr_l = {reg_smp_base, {CPT_TABLE_BASE_LSB{1'b0}}} + {{CPT_SD_PAD_W{1'b0}}, smp_index_l, {CPT_SD_BYTES_LOG2{1'b0}}};
+  wire [CPT_AXI_ADDR_W-1:0] tex_addr = {reg_tex_base, {CPT_TABLE_BASE_LSB{1'b0}}} +
+      {{CPT_TD_PAD_W{1'b0}}, tex_rd_index, {CPT_TD_BYTES_LOG2{1'b0}}};
+  wire [CPT_AXI_ADDR_W-1:0] smp_addr = {reg_smp_base, {CPT_TABLE_BASE_LSB{1'b0}}} +
+      {{CPT_SD_PAD_W{1'b0}}, smp_rd_index, {CPT_SD_BYTES_LOG2{1'b0}}};
 
-  // read requests, texture first
-  wire dr_fire = dr_valid && dr_ready;
-  assign dr_valid = tex_req_q || smp_req_q;
-  assign dr_kind  = tex_req_q ? KIND_TEX : KIND_SMP;
-  assign dr_addr  = tex_req_q ? tex_addr_q : smp_addr_q;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dr_valid_q <= 1'b0;
+      dr_kind_q  <= KIND_TEX;
+      dr_slot_q  <= {SLOT_W{1'b0}};
+      dr_addr_q  <= {CPT_AXI_ADDR_W{1'b0}};
+    end else if (dr_load) begin
+      dr_valid_q <= tex_rd_valid || smp_rd_valid;
+      dr_kind_q  <= tex_rd_valid ? KIND_TEX : KIND_SMP;
+      dr_slot_q  <= tex_rd_valid ? tex_rd_slot : smp_rd_slot;
+      dr_addr_q  <= tex_rd_valid ? tex_addr : smp_addr;
+    end
+  end
 
-  // read data
+  assign dr_valid = dr_valid_q;
+  assign dr_kind  = dr_kind_q;
+  assign dr_slot  = dr_slot_q;
+  assign dr_addr  = dr_addr_q;
+
+  // descriptor caches
   wire tex_beat = dd_valid && (dd_kind == KIND_TEX);
   wire smp_beat = dd_valid && (dd_kind == KIND_SMP);
-  wire tex_done = tex_beat && dd_last;
-  wire smp_done = smp_beat && dd_last;
-  wire tex_fail = tex_beat_err_q || dd_err;
-  wire smp_fail = dd_err;
-  wire tex_write = tex_done && !tex_fail;
-  wire smp_write = smp_done && !smp_fail;
-
-  // a fill that saw an invalidate is used once and not kept
-  wire tex_keep = tex_write && !tex_inv_q && !inv_tex;
-  wire smp_keep = smp_write && !smp_inv_q && !inv_smp;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      tex_req_q <= 1'b0;
-      smp_req_q <= 1'b0;
-      tex_wait_q <= 1'b0;
-      smp_wait_q <= 1'b0;
-      tex_force_q <= 1'b0;
-      smp_force_q <= 1'b0;
-      tex_read_err_q <= 1'b0;
-      smp_read_err_q <= 1'b0;
-      tex_inv_q <= 1'b0;
-      smp_inv_q <= 1'b0;
-      tex_beat_q <= 1'b0;
-      tex_beat_err_q <= 1'b0;
-      tex_fill_index_q <= {CPT_TEXIDX_W{1'b0}};
-      smp_fill_index_q <= {CPT_SMPIDX_W{1'b0}};
-      tex_addr_q <= {CPT_AXI_ADDR_W{1'b0}};
-      smp_addr_q <= {CPT_AXI_ADDR_W{1'b0}};
-    end else begin
-      // texture miss
-      if (tex_miss_l) begin
-        tex_req_q <= 1'b1;
-        tex_wait_q <= 1'b1;
-        tex_inv_q <= inv_tex;
-        tex_fill_index_q <= tex_index_l;
-        tex_addr_q <= tex_addr_l;
-      end else begin
-        if (dr_fire && (dr_kind == KIND_TEX)) begin
-          tex_req_q <= 1'b0;
-        end
-        if (tex_done) begin
-          tex_wait_q <= 1'b0;
-        end
-        if (inv_tex) begin
-          tex_inv_q <= 1'b1;
-        end
-      end
-
-      if (tex_beat) begin
-        tex_beat_q <= !dd_last;
-        tex_beat_err_q <= !dd_last && tex_fail;
-      end
-
-      // sampler miss
-      if (smp_miss_l) begin
-        smp_req_q <= 1'b1;
-        smp_wait_q <= 1'b1;
-        smp_inv_q <= inv_smp;
-        smp_fill_index_q <= smp_index_l;
-        smp_addr_q <= smp_addr_l;
-      end else begin
-        if (dr_fire && (dr_kind == KIND_SMP)) begin
-          smp_req_q <= 1'b0;
-        end
-        if (smp_done) begin
-          smp_wait_q <= 1'b0;
-        end
-        if (inv_smp) begin
-          smp_inv_q <= 1'b1;
-        end
-      end
-
-      // fetched entries serve the head quad once
-      if (issue_l) begin
-        tex_force_q <= 1'b0;
-        tex_read_err_q <= 1'b0;
-      end else if (tex_done) begin
-        tex_force_q <= 1'b1;
-        tex_read_err_q <= tex_read_err_q || tex_fail;
-      end
-
-      if (issue_l) begin
-        smp_force_q <= 1'b0;
-        smp_read_err_q <= 1'b0;
-      end else if (smp_done) begin
-        smp_force_q <= 1'b1;
-        smp_read_err_q <= smp_read_err_q || smp_fail;
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    if (tex_beat && !tex_beat_q) begin
-      tex_beat0_q <= dd_data;
-    end
-  end
-
-  // valid and tag bits
-  integer e;
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      tex_valid_q <= {ENTRIES{1'b0}};
-      smp_valid_q <= {ENTRIES{1'b0}};
-      for (e = 0; e < ENTRIES; e = e + 1) begin
-        tex_tag_q[e] <= {ENTRY_TAG_W{1'b0}};
-        smp_tag_q[e] <= {ENTRY_TAG_W{1'b0}};
-      end
-    end else begin
-      if (inv_tex) begin
-        tex_valid_q <= {ENTRIES{1'b0}};
-      end else if (tex_keep) begin
-        tex_valid_q[tex_fill_index_q[LINE_W-1:0]] <= 1'b1;
-      end
-      if (tex_keep) begin
-        tex_tag_q[tex_fill_index_q[LINE_W-1:0]] <= tex_fill_index_q[CPT_TEXIDX_W-1:LINE_W];
-      end
-
-      if (inv_smp) begin
-        smp_valid_q <= {ENTRIES{1'b0}};
-      end else if (smp_keep) begin
-        smp_valid_q[smp_fill_index_q[LINE_W-1:0]] <= 1'b1;
-      end
-      if (smp_keep) begin
-        smp_tag_q[smp_fill_index_q[LINE_W-1:0]] <= smp_fill_index_q[CPT_SMPIDX_W-1:LINE_W];
-      end
-    end
-  end
-
-  // descriptor data, not read after a failed fill because that entry was never written
-  wire tex_read = issue_l && !tex_read_err_q;
-  wire smp_read = issue_l && !smp_read_err_q;
   wire [TD_W-1:0] tex_desc_r;
   wire [SD_W-1:0] smp_desc_r;
+  wire tex_read_err_r_q;
+  wire smp_read_err_r_q;
+  wire tex_err_read;
+  wire smp_err_read;
 
-  cpt_ram_sp #(
-      .WIDTH(TD_W)
-  ) u_tex_ram (
+  cpt_desc_cache #(
+      .DESC_W(TD_W),
+      .BEATS (2)
+  ) u_tex (
       .clk(clk),
-      .en(tex_read || tex_write),
-      .wr(tex_write),
-      .addr(tex_write ? tex_fill_index_q[LINE_W-1:0] : tex_line_l),
-      .wr_data({dd_data, tex_beat0_q}),
-      .rd_data(tex_desc_r)
+      .rst_n(rst_n),
+      .a_index(a_tex_index),
+      .b_load(b_load),
+      .b_commit(b_commit),
+      .b_hit(tex_b_hit),
+      .b_can(tex_b_can),
+      .b_entry(tex_b_entry),
+      .b_slot(tex_b_slot),
+      .inv(inv_tex),
+      .h_issue(issue_l),
+      .h_hit(h_tex_hit),
+      .h_entry(h_tex_entry),
+      .h_slot(h_tex_slot),
+      .h_ready(h_tex_ready),
+      .desc(tex_desc_r),
+      .read_err(tex_read_err_r_q),
+      .rd_valid(tex_rd_valid),
+      .rd_slot(tex_rd_slot),
+      .rd_index(tex_rd_index),
+      .rd_take(tex_rd_take),
+      .beat_valid(tex_beat),
+      .beat_slot(dd_slot),
+      .beat_data(dd_data),
+      .beat_last(dd_last),
+      .beat_err(dd_err),
+      .err_read(tex_err_read)
   );
 
-  cpt_ram_sp #(
-      .WIDTH(SD_W)
-  ) u_smp_ram (
+  cpt_desc_cache #(
+      .DESC_W(SD_W),
+      .BEATS (1)
+  ) u_smp (
       .clk(clk),
-      .en(smp_read || smp_write),
-      .wr(smp_write),
-      .addr(smp_write ? smp_fill_index_q[LINE_W-1:0] : smp_line_l),
-      .wr_data(dd_data),
-      .rd_data(smp_desc_r)
+      .rst_n(rst_n),
+      .a_index(a_smp_index),
+      .b_load(b_load),
+      .b_commit(b_commit),
+      .b_hit(smp_b_hit),
+      .b_can(smp_b_can),
+      .b_entry(smp_b_entry),
+      .b_slot(smp_b_slot),
+      .inv(inv_smp),
+      .h_issue(issue_l),
+      .h_hit(h_smp_hit),
+      .h_entry(h_smp_entry),
+      .h_slot(h_smp_slot),
+      .h_ready(h_smp_ready),
+      .desc(smp_desc_r),
+      .read_err(smp_read_err_r_q),
+      .rd_valid(smp_rd_valid),
+      .rd_slot(smp_rd_slot),
+      .rd_index(smp_rd_index),
+      .rd_take(smp_rd_take),
+      .beat_valid(smp_beat),
+      .beat_slot(dd_slot),
+      .beat_data(dd_data),
+      .beat_last(dd_last),
+      .beat_err(dd_err),
+      .err_read(smp_err_read)
   );
 
   // quad queue credits
@@ -330,19 +335,13 @@ module cpt_desc (
 
   // read stage
   reg valid_r_q;
-  reg tex_read_err_r_q;
-  reg smp_read_err_r_q;
   reg [QR_W-1:0] record_r_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       valid_r_q <= 1'b0;
-      tex_read_err_r_q <= 1'b0;
-      smp_read_err_r_q <= 1'b0;
     end else begin
       valid_r_q <= issue_l;
-      tex_read_err_r_q <= issue_l && tex_read_err_q;
-      smp_read_err_r_q <= issue_l && smp_read_err_q;
     end
   end
 
@@ -432,8 +431,8 @@ module cpt_desc (
       err_smp_bad_q <= 1'b0;
     end else begin
       rq_credit_q <= issue_l;
-      err_tex_read_q <= tex_done && tex_fail;
-      err_smp_read_q <= smp_done && smp_fail;
+      err_tex_read_q <= tex_err_read;
+      err_smp_read_q <= smp_err_read;
       err_tex_bad_q <= valid_r_q && !tex_read_err_r_q && tex_bad_r;
       err_smp_bad_q <= valid_r_q && !smp_read_err_r_q && smp_bad_r;
     end

@@ -94,7 +94,7 @@ module cpt_req (
   output [CPT_SLOT_COUNT_W-1:0] slots_used;
 
   localparam QUAD_W = CPT_QUAD_FP32_W;
-  localparam CREDIT_W = 4;
+  localparam CREDIT_W = 5;
   localparam [CPT_SLOT_W-1:0] SLOT_LAST = CPT_SLOTS - 1;
   localparam [CPT_SLOT_W-1:0] SLOT_COUNT = CPT_SLOTS;
   localparam [CREDIT_W-1:0] RQ_CREDITS = CPT_RQ_DEPTH;

@@ -10,6 +10,7 @@ ${CPT_ROOT}/rtl/cpt_cube_cross.v
 ${CPT_ROOT}/rtl/cpt_cube_numer.v
 ${CPT_ROOT}/rtl/cpt_cube_lane.v
 ${CPT_ROOT}/rtl/cpt_cube.v
+${CPT_ROOT}/rtl/cpt_desc_cache.v
 ${CPT_ROOT}/rtl/cpt_desc.v
 ${CPT_ROOT}/rtl/cpt_aniso_log2.v
 ${CPT_ROOT}/rtl/cpt_aniso_rcp.v

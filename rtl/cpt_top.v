@@ -147,8 +147,10 @@ module cpt_top (
   wire dr_ready;
   wire [CPT_AXI_ADDR_W-1:0] dr_addr;
   wire dr_kind;
+  wire [CPT_DESC_SLOT_W-1:0] dr_slot;
   wire dd_valid;
   wire dd_kind;
+  wire [CPT_DESC_SLOT_W-1:0] dd_slot;
   wire [CPT_AXI_DATA_W-1:0] dd_data;
   wire dd_last;
   wire dd_err;
@@ -282,8 +284,10 @@ module cpt_top (
       .dr_ready(dr_ready),
       .dr_addr(dr_addr),
       .dr_kind(dr_kind),
+      .dr_slot(dr_slot),
       .dd_valid(dd_valid),
       .dd_kind(dd_kind),
+      .dd_slot(dd_slot),
       .dd_data(dd_data),
       .dd_last(dd_last),
       .dd_err(dd_err),
@@ -443,8 +447,10 @@ module cpt_top (
       .dr_ready(dr_ready),
       .dr_addr(dr_addr),
       .dr_kind(dr_kind),
+      .dr_slot(dr_slot),
       .dd_valid(dd_valid),
       .dd_kind(dd_kind),
+      .dd_slot(dd_slot),
       .dd_data(dd_data),
       .dd_last(dd_last),
       .dd_err(dd_err),

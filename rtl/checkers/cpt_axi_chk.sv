@@ -21,8 +21,10 @@ module cpt_axi_chk (
     dr_ready,
     dr_addr,
     dr_kind,
+    dr_slot,
     dd_valid,
     dd_kind,
+    dd_slot,
     dd_data,
     dd_last,
     dd_err,
@@ -65,8 +67,10 @@ module cpt_axi_chk (
   input logic dr_ready;
   input logic [CPT_AXI_ADDR_W-1:0] dr_addr;
   input logic dr_kind;
+  input logic [3:0] dr_slot;
   input logic dd_valid;
   input logic dd_kind;
+  input logic [3:0] dd_slot;
   input logic [CPT_AXI_DATA_W-1:0] dd_data;
   input logic dd_last;
   input logic dd_err;
@@ -87,7 +91,7 @@ module cpt_axi_chk (
   localparam int IDS = 128;
   localparam logic [6:0] TRACKERS = 7'd96;
   localparam logic [6:0] ID_TEX = 7'd96;
-  localparam logic [6:0] ID_SMP = 7'd97;
+  localparam logic [6:0] ID_SMP = 7'd112;
   localparam int AR_QUEUE_DEPTH = 4;
 
   default clocking cb @(posedge clk);
@@ -145,7 +149,7 @@ module cpt_axi_chk (
   logic [1:0] ar_expect_wr;
   logic [1:0] ar_expect_rd;
   logic [2:0] ar_expect_count;
-  wire [54:0] ar_desc = {(dr_kind ? ID_SMP : ID_TEX), dr_addr, (dr_kind ? 8'd0 : 8'd1)};
+  wire [54:0] ar_desc = {(dr_kind ? ID_SMP : ID_TEX) + {3'd0, dr_slot}, dr_addr, (dr_kind ? 8'd0 : 8'd1)};
   wire [54:0] ar_fill = {fr_id, fr_line, 6'd0, 8'd1};
   wire [54:0] ar_taken = dr_handshake ? ar_desc : ar_fill;
   wire ar_taken_any = dr_handshake || fr_handshake;
@@ -176,7 +180,7 @@ module cpt_axi_chk (
 
   // requester handshakes
   a_dr_stable :
-  assert property (dr_valid && !dr_ready |=> dr_valid && $stable({dr_addr, dr_kind}));
+  assert property (dr_valid && !dr_ready |=> dr_valid && $stable({dr_addr, dr_kind, dr_slot}));
   a_fr_stable :
   assert property (fr_valid && !fr_ready |=> fr_valid && $stable({fr_id, fr_line}));
   a_fr_id_range :
@@ -232,7 +236,7 @@ module cpt_axi_chk (
       beat_desc <= 1'b0;
     end else begin
       beat_fill <= r_handshake && r_beat_known && m_axi_rid < TRACKERS;
-      beat_desc <= r_handshake && r_beat_known && (m_axi_rid == ID_TEX || m_axi_rid == ID_SMP);
+      beat_desc <= r_handshake && r_beat_known && m_axi_rid >= ID_TEX;
     end
   end
 
@@ -247,8 +251,8 @@ module cpt_axi_chk (
   assert property (beat_fill |-> fb_valid && !dd_valid && fb_id == beat_id && fb_data == beat_data
       && fb_err == beat_err && fb_last == beat_last);
   a_route_desc :
-  assert property (beat_desc |-> dd_valid && !fb_valid && dd_kind == (beat_id == ID_SMP)
-      && dd_data == beat_data && dd_err == beat_err && dd_last == beat_last);
+  assert property (beat_desc |-> dd_valid && !fb_valid && dd_kind == (beat_id >= ID_SMP)
+      && dd_slot == beat_id[3:0] && dd_data == beat_data && dd_err == beat_err && dd_last == beat_last);
   a_route_drop :
   assert property (!beat_fill && !beat_desc |-> !fb_valid && !dd_valid);
 
@@ -286,8 +290,10 @@ bind cpt_axi cpt_axi_chk u_chk (
     .dr_ready(dr_ready),
     .dr_addr(dr_addr),
     .dr_kind(dr_kind),
+    .dr_slot(dr_slot),
     .dd_valid(dd_valid),
     .dd_kind(dd_kind),
+    .dd_slot(dd_slot),
     .dd_data(dd_data),
     .dd_last(dd_last),
     .dd_err(dd_err),

@@ -11,8 +11,10 @@ module cpt_desc_chk (
     dr_ready,
     dr_addr,
     dr_kind,
+    dr_slot,
     dd_valid,
     dd_kind,
+    dd_slot,
     dd_last,
     inv_tex,
     inv_smp,
@@ -22,21 +24,31 @@ module cpt_desc_chk (
     rq_count,
     rq_head_valid,
     issue,
-    tex_write,
-    smp_write,
-    tex_read,
-    smp_read,
-    tex_line,
-    smp_line,
-    tex_fill_line,
-    smp_fill_line,
-    tex_req,
-    smp_req,
-    tex_wait,
-    smp_wait,
-    tex_beat,
-    tex_valid,
-    smp_valid,
+    wr_pos,
+    commit_pos,
+    head_pos,
+    b_valid,
+    b_load,
+    b_commit,
+    head_known,
+    tex_b_hit,
+    smp_b_hit,
+    tex_b_slot,
+    smp_b_slot,
+    h_tex_hit,
+    h_smp_hit,
+    h_tex_slot,
+    h_smp_slot,
+    tex_slot_busy,
+    smp_slot_busy,
+    tex_slot_done,
+    smp_slot_done,
+    tex_rd_take,
+    smp_rd_take,
+    tex_rd_slot,
+    smp_rd_slot,
+    tex_match,
+    smp_match,
     qq_credits,
     tex_read_err_r,
     smp_read_err_r
@@ -44,6 +56,10 @@ module cpt_desc_chk (
 
   `include "cpt_defs.vh"
   `include "cpt_rec.vh"
+
+  localparam int POS_W = $clog2(CPT_RQ_DEPTH) + 1;
+  localparam int SLOTS = CPT_DESC_SLOTS;
+  localparam int SLOT_W = CPT_DESC_SLOT_W;
 
   input logic clk;
   input logic rst_n;
@@ -57,43 +73,57 @@ module cpt_desc_chk (
   input logic dr_ready;
   input logic [CPT_AXI_ADDR_W-1:0] dr_addr;
   input logic dr_kind;
+  input logic [SLOT_W-1:0] dr_slot;
   input logic dd_valid;
   input logic dd_kind;
+  input logic [SLOT_W-1:0] dd_slot;
   input logic dd_last;
   input logic inv_tex;
   input logic inv_smp;
   input logic err_tex_read;
   input logic err_smp_read;
   input logic rq_full;
-  input logic [3:0] rq_count;
+  input logic [$clog2(CPT_RQ_DEPTH+3)-1:0] rq_count;
   input logic rq_head_valid;
   input logic issue;
-  input logic tex_write;
-  input logic smp_write;
-  input logic tex_read;
-  input logic smp_read;
-  input logic [5:0] tex_line;
-  input logic [5:0] smp_line;
-  input logic [5:0] tex_fill_line;
-  input logic [5:0] smp_fill_line;
-  input logic tex_req;
-  input logic smp_req;
-  input logic tex_wait;
-  input logic smp_wait;
-  input logic tex_beat;
-  input logic [63:0] tex_valid;
-  input logic [63:0] smp_valid;
+  input logic [POS_W-1:0] wr_pos;
+  input logic [POS_W-1:0] commit_pos;
+  input logic [POS_W-1:0] head_pos;
+  input logic b_valid;
+  input logic b_load;
+  input logic b_commit;
+  input logic head_known;
+  input logic tex_b_hit;
+  input logic smp_b_hit;
+  input logic [SLOT_W-1:0] tex_b_slot;
+  input logic [SLOT_W-1:0] smp_b_slot;
+  input logic h_tex_hit;
+  input logic h_smp_hit;
+  input logic [SLOT_W-1:0] h_tex_slot;
+  input logic [SLOT_W-1:0] h_smp_slot;
+  input logic [SLOTS-1:0] tex_slot_busy;
+  input logic [SLOTS-1:0] smp_slot_busy;
+  input logic [SLOTS-1:0] tex_slot_done;
+  input logic [SLOTS-1:0] smp_slot_done;
+  input logic tex_rd_take;
+  input logic smp_rd_take;
+  input logic [SLOT_W-1:0] tex_rd_slot;
+  input logic [SLOT_W-1:0] smp_rd_slot;
+  input logic [CPT_DESC_ENTRIES-1:0] tex_match;
+  input logic [CPT_DESC_ENTRIES-1:0] smp_match;
   input logic [4:0] qq_credits;
   input logic tex_read_err_r;
   input logic smp_read_err_r;
 
-  localparam int HELD_W = 5;
+  localparam int HELD_W = 6;
+  localparam int SEQ_W = 16;
   localparam logic KIND_TEX = 1'b0;
   localparam logic KIND_SMP = 1'b1;
 
   localparam logic [CPT_SLOT_W-1:0] SLOT_LAST = CPT_SLOTS - 1;
   localparam logic [HELD_W-1:0] RQ_DEPTH = CPT_RQ_DEPTH;
-  localparam logic [HELD_W-1:0] QQ_DEPTH = CPT_QQ_DEPTH;
+  localparam int QQ_W = 5;
+  localparam logic [QQ_W-1:0] QQ_DEPTH = CPT_QQ_DEPTH;
 
   default clocking cb @(posedge clk);
   endclocking
@@ -101,11 +131,27 @@ module cpt_desc_chk (
 
   // reference counts of queue entries, quad credits and slots
   logic [HELD_W-1:0] model_held;
-  logic [HELD_W-1:0] model_qq;
+  logic [QQ_W-1:0] model_qq;
   logic [CPT_SLOT_W-1:0] next_slot;
   logic [CPT_SLOT_W-1:0] next_in_slot;
-  logic [63:0] tex_written;
-  logic [63:0] smp_written;
+
+  // sequence numbers of pushes, look-ahead commits and head issues
+  logic [SEQ_W-1:0] pushed;
+  logic [SEQ_W-1:0] committed;
+  logic [SEQ_W-1:0] issued;
+  logic [SEQ_W-1:0] left;
+
+  // per read slot: the quad that took it, and whether its read went out
+  logic [SEQ_W-1:0] tex_owner[SLOTS];
+  logic [SEQ_W-1:0] smp_owner[SLOTS];
+  logic [SLOTS-1:0] tex_sent;
+  logic [SLOTS-1:0] smp_sent;
+  logic [SLOTS-1:0] tex_taken;
+  logic [SLOTS-1:0] smp_taken;
+
+  wire tex_alloc = b_commit && !tex_b_hit;
+  wire smp_alloc = b_commit && !smp_b_hit;
+  wire dr_fire = dr_valid && dr_ready;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -113,22 +159,57 @@ module cpt_desc_chk (
       model_qq <= QQ_DEPTH;
       next_slot <= '0;
       next_in_slot <= '0;
-      tex_written <= '0;
-      smp_written <= '0;
+      pushed <= '0;
+      committed <= '0;
+      issued <= '0;
+      left <= '0;
+      tex_sent <= '0;
+      smp_sent <= '0;
+      tex_taken <= '0;
+      smp_taken <= '0;
+      for (int s = 0; s < SLOTS; s++) begin
+        tex_owner[s] <= '0;
+        smp_owner[s] <= '0;
+      end
     end else begin
-      if (tex_write) begin
-        tex_written[tex_fill_line] <= 1'b1;
-      end
-      if (smp_write) begin
-        smp_written[smp_fill_line] <= 1'b1;
-      end
       if (rq_valid) begin
         next_in_slot <= (next_in_slot == SLOT_LAST) ? '0 : next_in_slot + 1'b1;
       end
       model_held <= model_held + HELD_W'(rq_valid) - HELD_W'(rq_credit);
-      model_qq   <= model_qq - HELD_W'(qd_valid) + HELD_W'(qq_credit);
+      model_qq   <= model_qq - QQ_W'(qd_valid) + QQ_W'(qq_credit);
       if (qd_valid) begin
         next_slot <= (next_slot == SLOT_LAST) ? '0 : next_slot + 1'b1;
+      end
+      pushed <= pushed + SEQ_W'(rq_valid);
+      committed <= committed + SEQ_W'(b_commit);
+      issued <= issued + SEQ_W'(issue);
+      left <= left + SEQ_W'(qd_valid);
+
+      if (tex_alloc) begin
+        tex_owner[tex_b_slot] <= committed;
+        tex_sent[tex_b_slot]  <= 1'b0;
+      end
+      if (smp_alloc) begin
+        smp_owner[smp_b_slot] <= committed;
+        smp_sent[smp_b_slot]  <= 1'b0;
+      end
+      if (tex_rd_take) begin
+        tex_taken[tex_rd_slot] <= 1'b1;
+      end
+      if (smp_rd_take) begin
+        smp_taken[smp_rd_slot] <= 1'b1;
+      end
+      if (dr_fire && dr_kind == KIND_TEX) begin
+        tex_sent[dr_slot] <= 1'b1;
+      end
+      if (dr_fire && dr_kind == KIND_SMP) begin
+        smp_sent[dr_slot] <= 1'b1;
+      end
+      if (issue && !h_tex_hit) begin
+        tex_taken[h_tex_slot] <= 1'b0;
+      end
+      if (issue && !h_smp_hit) begin
+        smp_taken[h_smp_slot] <= 1'b0;
       end
     end
   end
@@ -154,6 +235,65 @@ module cpt_desc_chk (
   a_credit_follows_pop :
   assert property (issue |=> rq_credit);
 
+  // every quad is looked up once and leaves once, in queue order
+  a_positions :
+  assert property (POS_W'(pushed) == wr_pos && POS_W'(committed) == commit_pos &&
+      POS_W'(issued) == head_pos);
+  a_commit_after_push :
+  assert property (committed + SEQ_W'(b_valid) <= pushed);
+  a_issue_after_commit :
+  assert property (issued <= committed);
+  a_issue_known :
+  assert property (issue |-> head_known);
+  a_bypass_only_hits :
+  assert property (issue && head_pos == commit_pos |-> b_commit && tex_b_hit && smp_b_hit);
+  a_leave_once :
+  assert property (left <= issued && issued - left <= SEQ_W'(1));
+  a_b_hold :
+  assert property (b_valid && !b_commit |-> !b_load);
+  a_b_kept :
+  assert property (b_valid && !b_commit |=> b_valid);
+
+  // at most one look-ahead tag holds an index
+  a_tex_one_match :
+  assert property (b_valid |-> $onehot0(tex_match));
+  a_smp_one_match :
+  assert property (b_valid |-> $onehot0(smp_match));
+
+  // slot ownership: a miss takes a free slot, which its own quad frees at the head
+  a_tex_alloc_free :
+  assert property (tex_alloc |-> !tex_slot_busy[tex_b_slot]);
+  a_smp_alloc_free :
+  assert property (smp_alloc |-> !smp_slot_busy[smp_b_slot]);
+  a_tex_free_by_owner :
+  assert property (issue && !h_tex_hit |-> tex_slot_busy[h_tex_slot] &&
+      tex_owner[h_tex_slot] == issued);
+  a_smp_free_by_owner :
+  assert property (issue && !h_smp_hit |-> smp_slot_busy[h_smp_slot] &&
+      smp_owner[h_smp_slot] == issued);
+  a_tex_free_done :
+  assert property (issue && !h_tex_hit |-> tex_slot_done[h_tex_slot] && tex_sent[h_tex_slot]);
+  a_smp_free_done :
+  assert property (issue && !h_smp_hit |-> smp_slot_done[h_smp_slot] && smp_sent[h_smp_slot]);
+
+  // one read per slot
+  a_tex_take_once :
+  assert property (tex_rd_take |-> tex_slot_busy[tex_rd_slot] && !tex_taken[tex_rd_slot]);
+  a_smp_take_once :
+  assert property (smp_rd_take |-> smp_slot_busy[smp_rd_slot] && !smp_taken[smp_rd_slot]);
+  a_tex_send_once :
+  assert property (dr_fire && dr_kind == KIND_TEX |-> tex_slot_busy[dr_slot] && !tex_sent[dr_slot]);
+  a_smp_send_once :
+  assert property (dr_fire && dr_kind == KIND_SMP |-> smp_slot_busy[dr_slot] && !smp_sent[dr_slot]);
+  a_tex_beat_owned :
+  assert property (dd_valid && dd_kind == KIND_TEX |-> tex_slot_busy[dd_slot] && tex_sent[dd_slot]
+      && !tex_slot_done[dd_slot]);
+  a_smp_beat_owned :
+  assert property (dd_valid && dd_kind == KIND_SMP |-> smp_slot_busy[dd_slot] && smp_sent[dd_slot]
+      && !smp_slot_done[dd_slot] && dd_last);
+  a_read_error_pulse :
+  assert property (err_tex_read || err_smp_read |-> $past(dd_valid && dd_last));
+
   // quad queue credits
   a_qq_bound :
   assert property (qq_credits <= QQ_DEPTH);
@@ -178,44 +318,26 @@ module cpt_desc_chk (
 
   // descriptor read port
   a_dr_stable :
-  assert property (dr_valid && !dr_ready |=> dr_valid && $stable(dr_addr) && $stable(dr_kind));
-  a_dr_tex_first :
-  assert property (dr_valid && dr_kind == KIND_SMP |-> !tex_req);
-  a_dd_tex_expected :
-  assert property (dd_valid && dd_kind == KIND_TEX |-> tex_wait && !tex_req);
-  a_dd_smp_expected :
-  assert property (dd_valid && dd_kind == KIND_SMP |-> smp_wait && !smp_req);
-  a_dd_tex_beats :
-  assert property (dd_valid && dd_kind == KIND_TEX |-> dd_last == tex_beat);
-  a_dd_smp_beats :
-  assert property (dd_valid && dd_kind == KIND_SMP |-> dd_last);
-  a_read_error_pulse :
-  assert property (err_tex_read || err_smp_read |-> $past(dd_valid && dd_last));
+  assert property (dr_valid && !dr_ready |=> dr_valid && $stable(
+      dr_addr
+  ) && $stable(
+      dr_kind
+  ) && $stable(
+      dr_slot
+  ));
 
-  // a miss blocks the head quad
-  a_miss_blocks :
-  assert property (tex_wait || smp_wait |-> !issue);
-  a_tex_written :
-  assert property (tex_read |-> tex_written[tex_line]);
-  a_smp_written :
-  assert property (smp_read |-> smp_written[smp_line]);
-  a_ram_port :
-  assert property (!(issue && (tex_write || smp_write)));
-  a_tex_wait_covers_req :
-  assert property (tex_req |-> tex_wait);
-  a_smp_wait_covers_req :
-  assert property (smp_req |-> smp_wait);
-
-  // invalidate clears every valid bit at the next edge
+  // invalidate clears every look-ahead match at the next edge
   a_inv_tex :
-  assert property (inv_tex |=> tex_valid == '0);
+  assert property (inv_tex |=> tex_match == '0);
   a_inv_smp :
-  assert property (inv_smp |=> smp_valid == '0);
+  assert property (inv_smp |=> smp_match == '0);
 
   c_double_miss :
-  cover property (tex_req && smp_req);
+  cover property (tex_alloc && smp_alloc);
+  c_all_tex_slots :
+  cover property (tex_slot_busy == '1);
   c_inv_in_flight :
-  cover property (tex_wait && inv_tex);
+  cover property (tex_slot_busy != '0 && inv_tex);
   c_no_credit :
   cover property (rq_head_valid && qq_credits == 0);
   c_streaming :
@@ -238,8 +360,10 @@ bind cpt_desc cpt_desc_chk u_chk (
     .dr_ready(dr_ready),
     .dr_addr(dr_addr),
     .dr_kind(dr_kind),
+    .dr_slot(dr_slot),
     .dd_valid(dd_valid),
     .dd_kind(dd_kind),
+    .dd_slot(dd_slot),
     .dd_last(dd_last),
     .inv_tex(inv_tex),
     .inv_smp(inv_smp),
@@ -249,21 +373,31 @@ bind cpt_desc cpt_desc_chk u_chk (
     .rq_count(rq_count),
     .rq_head_valid(rq_head_valid),
     .issue(issue_l),
-    .tex_write(tex_write),
-    .smp_write(smp_write),
-    .tex_read(tex_read),
-    .smp_read(smp_read),
-    .tex_line(tex_line_l),
-    .smp_line(smp_line_l),
-    .tex_fill_line(tex_fill_index_q[5:0]),
-    .smp_fill_line(smp_fill_index_q[5:0]),
-    .tex_req(tex_req_q),
-    .smp_req(smp_req_q),
-    .tex_wait(tex_wait_q),
-    .smp_wait(smp_wait_q),
-    .tex_beat(tex_beat_q),
-    .tex_valid(tex_valid_q),
-    .smp_valid(smp_valid_q),
+    .wr_pos(wr_pos_q),
+    .commit_pos(commit_pos_q),
+    .head_pos(head_pos_q),
+    .b_valid(b_valid_q),
+    .b_load(b_load),
+    .b_commit(b_commit),
+    .head_known(head_known),
+    .tex_b_hit(tex_b_hit),
+    .smp_b_hit(smp_b_hit),
+    .tex_b_slot(tex_b_slot),
+    .smp_b_slot(smp_b_slot),
+    .h_tex_hit(h_tex_hit),
+    .h_smp_hit(h_smp_hit),
+    .h_tex_slot(h_tex_slot),
+    .h_smp_slot(h_smp_slot),
+    .tex_slot_busy(u_tex.slot_busy_q),
+    .smp_slot_busy(u_smp.slot_busy_q),
+    .tex_slot_done(u_tex.slot_done_q),
+    .smp_slot_done(u_smp.slot_done_q),
+    .tex_rd_take(tex_rd_take),
+    .smp_rd_take(smp_rd_take),
+    .tex_rd_slot(tex_rd_slot),
+    .smp_rd_slot(smp_rd_slot),
+    .tex_match(u_tex.b_match_q),
+    .smp_match(u_smp.b_match_q),
     .qq_credits(qq_credits_q),
     .tex_read_err_r(tex_read_err_r_q),
     .smp_read_err_r(smp_read_err_r_q)

@@ -65,13 +65,13 @@ module cpt_req_chk (
   input logic [CPT_SLOT_W-1:0] slot_head;
   input logic [CPT_SLOT_COUNT_W-1:0] slots_used;
   input logic [CPT_SLOT_W-1:0] slot_tail;
-  input logic [3:0] rq_credits;
+  input logic [4:0] rq_credits;
   input logic valid_s1;
   input logic valid_s2;
 
   localparam logic [CPT_SLOT_W-1:0] SLOTS = CPT_SLOTS;
   localparam logic [CPT_SLOT_W-1:0] SLOT_LAST = CPT_SLOTS - 1;
-  localparam logic [3:0] RQ_DEPTH = CPT_RQ_DEPTH;
+  localparam logic [4:0] RQ_DEPTH = CPT_RQ_DEPTH;
 
   default clocking cb @(posedge clk);
   endclocking
@@ -133,7 +133,7 @@ module cpt_req_chk (
   a_ready_slot :
   assert property (req_ready |-> slots_used < SLOTS);
   a_ready_credit :
-  assert property (req_ready |-> rq_credits != 4'd0);
+  assert property (req_ready |-> rq_credits != 5'd0);
 
   // slot ring
   a_used_bound :
@@ -155,7 +155,7 @@ module cpt_req_chk (
   a_credit_overflow :
   assert property (rq_credit |-> rq_credits < RQ_DEPTH);
   a_credit_conserved :
-  assert property (rq_credits + 4'(valid_s1) + 4'(valid_s2) <= RQ_DEPTH);
+  assert property (rq_credits + 5'(valid_s1) + 5'(valid_s2) <= RQ_DEPTH);
 
   // fixed latency to the queue write
   a_latency :
@@ -198,7 +198,7 @@ module cpt_req_chk (
   c_full_slots :
   cover property (slots_used == SLOTS);
   c_no_credit :
-  cover property (rq_credits == 4'd0);
+  cover property (rq_credits == 5'd0);
   c_streaming :
   cover property (accept [* 4]);
   c_wrap :

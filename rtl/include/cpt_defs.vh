@@ -7,8 +7,8 @@ localparam CPT_TEXIDX_W = 8;
 localparam CPT_SMPIDX_W = 8;
 
 // queue depths
-localparam CPT_RQ_DEPTH = 8;
-localparam CPT_CQ_DEPTH = 16;
+localparam CPT_RQ_DEPTH = 16;
+localparam CPT_CQ_DEPTH = 32;
 localparam CPT_QQ_DEPTH = 16;
 localparam CPT_PQ_DEPTH = 8;
 localparam CPT_PEND_DEPTH = 192;
@@ -45,7 +45,11 @@ localparam CPT_AXI_ADDR_W = 40;
 localparam CPT_AXI_DATA_W = 256;
 localparam CPT_AXI_ID_W = 7;
 localparam CPT_DESC_ID_TEX = 7'd96;
-localparam CPT_DESC_ID_SMP = 7'd97;
+localparam CPT_DESC_ID_SMP = 7'd112;
+localparam CPT_DESC_SLOTS = 16;
+localparam CPT_DESC_SLOT_W = 4;
+localparam CPT_DESC_ENTRIES = 64;
+localparam CPT_DESC_ENTRY_W = 6;
 localparam CPT_APB_ADDR_W = 12;
 
 // filter modes
