@@ -35,7 +35,7 @@ Units
      - 1 quad/clk
      - (4, beside the path)
    * - cpt_desc
-     - request queue, 64-entry texture and sampler descriptor caches, blocking miss, checks
+     - request queue, look-ahead over it, 64-entry fully associative texture and sampler descriptor caches, 16 read slots of each kind, checks
      - 1 quad/clk (hit)
      - 2
    * - cpt_aniso
@@ -104,7 +104,7 @@ No pipeline stalls as a whole. Each unit runs a fixed-latency pipeline and issue
      - the request port (``req_ready``)
    * - Request queue
      - cpt_desc input
-     - 8
+     - 16
      - cpt_req (``req_ready`` needs a credit)
    * - Quad queue
      - cpt_probe input
@@ -160,12 +160,18 @@ On a clamp-to-border axis ``cpt_addr_axis`` keeps the coordinate signed, clamped
 Descriptor caches
 -----------------
 
-The texture and sampler caches each hold 64 descriptors, direct mapped on the index bits 5:0, with valid and tag bits in flops and data in ``fakeram7_64x256`` macros (two for textures, one for samplers). A miss blocks ``cpt_desc`` until the read returns, which keeps the descriptor path in order. Misses are rare once warm, and the request queue keeps ``req_ready`` honest while ``cpt_desc`` waits.
+``cpt_desc`` keeps three positions in its request queue: the tail where ``cpt_req`` writes, the look-ahead pointer, and the head that hands quads to ``cpt_aniso``. The full records sit in a ``cpt_fifo_ram`` that only the head reads. Beside it, flops hold each queued quad's two indices and, once it has been looked up, its two look-up results. Each kind of descriptor has its own ``cpt_desc_cache``, which owns the look-ahead tags, the read slots and the descriptor rows, and the two advance together one quad per cycle.
+
+The look-ahead is two stages. Stage A compares the next quad's index with the 64 look-ahead tags (index and valid bit in flops) and registers the match vector. Stage B decides. A match is a hit and records the entry. Otherwise the quad records the victim entry and the lowest free slot, the look-ahead tag of the victim is rewritten at once, and the slot is queued for its AR request. The victim is the lowest-numbered entry without a valid tag, or else the lowest-numbered entry whose used bit is clear. Every look-up sets the used bit of its entry, and when that would set all 64 the others are cleared. A quad waits in stage B while either kind needs a slot and none is free. A match vector registered in the cycle when stage B rewrites a tag is corrected for that write (the victim's bit is cleared, and set again when the two quads use one index), so stage A never sees a stale tag. An invalidate clears the tags and the match vector of its kind. A quad that meets an empty queue is compared in stage A in the cycle when ``cpt_req`` presents it, and is in stage B when it reaches the head, so the head issues it from stage B's result and a hit costs no cycle.
+
+Descriptors are held in 80 rows per kind: 64 that back the entries and 16 that the slots write into. Each entry and each slot points at its own row, and the pointers always form a permutation. R beats are written into the row of their slot, by 256-bit column, as they arrive. When the quad that owns a slot leaves the head with a good read, the entry and the slot swap rows, which installs the descriptor without copying it. A failed read leaves the rows alone and clears the entry's head-side valid bit, so quads merged onto it see an error. A hit reads the entry's row. The rows are ``cpt_ram_1r1w`` arrays of 80 x 512 and 80 x 256 bits (``fakeregfile_128x64`` macros, eight and four). The write port takes beats and the read port takes the head, and the two never address one row in one cycle, because a slot's row is written only while its read is in flight and read only after it completes, and an entry's row is never written. A failed read also clears its entry's look-ahead tag when the last beat arrives, unless a later miss has taken the entry since.
+
+Installs happen only at the head, in queue order. Every quad that recorded a hit on an entry is therefore ahead of any later miss that overwrites the entry, which makes any victim safe and lets the choice stay free in the specification. Texture AR requests are queued in allocation order and sent before sampler requests, through one output register, with the table address formed from the slot's index and the current base.
 
 AXI and APB
 -----------
 
-The AR channel has one registered output stage. Descriptor reads take priority over fills. Fill IDs are the fill tracker numbers, so the R channel is routed by ID alone and needs no reorder buffer. ``m_axi_rready`` is high out of reset because fills have their own bank write ports. The APB block completes every access in one cycle and drives one-cycle invalidate pulses to ``cpt_desc`` and ``cpt_tag``.
+The AR channel has one registered output stage. Descriptor reads take priority over fills. Fill IDs are the fill tracker numbers and descriptor IDs are 96 plus the texture slot or 112 plus the sampler slot, so the R channel is routed by ID alone and needs no reorder buffer. ``m_axi_rready`` is high out of reset because fills have their own bank write ports. The APB block completes every access in one cycle and drives one-cycle invalidate pulses to ``cpt_desc`` and ``cpt_tag``.
 
 Numerics
 --------
@@ -221,7 +227,7 @@ The face and the derivatives of a cube lane are needed by the second stage of ``
    * - 4
      - the rounded numerator times q, truncated to fp32 as D (the increment is added inside the multiply), degenerate lanes cleared, record pushed into the cube queue
 
-The cube queue is a ``cpt_fifo_ram`` of 16 records of 916 bits (per lane: face, sc, tc, A and four derivatives, and the quad's slot). The logic of stage 4 drives the push at edge 4 with no register of its own, so the record is at the queue output from edge 4 on, which is the cycle in which the quad sits in stage 1 of ``cpt_aniso`` when no queue in front of it holds anything. The stage 2 logic of ``cpt_aniso`` reads it there and pops it at edge 5, and its checker compares the record's slot with the slot of the quad in stage 1. A degenerate lane is written with sc = tc = +0, A = 1.0 and four +0 derivatives, so the centre divider needs no flag and gives exactly 0.5. Quads never pass one another between the handshake and ``cpt_aniso``, and every accepted quad, cube or not and error or not, pushes exactly one record and pops it when it leaves stage 1 of ``cpt_aniso``, so the queue head always belongs to the quad in stage 1. A quad reaches stage 1 of ``cpt_aniso`` at least four cycles after its handshake, and at most the request queue (8), ``cpt_req`` and ``cpt_desc`` (4) and stage 1 hold quads whose records wait, so 16 records never overflow.
+The cube queue is a ``cpt_fifo_ram`` of 32 records of 916 bits (per lane: face, sc, tc, A and four derivatives, and the quad's slot). The logic of stage 4 drives the push at edge 4 with no register of its own, so the record is at the queue output from edge 4 on, which is the cycle in which the quad sits in stage 1 of ``cpt_aniso`` when no queue in front of it holds anything. The stage 2 logic of ``cpt_aniso`` reads it there and pops it at edge 5, and its checker compares the record's slot with the slot of the quad in stage 1. A degenerate lane is written with sc = tc = +0, A = 1.0 and four +0 derivatives, so the centre divider needs no flag and gives exactly 0.5. Quads never pass one another between the handshake and ``cpt_aniso``, and every accepted quad, cube or not and error or not, pushes exactly one record and pops it when it leaves stage 1 of ``cpt_aniso``, so the queue head always belongs to the quad in stage 1. A quad reaches stage 1 of ``cpt_aniso`` at least four cycles after its handshake, and at most the request queue (16), ``cpt_req`` and ``cpt_desc`` (4) and stage 1 hold quads whose records wait, so 32 records never overflow.
 
 For a cube quad, stage 2 of ``cpt_aniso`` takes the four derivatives of the record in place of the request derivatives, the level 0 width as the face size, and the face as the layer. The centre (sc + A) / (2A) is rounded exactly by a divider that runs from stage 2 to stage 9 beside the Feline setup (``cpt_aniso_centre``: sc aligned to A and added exactly with a sticky bit, the sum normalised, 28 iterations of a carry-save radix-2 SRT recurrence over five stages, and a final stage that finds the sign and exactness of the remainder without a carry chain and rounds one of the two quotient candidates), and the face coordinates s and t replace u and v in the quad record. ``cpt_probe`` places probes in face coordinates without change. ``cpt_addr`` folds each probe once onto a face and each texel that leaves the probe's face onto the adjacent face by the cube edge table, and it forms the line address of every texel from its own face, so a footprint reads up to three faces. Lines from different faces can share a tag bank, and such a footprint is placed by corner like a repeat seam, so cube edges and corners keep the hit latency and rate.
 
@@ -262,14 +268,14 @@ Storage
      - 8 passes of about 2,140 bits
      - ``fakeregfile_32x46`` macros behind ``cpt_ram_1r1w`` with a flop head
    * - Request, cube, quad and return queues
-     - 8 to 16 entries (the cube queue 16 x 916 bits)
+     - 16 to 32 entries (the cube queue 32 x 916 bits)
      - ``fakeregfile`` macros behind ``cpt_ram_1r1w`` with a flop head
-   * - Texture descriptor cache
-     - 64 x 512
-     - 2 ``fakeram7_64x256``
-   * - Sampler descriptor cache
-     - 64 x 256
-     - 1 ``fakeram7_64x256``
+   * - Texture descriptor rows (64 entries and 16 read slots)
+     - 80 x 512
+     - 8 ``fakeregfile_128x64`` behind ``cpt_ram_1r1w``
+   * - Sampler descriptor rows (64 entries and 16 read slots)
+     - 80 x 256
+     - 4 ``fakeregfile_128x64`` behind ``cpt_ram_1r1w``
    * - Tags, line state, trackers, slots
      - under 4,096 bits each
      - flops
