@@ -300,7 +300,7 @@ module cpt_desc_cache #(
   assign rd_slot  = queue_q[queue_head_q];
   assign rd_index = slot_index_q[rd_slot];
 
-  // descriptor rows, beats written by column
+  // descriptor rows, written a beat at a time
   wire [BEATS-1:0] beat_column;
   generate
     if (BEATS == 2) begin : g_two_beats
@@ -310,19 +310,24 @@ module cpt_desc_cache #(
     end
   endgenerate
 
-  cpt_ram_1r1w #(
-      .DEPTH(ROWS),
-      .WIDTH(DESC_W),
-      .COLUMN_W(BEAT_W)
-  ) u_ram (
-      .clk(clk),
-      .rd_en(h_read),
-      .rd_addr(h_row),
-      .rd_data(desc),
-      .wr_en(beat_column),
-      .wr_addr(slot_row_q[beat_slot]),
-      .wr_data({BEATS{beat_data}})
-  );
+  // one array per beat, so a beat's write enable drives only its own macros and no mask pins
+  genvar b;
+  generate
+    for (b = 0; b < BEATS; b = b + 1) begin : g_beat
+      cpt_ram_1r1w #(
+          .DEPTH(ROWS),
+          .WIDTH(BEAT_W)
+      ) u_ram (
+          .clk(clk),
+          .rd_en(h_read),
+          .rd_addr(h_row),
+          .rd_data(desc[b*BEAT_W+:BEAT_W]),
+          .wr_en(beat_column[b]),
+          .wr_addr(slot_row_q[beat_slot]),
+          .wr_data(beat_data)
+      );
+    end
+  endgenerate
 
   reg read_err_q;
 
