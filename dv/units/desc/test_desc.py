@@ -285,6 +285,26 @@ class DescBench:
                 self.errors.append(f"quad {quad['seq']} (texture {quad['tex']}, sampler {quad['smp']}, pushed at edge "
                                    f"{quad['push']}) has an error and no failed read it could be merged onto")
 
+    def check_error_runs(self):
+        """Quads merged onto a failed read directly follow the quad that issued it, so the error quads of one
+        index form at most one run per failed read of that index."""
+        for kind, key in ((TEX, "tex"), (SMP, "smp")):
+            failures = defaultdict(int)
+            for failure in self.failed:
+                if failure["kind"] == kind:
+                    failures[failure["index"]] += 1
+            runs = defaultdict(int)
+            previous = {}
+            for result in self.results:
+                index = result["quad"][key]
+                if result["error"] and not previous.get(index, False):
+                    runs[index] += 1
+                previous[index] = bool(result["error"])
+            for index, count in runs.items():
+                other = SMP if kind == TEX else TEX
+                if count > failures[index] and not any(f["kind"] == other for f in self.failed):
+                    self.errors.append(f"{KINDS[kind]} {index}: {count} runs of error quads for {failures[index]} failed reads")
+
     def check_monotonic(self):
         for kind, key in ((TEX, "tex"), (SMP, "smp")):
             seen = {}
@@ -312,6 +332,7 @@ class DescBench:
 
     def finish(self):
         self.check_error_quads()
+        self.check_error_runs()
         self.check_monotonic()
         if self.errors:
             for line in self.errors[:20]:
