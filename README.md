@@ -27,7 +27,7 @@ Features that work:
 - RGBA8 unorm, snorm and sRGB, RGB10A2, RG16, RGBA16F, R32F (filtered and returned in fp32), BC1, BC3, BC4 and BC5
 - repeat, mirror, clamp-to-edge and clamp-to-border wrapping, with the border colour converted per format
 - depth compare with all eight functions, filtered to fractional visibility in every filter mode
-- 64-entry texture and sampler descriptor caches with descriptor checks, invalidation under traffic and error quads
+- 64-entry fully associative texture and sampler descriptor caches with descriptor checks, invalidation under traffic and error quads, with misses looked up ahead of the head of a 16-quad request queue and read on 16 texture and 16 sampler read slots (AXI IDs 96 to 127)
 - 32 KB 16-bank non-blocking texel cache: one pass per probe cycle at wrap seams too (footprints whose lines collide are placed by corner), four read copies per data bank, one shared pool of 96 fill trackers, SLVERR and DECERR handling on descriptor reads and fills
 - APB4 register block (table bases, invalidate, status, sticky errors, four anisotropy parameter sets)
 
@@ -90,6 +90,12 @@ Each line is a failing or missing check, with its reason.
 - The pass queue (8 entries of about 2,140 bits) occupies 47 `fakeregfile_32x46` macros with three quarters of their rows unused.
 - Hold fails by 21 ps at the fast corner in `cpt_probe`, `cpt_desc` and `cpt_ret` (`make synth-unit`), on input ports that reach RAM macro write pins with no gate between. Hold repair comes after clock tree synthesis in the flow, which has not been run. `cpt_probe` meets setup with only +75 ps on an input path that assumes 30% of the cycle outside the unit.
 - Test weaknesses: the aliasing test (`test_cache.test_aliased_element_sizes`) also passes on the earlier bank layout and has not been shown to catch a tag without the element class; the placement model in `dv/model/cache.py` is valid only while nothing is evicted, so its tests invalidate texels between phases; the random fill-error test fails only lines that are fetched once in a burst; depth compare is tested in 7 of the 11 formats; the EWA comparison uses maxProbes 16 and repeat wrapping only.
+- The descriptor look-ahead (`cpt_desc` with `cpt_desc_cache`, IDs 96 to 127) has passed its own testbench (`dv/units/desc`) and lint, but the top-level modules (`test_descriptors`, `test_cache`, `test_errors`, `test_invalidate`, `test_reset`, `test_registers`, `test_mix`, `test_perf`) have not been run on it, because the Verilator build of `cpt_top` did not finish in the time available.
+- `test_cache.test_descriptor_miss_back_to_back` counts the reads of a direct-mapped descriptor cache (indices 0 and 64, and 5 and 69, sharing an entry), so under the fully associative caches of the specification it expects more reads than the block makes. Its expectation needs the specification's rule, one read per index while at most 64 are used.
+- The mutant rows m03, m11, m12, m31 and m32 name `cpt_desc` lines that no longer exist, and the test that `scripts/mutants.py` gives the `desc` unit is the direct-mapped test above. `make mutants-refresh` has not been run, and the unit's rows need a test that follows the specification (for example `unit:desc`).
+- `cpt_ram_sp` and the `fakeram7_64x256` model are no longer instantiated by any unit, and the formal fill harness ties the new descriptor slot input of `cpt_axi` to zero. `make formal` and `make elab` have not been run since the change.
+- The correction of the stage A match vector for the tag written in the same cycle by stage B, which keeps the look-ahead from recording a stale hit, is checked by the unit testbench and by the one-match assertion of the bound checker, and has no formal proof. A copy with the correction removed fails the unit testbench (`test_random_traffic`, a wrong descriptor delivered).
+- Texture descriptor reads are sent before sampler reads through one AR request register. The wait of a sampler read is bounded only because every read slot belongs to a quad in the request queue.
 - The Feline setup forms the LOD of the widened minor radius from log tables and the step length from a reciprocal table, as the specification states, so near a tie of the ceiling rule the two can take different branches.
 - The Murphi cycle model of `cpt_tag` was cut to stay under five minutes (no fill errors, two tag banks with two trackers, one lane per tag bank), as the cache protocol chapter states.
 - `cpt_data` and `cpt_aniso` (apart from its centre divider) have no testbench of their own. They are covered by the top-level tests and their bound checkers. The `cpt_addr` testbench (`dv/units/cubefold`) checks every pass record of random and edge probe cycles against the folding, layout and placement rules.
@@ -105,7 +111,7 @@ Each line is a failing or missing check, with its reason.
 | `rtl/` | units (`cpt_*.v`), `include/` record and parameter files, `common/` RAM wrappers, the RAM-backed FIFO and the reset synchroniser, `sim/` macro simulation models, `checkers/` bound assertion checkers, file lists `cpt_top.f` (synthesis) and `cpt_sim.f` (simulation) |
 | `dv/model/` | Python and NumPy reference model |
 | `dv/tests/` | cocotb top-level testbench and tests, `cases/` generated test inputs |
-| `dv/units/` | unit testbenches of `cpt_tag`, `cpt_cube`, the centre divider, the `cpt_addr` folding and address path, `cpt_fmt` and `cpt_filt` |
+| `dv/units/` | unit testbenches of `cpt_tag`, `cpt_desc`, `cpt_cube`, the centre divider, the `cpt_addr` folding and address path, `cpt_fmt` and `cpt_filt` |
 | `doc/` | `interface.rst` (specification), `architecture.rst`, `cache_protocol.rst`, `design_review.rst`, `test_plan.rst` |
 | `model/murphi/` | Murphi models of the texel cache protocol |
 | `formal/` | SymbiYosys harnesses and proof files, and the script behind `make formal` |
