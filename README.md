@@ -51,14 +51,14 @@ Features that work:
 
 Synthesis (`make synth`: the OpenROAD flow's synthesis for ASAP7 with the RAM macros, then OpenSTA at the slow and fast corners with a 2.5 ns clock and a per-unit report) is set up in `syn/`. A full-size run passed the flow's memory check (every array over 4,096 bits is a RAM macro behind a project wrapper) and was stopped in technology mapping after about 85 minutes, so no cell count or slack of the whole block is claimed. That run was on the RTL before cube maps (which add `cpt_cube`, the cube queue and the centre dividers) and before the timing changes in `cpt_tag` and `cpt_probe`, and the full size has not been run since.
 
-`make synth-unit UNIT=cpt_tag` runs the same flow with one unit as the top. It reads the same file list, configuration and constraints, keeps the unit's own submodules as separate modules as the full run does, maps arrays over 4,096 bits to the same RAM macros, and gives every port of the unit the project's input and output delays (30% of the cycle at the slow end). The unit's `rst_n` port stands for the synchronised reset and is left untimed, as `rst_sync_n` is in the full run. The report has one row with the unit's cells, macros and worst setup slack, the failing endpoints and the memory check. Figures are unplaced, at the slow corner, before any buffer tree or hold repair, so nets of high fanout are buffered only by the mapper. The units below were measured with `make synth-unit` on this revision:
+`make synth-unit UNIT=cpt_tag` runs the same flow with one unit as the top. It reads the same file list, configuration and constraints, keeps the unit's own submodules as separate modules as the full run does, maps arrays over 4,096 bits to the same RAM macros, and gives every port of the unit the project's input and output delays (30% of the cycle at the slow end). The unit's `rst_n` port stands for the synchronised reset and is left untimed, as `rst_sync_n` is in the full run. The report has one row with the unit's cells, macros and worst setup slack, the failing endpoints and the memory check. Figures are unplaced, at the slow corner, before any buffer tree or hold repair, so nets of high fanout are buffered only by the mapper. The units below were measured with `make synth-unit`, `cpt_desc` after the descriptor look-ahead change and the others before it (the change also touched `cpt_axi` and the request queue credit of `cpt_req`, which have not been measured again):
 
 | Unit | Cells | Macros | Worst setup slack | Limiting path |
 |---|---|---|---|---|
 | `cpt_tag` | 265,976 | 0 | +460 ps | input buffer read pointer, tag compare, allocation grant, tracker address write |
 | `cpt_probe` | 54,538 | 32 | +75 ps | `qa_data` (an input port, on the queue bypass) through the probe offset and its product with the step to the alignment register of the position add |
 | `cpt_req` | 53,227 | 0 | +221 ps | second stage of an implicit derivative subtract (`cpt_fp32_sub`) to `rq_data` (an output port) |
-| `cpt_desc` | 26,670 | 32 | +476 ps | request queue head to its read request |
+| `cpt_desc` | 45,557 | 41 | +242 ps | request queue head position to the read enable of the request queue RAM |
 | `cpt_ret` | 4,138 | 6 | +917 ps | `rs_data` to `tag_rd_slot`, port to port |
 | `cpt_axi` (with `cpt_apb_regs`) | 3,662 | 0 | +823 ps | `dr_valid` to `fr_ready`, port to port |
 
