@@ -93,7 +93,7 @@ Each line is a failing or missing check, with its reason.
 - The descriptor look-ahead (`cpt_desc` with `cpt_desc_cache`, IDs 96 to 127) has passed its own testbench (`dv/units/desc`) and lint, but the top-level modules (`test_descriptors`, `test_cache`, `test_errors`, `test_invalidate`, `test_reset`, `test_registers`, `test_mix`, `test_perf`) have not been run on it, because the Verilator build of `cpt_top` did not finish in the time available.
 - `test_cache.test_descriptor_miss_back_to_back` counts the reads of a direct-mapped descriptor cache (indices 0 and 64, and 5 and 69, sharing an entry), so under the fully associative caches of the specification it expects more reads than the block makes. Its expectation needs the specification's rule, one read per index while at most 64 are used.
 - The mutant rows m03, m11, m12, m31 and m32 name `cpt_desc` lines that no longer exist, and the test that `scripts/mutants.py` gives the `desc` unit is the direct-mapped test above. `make mutants-refresh` has not been run, and the unit's rows need a test that follows the specification (for example `unit:desc`).
-- `cpt_ram_sp` and the `fakeram7_64x256` model are no longer instantiated by any unit, and the formal fill harness ties the new descriptor slot input of `cpt_axi` to zero. `make formal` and `make elab` have not been run since the change.
+- `cpt_ram_sp` and the `fakeram7_64x256` model are no longer instantiated by any unit, and the formal fill harness ties the new descriptor slot input of `cpt_axi` to zero. `make elab` passes on the change, and `make formal` has not been run since it.
 - The correction of the stage A match vector for the tag written in the same cycle by stage B, which keeps the look-ahead from recording a stale hit, is checked by the unit testbench and by the one-match assertion of the bound checker, and has no formal proof. A copy with the correction removed fails the unit testbench (`test_random_traffic`, a wrong descriptor delivered).
 - Texture descriptor reads are sent before sampler reads through one AR request register. The wait of a sampler read is bounded only because every read slot belongs to a quad in the request queue.
 - The Feline setup forms the LOD of the widened minor radius from log tables and the step length from a reciprocal table, as the specification states, so near a tie of the ceiling rule the two can take different branches.
