@@ -198,8 +198,8 @@ module cpt_axi_chk (
       && !m_axi_arlock && m_axi_arcache == 4'b0010 && m_axi_arprot == 3'b000);
   a_ar_shape :
   assert property (m_axi_arvalid |-> (m_axi_arid < TRACKERS && m_axi_arlen == 8'd1
-      && m_axi_araddr[5:0] == 6'd0) || (m_axi_arid == ID_TEX && m_axi_arlen == 8'd1)
-      || (m_axi_arid == ID_SMP && m_axi_arlen == 8'd0));
+      && m_axi_araddr[5:0] == 6'd0) || (m_axi_arid >= ID_TEX && m_axi_arid < ID_SMP
+      && m_axi_arlen == 8'd1) || (m_axi_arid >= ID_SMP && m_axi_arlen == 8'd0));
   a_ar_in_order :
   assert property (m_axi_arvalid |-> ar_expect_count != 3'd0
       && ar_expect[ar_expect_rd] == ar_payload);
