@@ -3,7 +3,7 @@ import cocotb
 from cases import textures
 from cpt_tb import CptTb, signal_int
 from model import INVALIDATE_SAMPLERS, INVALIDATE_TEXELS, INVALIDATE_TEXTURES, REG_STATUS
-from axi_memory import SAMPLER_ID, TEXTURE_ID
+from descriptor_reads import assert_id_table, descriptor_reads
 from collections import Counter
 
 from model.cache import ResidencyChoices, footprints, passes, set_key
@@ -165,7 +165,7 @@ async def test_descriptor_miss_back_to_back(dut):
         tb.add_sampler(index + 64, filter=2, wrap_v=1)
     for round_index in range(2):
         await tb.invalidate(INVALIDATE_TEXTURES | INVALIDATE_SAMPLERS)
-        before = {read_id: sum(1 for entry in tb.axi.log if entry[1] == read_id) for read_id in (TEXTURE_ID, SAMPLER_ID)}
+        since = len(tb.axi.log)
         sequence = []
         for index in range(40):
             tex = [0, 0, 0, 1, 2, 2, 3, 64, 64, 0, 5, 6, 7, 69][index % 14]
@@ -173,18 +173,14 @@ async def test_descriptor_miss_back_to_back(dut):
             sequence.append((tex, smp))
             tb.send(random_quad(tb.rng, 16, 16, tex=tex, smp=smp, levels=3))
         await tb.drain()
-        # a blocking direct-mapped cache reads once per miss
-        expected = {TEXTURE_ID: 0, SAMPLER_ID: 0}
-        entries = {TEXTURE_ID: {}, SAMPLER_ID: {}}
-        for tex, smp in sequence:
-            for read_id, index in ((TEXTURE_ID, tex), (SAMPLER_ID, smp)):
-                if entries[read_id].get(index % 64) != index:
-                    entries[read_id][index % 64] = index
-                    expected[read_id] += 1
-        for read_id, name in ((TEXTURE_ID, "texture"), (SAMPLER_ID, "sampler")):
-            reads = sum(1 for entry in tb.axi.log if entry[1] == read_id) - before[read_id]
-            tb.log.info("round %d: %d %s descriptor reads, %d misses", round_index, reads, name, expected[read_id])
-            assert reads == expected[read_id], f"{reads} {name} descriptor reads for {expected[read_id]} misses"
+        # fewer than 64 indices of a kind since the invalidate, so each is read once, at its first use
+        assert_id_table(tb, since)
+        for kind, position in (("texture", 0), ("sampler", 1)):
+            used = [pair[position] for pair in sequence]
+            expected = list(dict.fromkeys(used))
+            reads = [read.index for read in descriptor_reads(tb, since) if read.kind == kind]
+            tb.log.info("round %d: %d %s descriptor reads of %d indices", round_index, len(reads), kind, len(expected))
+            assert sorted(reads) == sorted(expected), f"{kind} descriptor reads {reads}, expected one of each of {expected}"
     await tb.finish()
 
 

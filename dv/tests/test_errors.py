@@ -1,6 +1,6 @@
 import cocotb
 
-from axi_memory import SAMPLER_ID, TEXTURE_ID
+from descriptor_reads import reads_of
 from cases import textures
 from cpt_tb import CptTb
 from model import (
@@ -119,26 +119,30 @@ async def test_descriptor_read_errors(dut):
             tb.add_texture(index, 16, 16, textures.checkerboard(cell=2))
             address = tb.model.texture_address(index) + 32 * beat
             request = lambda: quad(0.2, 0.7, (0.03, 0.0), (0.0, 0.03), tex=index, smp=0)
-            read_id, bit = TEXTURE_ID, ERROR_TEX_READ
+            bit = ERROR_TEX_READ
         else:
             tb.add_sampler(index, filter=2, wrap_u=1)
             address = tb.model.sampler_address(index)
             request = lambda: quad(0.2, 0.7, (0.03, 0.0), (0.0, 0.03), tex=0, smp=index)
-            read_id, bit = SAMPLER_ID, ERROR_SMP_READ
-        reads_before = sum(1 for entry in tb.axi.log if entry[1] == read_id)
+            bit = ERROR_SMP_READ
+        since = len(tb.axi.log)
         tb.memory.set_error(address, response)
-        # the failing read is not cached, so each use reads again and fails again
+        # the failing read is not cached. the second use is merged onto it or reads again and
+        # fails again, and the first use after the error is cleared reads once more
         tb.send(request())
         tb.send(quad(0.5, 0.5, (0.1, 0.0), (0.0, 0.1), tex=0, smp=0))
         tb.send(request())
         await tb.drain()
+        failing = len(reads_of(tb, kind, index, since))
         tb.memory.clear_error(address)
+        since = len(tb.axi.log)
         tb.send(request())
         tb.send(request())
         await tb.drain()
-        reads = sum(1 for entry in tb.axi.log if entry[1] == read_id) - reads_before
-        tb.log.info("%s %s beat %d: %d descriptor reads", kind, name, beat, reads)
-        assert reads == 3, f"{kind} descriptor read error on beat {beat} ({name}): {reads} reads, expected 3 (two failing, one kept)"
+        kept = len(reads_of(tb, kind, index, since))
+        tb.log.info("%s %s beat %d: %d failing descriptor reads, %d after the error", kind, name, beat, failing, kept)
+        assert failing in (1, 2), f"{kind} descriptor read error on beat {beat} ({name}): {failing} failing reads, expected 1 or 2"
+        assert kept == 1, f"{kind} descriptor read error on beat {beat} ({name}): {kept} reads after the error, expected 1"
         await tb.apb_read(REG_ERROR, bit)
         await tb.apb_write(REG_ERROR, bit)
     await tb.finish()
