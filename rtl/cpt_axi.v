@@ -68,11 +68,19 @@ module cpt_axi (
   `include "cpt_defs.vh"
   `include "cpt_rec.vh"
 
+  parameter ADDR_W = CPT_AXI_ADDR_W;
+  parameter DATA_W = CPT_AXI_DATA_W;
+  parameter ID_W = CPT_AXI_ID_W;
+  parameter LINE_ADDR_W = CPT_LINE_ADDR_W;
+  parameter FILL_IDS = CPT_TRACKERS;
+  parameter [ID_W-1:0] DESC_ID_TEX = CPT_DESC_ID_TEX;
+  parameter [ID_W-1:0] DESC_ID_SMP = CPT_DESC_ID_SMP;
+
   input clk;
   input rst_n;
   // axi4 read master
-  output [CPT_AXI_ID_W-1:0] m_axi_arid;
-  output [CPT_AXI_ADDR_W-1:0] m_axi_araddr;
+  output [ID_W-1:0] m_axi_arid;
+  output [ADDR_W-1:0] m_axi_araddr;
   output [7:0] m_axi_arlen;
   output [2:0] m_axi_arsize;
   output [1:0] m_axi_arburst;
@@ -81,8 +89,8 @@ module cpt_axi (
   output [2:0] m_axi_arprot;
   output m_axi_arvalid;
   input m_axi_arready;
-  input [CPT_AXI_ID_W-1:0] m_axi_rid;
-  input [CPT_AXI_DATA_W-1:0] m_axi_rdata;
+  input [ID_W-1:0] m_axi_rid;
+  input [DATA_W-1:0] m_axi_rdata;
   // only rresp[1] separates errors from okay and exokay
   // verilator lint_off UNUSEDSIGNAL
   input [1:0] m_axi_rresp;
@@ -93,21 +101,21 @@ module cpt_axi (
   // descriptor reads
   input dr_valid;
   output dr_ready;
-  input [CPT_AXI_ADDR_W-1:0] dr_addr;
+  input [ADDR_W-1:0] dr_addr;
   input dr_kind;
   output dd_valid;
   output dd_kind;
-  output [CPT_AXI_DATA_W-1:0] dd_data;
+  output [DATA_W-1:0] dd_data;
   output dd_last;
   output dd_err;
   // fills
   input fr_valid;
   output fr_ready;
-  input [CPT_AXI_ID_W-1:0] fr_id;
-  input [CPT_LINE_ADDR_W-1:0] fr_line;
+  input [ID_W-1:0] fr_id;
+  input [LINE_ADDR_W-1:0] fr_line;
   output fb_valid;
-  output [CPT_AXI_ID_W-1:0] fb_id;
-  output [CPT_AXI_DATA_W-1:0] fb_data;
+  output [ID_W-1:0] fb_id;
+  output [DATA_W-1:0] fb_data;
   output fb_err;
   output fb_last;
   // apb4 slave
@@ -137,7 +145,7 @@ module cpt_axi (
   input err_fill;
 
   localparam AR_LEN_W = 8;
-  localparam AR_LINE_OFFSET_W = CPT_AXI_ADDR_W - CPT_LINE_ADDR_W;
+  localparam AR_LINE_OFFSET_W = ADDR_W - LINE_ADDR_W;
   localparam [AR_LEN_W-1:0] AR_LEN_LINE = 8'd1;
   localparam [AR_LEN_W-1:0] AR_LEN_TEX = 8'd1;
   localparam [AR_LEN_W-1:0] AR_LEN_SMP = 8'd0;
@@ -145,8 +153,7 @@ module cpt_axi (
   localparam [1:0] AR_BURST_INCR = 2'b01;
   localparam [3:0] AR_CACHE_MODIFIABLE = 4'b0010;
   localparam [2:0] AR_PROT_DATA = 3'b000;
-  localparam IDS = 1 << CPT_AXI_ID_W;
-  localparam [CPT_AXI_ID_W-1:0] FILL_IDS = CPT_TRACKERS;
+  localparam IDS = 1 << ID_W;
 
   // request arbitration, descriptor reads first
   reg ar_open_q;
@@ -156,9 +163,9 @@ module cpt_axi (
   wire ar_take_fill = ar_take_ready && fr_valid && !dr_valid;
   wire ar_take = ar_take_desc || ar_take_fill;
 
-  wire [CPT_AXI_ID_W-1:0] ar_new_id = dr_valid ? (dr_kind ? CPT_DESC_ID_SMP : CPT_DESC_ID_TEX) :
+  wire [ID_W-1:0] ar_new_id = dr_valid ? (dr_kind ? DESC_ID_SMP : DESC_ID_TEX) :
       fr_id;
-  wire [CPT_AXI_ADDR_W-1:0] ar_new_addr = dr_valid ? dr_addr : {fr_line, {AR_LINE_OFFSET_W{1'b0}}};
+  wire [ADDR_W-1:0] ar_new_addr = dr_valid ? dr_addr : {fr_line, {AR_LINE_OFFSET_W{1'b0}}};
   wire [AR_LEN_W-1:0] ar_new_len = dr_valid ? (dr_kind ? AR_LEN_SMP : AR_LEN_TEX) : AR_LEN_LINE;
 
   assign dr_ready = ar_take_ready;
@@ -167,11 +174,11 @@ module cpt_axi (
   // ar output stage with one skid entry, which keeps m_axi_arready out of the
   // combinational ready paths into cpt_desc and cpt_tag
   reg ar_valid_q;
-  reg [CPT_AXI_ID_W-1:0] ar_id_q;
-  reg [CPT_AXI_ADDR_W-1:0] ar_addr_q;
+  reg [ID_W-1:0] ar_id_q;
+  reg [ADDR_W-1:0] ar_addr_q;
   reg [AR_LEN_W-1:0] ar_len_q;
-  reg [CPT_AXI_ID_W-1:0] ar_skid_id_q;
-  reg [CPT_AXI_ADDR_W-1:0] ar_skid_addr_q;
+  reg [ID_W-1:0] ar_skid_id_q;
+  reg [ADDR_W-1:0] ar_skid_addr_q;
   reg [AR_LEN_W-1:0] ar_skid_len_q;
 
   wire ar_handshake = ar_valid_q && m_axi_arready;
@@ -185,9 +192,9 @@ module cpt_axi (
       ar_open_q <= 1'b0;
       ar_valid_q <= 1'b0;
       ar_skid_valid_q <= 1'b0;
-      ar_id_q <= {CPT_AXI_ID_W{1'b0}};
+      ar_id_q <= {ID_W{1'b0}};
       ar_len_q <= {AR_LEN_W{1'b0}};
-      ar_skid_id_q <= {CPT_AXI_ID_W{1'b0}};
+      ar_skid_id_q <= {ID_W{1'b0}};
       ar_skid_len_q <= {AR_LEN_W{1'b0}};
     end else begin
       ar_open_q <= 1'b1;
@@ -237,16 +244,16 @@ module cpt_axi (
   // read beat register
   reg r_ready_q;
   reg r_valid_q;
-  reg [CPT_AXI_ID_W-1:0] r_id_q;
+  reg [ID_W-1:0] r_id_q;
   reg r_err_q;
   reg r_last_q;
-  reg [CPT_AXI_DATA_W-1:0] r_data_q;
+  reg [DATA_W-1:0] r_data_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       r_ready_q <= 1'b0;
       r_valid_q <= 1'b0;
-      r_id_q <= {CPT_AXI_ID_W{1'b0}};
+      r_id_q <= {ID_W{1'b0}};
       r_err_q <= 1'b0;
       r_last_q <= 1'b0;
     end else begin
@@ -272,7 +279,7 @@ module cpt_axi (
   reg [IDS-1:0] id_busy_q;
   wire r_known = id_busy_q[r_id_q];
   wire r_accept = r_valid_q && r_known;
-  wire r_to_desc = (r_id_q == CPT_DESC_ID_TEX) || (r_id_q == CPT_DESC_ID_SMP);
+  wire r_to_desc = (r_id_q == DESC_ID_TEX) || (r_id_q == DESC_ID_SMP);
   wire r_to_fill = (r_id_q < FILL_IDS);
   wire [IDS-1:0] id_set = ar_handshake ? ({{(IDS - 1) {1'b0}}, 1'b1} << ar_id_q) : {IDS{1'b0}};
   wire [IDS-1:0] id_clear = (r_accept && r_last_q) ? ({{(IDS - 1) {1'b0}}, 1'b1} << r_id_q) :
@@ -294,7 +301,7 @@ module cpt_axi (
   assign fb_last = r_last_q;
 
   assign dd_valid = r_accept && r_to_desc;
-  assign dd_kind = (r_id_q == CPT_DESC_ID_SMP);
+  assign dd_kind = (r_id_q == DESC_ID_SMP);
   assign dd_data = r_data_q;
   assign dd_last = r_last_q;
   assign dd_err = r_err_q;
