@@ -1,28 +1,37 @@
 [tasks]
-bmc
-rows
+prove
+progress
 cover
+progress_cover
 
 [options]
-bmc: mode bmc
-bmc: depth 14
-rows: mode bmc
-rows: depth 10
+prove: mode prove
+# abc pdr did not close the progress property in 20 minutes (it needs the round-robin
+# position and the age counters related), so progress is bounded: a read allocated in
+# the first 14 cycles after reset is accepted within 10 cycles
+progress: mode bmc
+progress: depth 24
 cover: mode cover
-cover: depth 14
+cover: depth 16
+progress_cover: mode cover
+progress_cover: depth 20
 
 [engines]
-smtbmc bitwuzla
+prove: abc pdr
+progress: abc bmc3
+cover: smtbmc yices
+progress_cover: smtbmc yices
 
 [script]
-bmc: read_slang -I . cpt_apb_regs.v cpt_axi.v cpt_tag_fill.v cpt_fill_formal.sv --top cpt_fill_formal
+prove: read_slang -I . cpt_apb_regs.v cpt_axi.v cpt_tag_fill.v cpt_fill_formal.sv --top cpt_fill_formal
 cover: read_slang -I . cpt_apb_regs.v cpt_axi.v cpt_tag_fill.v cpt_fill_formal.sv --top cpt_fill_formal
-rows: read_slang -I . -DFILL_ROWS cpt_apb_regs.v cpt_axi.v cpt_tag_fill.v cpt_fill_formal.sv --top cpt_fill_formal
+progress: read_slang -I . -DFILL_PROGRESS cpt_apb_regs.v cpt_axi.v cpt_tag_fill.v cpt_fill_formal.sv --top cpt_fill_formal
+progress_cover: read_slang -I . -DFILL_PROGRESS cpt_apb_regs.v cpt_axi.v cpt_tag_fill.v cpt_fill_formal.sv --top cpt_fill_formal
 prep -top cpt_fill_formal
 flatten
-# tracker line and element class storage take free values, since no property reads them
-# and the 96-entry line array stalls the solver
-cutpoint w:u_fill.tag_line_q w:u_fill.tag_eclass_q
+techmap t:$shiftx
+opt -fast
+setundef -anyseq
 
 [files]
 ../rtl/include/cpt_defs.vh

@@ -1,11 +1,20 @@
-module cpt_fill_formal (
+// the progress task assumes the safety properties, which the prove task proves under a wider environment
+`ifdef FILL_PROGRESS
+`define FILL_SAFETY assume
+`else
+`define FILL_SAFETY assert
+`endif
+
+module cpt_fill_formal #(
+    parameter TRACKERS = 4,
+    parameter TRK_W = 2
+) (
     clk,
     rst_n,
     m_axi_arready,
     m_axi_rid,
     m_axi_rdata,
     m_axi_rresp,
-    m_axi_rlast,
     m_axi_rvalid,
     dr_valid,
     dr_addr,
@@ -13,65 +22,88 @@ module cpt_fill_formal (
     al_valid,
     al_row,
     al_line,
-    al_eclass,
-    track_pick,
-    track_row_pick
+    al_eclass
 );
 
   `include "cpt_defs.vh"
 
+  // small size: four trackers, two tag banks of four ways, eight ids
+  localparam ID_W = 3;
+  localparam DATA_W = 2;
+  localparam LINE_ADDR_W = 2;
+  localparam ADDR_W = 4;
+  localparam TBANK_W = 1;
+  localparam SETWAY_W = 2;
+  localparam [ID_W-1:0] DESC_ID_TEX = 3'd6;
+  localparam [ID_W-1:0] DESC_ID_SMP = 3'd7;
+
   localparam SLOTS = CPT_FILLS_PER_CYCLE;
-  localparam ROW_W = CPT_TBANK_W + CPT_SETWAY_W;
-    localparam IDS = 1 << CPT_AXI_ID_W;
+  localparam ROW_W = TBANK_W + SETWAY_W;
+  localparam ROWS = 1 << ROW_W;
+  localparam IDS = 1 << ID_W;
   localparam BEATS_W = 2;
-  localparam [CPT_AXI_ID_W-1:0] FILL_IDS = CPT_TRACKERS;
+  localparam LINE_OFFSET_W = ADDR_W - LINE_ADDR_W;
+  localparam AGE_W = 5;
+  // memory returns the last beat of a read within MEM_BOUND cycles of its ar, and
+  // arready is low for at most AR_STALL cycles in a row
+  localparam [AGE_W-1:0] MEM_BOUND = 5'd8;
+  localparam [AGE_W-1:0] AR_STALL = 5'd1;
+  // cycles from allocation to the read accepted, with the descriptor port idle
+  localparam [AGE_W-1:0] REQUEST_BOUND = 5'd10;
 
   input clk;
   input rst_n;
   input m_axi_arready;
-  input [CPT_AXI_ID_W-1:0] m_axi_rid;
-  input [CPT_AXI_DATA_W-1:0] m_axi_rdata;
+  input [ID_W-1:0] m_axi_rid;
+  input [DATA_W-1:0] m_axi_rdata;
   input [1:0] m_axi_rresp;
-  input m_axi_rlast;
   input m_axi_rvalid;
   input dr_valid;
-  input [CPT_AXI_ADDR_W-1:0] dr_addr;
+  input [ADDR_W-1:0] dr_addr;
   input dr_kind;
   input [SLOTS-1:0] al_valid;
   input [SLOTS*ROW_W-1:0] al_row;
-  input [SLOTS*CPT_LINE_ADDR_W-1:0] al_line;
+  input [SLOTS*LINE_ADDR_W-1:0] al_line;
   input [CPT_ECLASS_W-1:0] al_eclass;
-  input [CPT_AXI_ID_W-1:0] track_pick;
-  input [CPT_TBANK_W+CPT_SETWAY_W-1:0] track_row_pick;
 
   // axi read master and fill trackers, joined as in cpt_top
-  wire [CPT_AXI_ID_W-1:0] m_axi_arid;
-  wire [CPT_AXI_ADDR_W-1:0] m_axi_araddr;
+  wire [ID_W-1:0] m_axi_arid;
+  wire [ADDR_W-1:0] m_axi_araddr;
   wire [7:0] m_axi_arlen;
   wire m_axi_arvalid;
   wire m_axi_rready;
+  wire m_axi_rlast;
   wire dr_ready;
   wire dd_valid;
   wire fr_valid;
   wire fr_ready;
-  wire [CPT_TRK_W-1:0] fr_id;
-  wire [CPT_LINE_ADDR_W-1:0] fr_line;
+  wire [TRK_W-1:0] fr_id;
+  wire [LINE_ADDR_W-1:0] fr_line;
   wire fb_valid;
-  wire [CPT_AXI_ID_W-1:0] fb_id;
-  wire [CPT_AXI_DATA_W-1:0] fb_data;
+  wire [ID_W-1:0] fb_id;
+  wire [DATA_W-1:0] fb_data;
   wire fb_err;
   wire fb_last;
   wire [SLOTS-1:0] trk_free;
   wire fw_valid;
-  wire [CPT_TBANK_W-1:0] fw_tbank;
-  wire [CPT_SETWAY_W-1:0] fw_setway;
+  wire [TBANK_W-1:0] fw_tbank;
+  wire [SETWAY_W-1:0] fw_setway;
   wire fw_beat;
-  wire [CPT_AXI_DATA_W-1:0] fw_data;
+  wire [CPT_ECLASS_W-1:0] fw_eclass;
+  wire [DATA_W-1:0] fw_data;
   wire cmp_valid;
   wire [ROW_W-1:0] cmp_row;
   wire cmp_err;
 
-  cpt_axi u_axi (
+  cpt_axi #(
+      .ADDR_W(ADDR_W),
+      .DATA_W(DATA_W),
+      .ID_W(ID_W),
+      .LINE_ADDR_W(LINE_ADDR_W),
+      .FILL_IDS(TRACKERS),
+      .DESC_ID_TEX(DESC_ID_TEX),
+      .DESC_ID_SMP(DESC_ID_SMP)
+  ) u_axi (
       .clk(clk),
       .rst_n(rst_n),
       .m_axi_arid(m_axi_arid),
@@ -101,7 +133,7 @@ module cpt_fill_formal (
       .dd_err(),
       .fr_valid(fr_valid),
       .fr_ready(fr_ready),
-      .fr_id(fr_id),
+      .fr_id({{(ID_W - TRK_W) {1'b0}}, fr_id}),
       .fr_line(fr_line),
       .fb_valid(fb_valid),
       .fb_id(fb_id),
@@ -113,7 +145,7 @@ module cpt_fill_formal (
       .s_apb_pwrite(1'b0),
       .s_apb_paddr({CPT_APB_ADDR_W{1'b0}}),
       .s_apb_pwdata({CPT_APB_DATA_W{1'b0}}),
-      .s_apb_pstrb(4'd0),
+      .s_apb_pstrb(5'd0),
       .s_apb_pprot(3'd0),
       .s_apb_prdata(),
       .s_apb_pready(),
@@ -132,7 +164,15 @@ module cpt_fill_formal (
       .err_fill(1'b0)
   );
 
-  cpt_tag_fill u_fill (
+  cpt_tag_fill #(
+      .TRACKERS(TRACKERS),
+      .TRK_W(TRK_W),
+      .ID_W(ID_W),
+      .DATA_W(DATA_W),
+      .LINE_ADDR_W(LINE_ADDR_W),
+      .TBANK_W(TBANK_W),
+      .SETWAY_W(SETWAY_W)
+  ) u_fill (
       .clk(clk),
       .rst_n(rst_n),
       .al_valid(al_valid),
@@ -153,30 +193,22 @@ module cpt_fill_formal (
       .fw_tbank(fw_tbank),
       .fw_setway(fw_setway),
       .fw_beat(fw_beat),
-      .fw_eclass(),
+      .fw_eclass(fw_eclass),
       .fw_data(fw_data),
       .cmp_valid(cmp_valid),
       .cmp_row(cmp_row),
       .cmp_err(cmp_err),
       .err_fill()
   );
-  // verilator lint_on PINCONNECTEMPTY
 
-  // start in reset, and pick the tracked fill id and row once
+  // start in reset
   reg started_q = 1'b0;
-  reg [CPT_AXI_ID_W-1:0] track_id;
-  reg [CPT_TBANK_W+CPT_SETWAY_W-1:0] track_row;
   always @(posedge clk) begin
     started_q <= 1'b1;
-    if (!started_q) begin
-      track_id  <= track_pick;
-      track_row <= track_row_pick;
-    end
   end
   always @(*) begin
     if (!started_q) begin
       assume (!rst_n);
-      assume (track_pick < FILL_IDS);
     end
   end
 
@@ -184,11 +216,13 @@ module cpt_fill_formal (
   wire r_handshake = m_axi_rvalid && m_axi_rready;
   wire [ROW_W-1:0] fw_row = {fw_tbank, fw_setway};
 
-  // memory: beats only for outstanding ids, arlen + 1 of them, in any order across ids
+  // memory: beats only for outstanding ids, arlen + 1 of them with rlast on the
+  // last, in any order across ids
   reg [IDS-1:0] mem_busy_q;
   reg [IDS*BEATS_W-1:0] mem_left_q;
 
   wire [BEATS_W-1:0] r_left = mem_left_q[m_axi_rid*BEATS_W+:BEATS_W];
+  assign m_axi_rlast = (r_left == 2'd1);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -212,19 +246,51 @@ module cpt_fill_formal (
     if (rst_n && m_axi_rvalid) begin
       assume (m_axi_rready);
       assume (mem_busy_q[m_axi_rid]);
-      assume (m_axi_rlast == (r_left == 2'd1));
     end
   end
 
+`ifdef FILL_PROGRESS
+  // bounded memory, and the descriptor port idle
+  reg [TRACKERS*AGE_W-1:0] mem_age_q;
+  reg [AGE_W-1:0] ar_stall_q;
+  always @(posedge clk or negedge rst_n) begin : memory_age
+    integer i;
+    if (!rst_n) begin
+      mem_age_q  <= {TRACKERS * AGE_W{1'b0}};
+      ar_stall_q <= {AGE_W{1'b0}};
+    end else begin
+      for (i = 0; i < TRACKERS; i = i + 1) begin
+        if (ar_handshake && (m_axi_arid == i)) begin
+          mem_age_q[i*AGE_W+:AGE_W] <= {AGE_W{1'b0}};
+        end else if (mem_busy_q[i]) begin
+          mem_age_q[i*AGE_W+:AGE_W] <= mem_age_q[i*AGE_W+:AGE_W] + 1'b1;
+        end
+      end
+      ar_stall_q <= (m_axi_arvalid && !m_axi_arready) ? ar_stall_q + 1'b1 : {AGE_W{1'b0}};
+    end
+  end
+
+  always @(*) begin : memory_bound
+    integer i;
+    if (rst_n) begin
+      assume (!dr_valid);
+      assume (ar_stall_q < AR_STALL || m_axi_arready);
+      for (i = 0; i < TRACKERS; i = i + 1) begin
+        assume (!mem_busy_q[i] || (mem_age_q[i*AGE_W+:AGE_W] < MEM_BOUND));
+      end
+    end
+  end
+`endif
+
   // descriptor fetcher holds its request until taken
   reg dr_wait_q;
-  reg [CPT_AXI_ADDR_W-1:0] dr_addr_q;
+  reg [ADDR_W-1:0] dr_addr_q;
   reg dr_kind_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       dr_wait_q <= 1'b0;
-      dr_addr_q <= {CPT_AXI_ADDR_W{1'b0}};
+      dr_addr_q <= {ADDR_W{1'b0}};
       dr_kind_q <= 1'b0;
     end else begin
       dr_wait_q <= dr_valid && !dr_ready;
@@ -239,175 +305,202 @@ module cpt_fill_formal (
     end
   end
 
-  // tag side: a way with a fill pending is never allocated again, tracked for one row
-  reg row_pend_q;
+  // every tracker shadowed: allocated, read issued, row, line, class, failed beat
+  reg [TRACKERS-1:0] sh_busy_q;
+  reg [TRACKERS-1:0] sh_issued_q;
+  reg [TRACKERS-1:0] sh_err_q;
+  reg [TRACKERS*ROW_W-1:0] sh_row_q;
+  reg [TRACKERS*LINE_ADDR_W-1:0] sh_line_q;
+  reg [TRACKERS*CPT_ECLASS_W-1:0] sh_eclass_q;
+  reg [TRACKERS*AGE_W-1:0] sh_age_q;
+  reg [ROWS-1:0] row_pend_q;
 
-  wire [SLOTS-1:0] al_track_row;
-  genvar g;
-  generate
-    for (g = 0; g < SLOTS; g = g + 1) begin : g_slot
-      assign al_track_row[g] = al_valid[g] && (al_row[g*ROW_W+:ROW_W] == track_row);
-    end
-  endgenerate
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      row_pend_q <= 1'b0;
-    end else begin
-      if (cmp_valid && (cmp_row == track_row)) begin
-        row_pend_q <= 1'b0;
-      end
-      if (|al_track_row) begin
-        row_pend_q <= 1'b1;
-      end
-    end
-  end
-
-  always @(*) begin : tag_side
+  // the k-th allocation of a cycle takes the k-th lowest free tracker
+  reg [SLOTS*TRACKERS-1:0] al_take;
+  reg [TRACKERS:0] free_count;
+  always @(*) begin : alloc_map
     integer k;
-    for (k = 0; k < SLOTS; k = k + 1) begin
-      if (rst_n && al_valid[k]) begin
-        assume (trk_free[k]);
-      end
-      // cpt_tag ranks its offers from 0 up, so the allocations of a cycle are a prefix
-      if (rst_n && (k > 0) && al_valid[k]) begin
-        assume (al_valid[k-1]);
+    integer t;
+    integer rank;
+    al_take = {SLOTS * TRACKERS{1'b0}};
+    rank = 0;
+    for (t = 0; t < TRACKERS; t = t + 1) begin
+      if (!sh_busy_q[t]) begin
+        for (k = 0; k < SLOTS; k = k + 1) begin
+          if (rank == k) begin
+            al_take[k*TRACKERS+t] = al_valid[k];
+          end
+        end
+        rank = rank + 1;
       end
     end
-    if (rst_n && (|al_track_row)) begin
-      assume (!row_pend_q);
-      assume ((al_track_row & (al_track_row - 1'b1)) == {SLOTS{1'b0}});
-    end
+    free_count = rank[TRACKERS:0];
   end
 
-  // every fill beat of the last cycle
-  reg beat_fill_q;
-  reg fb_any_q;
-  reg fb_any_last_q;
+  // beats between the port and the fill side, and between the fill side and the bank write
+  reg beat1_q;
+  reg [TRK_W-1:0] beat1_id_q;
+  reg [DATA_W-1:0] beat1_data_q;
+  reg beat1_err_q;
+  reg beat1_last_q;
+  reg beat2_q;
+  reg [TRK_W-1:0] beat2_id_q;
+  reg [DATA_W-1:0] beat2_data_q;
+  reg beat2_err_q;
+  reg beat2_last_q;
+
+  wire r_fill = r_handshake && (m_axi_rid < TRACKERS);
+  wire done2 = beat2_q && beat2_last_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      beat_fill_q <= 1'b0;
-      fb_any_q <= 1'b0;
-      fb_any_last_q <= 1'b0;
+      beat1_q <= 1'b0;
+      beat2_q <= 1'b0;
     end else begin
-      beat_fill_q <= r_handshake && (m_axi_rid < FILL_IDS);
-      fb_any_q <= fb_valid;
-      fb_any_last_q <= fb_valid && fb_last;
-    end
-  end
-
-  // one tracked fill id, from its ar to its completion, and the row its first beat wrote
-  reg track_open_q;
-  reg track_placed_q;
-  reg [ROW_W-1:0] track_fill_row_q;
-  reg track_err_q;
-  reg beat_track_q;
-  reg [CPT_AXI_DATA_W-1:0] beat_data_q;
-  reg beat_err_q;
-  reg beat_last_q;
-  reg fb_track_q;
-  reg [CPT_AXI_DATA_W-1:0] fb_data_q;
-  reg fb_last_q;
-  reg fb_err_q;
-
-  wire fb_track = fb_valid && (fb_id == track_id);
-  wire cmp_track = cmp_valid && fb_track_q && fb_last_q;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      track_open_q <= 1'b0;
-      track_placed_q <= 1'b0;
-      track_fill_row_q <= {ROW_W{1'b0}};
-      track_err_q <= 1'b0;
-      beat_track_q <= 1'b0;
-      beat_err_q <= 1'b0;
-      beat_last_q <= 1'b0;
-      fb_track_q <= 1'b0;
-      fb_last_q <= 1'b0;
-      fb_err_q <= 1'b0;
-    end else begin
-      if (ar_handshake && (m_axi_arid == track_id)) begin
-        track_open_q <= 1'b1;
-        track_placed_q <= 1'b0;
-        track_err_q <= 1'b0;
-      end else if (cmp_track) begin
-        track_open_q <= 1'b0;
-      end else if (fb_track_q) begin
-        track_placed_q <= 1'b1;
-        track_fill_row_q <= fw_row;
-      end
-      if (fb_track && fb_err) begin
-        track_err_q <= 1'b1;
-      end
-      beat_track_q <= r_handshake && (m_axi_rid == track_id);
-      beat_err_q <= m_axi_rresp[1];
-      beat_last_q <= m_axi_rlast;
-      fb_track_q <= fb_track;
-      fb_last_q <= fb_last;
-      fb_err_q <= fb_err;
+      beat1_q <= r_fill;
+      beat2_q <= beat1_q;
     end
   end
 
   always @(posedge clk) begin
-    beat_data_q <= m_axi_rdata;
-    fb_data_q   <= fb_data;
+    beat1_id_q <= m_axi_rid[TRK_W-1:0];
+    beat1_data_q <= m_axi_rdata;
+    beat1_err_q <= m_axi_rresp[1];
+    beat1_last_q <= m_axi_rlast;
+    beat2_id_q <= beat1_id_q;
+    beat2_data_q <= beat1_data_q;
+    beat2_err_q <= beat1_err_q;
+    beat2_last_q <= beat1_last_q;
   end
 
-  always @(*) begin
+  always @(posedge clk or negedge rst_n) begin : shadow
+    integer k;
+    integer t;
+    if (!rst_n) begin
+      sh_busy_q <= {TRACKERS{1'b0}};
+      sh_issued_q <= {TRACKERS{1'b0}};
+      sh_err_q <= {TRACKERS{1'b0}};
+      sh_row_q <= {TRACKERS * ROW_W{1'b0}};
+      sh_line_q <= {TRACKERS * LINE_ADDR_W{1'b0}};
+      sh_eclass_q <= {TRACKERS * CPT_ECLASS_W{1'b0}};
+      sh_age_q <= {TRACKERS * AGE_W{1'b0}};
+      row_pend_q <= {ROWS{1'b0}};
+    end else begin
+      for (t = 0; t < TRACKERS; t = t + 1) begin
+        if (sh_busy_q[t] && (sh_age_q[t*AGE_W+:AGE_W] != {AGE_W{1'b1}})) begin
+          sh_age_q[t*AGE_W+:AGE_W] <= sh_age_q[t*AGE_W+:AGE_W] + 1'b1;
+        end
+      end
+      if (ar_handshake && (m_axi_arid < TRACKERS)) begin
+        sh_issued_q[m_axi_arid[TRK_W-1:0]] <= 1'b1;
+      end
+      if (beat2_q && beat2_err_q) begin
+        sh_err_q[beat2_id_q] <= 1'b1;
+      end
+      if (done2) begin
+        sh_busy_q[beat2_id_q] <= 1'b0;
+        row_pend_q[sh_row_q[beat2_id_q*ROW_W+:ROW_W]] <= 1'b0;
+      end
+      for (k = 0; k < SLOTS; k = k + 1) begin
+        if (al_valid[k]) begin
+          row_pend_q[al_row[k*ROW_W+:ROW_W]] <= 1'b1;
+        end
+        for (t = 0; t < TRACKERS; t = t + 1) begin
+          if (al_take[k*TRACKERS+t]) begin
+            sh_busy_q[t] <= 1'b1;
+            sh_issued_q[t] <= 1'b0;
+            sh_err_q[t] <= 1'b0;
+            sh_age_q[t*AGE_W+:AGE_W] <= {AGE_W{1'b0}};
+            sh_row_q[t*ROW_W+:ROW_W] <= al_row[k*ROW_W+:ROW_W];
+            sh_line_q[t*LINE_ADDR_W+:LINE_ADDR_W] <= al_line[k*LINE_ADDR_W+:LINE_ADDR_W];
+            sh_eclass_q[t*CPT_ECLASS_W+:CPT_ECLASS_W] <= al_eclass;
+          end
+        end
+      end
+    end
+  end
+
+  // tag side: only offered trackers, a prefix of the offers, and rows with no fill
+  // pending, each allocated once
+  always @(*) begin : tag_side
+    integer k;
+    integer j;
+    for (k = 0; k < SLOTS; k = k + 1) begin
+      if (rst_n && al_valid[k]) begin
+        assume (trk_free[k]);
+        assume (!row_pend_q[al_row[k*ROW_W+:ROW_W]]);
+        for (j = 0; j < k; j = j + 1) begin
+          assume (al_row[k*ROW_W+:ROW_W] != al_row[j*ROW_W+:ROW_W]);
+        end
+      end
+      if (rst_n && (k > 0) && al_valid[k]) begin
+        assume (al_valid[k-1]);
+      end
+    end
+  end
+
+  wire [TRK_W-1:0] ar_trk = m_axi_arid[TRK_W-1:0];
+
+  always @(*) begin : properties
+    integer k;
+    integer t;
     if (rst_n) begin
-      // the id is not reused while its beats are owed or its fill is open
-      if (ar_handshake && (m_axi_arid == track_id)) begin
-        assert (!mem_busy_q[track_id]);
-        assert (!track_open_q);
+      // the offers are exactly the free trackers
+      for (k = 0; k < SLOTS; k = k + 1) begin
+        `FILL_SAFETY (trk_free[k] == (free_count > k));
       end
 
-      // every fill beat reaches the fill side once, the cycle after the port
-      assert (fb_valid == beat_fill_q);
-      assert (fb_track == beat_track_q);
-      assert (!(dd_valid && beat_fill_q));
-      if (beat_track_q) begin
-        assert (fb_data == beat_data_q);
-        assert (fb_err == beat_err_q);
-        assert (fb_last == beat_last_q);
+      // every allocated tracker issues one read, for its own line
+      if (ar_handshake && (m_axi_arid < TRACKERS)) begin
+        `FILL_SAFETY (sh_busy_q[ar_trk] && !sh_issued_q[ar_trk]);
+        `FILL_SAFETY (m_axi_araddr == {sh_line_q[ar_trk*LINE_ADDR_W+:LINE_ADDR_W], {LINE_OFFSET_W{1'b0}}});
+        `FILL_SAFETY (!mem_busy_q[m_axi_arid]);
       end
 
-      // and is written once, both beats of a fill to one row that no other fill writes
-      assert (fw_valid == fb_any_q);
-      if (fb_track_q) begin
-        assert (track_open_q);
-        assert (fw_data == fb_data_q);
-        assert (fw_beat == fb_last_q);
-`ifdef FILL_ROWS
-        assert (!track_placed_q || (fw_row == track_fill_row_q));
+      // every fill beat reaches the fill side once, the cycle after the port, and
+      // only a tracker waiting for it
+      `FILL_SAFETY (fb_valid == beat1_q);
+      `FILL_SAFETY (!(dd_valid && beat1_q));
+      if (beat1_q) begin
+        `FILL_SAFETY (fb_id == {{(ID_W - TRK_W) {1'b0}}, beat1_id_q});
+        `FILL_SAFETY (fb_data == beat1_data_q);
+        `FILL_SAFETY (fb_err == beat1_err_q);
+        `FILL_SAFETY (fb_last == beat1_last_q);
+        `FILL_SAFETY (sh_busy_q[beat1_id_q] && sh_issued_q[beat1_id_q]);
+      end
+
+      // and is written once, to the row and class allocated to its tracker
+      `FILL_SAFETY (fw_valid == beat2_q);
+      if (beat2_q) begin
+        `FILL_SAFETY (sh_busy_q[beat2_id_q] && sh_issued_q[beat2_id_q]);
+        `FILL_SAFETY (fw_row == sh_row_q[beat2_id_q*ROW_W+:ROW_W]);
+        `FILL_SAFETY (fw_eclass == sh_eclass_q[beat2_id_q*CPT_ECLASS_W+:CPT_ECLASS_W]);
+        `FILL_SAFETY (fw_data == beat2_data_q);
+        `FILL_SAFETY (fw_beat == beat2_last_q);
+      end
+
+      // one completion per fill, at its last beat, failed when either beat failed
+      `FILL_SAFETY (cmp_valid == done2);
+      if (done2) begin
+        `FILL_SAFETY (cmp_row == sh_row_q[beat2_id_q*ROW_W+:ROW_W]);
+        `FILL_SAFETY (cmp_err == (sh_err_q[beat2_id_q] || beat2_err_q));
+      end
+
+`ifdef FILL_PROGRESS
+      // every allocated tracker has its read accepted within REQUEST_BOUND cycles
+      for (t = 0; t < TRACKERS; t = t + 1) begin
+        if (sh_busy_q[t] && !sh_issued_q[t]) begin
+          assert (sh_age_q[t*AGE_W+:AGE_W] < REQUEST_BOUND);
+        end
+      end
+
+      // the bounded environment still fills every tracker and lets a request wait
+      cover (done2 && (&sh_busy_q));
+      cover (sh_busy_q[TRACKERS-1] && !sh_issued_q[TRACKERS-1] && (sh_age_q[(TRACKERS-1)*AGE_W+:AGE_W] == 5'd6));
 `endif
-      end
-`ifdef FILL_ROWS
-      if (fw_valid && track_open_q && track_placed_q && (fw_row == track_fill_row_q) &&
-          (track_fill_row_q == track_row)) begin
-        assert (fb_track_q);
-      end
-`endif
 
-      // the fill completes once, at its last beat, failed if either beat failed
-      assert (cmp_valid == fb_any_last_q);
-      if (cmp_track) begin
-        assert (track_placed_q);
-        assert (cmp_err == (track_err_q || fb_err_q));
-`ifdef FILL_ROWS
-        assert (cmp_row == track_fill_row_q);
-`endif
-      end
-
-`ifdef FILL_ROWS
-      // writes land only on allocated ways
-      if (fw_valid && (fw_row == track_row)) begin
-        assert (row_pend_q);
-      end
-`endif
-
-      cover (cmp_track && cmp_err && (track_fill_row_q == track_row));
-      cover (ar_handshake && (m_axi_arid == track_id) && track_placed_q);
+      cover (done2 && cmp_err);
+      cover (ar_handshake && (m_axi_arid < TRACKERS) && (free_count == 0));
     end
   end
 
