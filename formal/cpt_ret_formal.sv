@@ -121,6 +121,8 @@ module cpt_ret_formal (
   reg [CPT_SLOT_W-1:0] track_slot_q;
   reg track_err_q;
   reg [HELD_W-1:0] track_ahead_q;
+  // cycles with resp_ready high since the tracked quad finished
+  reg [HELD_W-1:0] track_ready_q;
 
   wire track_take = rs_valid && pick && !track_in_q && !track_done_q;
   wire track_out = handshake && track_in_q && (track_ahead_q == {HELD_W{1'b0}});
@@ -132,7 +134,13 @@ module cpt_ret_formal (
       track_slot_q <= {CPT_SLOT_W{1'b0}};
       track_err_q <= 1'b0;
       track_ahead_q <= {HELD_W{1'b0}};
+      track_ready_q <= {HELD_W{1'b0}};
     end else begin
+      if (track_take) begin
+        track_ready_q <= {HELD_W{1'b0}};
+      end else if (track_in_q && resp_ready && !track_out) begin
+        track_ready_q <= track_ready_q + 1'b1;
+      end
       if (track_take) begin
         track_in_q <= 1'b1;
         track_slot_q <= rs_slot;
@@ -159,6 +167,11 @@ module cpt_ret_formal (
       if (track_out) begin
         assert (resp_tag == {{TAG_PAD_W{1'b0}}, track_slot_q});
         assert (resp_error == track_err_q);
+      end
+
+      // progress: a finished quad leaves by its 16th cycle with resp_ready high
+      if (track_in_q) begin
+        assert (track_ready_q < CREDITS);
       end
 
       // one release and one credit per response
@@ -234,6 +247,7 @@ module cpt_ret_formal (
       assert (!fifo_pending || !fifo_row);
       assert ((fifo_head_count != 2'd0) || (fifo_ram_count == 0 && !fifo_pending));
       assert (!track_in_q || (track_ahead_q < held_q));
+      assert (!track_in_q || (track_ready_q + track_ahead_q < CREDITS));
       assert (!resp_valid || (resp_tag[CPT_TAG_W-1:CPT_SLOT_W] == {TAG_PAD_W{1'b0}}));
       for (i = 0; i < POSITIONS; i = i + 1) begin
         if (stored_valid[i]) begin
