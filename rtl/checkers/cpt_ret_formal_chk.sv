@@ -49,6 +49,9 @@ module cpt_ret_formal_chk #(
   logic [HELD_W-1:0] held;
   logic [CPT_SLOTS-1:0] slot_held;
   logic [CPT_SLOT_W-1:0] resp_slot;
+  // cycles with resp_ready high, stamped on each quad after the cycle it finishes
+  logic [15:0] ready_count;
+  logic [15:0] model_stamp[DEPTH+1];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -57,7 +60,9 @@ module cpt_ret_formal_chk #(
       held      <= '0;
       slot_held <= '0;
       resp_slot <= '0;
+      ready_count <= '0;
     end else begin
+      ready_count <= ready_count + 16'(resp_ready);
       if (rs_valid) begin
         model_wr <= (model_wr == HELD_LAST) ? '0 : model_wr + 1'b1;
       end
@@ -78,6 +83,7 @@ module cpt_ret_formal_chk #(
   always_ff @(posedge clk) begin
     if (rst_n && rs_valid) begin
       model_queue[model_wr] <= rs_entry;
+      model_stamp[model_wr] <= ready_count + 16'(resp_ready);
     end
   end
 
@@ -100,6 +106,10 @@ module cpt_ret_formal_chk #(
   assert property (rs_valid |-> !slot_held[rs_slot]);
   a_slot_responds_once :
   assert property (handshake |-> slot_held[resp_slot]);
+
+  // progress: the oldest quad leaves by its 16th cycle with resp_ready high
+  a_leave_within_ready :
+  assert property (held != '0 |-> 16'(ready_count - model_stamp[model_rd]) < 16'(DEPTH));
 
   // one release and one credit per response
   a_release_once :

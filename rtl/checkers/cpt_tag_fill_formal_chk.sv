@@ -3,10 +3,13 @@ module cpt_tag_fill_formal_chk (
     rst_n,
     al_valid,
     al_row,
+    al_line,
+    al_eclass,
     trk_free,
     fr_valid,
     fr_ready,
     fr_id,
+    fr_line,
     fb_valid,
     fb_id,
     fb_data,
@@ -16,6 +19,7 @@ module cpt_tag_fill_formal_chk (
     fw_tbank,
     fw_setway,
     fw_beat,
+    fw_eclass,
     fw_data,
     cmp_valid,
     cmp_row,
@@ -28,15 +32,20 @@ module cpt_tag_fill_formal_chk (
   localparam int unsigned ROW_W = CPT_TBANK_W + CPT_SETWAY_W;
   localparam int unsigned ROWS = 1 << ROW_W;
   localparam int unsigned TRACKERS = CPT_TRACKERS;
+  // a fill that outlives this many cycles from its allocation is stuck
+  localparam int unsigned FILL_BOUND = 4096;
 
   input logic clk;
   input logic rst_n;
   input logic [SLOTS-1:0] al_valid;
   input logic [SLOTS*ROW_W-1:0] al_row;
+  input logic [SLOTS*CPT_LINE_ADDR_W-1:0] al_line;
+  input logic [CPT_ECLASS_W-1:0] al_eclass;
   input logic [SLOTS-1:0] trk_free;
   input logic fr_valid;
   input logic fr_ready;
   input logic [CPT_TRK_W-1:0] fr_id;
+  input logic [CPT_LINE_ADDR_W-1:0] fr_line;
   input logic fb_valid;
   input logic [CPT_AXI_ID_W-1:0] fb_id;
   input logic [CPT_AXI_DATA_W-1:0] fb_data;
@@ -46,6 +55,7 @@ module cpt_tag_fill_formal_chk (
   input logic [CPT_TBANK_W-1:0] fw_tbank;
   input logic [CPT_SETWAY_W-1:0] fw_setway;
   input logic fw_beat;
+  input logic [CPT_ECLASS_W-1:0] fw_eclass;
   input logic [CPT_AXI_DATA_W-1:0] fw_data;
   input logic cmp_valid;
   input logic [ROW_W-1:0] cmp_row;
@@ -169,6 +179,97 @@ module cpt_tag_fill_formal_chk (
   a_complete_error :
   assert property (cmp_valid |-> cmp_err == (beat_err_q || fill_err[beat_id_q]));
 
+  // trackers as allocated: the k-th allocation of a cycle takes the k-th lowest free tracker
+  logic [TRACKERS-1:0] trk_busy;
+  logic [TRACKERS-1:0] trk_issued;
+  logic [ROW_W-1:0] trk_row[TRACKERS];
+  logic [CPT_LINE_ADDR_W-1:0] trk_line[TRACKERS];
+  logic [CPT_ECLASS_W-1:0] trk_eclass[TRACKERS];
+  logic [12:0] trk_age[TRACKERS];
+  logic [SLOTS-1:0][TRACKERS-1:0] al_take;
+  int unsigned free_count;
+
+  always_comb begin
+    int unsigned rank;
+    al_take = '0;
+    rank = 0;
+    for (int t = 0; t < TRACKERS; t++) begin
+      if (!trk_busy[t]) begin
+        if (rank < SLOTS) begin
+          al_take[rank][t] = al_valid[rank];
+        end
+        rank++;
+      end
+    end
+    free_count = rank;
+  end
+
+  wire trk_done = beat_q && beat_last_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      trk_busy <= '0;
+      trk_issued <= '0;
+      for (int t = 0; t < TRACKERS; t++) begin
+        trk_row[t] <= '0;
+        trk_line[t] <= '0;
+        trk_eclass[t] <= '0;
+        trk_age[t] <= '0;
+      end
+    end else begin
+      for (int t = 0; t < TRACKERS; t++) begin
+        if (trk_busy[t] && trk_age[t] != '1) begin
+          trk_age[t] <= trk_age[t] + 1'b1;
+        end
+      end
+      if (fr_handshake) begin
+        trk_issued[fr_id] <= 1'b1;
+      end
+      if (trk_done) begin
+        trk_busy[beat_id_q] <= 1'b0;
+      end
+      for (int k = 0; k < SLOTS; k++) begin
+        for (int t = 0; t < TRACKERS; t++) begin
+          if (al_take[k][t]) begin
+            trk_busy[t] <= 1'b1;
+            trk_issued[t] <= 1'b0;
+            trk_age[t] <= '0;
+            trk_row[t] <= al_row[k*ROW_W+:ROW_W];
+            trk_line[t] <= al_line[k*CPT_LINE_ADDR_W+:CPT_LINE_ADDR_W];
+            trk_eclass[t] <= al_eclass;
+          end
+        end
+      end
+    end
+  end
+
+  // the offers are exactly the free trackers
+  for (genvar k = 0; k < SLOTS; k++) begin : g_offer
+    a_offer_free_tracker :
+    assert property (trk_free[k] == (free_count > k));
+  end
+
+  // every allocated tracker requests one read, for its own line
+  a_request_once :
+  assert property (fr_handshake |-> trk_busy[fr_id] && !trk_issued[fr_id] && fr_line == trk_line[fr_id]);
+
+  // no beat reaches a tracker that is not waiting for it
+  a_beat_waiting :
+  assert property (fb_valid && fb_id < CPT_AXI_ID_W'(TRACKERS) |->
+      trk_busy[fb_id[CPT_TRK_W-1:0]] && trk_issued[fb_id[CPT_TRK_W-1:0]]);
+
+  // beats and the completion land on the row and class allocated to their tracker
+  a_write_alloc_row :
+  assert property (beat_q |-> fw_row == trk_row[beat_id_q] && fw_eclass == trk_eclass[beat_id_q]);
+  a_complete_alloc_row :
+  assert property (cmp_valid |-> cmp_row == trk_row[beat_id_q]);
+
+  // no fill stays open for FILL_BOUND cycles
+  for (genvar t = 0; t < TRACKERS; t++) begin : g_progress
+    a_fill_progress :
+    assert property (trk_busy[t] |-> trk_age[t] < 13'(FILL_BOUND));
+  end
+
   c_two_fills_interleaved :
   cover property (beat_q && !beat_last_q ##1 beat_q && !beat_last_q);
   c_failed_fill :
@@ -181,10 +282,13 @@ bind cpt_tag_fill cpt_tag_fill_formal_chk u_formal_chk (
     .rst_n(rst_n),
     .al_valid(al_valid),
     .al_row(al_row),
+    .al_line(al_line),
+    .al_eclass(al_eclass),
     .trk_free(trk_free),
     .fr_valid(fr_valid),
     .fr_ready(fr_ready),
     .fr_id(fr_id),
+    .fr_line(fr_line),
     .fb_valid(fb_valid),
     .fb_id(fb_id),
     .fb_data(fb_data),
@@ -194,6 +298,7 @@ bind cpt_tag_fill cpt_tag_fill_formal_chk u_formal_chk (
     .fw_tbank(fw_tbank),
     .fw_setway(fw_setway),
     .fw_beat(fw_beat),
+    .fw_eclass(fw_eclass),
     .fw_data(fw_data),
     .cmp_valid(cmp_valid),
     .cmp_row(cmp_row),
