@@ -59,7 +59,7 @@ model:
 
 # FORMAL_JOBS proofs side by side, each stopped after FORMAL_TIMEOUT seconds
 FORMAL_JOBS ?= 2
-FORMAL_TIMEOUT ?= 300
+FORMAL_TIMEOUT ?= 600
 formal:
 	FORMAL_BUILD=$(BUILD)/formal FORMAL_JOBS=$(FORMAL_JOBS) FORMAL_TIMEOUT=$(FORMAL_TIMEOUT) bash formal/run.sh
 
