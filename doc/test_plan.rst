@@ -117,12 +117,35 @@ After the texel cache, Feline and format work was merged, ``make mutants-refresh
 
 Of the 37 rows in force, 18 are on control lines and 19 on data lines.
 
+The two survivors change values that the specification keeps from every port. m21 sets the probe offset of a lane that has finished, and a finished lane contributes nothing and reads no memory, so ``test_masked_lanes.test_finished_lanes_fetch_nothing`` (quads whose lanes have different probe counts, each on a cold cache, with the lines fetched compared to the placement model) passes on the mutated copy as on the design, and the row now runs both tests. m28 sets the sign of an exact zero fine difference, which the Feline setup drops (a zero part carries no sign, and a zero step component is +0). An ``eqy`` proof would need the units that read each value as its top, ``cpt_probe`` with ``cpt_addr`` and ``cpt_req`` with ``cpt_desc`` and ``cpt_aniso``, and the mutant script proves a row only on the module of its own file, so both rows stay survivors and no waiver is added.
+
 A row leaves the table only when its line is gone or it does not build, and new draws only add rows. After RTL changes, ``make mutants-refresh`` follows a line that moved when its old text occurs once in the file, marks rows whose line is gone as removed (kept in the table with the reason, so that ids are never reused) and draws one replacement of the same unit and kind for each. ``make mutants-draw MUTANT_UNITS=tag MUTANT_COUNT=2`` adds rows for changed units. A survivor gets a test that kills it, added to the test module of its unit, or an equivalence argument by ``eqy`` or ``mcy``. At most two rows are waived, each with its reason in the status column.
+
+Deliberate test bugs
+--------------------
+
+``dv/planted_bugs.tsv`` lists deliberate test bugs, each a text change that shows a test can catch the fault it was written for. Each row gives the file, the old and the new text, the test and the result. ``scripts/planted_bugs.py`` applies each row to its own copy of ``rtl/`` under ``build/planted`` and runs the row's test there, never on the design, and it fails when a result differs from the table (``--ids`` picks rows). A row is caught when its test fails through the scoreboard, a bound assertion or the cycle watchdog. A build error, a missing result or the wall-clock limit is no catch.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Row
+     - Deliberate test bug
+     - Test
+     - Result
+   * - ``tag_without_element_class``
+     - the tag compare of ``cpt_tag_bank`` leaves out the element class, so an RGBA16F lookup hits a line filled with the RGBA8 row layout
+     - ``test_cache.test_aliased_element_sizes``
+     - caught: ``a_tx_texels`` of ``cpt_data_chk.sv`` fails at 946 ns (texel data differs from the bytes written by its fill). The same test passes on the design.
+
+The row was run with the same make command as the script, on a copy of the RTL of the main branch, whose ``cpt_tag_bank.v`` is the same, because a build of the current RTL with its checkers did not finish in the time available. ``scripts/planted_bugs.py`` itself has not been run to its end.
 
 Formal
 ------
 
-``make formal`` runs the SymbiYosys proofs in ``formal/``, two at a time, and prints one line per proof with its result, engine and depth. Any result other than a pass fails the target: a counterexample, an error, an induction that does not close, a cover statement that is not reached, or a proof stopped after ``FORMAL_TIMEOUT`` seconds (300 by default). Every harness starts in reset and constrains only the protocol of the unit's neighbours. Each property is written again as a concurrent assertion in a bound checker (``rtl/checkers/cpt_fifo_ram_formal_chk.sv``, ``cpt_ret_formal_chk.sv``, ``cpt_axi_formal_chk.sv`` and ``cpt_tag_fill_formal_chk.sv``), so that Verilator checks it in every top-level test. The checkers keep a full reference queue or per-id state where the harness tracks one entry.
+``make formal`` runs the SymbiYosys proofs in ``formal/``, two at a time, and prints one line per proof with its result, engine and depth. Any result other than a pass fails the target: a counterexample, an error, an induction that does not close, a cover statement that is not reached, or a proof stopped after ``FORMAL_TIMEOUT`` seconds (600 by default). Every harness starts in reset and constrains only the protocol of the unit's neighbours. Each property is written again as a concurrent assertion in a bound checker (``rtl/checkers/cpt_fifo_ram_formal_chk.sv``, ``cpt_ret_formal_chk.sv``, ``cpt_axi_formal_chk.sv`` and ``cpt_tag_fill_formal_chk.sv``), so that Verilator checks it at full size in every top-level test. The checkers keep a full reference queue or per-tracker state.
+
+The fill proofs take ``cpt_axi`` and ``cpt_tag_fill`` at a small size, set through their module parameters: four trackers, eight AXI ids (fill ids 0 to 3, descriptor ids 6 and 7), one tag bank bit and two set and way bits (eight rows), and 2-bit line addresses and data. The parameters default to the values of ``cpt_defs.vh``, so the full-size design is unchanged. The harness shadows every tracker and every row, and it names the tracker that an allocation takes by the rule at the port of ``cpt_tag_fill`` (the k-th allocation of a cycle takes the k-th lowest free tracker), so the row, line and element class allocated to each tracker are known to the properties.
 
 .. list-table::
    :header-rows: 1
@@ -138,17 +161,17 @@ Formal
    * - ``cpt_ret:prove``
      - ``cpt_ret`` at full size (16-entry return queue, 192 slots)
      - ``smtbmc`` with yices, k-induction with k = 4, unbounded
-     - Every response carries the slot at the head of the slot table, so responses leave in allocation order. ``resp_valid`` is high exactly while the return path holds a finished quad. A quad picked at any finish leaves once, after the quads ahead of it, with its own slot and error flag. Every response releases one slot and returns one credit.
-   * - ``cpt_fill:bmc``
-     - ``cpt_axi`` and ``cpt_tag_fill`` joined as in ``cpt_top``, full size (96 trackers, 128 ids)
-     - ``smtbmc`` with bitwuzla, bounded, 14 cycles from reset
-     - For a fill id picked at reset, no AR with that id is issued while any of its beats is owed or while its fill is open. Every fill beat reaches the fill side exactly once in the next cycle, with its data, error and last flag, and never the descriptor side. Every delivered beat is written to a data bank exactly once in the cycle after, and every last beat completes its fill exactly once, failed when either beat failed.
-   * - ``cpt_fill:rows``
-     - as above
-     - ``smtbmc`` with bitwuzla, bounded, 10 cycles from reset
-     - Both beats of the tracked id's fill write one row and its completion names that row. While that fill is open no other fill writes its row. Writes land only on ways that were allocated and have not completed (for one row picked at reset).
+     - Every response carries the slot at the head of the slot table, so responses leave in the order the requests were accepted. ``resp_valid`` is high exactly while the return path holds a finished quad. A quad picked at any finish leaves once, after the quads ahead of it, with its own slot and error flag, and at the latest in its 16th cycle with ``resp_ready`` high (a counter of those cycles since it finished). Every response releases one slot and returns one credit.
+   * - ``cpt_fill:prove``
+     - ``cpt_axi`` and ``cpt_tag_fill`` joined as in ``cpt_top``, small size
+     - ``abc pdr``, unbounded
+     - ``trk_free`` offers exactly the free trackers. Every allocated tracker issues exactly one AR, on its own id, for the line allocated to it, and never while that id is outstanding. Every fill beat reaches the fill side once, in the next cycle, with its data, error and last flag, and never the descriptor side. No beat reaches a tracker that is not waiting for its read. Every beat is written once, in the cycle after, to the row and with the element class allocated to its tracker, and the last beat completes the fill once, on that row, failed when either beat failed. A tracker is free again only after its completion, so exactly one fill completes for each allocation.
+   * - ``cpt_fill:progress``
+     - as above, with the descriptor port idle
+     - ``abc bmc3``, bounded, 24 cycles from reset
+     - Every allocated tracker has its read accepted within 10 cycles of its allocation (a counter per tracker), checked for allocations in the first 14 cycles. Its last beat then returns within 8 cycles by the assumption below, and the fill completes 2 cycles after that by ``cpt_fill:prove``, so such a fill completes within 20 cycles of its allocation. A bound of 8 fails at cycle 10, and 9 was not tried. ``abc pdr`` did not close this property in 20 minutes, because its invariant must relate the round-robin position and the age counters, so it is bounded.
 
-Each proof file also has a ``cover`` task, which must reach a full queue, a tracked entry leaving at full occupancy, a failed fill completing, and the tracked fill id issued a second time after its first fill completed (cycle 12).
+Each proof file also has a ``cover`` task, which must reach a full queue, a tracked entry leaving at full occupancy, a failed fill completing, and a read issued while every tracker is busy.
 
 The harnesses assume the following of the environment:
 
@@ -156,13 +179,16 @@ The harnesses assume the following of the environment:
 - Quads reach ``cpt_ret`` in slot order, only for allocated slots, and only with one of the 16 return credits. The tag table is modelled as holding each slot's own number, so ``resp_tag`` names the slot.
 - Memory returns R beats only for outstanding ids, ``ARLEN`` + 1 of them with ``RLAST`` on the last, in any order across ids, and only while ``RREADY`` is high. ``ARREADY`` is free.
 - The descriptor fetcher holds a request until it is taken. The APB port is idle.
-- ``cpt_tag`` allocates only when ``trk_free`` is high for the slot, never allocates a way whose fill is pending, and allocates a prefix of the slots in a cycle (slot k only with slot k - 1), because its offers are ranked from 0 up. ``cpt_tag_fill`` keeps its next four free trackers in a list a cycle ahead and relies on the prefix, so the proofs failed without this assumption. The simulation checker asserts it (``a_alloc_prefix``) in every top-level test.
+- ``cpt_tag`` allocates only when ``trk_free`` is high for the slot, allocates a prefix of the slots in a cycle (slot k only with slot k - 1), because its offers are ranked from 0 up, and allocates only rows with no fill pending, each once in a cycle. ``cpt_tag_fill`` keeps its next four free trackers in a list a cycle ahead and relies on the prefix. The simulation checker asserts these (``a_alloc_free``, ``a_alloc_prefix`` and ``a_alloc_way_idle``) in every top-level test.
+- For ``cpt_fill:progress`` only (and its cover task ``progress_cover``, which reaches a completion with every tracker busy and a request waiting 6 cycles): the descriptor port is idle, ``ARREADY`` is low for at most one cycle in a row, and memory returns the last beat of every read within 8 cycles of its AR. Four reads of two beats can always meet that bound, so the assumption prunes no behaviour of the design. The safety properties of ``cpt_fill:prove`` are assumed in this task, which is sound because that proof holds for every environment this task allows.
 
-The line address and element class stored in the 96 trackers are cut points in the fill proofs (they take a free value in every cycle), because with the line storage in place the yices run had not finished cycle 5 after five minutes. No fill property reads the AR address, and a cut point can only add behaviour, so a pass still holds for the design. The allocation of a row to a tracker is not visible at the ports of ``cpt_tag_fill``. The formal proofs therefore show that a fill keeps one row of its own, but not that it is the row that was allocated to it. The simulation checker ``cpt_tag_fill_formal_chk.sv`` checks that every write lands on an allocated, pending row.
+The simulation checkers add, at full size: ``a_offer_free_tracker``, ``a_request_once``, ``a_beat_waiting``, ``a_write_alloc_row`` and ``a_complete_alloc_row`` in ``cpt_tag_fill_formal_chk.sv`` for the properties of ``cpt_fill:prove``, ``a_fill_progress`` (no fill stays open for 4,096 cycles, a limit chosen above the slowest memory of the testbench rather than the bound of the proof, whose memory is faster) and ``a_leave_within_ready`` in ``cpt_ret_formal_chk.sv``.
+
+Progress of a whole quad is not proved. The pass record of ``cpt_tag`` and the pending record of ``cpt_data`` are laid out by ``cpt_rec.vh`` at full size (32 line entries and the texel records of four lanes), so these units cannot be instantiated at a small size without parameterising the records. Progress is proved at the two ends instead, for fills (``cpt_fill:progress``) and for the return path (``cpt_ret:prove``). A pass waiting at ``cpt_tag`` for a victim way or a tracker, and the pending queue head waiting for lines with ``pend`` set, are covered only by the top-level tests and their cycle watchdog. ``cpt_tag_fill`` also needs at least four trackers, because its candidate list resets to four free entries, so the fill proofs cannot go below four.
 
 The induction invariants of ``cpt_ret:prove`` name flops inside ``cpt_ret``, ``cpt_fifo_ram`` and the RAM model, so a change to those internals needs the invariants updated. The fill proofs use only the ports of ``cpt_axi`` and ``cpt_tag_fill``.
 
-``make formal`` took 161 s and 134 s in two runs with two jobs on a shared machine. ``cpt_fifo_ram`` at depth 16 also closed under ``abc pdr``, in 271 s, which is too long for the target. ``abc pdr`` on ``cpt_ret`` without the induction invariants did not close in 10 minutes.
+``cpt_fill:prove`` passed alone in 201 s of wall-clock time (82 s of processor time) on a shared machine. In two runs of ``make formal`` on the same machine under a load of about 30 on 8 cores, every proof passed except ``cpt_fill:prove``, which ran past the limit of the run (300 s in the first, 600 s in the second, which took 760 s in all), so the target failed there. The time of ``make formal`` on an idle two-core machine has not been measured. ``cpt_fifo_ram`` at depth 16 also closed under ``abc pdr``, in 271 s, which is too long for the target. ``abc pdr`` on ``cpt_ret`` without the induction invariants did not close in 10 minutes.
 
 Each proof was run once on a copy of the RTL with a deliberate test bug, which is never applied to the design:
 
@@ -178,11 +204,14 @@ Each proof was run once on a copy of the RTL with a deliberate test bug, which i
    * - ``cpt_ret:prove``
      - the bypass is taken while the return queue holds quads
      - induction fails, and a 12-cycle BMC of the copy breaks the count of held quads at cycle 5
-   * - ``cpt_fill:bmc``
+   * - ``cpt_fill:prove``
      - a tracker is freed at its first beat
-     - fails at cycle 9, because the second beat is neither written nor completed
-   * - ``cpt_fill:rows``
+     - fails at step 11, because the last beat of the fill is dropped and ``trk_free`` offers a tracker whose fill is open
+   * - ``cpt_fill:prove``
      - the last beat is written to the row of the beat before it
-     - fails at cycle 9, because another fill writes the tracked row
+     - fails at step 13, where the last beat of tracker 0 writes the row allocated to tracker 2
+   * - ``cpt_fill:progress``
+     - the last tracker is requested only while another tracker is also waiting
+     - fails at step 12, a read not accepted 10 cycles after its allocation (``cpt_fill:prove`` passes on the same copy, because the fault only delays)
 
 The bypass fault was also run in simulation on a copy. ``test_cache.test_output_backpressure`` stops on ``a_bypass_only_empty`` of ``cpt_ret_chk.sv``, and with that checker removed from the copy it stops on ``a_oldest_first`` of ``cpt_ret_formal_chk.sv``. The other formal checkers were not run against a deliberate fault in simulation.

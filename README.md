@@ -83,19 +83,19 @@ Each line is a failing or missing check, with its reason.
 - The cube fold is linear: a probe that leaves its face by a depth d lands at depth d on the adjacent face (held to half a face), where the projection of the same point would land nearer the edge, at d / (1 + 2d) in face units. Anisotropic footprints that reach far past an edge are therefore placed too deep into the adjacent face. The specification states this, and no test bounds the error, because the float EWA comparison covers 2D textures only.
 - The high-quality preset with bilinear probes misses its EWA error bound on one channel: 0.0201 on blue against 0.02 (`make test`, `dv/model/tests/test_ewa.py`, an expected failure). The other channels and every other preset and probe filter are within their bounds.
 - The two-part length approximation exceeds the 1.2% error stated in the Feline paper by a little: its worst error is +1.213% at b = 5a/32. The model test `test_length_within_stated_bound` is an expected failure.
-- Mutants (`dv/mutants.tsv`, each applied to a copy of the RTL, run by `make mutants` in CI): of the 37 rows in force, 32 are killed, m22 is proved equivalent by `eqy`, and m02 and m16 use both allowed waivers. Two survive and are listed here. m21 in `cpt_probe` gives a finished lane a wrong probe offset, which `cpt_addr` never reads because the lane is masked. m28 in `cpt_fp32_sub` changes only the sign of an exact zero derivative, which no unit reads. Neither has a test that kills it, and an `eqy` proof of its own module cannot hold because the module's output does change.
+- Mutants (`dv/mutants.tsv`, each applied to a copy of the RTL, run by `make mutants` in CI): of the 37 rows in force, 32 are killed, m22 is proved equivalent by `eqy`, and m02 and m16 use both allowed waivers. Two survive and are listed here. m21 in `cpt_probe` gives a finished lane a wrong probe offset. It also survives `test_masked_lanes.test_finished_lanes_fetch_nothing`, which checks that quads with finished lanes fetch exactly the lines of the placement model, because a finished lane contributes nothing and reads no memory. m28 in `cpt_fp32_sub` changes only the sign of an exact zero fine difference, which the Feline setup drops (a zero part carries no sign, and a zero step component is +0), and nothing else reads the fine differences. Neither is visible at a port by the specification, so no test can kill them. An `eqy` proof of the mutated module alone cannot hold, because its output does change, and a proof over the units that read the value (`cpt_probe` with `cpt_addr`, `cpt_req` with `cpt_desc` and `cpt_aniso`) needs a row kind with its own top, which `scripts/mutants.py` does not have.
 - The full-size `make synth` has not completed in two attempts, so the whole block has no synthesized cell count or worst slack yet. The best figures are the single-unit runs above. `cpt_aniso`, `cpt_addr`, `cpt_data`, `cpt_fmt` and `cpt_filt` were timed before the cube change, and `cpt_cube` and the centre divider only in part (one lane, one divider).
 - `cpt_cube` is about 290,000 cells (four lanes of the one synthesized), mostly the 48 exact 24x24 multipliers that form every cross product before the face is known, and the eight exact centre dividers add about 94,000 cells to `cpt_aniso`. Neither the whole `cpt_cube` nor `cpt_aniso` with its dividers has been synthesized.
 - The exact R32F accumulators (about 86,000 cells per lane) and the per-texel data select of `cpt_data` (about 285,000 cells for 32 texels, each choosing one of 16 rows of 256 bits) are large. Selecting the level's group first would roughly halve the data select and has not been done.
 - The pass queue (8 entries of about 2,140 bits) occupies 47 `fakeregfile_32x46` macros with three quarters of their rows unused.
 - Hold fails by 21 ps at the fast corner in `cpt_probe`, `cpt_desc` and `cpt_ret` (`make synth-unit`), on input ports that reach RAM macro write pins with no gate between. Hold repair comes after clock tree synthesis in the flow, which has not been run. `cpt_probe` meets setup with only +75 ps on an input path that assumes 30% of the cycle outside the unit.
-- Test weaknesses: the aliasing test (`test_cache.test_aliased_element_sizes`) also passes on the earlier bank layout and has not been shown to catch a tag without the element class; the placement model in `dv/model/cache.py` is valid only while nothing is evicted, so its tests invalidate texels between phases; the random fill-error test fails only lines that are fetched once in a burst; depth compare is tested in 7 of the 11 formats; the EWA comparison uses maxProbes 16 and repeat wrapping only.
+- Test weaknesses: the aliasing test (`test_cache.test_aliased_element_sizes`) fails on a copy whose tag leaves out the element class (`dv/planted_bugs.tsv`), through the bound checker of `cpt_data`, and was run so on a copy of the main branch's RTL only; the placement model in `dv/model/cache.py` is valid only while nothing is evicted, so its tests invalidate texels between phases; the random fill-error test fails only lines that are fetched once in a burst; depth compare is tested in 7 of the 11 formats; the EWA comparison uses maxProbes 16 and repeat wrapping only.
 - The Feline setup forms the LOD of the widened minor radius from log tables and the step length from a reciprocal table, as the specification states, so near a tie of the ceiling rule the two can take different branches.
 - The Murphi cycle model of `cpt_tag` was cut to stay under five minutes (no fill errors, two tag banks with two trackers, one lane per tag bank), as the cache protocol chapter states.
 - `cpt_data` and `cpt_aniso` (apart from its centre divider) have no testbench of their own. They are covered by the top-level tests and their bound checkers. The `cpt_addr` testbench (`dv/units/cubefold`) checks every pass record of random and edge probe cycles against the folding, layout and placement rules.
 - `.ci/run` took 995 s in the last clean-clone run on an 8-core machine, of which the mutant rows took 410 s (the proofs run beside the tests). On a 2-core machine the mutant rows are not expected to fit in the 30-minute budget, and `make mutants` then reports the rows it could not start as not run, which fails the run.
 - The coverage target and `make pnr` are not set up. The synthesized netlist has not been simulated.
-- The fill proofs of `make formal` are bounded (14 cycles from reset for id reuse and beat routing, 10 cycles for the rows that beats land on), because the solver slows sharply past these depths at full size. They show that a fill keeps one row of its own, not that it is the row allocated to its tracker, which only the simulation checker covers. No formal proof covers progress (that a fill is requested or a response leaves within a bound). `cpt_fifo_ram` is proved alone at depths 4 and 6 and inside `cpt_ret` at 16. Its depths 8 and 192 are checked only by the simulation checker.
+- The fill proofs of `make formal` run `cpt_axi` and `cpt_tag_fill` at a small size (four trackers, eight AXI ids, eight rows), set through their module parameters, and the full-size design is checked against the same properties only by the simulation checkers. Progress is proved for fills (with a memory that answers within a bound) and for the return path, not for a whole quad, because `cpt_tag` and `cpt_data` cannot be instantiated at a small size while their pass and pending records are laid out at full size by `cpt_rec.vh`. A pass waiting at `cpt_tag` for a way or a tracker, and the pending queue head waiting on a fill, are covered only by the top-level tests and their cycle watchdog. `cpt_fifo_ram` is proved alone at depths 4 and 6 and inside `cpt_ret` at 16. Its depths 8 and 192 are checked only by the simulation checker. On a shared machine loaded about four times over, `cpt_fill:prove` ran past its 600 s limit, so `make formal` failed there, and it passed alone in 201 s. `cpt_fill:progress` is bounded (24 cycles from reset), because `abc pdr` did not close it in 20 minutes.
 
 
 ## Layout
@@ -123,7 +123,7 @@ The test command is `make test`. CI runs `.ci/run`, which installs the pinned Py
 | `make mutants` | every row of `dv/mutants.tsv` against its test, on a copy of the RTL each (`make mutants-refresh` follows moved lines and replaces rows whose line is gone) |
 | `make elab` | Yosys reads the whole design and checks for latches, loops, undriven and multiply driven nets |
 | `make model` | the Murphi models (outside CI, installs `rumur`) |
-| `make formal` | the SymbiYosys proofs in `formal/` (FIFO order, in-order return, fill id reuse and beat routing), one line per proof, failing on any result but a pass |
+| `make formal` | the SymbiYosys proofs in `formal/` (FIFO order, in-order return and its progress, fill ownership and fill progress at a small size), one line per proof, failing on any result but a pass |
 | `make synth` | OpenROAD flow synthesis for ASAP7 and OpenSTA at the slow corner (outside CI) |
 | `make synth-unit UNIT=cpt_tag` | the same flow with one unit as the top, with the project's constraints on its ports (outside CI) |
 
