@@ -138,7 +138,7 @@ Deliberate test bugs
      - ``test_cache.test_aliased_element_sizes``
      - caught: ``a_tx_texels`` of ``cpt_data_chk.sv`` fails at 946 ns (texel data differs from the bytes written by its fill). The same test passes on the design.
 
-The row was run with the same make command as the script, on a copy of the RTL of the main branch, whose ``cpt_tag_bank.v`` is the same, because a build of the current RTL with its checkers did not finish in the time available. ``scripts/planted_bugs.py`` itself has not been run to its end.
+``scripts/planted_bugs.py`` gave this result on the current RTL, and the same make command gave it on a copy of an earlier revision with the same ``cpt_tag_bank.v``. A build without assertions (``ASSERT=0``) still stops in the same checker, so whether the scoreboard alone would see the fault was not found out.
 
 Formal
 ------

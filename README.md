@@ -89,7 +89,7 @@ Each line is a failing or missing check, with its reason.
 - The exact R32F accumulators (about 86,000 cells per lane) and the per-texel data select of `cpt_data` (about 285,000 cells for 32 texels, each choosing one of 16 rows of 256 bits) are large. Selecting the level's group first would roughly halve the data select and has not been done.
 - The pass queue (8 entries of about 2,140 bits) occupies 47 `fakeregfile_32x46` macros with three quarters of their rows unused.
 - Hold fails by 21 ps at the fast corner in `cpt_probe`, `cpt_desc` and `cpt_ret` (`make synth-unit`), on input ports that reach RAM macro write pins with no gate between. Hold repair comes after clock tree synthesis in the flow, which has not been run. `cpt_probe` meets setup with only +75 ps on an input path that assumes 30% of the cycle outside the unit.
-- Test weaknesses: the aliasing test (`test_cache.test_aliased_element_sizes`) fails on a copy whose tag leaves out the element class (`dv/planted_bugs.tsv`), through the bound checker of `cpt_data`, and was run so on a copy of the main branch's RTL only; the placement model in `dv/model/cache.py` is valid only while nothing is evicted, so its tests invalidate texels between phases; the random fill-error test fails only lines that are fetched once in a burst; depth compare is tested in 7 of the 11 formats; the EWA comparison uses maxProbes 16 and repeat wrapping only.
+- Test weaknesses: the aliasing test (`test_cache.test_aliased_element_sizes`) fails on a copy whose tag leaves out the element class (`dv/planted_bugs.tsv`), through the bound checker of `cpt_data` (`scripts/planted_bugs.py`), and whether its scoreboard alone sees the fault is not known; the placement model in `dv/model/cache.py` is valid only while nothing is evicted, so its tests invalidate texels between phases; the random fill-error test fails only lines that are fetched once in a burst; depth compare is tested in 7 of the 11 formats; the EWA comparison uses maxProbes 16 and repeat wrapping only.
 - The Feline setup forms the LOD of the widened minor radius from log tables and the step length from a reciprocal table, as the specification states, so near a tie of the ceiling rule the two can take different branches.
 - The Murphi cycle model of `cpt_tag` was cut to stay under five minutes (no fill errors, two tag banks with two trackers, one lane per tag bank), as the cache protocol chapter states.
 - `cpt_data` and `cpt_aniso` (apart from its centre divider) have no testbench of their own. They are covered by the top-level tests and their bound checkers. The `cpt_addr` testbench (`dv/units/cubefold`) checks every pass record of random and edge probe cycles against the folding, layout and placement rules.
