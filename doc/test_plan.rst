@@ -184,6 +184,8 @@ The harnesses assume the following of the environment:
 
 The simulation checkers add, at full size: ``a_offer_free_tracker``, ``a_request_once``, ``a_beat_waiting``, ``a_write_alloc_row`` and ``a_complete_alloc_row`` in ``cpt_tag_fill_formal_chk.sv`` for the properties of ``cpt_fill:prove``, ``a_fill_progress`` (no fill stays open for 4,096 cycles, a limit chosen above the slowest memory of the testbench rather than the bound of the proof, whose memory is faster) and ``a_leave_within_ready`` in ``cpt_ret_formal_chk.sv``.
 
+These checkers held in ``test_cache`` (9 tests), ``test_errors`` (3 tests) and ``test_masked_lanes``, and, with ``cpt_tag_fill_formal_chk.sv`` added to its sources on the command line, in the ``cpt_tag`` unit testbench (27 tests). The other top-level modules have not been run with them.
+
 Progress of a whole quad is not proved. The pass record of ``cpt_tag`` and the pending record of ``cpt_data`` are laid out by ``cpt_rec.vh`` at full size (32 line entries and the texel records of four lanes), so these units cannot be instantiated at a small size without parameterising the records. Progress is proved at the two ends instead, for fills (``cpt_fill:progress``) and for the return path (``cpt_ret:prove``). A pass waiting at ``cpt_tag`` for a victim way or a tracker, and the pending queue head waiting for lines with ``pend`` set, are covered only by the top-level tests and their cycle watchdog. ``cpt_tag_fill`` also needs at least four trackers, because its candidate list resets to four free entries, so the fill proofs cannot go below four.
 
 The induction invariants of ``cpt_ret:prove`` name flops inside ``cpt_ret``, ``cpt_fifo_ram`` and the RAM model, so a change to those internals needs the invariants updated. The fill proofs use only the ports of ``cpt_axi`` and ``cpt_tag_fill``.
