@@ -190,7 +190,7 @@ Progress of a whole quad is not proved. The pass record of ``cpt_tag`` and the p
 
 The induction invariants of ``cpt_ret:prove`` name flops inside ``cpt_ret``, ``cpt_fifo_ram`` and the RAM model, so a change to those internals needs the invariants updated. The fill proofs use only the ports of ``cpt_axi`` and ``cpt_tag_fill``.
 
-``cpt_fill:prove`` passed alone in 201 s of wall-clock time (82 s of processor time) on a shared machine. In two runs of ``make formal`` on the same machine under a load of about 30 on 8 cores, every proof passed except ``cpt_fill:prove``, which ran past the limit of the run (300 s in the first, 600 s in the second, which took 760 s in all), so the target failed there. The time of ``make formal`` on an idle two-core machine has not been measured. ``cpt_fifo_ram`` at depth 16 also closed under ``abc pdr``, in 271 s, which is too long for the target. ``abc pdr`` on ``cpt_ret`` without the induction invariants did not close in 10 minutes.
+``cpt_fill:prove`` passed alone in 141 s of wall-clock time (108 s of processor time) on a shared machine under a load of about 16. In two runs of ``make formal`` on the same machine under a load of about 30 on 8 cores, every proof passed except ``cpt_fill:prove``, which ran past the limit of the run (300 s in the first, 600 s in the second, which took 760 s in all), so the target failed there. The time of ``make formal`` on an idle two-core machine has not been measured. ``cpt_fifo_ram`` at depth 16 also closed under ``abc pdr``, in 271 s, which is too long for the target. ``abc pdr`` on ``cpt_ret`` without the induction invariants did not close in 10 minutes.
 
 Each proof was run once on a copy of the RTL with a deliberate test bug, which is never applied to the design:
 

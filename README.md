@@ -95,7 +95,7 @@ Each line is a failing or missing check, with its reason.
 - `cpt_data` and `cpt_aniso` (apart from its centre divider) have no testbench of their own. They are covered by the top-level tests and their bound checkers. The `cpt_addr` testbench (`dv/units/cubefold`) checks every pass record of random and edge probe cycles against the folding, layout and placement rules.
 - `.ci/run` took 995 s in the last clean-clone run on an 8-core machine, of which the mutant rows took 410 s (the proofs run beside the tests). On a 2-core machine the mutant rows are not expected to fit in the 30-minute budget, and `make mutants` then reports the rows it could not start as not run, which fails the run.
 - The coverage target and `make pnr` are not set up. The synthesized netlist has not been simulated.
-- The fill proofs of `make formal` run `cpt_axi` and `cpt_tag_fill` at a small size (four trackers, eight AXI ids, eight rows), set through their module parameters, and the full-size design is checked against the same properties only by the simulation checkers. Progress is proved for fills (with a memory that answers within a bound) and for the return path, not for a whole quad, because `cpt_tag` and `cpt_data` cannot be instantiated at a small size while their pass and pending records are laid out at full size by `cpt_rec.vh`. A pass waiting at `cpt_tag` for a way or a tracker, and the pending queue head waiting on a fill, are covered only by the top-level tests and their cycle watchdog. `cpt_fifo_ram` is proved alone at depths 4 and 6 and inside `cpt_ret` at 16. Its depths 8 and 192 are checked only by the simulation checker. On a shared machine loaded about four times over, `cpt_fill:prove` ran past its 600 s limit, so `make formal` failed there, and it passed alone in 201 s. `cpt_fill:progress` is bounded (24 cycles from reset), because `abc pdr` did not close it in 20 minutes.
+- The fill proofs of `make formal` run `cpt_axi` and `cpt_tag_fill` at a small size (four trackers, eight AXI ids, eight rows), set through their module parameters, and the full-size design is checked against the same properties only by the simulation checkers. Progress is proved for fills (with a memory that answers within a bound) and for the return path, not for a whole quad, because `cpt_tag` and `cpt_data` cannot be instantiated at a small size while their pass and pending records are laid out at full size by `cpt_rec.vh`. A pass waiting at `cpt_tag` for a way or a tracker, and the pending queue head waiting on a fill, are covered only by the top-level tests and their cycle watchdog. `cpt_fifo_ram` is proved alone at depths 4 and 6 and inside `cpt_ret` at 16. Its depths 8 and 192 are checked only by the simulation checker. On a shared machine loaded about four times over, `cpt_fill:prove` ran past its 600 s limit, so `make formal` failed there, and it passed alone in 141 s. `cpt_fill:progress` is bounded (24 cycles from reset), because `abc pdr` did not close it in 20 minutes.
 
 
 ## Layout
