@@ -5,7 +5,7 @@ export CPT_ROOT
 PYTHON ?= python3
 DV_BUILD ?= $(CPT_ROOT)/build/dv
 INIT_SEED ?=
-RESULTS := $(DV_BUILD)/results$(if $(INIT_SEED),_$(INIT_SEED))
+RESULTS ?= $(DV_BUILD)/results$(if $(INIT_SEED),_$(INIT_SEED))
 XFAIL_FILE := $(DV_TESTS)/xfail.txt
 
 # modules and expected failures (module.test, one a line)
@@ -26,13 +26,13 @@ SIM_MAKE = $(MAKE) --no-print-directory -f $(DV_TESTS)/cocotb.mk DV_TESTS=$(DV_T
 ifneq ($(TESTCASE),)
 all: build
 	@mkdir -p $(RESULTS)
-	@rm -f $(RESULTS)/*.xml $(RESULTS)/targets.txt
+	@rm -f $(RESULTS)/*.xml $(RESULTS)/*.dat $(RESULTS)/targets.txt
 	-@$(SIM_MAKE) sim MODULE_LIST="$(MODULES)" FILTER='\.($(TESTCASE))\b' RESULT_FILE=$(RESULTS)/single.xml
 	@$(PYTHON) $(DV_TESTS)/summary.py $(RESULTS)
 else
 all: build
 	@mkdir -p $(RESULTS)
-	@rm -f $(RESULTS)/*.xml $(RESULTS)/targets.txt
+	@rm -f $(RESULTS)/*.xml $(RESULTS)/*.dat $(RESULTS)/targets.txt
 	@$(MAKE) --no-print-directory -j $(TEST_JOBS) -f $(DV_TESTS)/Makefile run-normal
 ifeq ($(RUN_XFAIL),1)
 	@$(MAKE) --no-print-directory -j $(TEST_JOBS) -f $(DV_TESTS)/Makefile run-xfail

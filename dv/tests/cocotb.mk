@@ -25,6 +25,11 @@ CXX_OPT ?=
 VERILATOR_OPTS ?=
 OBJCACHE ?=
 COMPILE_ARGS += $(if $(filter 1,$(ASSERT)),--assert) $(VERILATOR_OPTS)
+
+# line, branch and cover-property counts, written beside the results file of each run
+COVERAGE ?= 1
+COMPILE_ARGS += $(if $(filter 1,$(COVERAGE)),--coverage-line --coverage-user)
+COVERAGE_FILE = $(basename $(RESULT_FILE)).dat
 BUILD_ARGS += -j $(BUILD_JOBS) $(if $(CXX_OPT),OPT_FAST=$(CXX_OPT) OPT_SLOW=$(CXX_OPT) OPT_GLOBAL=$(CXX_OPT))
 BUILD_ARGS += $(if $(OBJCACHE),OBJCACHE=$(OBJCACHE))
 
@@ -36,6 +41,7 @@ ifneq ($(INIT_SEED),)
 RAND_RESET_SEED := $(shell printf '%s' '$(INIT_SEED)' | cksum | awk '{print $$1 % 2147483646 + 1}')
 endif
 COCOTB_PLUSARGS += +verilator+rand+reset+$(RAND_RESET) +verilator+seed+$(RAND_RESET_SEED) $(EXTRA_PLUSARGS)
+COCOTB_PLUSARGS += $(if $(filter 1,$(COVERAGE)),+verilator+coverage+file+$(COVERAGE_FILE))
 
 COCOTB_TEST_MODULES := $(subst $(eval) ,$(comma),$(strip $(MODULE_LIST)))
 COCOTB_TEST_FILTER := $(if $(FILTER),'$(FILTER)')
@@ -44,6 +50,18 @@ export PYTHONPATH := $(DV_TESTS):$(abspath $(DV_TESTS)/..):$(PYTHONPATH)
 export DV_RESULTS := $(dir $(RESULT_FILE))
 
 include $(shell cocotb-config --makefiles)/Makefile.sim
+
+# only the ports and the reset synchroniser are made visible to the testbench, because every signal
+# public (the cocotb default) triples the C++ and slows the model
+COMPILE_ARGS := $(filter-out --public-flat-rw,$(COMPILE_ARGS)) $(DV_TESTS)/public.vlt
+
+# a change of build options (coverage, assertions, optimisation) rebuilds the model
+BUILD_OPTIONS := $(SIM_BUILD)/build_options
+ifneq ($(file <$(BUILD_OPTIONS)),$(strip $(COMPILE_ARGS) $(CXX_OPT)))
+$(shell mkdir -p $(SIM_BUILD))
+$(file >$(BUILD_OPTIONS),$(strip $(COMPILE_ARGS) $(CXX_OPT)))
+endif
+$(SIM_BUILD)/Vtop.mk: $(BUILD_OPTIONS)
 
 .PHONY: build
 build: $(SIM_BUILD)/Vtop

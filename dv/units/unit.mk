@@ -23,8 +23,13 @@ COMPILE_ARGS += --assert --x-initial unique --x-assign unique
 COMPILE_ARGS += -Wno-fatal -Wno-lint -Wno-style
 BUILD_ARGS += -j 2
 
+# line, branch and cover-property counts beside the results file, left out of the mutant builds
+COVERAGE ?= 1
+COMPILE_ARGS += $(if $(filter 1,$(COVERAGE)),--coverage-line --coverage-user)
+
 RAND_RESET_SEED ?= 1
 COCOTB_PLUSARGS += +verilator+rand+reset+2 +verilator+seed+$(RAND_RESET_SEED)
+COCOTB_PLUSARGS += $(if $(filter 1,$(COVERAGE)),+verilator+coverage+file+$(basename $(RESULT_FILE)).dat)
 
 # regular expression of test names, for example FILTER='test_fill_.*'
 FILTER ?=
@@ -33,3 +38,19 @@ COCOTB_TEST_FILTER := $(if $(FILTER),'$(FILTER)')
 export PYTHONPATH := $(UNIT_TB):$(CPT_ROOT)/dv:$(PYTHONPATH)
 
 include $(shell cocotb-config --makefiles)/Makefile.sim
+
+# only the unit's ports are made visible to the testbench, which keeps the model small
+PUBLIC_VLT := $(UNIT_BUILD)/public.vlt
+COMPILE_ARGS := $(filter-out --public-flat-rw,$(COMPILE_ARGS)) $(PUBLIC_VLT)
+
+# a change of build options rebuilds the model
+BUILD_OPTIONS := $(SIM_BUILD)/build_options
+ifneq ($(file <$(BUILD_OPTIONS)),$(strip $(COMPILE_ARGS)))
+$(shell mkdir -p $(SIM_BUILD))
+$(file >$(BUILD_OPTIONS),$(strip $(COMPILE_ARGS)))
+endif
+$(SIM_BUILD)/Vtop.mk: $(BUILD_OPTIONS) $(PUBLIC_VLT)
+
+$(PUBLIC_VLT):
+	@mkdir -p $(dir $@)
+	@printf '%s\n' '`verilator_config' 'public_flat_rw -module "$(COCOTB_TOPLEVEL)" -var "*"' > $@
