@@ -9,7 +9,7 @@ YOSYS ?= yosys
 SIM_F := rtl/cpt_sim.f
 CHECKERS := $(sort $(wildcard rtl/checkers/*.sv))
 
-.PHONY: all lint lint-verilator lint-slang lint-checkers elab test test-model test-top test-init-seeds test-units model synth synth-unit formal mutants mutants-refresh mutants-draw clean
+.PHONY: all lint lint-verilator lint-slang lint-checkers elab test test-model test-top test-init-seeds test-units model synth synth-unit formal mutants mutants-refresh mutants-draw coverage coverage-report clean
 
 all: lint test elab
 
@@ -73,7 +73,7 @@ synth-unit:
 	@test -n "$(UNIT)" || { echo "synth-unit: set UNIT, for example UNIT=cpt_tag" >&2; exit 1; }
 	CPT_UNIT=$(UNIT) bash syn/run_synth.sh
 
-# MUTANT_ARGS takes --jobs, --budget (seconds) and --update
+# MUTANT_ARGS takes --jobs and --update
 MUTANT_ARGS ?=
 
 mutants:
@@ -87,6 +87,14 @@ MUTANT_UNITS ?=
 MUTANT_COUNT ?= 2
 mutants-draw:
 	$(PYTHON) scripts/mutants.py draw --units "$(MUTANT_UNITS)" --count $(MUTANT_COUNT) --seed "capraia mutants draw $(MUTANT_UNITS)"
+
+# every test once, then the line, branch and cover-point report of those runs
+coverage:
+	@status=0; $(MAKE) --no-print-directory test || status=$$?; \
+	  $(MAKE) --no-print-directory coverage-report || status=1; exit $$status
+
+coverage-report:
+	$(PYTHON) scripts/coverage.py --build $(BUILD)
 
 clean:
 	rm -rf $(BUILD)
