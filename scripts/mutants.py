@@ -63,7 +63,13 @@ OPERATORS = [
 
 # cheapest build that still runs the row's test with assertions on: modules kept apart so that
 # ccache serves every module the mutant does not touch, one compile job per mutant
-TOP_BUILD_OPTIONS = ["ASSERT=1", "VERILATOR_OPTS=-fno-inline"]
+TOP_BUILD_OPTIONS = ["ASSERT=1", "COVERAGE=0", "VERILATOR_OPTS=-fno-inline"]
+
+# hang guard of a row: GUARD_FACTOR times its own step on the unmutated copy in the same run, at least
+# GUARD_FLOOR seconds; a proof has no unmutated run to time and gets PROOF_GUARD
+GUARD_FACTOR = 4
+GUARD_FLOOR = 600
+PROOF_GUARD = 1800
 
 
 def generated(path):
@@ -262,12 +268,12 @@ def make_tree(name, row=None):
     return tree
 
 
-def command(test, tree, jobs):
+def command(test, tree, jobs, results_dir=None):
     """Make command, results file and simulator binary for one test, or for several top-level tests joined by |."""
     kind, target = test.split(":")
     if kind == "unit":
         # a unit testbench has a small model, so its own build options are kept
-        return ["make", "-C", os.path.join(ROOT, "dv", "units"), "UNITS=%s" % target,
+        return ["make", "-C", os.path.join(ROOT, "dv", "units"), "UNITS=%s" % target, "COVERAGE=0",
                 "UNITS_BUILD=%s" % os.path.join(tree, "units")] + objcache(), \
             os.path.join(tree, "units", "results", "%s.xml" % target), \
             os.path.join(tree, "units", target, "sim_build", "Vtop")
@@ -275,11 +281,19 @@ def command(test, tree, jobs):
     module = " ".join(sorted({pair[0] for pair in pairs}))
     name = "|".join(pair[1] for pair in pairs)
     build = os.path.join(tree, "dv_build")
+    results = results_dir or os.path.join(build, "results")
     # checkers are never mutated and are read from the worktree, so their compiled code is shared
     return ["make", "-C", os.path.join(ROOT, "dv", "tests"), "TESTCASE=%s" % name, "MODULES=%s" % module,
-            "DV_BUILD=%s" % build, "CHECKER_DIR=%s" % os.path.join(ROOT, "rtl", "checkers")] \
+            "DV_BUILD=%s" % build, "RESULTS=%s" % results, "CHECKER_DIR=%s" % os.path.join(ROOT, "rtl", "checkers")] \
         + TOP_BUILD_OPTIONS + ["BUILD_JOBS=%d" % jobs] + objcache(), \
-        os.path.join(build, "results", "single.xml"), os.path.join(build, "sim_build", "Vtop")
+        os.path.join(results, "single.xml"), os.path.join(build, "sim_build", "Vtop")
+
+
+def top_build(tree, jobs):
+    """Make command that only builds the top-level model of a copy."""
+    return ["make", "-C", os.path.join(ROOT, "dv", "tests"), "build", "DV_BUILD=%s" % os.path.join(tree, "dv_build"),
+            "CHECKER_DIR=%s" % os.path.join(ROOT, "rtl", "checkers")] + TOP_BUILD_OPTIONS \
+        + ["BUILD_JOBS=%d" % jobs] + objcache()
 
 
 def execute(cmd, tree, log, timeout):
@@ -297,10 +311,10 @@ def execute(cmd, tree, log, timeout):
     return timed_out, time.time() - start
 
 
-def outcome(results, binary, log, timed_out):
+def outcome(results, binary, log, timed_out, guard=None):
     """(result, detail): killed, survived, no build, timed out or no result."""
     if timed_out:
-        return "timed out", "wall-clock limit"
+        return "timed out", "hang guard of %.0f s reached" % guard if guard else "hang guard reached"
     if not os.path.exists(binary):
         return "no build", "see %s" % os.path.relpath(log, ROOT)
     try:
@@ -324,14 +338,15 @@ def outcome(results, binary, log, timed_out):
     return "killed", re.sub(r"\s+", " ", message)[:80] or "test failed"
 
 
-def synthesis_read(tree, log, timeout):
-    """Error of the synthesis front end on the copy, or None when it elaborates."""
+def synthesis_read(tree, log, timeout, top="cpt_top"):
+    """Error of the synthesis front end on the copy, or None when it elaborates. A unit is instantiated in cpt_top
+    without parameters, so a mutated unit is elaborated on its own as the top."""
     macros = ",".join(os.path.join(tree, "rtl", "sim", name) for name in sorted(os.listdir(os.path.join(tree, "rtl", "sim"))))
-    script = "read_slang -f %s --top cpt_top --libfile %s; hierarchy -check -top cpt_top" % (
-        os.path.join(tree, "rtl", "cpt_top.f"), macros)
+    script = "read_slang -f %s --top %s --libfile %s; hierarchy -check -top %s" % (
+        os.path.join(tree, "rtl", "cpt_top.f"), top, macros, top)
     timed_out, _ = execute(["yosys", "-q", "-l", log, "-p", script], tree, log + ".out", timeout)
     if timed_out:
-        return "synthesis read timed out"
+        return "timed out"
     with open(log) as handle:
         text = handle.read()
     if "ERROR" not in text:
@@ -366,60 +381,99 @@ def prove_one(row, timeout):
     with open(log) as handle:
         text = handle.read()
     if timed_out:
-        return row, "timed out", "eqy wall-clock limit", elapsed
+        return row, "timed out", "eqy reached the hang guard of %.0f s" % timeout, elapsed
     if "Successfully proved designs equivalent" in text and "DONE (PASS" in text:
         return row, "equivalent", "proved by eqy on %s" % top, elapsed
     return row, "not proved", "eqy on %s, see %s" % (top, os.path.relpath(log, ROOT)), elapsed
 
 
-def run_one(row, jobs, timeout):
+def run_one(row, jobs, guards):
+    """Result of one row. guards holds the hang guard of each step: read, build and test."""
     if is_equivalent(row):
-        return prove_one(row, timeout)
+        return prove_one(row, PROOF_GUARD)
     tree = make_tree(row["id"], row)
     if tree is None:
         return row, "line gone", "old text not at line %s, run make mutants-refresh" % row["line"], 0.0
     # a mutant that the synthesis front end refuses does not build, whatever the simulator makes of it
     start = time.time()
-    error = synthesis_read(tree, os.path.join(tree, "yosys.log"), timeout)
+    error = synthesis_read(tree, os.path.join(tree, "yosys.log"), guards["read"], "cpt_%s" % row["unit"])
+    if error == "timed out":
+        return row, "timed out", "synthesis read reached the hang guard of %.0f s" % guards["read"], time.time() - start
     if error:
         return row, "no build", "synthesis read: %s" % error, time.time() - start
     cmd, results, binary = command(row["test"], tree, jobs)
     log = os.path.join(tree, "run.log")
-    timed_out, _ = execute(cmd, tree, log, timeout)
-    result, detail = outcome(results, binary, log, timed_out)
+    timed_out, _ = execute(cmd, tree, log, guards[row["test"]])
+    result, detail = outcome(results, binary, log, timed_out, guards[row["test"]])
     return row, result, detail, time.time() - start
 
 
-def baseline(rows, jobs, timeout):
-    """Build the unmutated copy once, which also fills the compiler cache, and check that every row's test passes on it."""
+def baseline(rows, workers):
+    """Run every step of the rows on the unmutated copy: the synthesis read, the top-level build (which also fills
+    the compiler cache) and each row's test on its own. Returns (ok, seconds per step)."""
     tree = make_tree("base")
-    tests = sorted({row["test"] for row in rows})
-    top = "|".join(test.split(":")[1] for test in tests if test.startswith("top:"))
-    units = [test for test in tests if test.startswith("unit:")]
-    runs = ([("top:" + top)] if top else []) + units
+    times = {}
     ok = True
-    with concurrent.futures.ThreadPoolExecutor(max_workers=len(runs) or 1) as pool:
+
+    start = time.time()
+    error = synthesis_read(tree, os.path.join(tree, "yosys.log"), None)
+    times["read"] = time.time() - start
+    print("base: synthesis read %s in %.0f s" % ("pass" if error is None else "failed: %s" % error, times["read"]),
+          flush=True)
+    ok = ok and error is None
+
+    tests = sorted({row["test"] for row in rows if not is_equivalent(row)})
+    top = [test for test in tests if test.startswith("top:")]
+    units = [test for test in tests if test.startswith("unit:")]
+    # the top-level build takes every core; the unit testbenches build their own small models beside it
+    build_log = os.path.join(tree, "build.log")
+    with concurrent.futures.ThreadPoolExecutor(max_workers=1) as builder, \
+            concurrent.futures.ThreadPoolExecutor(max_workers=workers) as pool:
+        build_future = builder.submit(execute, top_build(tree, workers), tree, build_log, None) if top else None
         futures = {}
-        for test in runs:
-            cmd, results, binary = command(test, tree, jobs)
-            log = os.path.join(tree, "run_%s.log" % test.split(":")[0])
-            futures[pool.submit(execute, cmd, tree, log, timeout)] = (test, results, binary, log)
+        for test in units:
+            cmd, results, binary = command(test, tree, 1)
+            log = os.path.join(tree, "run_%s.log" % test.split(":")[1])
+            futures[pool.submit(execute, cmd, tree, log, None)] = (test, results, binary, log)
+        if build_future:
+            _, times["build"] = build_future.result()
+            binary = os.path.join(tree, "dv_build", "sim_build", "Vtop")
+            print("base: top-level build %s in %.0f s" % ("pass" if os.path.exists(binary) else "failed, see %s" %
+                  os.path.relpath(build_log, ROOT), times["build"]), flush=True)
+            ok = ok and os.path.exists(binary)
+        for test in top:
+            name = test.split(".")[-1].replace("|", "_")
+            cmd, results, binary = command(test, tree, 1, os.path.join(tree, "results", name))
+            log = os.path.join(tree, "run_%s.log" % name)
+            futures[pool.submit(execute, cmd, tree, log, None)] = (test, results, binary, log)
         for future in concurrent.futures.as_completed(futures):
             test, results, binary, log = futures[future]
-            timed_out, elapsed = future.result()
-            result, detail = outcome(results, binary, log, timed_out)
-            count = len(test.split("|")) if test.startswith("top:") else 1
-            print("base: %d %s test%s %s in %.0f s %s" % (count, test.split(":")[0], "s" if count > 1 else "",
-                  "pass" if result == "survived" else result, elapsed, "" if result == "survived" else detail),
-                  flush=True)
+            _, elapsed = future.result()
+            result, detail = outcome(results, binary, log, False)
+            times[test] = elapsed
+            print("base: %s %s in %.0f s %s" % (test, "pass" if result == "survived" else result, elapsed,
+                  "" if result == "survived" else detail), flush=True)
             if test.startswith("top:") and result == "survived":
                 ran = {case.get("name") for case in ElementTree.parse(results).getroot().iter("testcase")}
-                missing = [name for name in (t.split(".")[1] for t in top.split("|")) if name not in ran]
+                missing = [part.split(".")[1] for part in test.split(":")[1].split("|")
+                           if part.split(".")[1] not in ran]
                 if missing:
                     print("base: tests not found: %s" % " ".join(missing))
                     result = "no result"
             ok = ok and result == "survived"
-    return ok
+    return ok, times
+
+
+def guards_of(times):
+    """Hang guard of each step, from its own time on the unmutated copy. A top-level row builds and then runs its
+    test, so its guard covers the full unmutated build as well."""
+    guards = {"read": max(GUARD_FLOOR, GUARD_FACTOR * times.get("read", GUARD_FLOOR))}
+    for test, seconds in times.items():
+        if test.startswith("top:"):
+            guards[test] = max(GUARD_FLOOR, GUARD_FACTOR * (times.get("build", 0.0) + seconds))
+        elif test.startswith("unit:"):
+            guards[test] = max(GUARD_FLOOR, GUARD_FACTOR * seconds)
+    return guards
 
 
 def status_text(row, result, detail):
@@ -445,43 +499,36 @@ def run(args):
     chosen = [row for row in active if row["unit"] in units and (not args.ids or row["id"] in args.ids.split(","))]
     cores = len(os.sched_getaffinity(0)) if hasattr(os, "sched_getaffinity") else os.cpu_count() or 1
     workers = max(1, min(args.jobs or cores, cores))
-    deadline = time.time() + args.budget if args.budget else None
-    print("mutants: %d rows, %d workers on %d cores%s" % (
-        len(chosen), workers, cores, ", budget %d s" % args.budget if args.budget else ""), flush=True)
+    print("mutants: %d rows, %d workers on %d cores" % (len(chosen), workers, cores), flush=True)
 
     if not objcache():
         print("ccache not found, every mutant build compiles the whole model")
     os.environ.setdefault("CCACHE_DIR", os.path.join(ROOT, "build", "ccache"))
 
     start = time.time()
-    if not baseline(chosen, workers, args.timeout):
-        problems.append("a row's test fails without any mutant")
+    ok, times = baseline(chosen, workers)
+    if not ok:
+        # a mutant run means nothing when the unmutated copy fails
+        print("FAIL: a step fails on the unmutated copy, no row is run")
+        return 1
+    guards = guards_of(times)
     base_time = time.time() - start
 
-    # unit rows are slow, so they start first
-    chosen.sort(key=lambda row: (not row["test"].startswith("unit"), row["id"]))
+    # every row runs to its result; the longest expected rows start first so that the last to finish are short
+    def expected(row):
+        if is_equivalent(row):
+            return float("inf")
+        return times.get(row["test"], 0.0) + (times.get("build", 0.0) if row["test"].startswith("top:") else 0.0)
+
+    chosen.sort(key=lambda row: (-expected(row), row["id"]))
     results = {}
-    pending = list(chosen)
     with concurrent.futures.ThreadPoolExecutor(max_workers=workers) as pool:
-        running = set()
-        while pending or running:
-            while pending and len(running) < workers:
-                if deadline and time.time() > deadline:
-                    break
-                row = pending.pop(0)
-                limit = args.timeout if not deadline else max(60, min(args.timeout, deadline - time.time() + 60))
-                running.add(pool.submit(run_one, row, 1, limit))
-            if not running:
-                break
-            done, running = concurrent.futures.wait(running, return_when=concurrent.futures.FIRST_COMPLETED)
-            for future in done:
-                row, result, detail, elapsed = future.result()
-                results[row["id"]] = (result, detail, elapsed)
-                print("%s %-5s %-8s %-9s %4.0f s %s" % (row["id"], row["unit"], row["kind"], result, elapsed, detail),
-                      flush=True)
-    for row in pending:
-        results[row["id"]] = ("not run", "budget of %d s spent on %d cores" % (args.budget, cores), 0.0)
-        print("%s not run: budget spent" % row["id"])
+        futures = [pool.submit(run_one, row, 1, guards) for row in chosen]
+        for future in concurrent.futures.as_completed(futures):
+            row, result, detail, elapsed = future.result()
+            results[row["id"]] = (result, detail, elapsed)
+            print("%s %-5s %-8s %-9s %4.0f s %s" % (row["id"], row["unit"], row["kind"], result, elapsed, detail),
+                  flush=True)
 
     counts = {}
     known = []
@@ -504,6 +551,10 @@ def run(args):
             # a known survivor, listed with the known issues, fails only when its result changes
             new_status = row["status"]
             known.append(row["id"])
+        elif result == "timed out":
+            # a hang guard is no kill and no survivor: the row's check could not run
+            new_status = row["status"]
+            problems.append("%s could not run: %s" % (row["id"], detail))
         else:
             new_status = status_text(row, result, detail)
             problems.append("%s %s" % (row["id"], result))
@@ -555,8 +606,6 @@ def main():
     run_parser.add_argument("--units", default="")
     run_parser.add_argument("--ids", default="")
     run_parser.add_argument("--jobs", type=int, default=0)
-    run_parser.add_argument("--budget", type=int, default=0, help="seconds; rows not started by then fail")
-    run_parser.add_argument("--timeout", type=int, default=600, help="wall-clock seconds per build and test")
     run_parser.add_argument("--update", action="store_true", help="write the results into the status column")
     args = parser.parse_args()
     return {"draw": draw, "refresh": refresh, "run": run, "prove": prove}[args.command](args)
