@@ -86,14 +86,61 @@ Every simulator build uses ``--x-initial unique --x-assign unique``, and every r
 
 Verilator models an asynchronous clear as an edge on the reset. The reset synchroniser comes up random like every other flop, and when its output starts low no unit flop or checker sees a falling reset, so the checkers that are disabled through a flop cleared by reset fired at the first clock edge. The testbench therefore sets the two synchroniser flops high at time zero, before ``rst_n`` falls. The synchronised reset then falls and clears every unit flop at once, as the asynchronous clear does in silicon. No other state is set by the testbench.
 
+Coverage
+--------
+
+``make coverage`` runs every test and then reports line and branch coverage of the shipped RTL (``rtl/*.v`` and ``rtl/common/*.v``, without the checkers and the macro models) together with the count of every cover point. The simulator builds of ``make test`` and of the unit testbenches carry ``--coverage-line --coverage-user``, and each run writes its counts beside its results file. CI therefore reports coverage from the runs of ``make test`` (``make coverage-report``) instead of running the tests twice. Mutant builds are made without coverage.
+
+The target is 90% of lines and 90% of branches for the block. The report gives the same figures for each unit and holds each unit to 90% as well. Branches are the two arms of every ``if``, and every ``case`` item counts as a line. Exclusions are listed in ``dv/coverage_exclusions.tsv``, one file or one exactly matching source line per row, each with its reason. Only the generated constant tables are excluded. A shortfall or an unhit cover point fails the target unless it is listed in ``dv/coverage_misses.tsv`` with its figure and reason. A listed miss is reported without failing, and a listed miss that is met is reported so that its row can be removed. The report also writes annotated sources and the list of unhit lines to ``build/coverage``.
+
+The cover points are ``cover property`` statements in ``rtl/checkers/cpt_cover.sv``, which is bound into ``cpt_top`` and reads only its ports and the nets between the units. Descriptor fields are sampled on ``qd_data`` of quads without an error, probe counts and cube faces on ``qa_data``. The fill level of each credit loop is counted in the checker from the valid and credit nets of the loop, and fills and descriptor reads in flight from the AXI handshakes.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cover points
+     - Hit when
+   * - ``c_filter_point``, ``c_filter_bilinear``, ``c_filter_trilinear``, ``c_filter_aniso``
+     - a quad uses the filter mode
+   * - ``c_probe_filter_bilinear``, ``c_probe_filter_gauss``
+     - a quad that is not point filtered uses the probe filter
+   * - ``c_format_rgba8_unorm`` to ``c_format_bc5`` (eleven points)
+     - a quad reads a texture of the format
+   * - ``c_wrap_u_repeat`` to ``c_wrap_v_border`` (eight points)
+     - a quad on a 2D texture or array uses the wrap mode on the axis
+   * - ``c_type_2d``, ``c_type_array``, ``c_type_cube``
+     - a quad reads a texture of the type
+   * - ``c_probes_1`` to ``c_probes_16``
+     - an anisotropic lane gets the probe count
+   * - ``c_rule_nearest``, ``c_rule_ceiling``
+     - an anisotropic quad uses a parameter set with the probe count rule
+   * - ``c_face_pos_x`` to ``c_face_neg_z`` (six points)
+     - a cube lane is placed on the face
+   * - ``c_compare_never`` to ``c_compare_always`` (eight points)
+     - a quad uses the depth compare function
+   * - ``c_fill_error_first_beat``, ``c_fill_error_last_beat``
+     - a fill beat returns SLVERR or DECERR
+   * - ``c_desc_read_error``, ``c_error_quad``
+     - a descriptor read returns an error, a quad leaves ``cpt_desc`` as an error quad
+   * - ``c_slot_table_full``, ``c_request_refused``
+     - all 192 slots are in use, a request is offered while ``req_ready`` is low
+   * - ``c_request_queue_full``, ``c_quad_queue_full``, ``c_pass_queue_full``, ``c_pending_queue_full``, ``c_return_queue_full``
+     - every credit of the loop is taken (8, 16, 8, 192 and 16 entries)
+   * - ``c_trackers_full``
+     - 96 fills are in flight
+   * - ``c_response_backpressure``, ``c_backpressure_every_queue_full``
+     - ``resp_ready`` is low while ``resp_valid`` is high, and then also while the slot table and every queue above are full
+   * - ``c_invalidate_texels_fills_in_flight``, ``c_invalidate_descriptors_reads_in_flight``
+     - a texel invalidate takes effect while a fill is in flight, a descriptor invalidate while a descriptor read is in flight
+
 Mutants
 -------
 
 The mutant table (``dv/mutants.tsv``) holds one-line faults in the RTL, drawn with ``shuf`` from a fixed random source across the units, half of them on control lines. Each row gives the file, the line, the old and the new text, the test that must catch the fault and its status. These are deliberate test bugs. Each is applied to a copy of ``rtl/`` and never to the design.
 
-``make mutants`` builds the unmutated copy first and checks that every row's test passes on it. It then takes every row on its own copy, side by side on all cores (``MUTANT_ARGS="--jobs N"`` limits them). The synthesis front end (``read_slang`` in Yosys) reads the copy first, and a mutant it refuses does not build. The simulator is then built and the row's test is run. A row is killed when its test fails through the scoreboard, a bound assertion or the testbench's cycle watchdog. A build error, a missing results file or the wall-clock limit is no kill. A row marked equivalent is checked by an ``eqy`` proof of its module against the original instead of a simulation.
+``make mutants`` builds the unmutated copy first, runs every row's test on it alone and checks that it passes, which also times each step for the hang guards below. It then takes every row on its own copy, side by side on all cores (``MUTANT_ARGS="--jobs N"`` limits them). The synthesis front end (``read_slang`` in Yosys) first elaborates the mutated unit of the copy as its own top (every unit is instantiated in ``cpt_top`` without parameters), and a mutant it refuses does not build. The simulator is then built and the row's test is run. A row is killed when its test fails through the scoreboard, a bound assertion or the testbench's cycle watchdog. A build error, a missing results file or the wall-clock limit is no kill. A row marked equivalent is checked by an ``eqy`` proof of its module against the original instead of a simulation.
 
-The run fails when a row's result differs from its status in the table, when a row does not build or has no result, when more than two rows are waived and when fewer than 30 rows are in force. A row that survives and is recorded as a survivor is reported and listed with the known issues in ``README.md``, like an expected test failure, and fails the run only when its result changes. With ``--budget`` (seconds), rows that cannot start in time are reported as not run and fail. ``MUTANT_ARGS=--update`` writes the results into the status column, and ``scripts/mutants.py prove --ids m22`` runs the ``eqy`` proof on a survivor and marks it equivalent when it holds.
+The run fails when a row's result differs from its status in the table, when a row does not build or has no result, when more than two rows are waived and when fewer than 30 rows are in force. A row that survives and is recorded as a survivor is reported and listed with the known issues in ``README.md``, like an expected test failure, and fails the run only when its result changes. Every row runs to its result on every run, with no time budget. Each step of a row has a hang guard of four times the same step on the unmutated copy in the same run (the synthesis read, and the top-level build plus the row's test, or the unit testbench with its build), and at least 600 s. An ``eqy`` proof has no unmutated run to time, so its guard is 1,800 s. A row that reaches its guard fails the run as a check that could not run, never as a kill or a survivor. ``MUTANT_ARGS=--update`` writes the results into the status column, and ``scripts/mutants.py prove --ids m22`` runs the ``eqy`` proof on a survivor and marks it equivalent when it holds.
 
 Mutant builds are kept cheap without losing the assertions. Verilator keeps the modules apart (``-fno-inline``), the checkers are read from the worktree rather than the copy, and ``ccache`` compiles only the C++ of the mutated module. The rest comes from the cache filled by the unmutated build. Each mutant is compiled with one job at Verilator's default C++ optimisation, because only one module is recompiled and a model compiled at ``-O0`` simulated about eight times slower.
 
