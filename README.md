@@ -114,12 +114,13 @@ Each line is a failing or missing check, with its reason.
 
 ## Running
 
-The test command is `make test`. CI runs `.ci/run`, which installs the pinned Python packages into `build/venv` and `ccache` (with `apt-get`, when it is missing), runs `make lint test elab formal` and then `make mutants` with what is left of a 30-minute budget. Mutant rows that cannot start within the budget are reported as not run and fail CI.
+The test command is `make test`. CI runs `.ci/run`, which installs `ccache` (with `apt-get`, when it is missing) and the pinned Python packages into `build/venv`, then runs `make lint elab formal`, `make test`, `make coverage-report` on the counts of those test runs, and `make mutants`. On four or more cores, lint, elab and formal run beside the tests. Every step runs to its end, and the run fails at the end if any step failed. There is no time budget, so every mutant row runs to its result on every run. One compiler cache (`build/ccache`) serves every Verilator build of the run. The run prints the time of each step and the total.
 
 | Target | What it does |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on the simulation build, with the bound checkers |
 | `make test` | model unit tests, unit testbenches, the cocotb top-level tests, and four top-level modules again on three named random initial states (`make test-init-seeds`) |
+| `make coverage` | every test as `make test` does, then `make coverage-report`: line and branch coverage of the shipped RTL per unit and for the block, and the count of every cover point, against the 90% target |
 | `make mutants` | every row of `dv/mutants.tsv` against its test, on a copy of the RTL each (`make mutants-refresh` follows moved lines and replaces rows whose line is gone) |
 | `make elab` | Yosys reads the whole design and checks for latches, loops, undriven and multiply driven nets |
 | `make model` | the Murphi models (outside CI, installs `rumur`) |
