@@ -51,8 +51,8 @@ export DV_RESULTS := $(dir $(RESULT_FILE))
 
 include $(shell cocotb-config --makefiles)/Makefile.sim
 
-# only the ports and the reset synchroniser are made visible to the testbench, because every signal
-# public (the cocotb default) triples the C++ and slows the model
+# only the ports and the reset synchroniser are made visible to the testbench, because with every
+# signal public (the cocotb default) Verilator keeps them all and writes about four times the C++
 COMPILE_ARGS := $(filter-out --public-flat-rw,$(COMPILE_ARGS)) $(DV_TESTS)/public.vlt
 
 # a change of build options (coverage, assertions, optimisation) rebuilds the model
