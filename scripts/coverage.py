@@ -132,11 +132,15 @@ def main():
         path, match, reason = row["file"], row["lines"], row["reason"]
         if not reason.strip():
             problems.append("exclusion of %s %s has no reason" % (path, match))
-        if path not in files:
-            problems.append("exclusion of %s matches no covered file" % path)
+        if not os.path.exists(os.path.join(ROOT, path)):
+            problems.append("exclusion of %s names no file" % path)
             continue
         if match == "*":
-            del files[path]
+            # the test builds give these files no coverage points at all
+            files.pop(path, None)
+            continue
+        if path not in files:
+            problems.append("exclusion of %s matches no covered file" % path)
             continue
         with open(os.path.join(ROOT, path)) as handle:
             numbers = {index + 1 for index, text in enumerate(handle.read().split("\n")) if text.strip() == match}

@@ -55,6 +55,18 @@ include $(shell cocotb-config --makefiles)/Makefile.sim
 # signal public (the cocotb default) Verilator keeps them all and writes about four times the C++
 COMPILE_ARGS := $(filter-out --public-flat-rw,$(COMPILE_ARGS)) $(DV_TESTS)/public.vlt
 
+# files excluded whole from coverage get no coverage points, so that Verilator keeps the generated
+# constant tables as tables
+COVERAGE_OFF := $(DV_BUILD)/coverage_off.vlt
+ifeq ($(COVERAGE),1)
+COMPILE_ARGS += $(COVERAGE_OFF)
+$(SIM_BUILD)/Vtop.mk: $(COVERAGE_OFF)
+endif
+
+$(COVERAGE_OFF): $(CPT_ROOT)/dv/coverage_exclusions.tsv
+	@mkdir -p $(dir $@)
+	@awk -F'\t' 'BEGIN {print "`verilator_config"} NR > 1 && $$2 == "*" {print "coverage_off -file \"*/" $$1 "\""}' $< > $@
+
 # a change of build options (coverage, assertions, optimisation) rebuilds the model
 BUILD_OPTIONS := $(SIM_BUILD)/build_options
 ifneq ($(file <$(BUILD_OPTIONS)),$(strip $(COMPILE_ARGS) $(CXX_OPT)))

@@ -43,6 +43,18 @@ include $(shell cocotb-config --makefiles)/Makefile.sim
 PUBLIC_VLT := $(UNIT_BUILD)/public.vlt
 COMPILE_ARGS := $(filter-out --public-flat-rw,$(COMPILE_ARGS)) $(PUBLIC_VLT)
 
+# files excluded whole from coverage get no coverage points, so that Verilator keeps the generated
+# constant tables as tables
+COVERAGE_OFF := $(UNIT_BUILD)/coverage_off.vlt
+ifeq ($(COVERAGE),1)
+COMPILE_ARGS += $(COVERAGE_OFF)
+$(SIM_BUILD)/Vtop.mk: $(COVERAGE_OFF)
+endif
+
+$(COVERAGE_OFF): $(CPT_ROOT)/dv/coverage_exclusions.tsv
+	@mkdir -p $(dir $@)
+	@awk -F'\t' 'BEGIN {print "`verilator_config"} NR > 1 && $$2 == "*" {print "coverage_off -file \"*/" $$1 "\""}' $< > $@
+
 # a change of build options rebuilds the model
 BUILD_OPTIONS := $(SIM_BUILD)/build_options
 ifneq ($(file <$(BUILD_OPTIONS)),$(strip $(COMPILE_ARGS)))
