@@ -63,7 +63,7 @@ OPERATORS = [
 
 # cheapest build that still runs the row's test with assertions on: modules kept apart so that
 # ccache serves every module the mutant does not touch, one compile job per mutant
-TOP_BUILD_OPTIONS = ["ASSERT=1", "COVERAGE=0", "VERILATOR_OPTS=-fno-inline"]
+TOP_BUILD_OPTIONS = ["ASSERT=1", "RTL_COVERAGE=0", "VERILATOR_OPTS=-fno-inline"]
 
 # hang guard of a row: GUARD_FACTOR times its own step on the unmutated copy in the same run, at least
 # GUARD_FLOOR seconds; a proof has no unmutated run to time and gets PROOF_GUARD
@@ -273,7 +273,7 @@ def command(test, tree, jobs, results_dir=None):
     kind, target = test.split(":")
     if kind == "unit":
         # a unit testbench has a small model, so its own build options are kept
-        return ["make", "-C", os.path.join(ROOT, "dv", "units"), "UNITS=%s" % target, "COVERAGE=0",
+        return ["make", "-C", os.path.join(ROOT, "dv", "units"), "UNITS=%s" % target, "RTL_COVERAGE=0",
                 "UNITS_BUILD=%s" % os.path.join(tree, "units")] + objcache(), \
             os.path.join(tree, "units", "results", "%s.xml" % target), \
             os.path.join(tree, "units", target, "sim_build", "Vtop")

@@ -26,9 +26,10 @@ VERILATOR_OPTS ?=
 OBJCACHE ?=
 COMPILE_ARGS += $(if $(filter 1,$(ASSERT)),--assert) $(VERILATOR_OPTS)
 
-# line, branch and cover-property counts, written beside the results file of each run
-COVERAGE ?= 1
-COMPILE_ARGS += $(if $(filter 1,$(COVERAGE)),--coverage-line --coverage-user)
+# line, branch and cover-property counts, written beside the results file of each run; the switch is
+# not called COVERAGE, which cocotb takes from the environment as a request for Python coverage
+RTL_COVERAGE ?= 1
+COMPILE_ARGS += $(if $(filter 1,$(RTL_COVERAGE)),--coverage-line --coverage-user)
 COVERAGE_FILE = $(basename $(RESULT_FILE)).dat
 BUILD_ARGS += -j $(BUILD_JOBS) $(if $(CXX_OPT),OPT_FAST=$(CXX_OPT) OPT_SLOW=$(CXX_OPT) OPT_GLOBAL=$(CXX_OPT))
 BUILD_ARGS += $(if $(OBJCACHE),OBJCACHE=$(OBJCACHE))
@@ -41,7 +42,7 @@ ifneq ($(INIT_SEED),)
 RAND_RESET_SEED := $(shell printf '%s' '$(INIT_SEED)' | cksum | awk '{print $$1 % 2147483646 + 1}')
 endif
 COCOTB_PLUSARGS += +verilator+rand+reset+$(RAND_RESET) +verilator+seed+$(RAND_RESET_SEED) $(EXTRA_PLUSARGS)
-COCOTB_PLUSARGS += $(if $(filter 1,$(COVERAGE)),+verilator+coverage+file+$(COVERAGE_FILE))
+COCOTB_PLUSARGS += $(if $(filter 1,$(RTL_COVERAGE)),+verilator+coverage+file+$(COVERAGE_FILE))
 
 COCOTB_TEST_MODULES := $(subst $(eval) ,$(comma),$(strip $(MODULE_LIST)))
 COCOTB_TEST_FILTER := $(if $(FILTER),'$(FILTER)')
@@ -58,7 +59,7 @@ COMPILE_ARGS := $(filter-out --public-flat-rw,$(COMPILE_ARGS)) $(DV_TESTS)/publi
 # files excluded whole from coverage get no coverage points, so that Verilator keeps the generated
 # constant tables as tables
 COVERAGE_OFF := $(DV_BUILD)/coverage_off.vlt
-ifeq ($(COVERAGE),1)
+ifeq ($(RTL_COVERAGE),1)
 COMPILE_ARGS += $(COVERAGE_OFF)
 $(SIM_BUILD)/Vtop.mk: $(COVERAGE_OFF)
 endif

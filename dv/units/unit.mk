@@ -24,12 +24,12 @@ COMPILE_ARGS += -Wno-fatal -Wno-lint -Wno-style
 BUILD_ARGS += -j 2
 
 # line, branch and cover-property counts beside the results file, left out of the mutant builds
-COVERAGE ?= 1
-COMPILE_ARGS += $(if $(filter 1,$(COVERAGE)),--coverage-line --coverage-user)
+RTL_COVERAGE ?= 1
+COMPILE_ARGS += $(if $(filter 1,$(RTL_COVERAGE)),--coverage-line --coverage-user)
 
 RAND_RESET_SEED ?= 1
 COCOTB_PLUSARGS += +verilator+rand+reset+2 +verilator+seed+$(RAND_RESET_SEED)
-COCOTB_PLUSARGS += $(if $(filter 1,$(COVERAGE)),+verilator+coverage+file+$(basename $(RESULT_FILE)).dat)
+COCOTB_PLUSARGS += $(if $(filter 1,$(RTL_COVERAGE)),+verilator+coverage+file+$(basename $(RESULT_FILE)).dat)
 
 # regular expression of test names, for example FILTER='test_fill_.*'
 FILTER ?=
@@ -46,7 +46,7 @@ COMPILE_ARGS := $(filter-out --public-flat-rw,$(COMPILE_ARGS)) $(PUBLIC_VLT)
 # files excluded whole from coverage get no coverage points, so that Verilator keeps the generated
 # constant tables as tables
 COVERAGE_OFF := $(UNIT_BUILD)/coverage_off.vlt
-ifeq ($(COVERAGE),1)
+ifeq ($(RTL_COVERAGE),1)
 COMPILE_ARGS += $(COVERAGE_OFF)
 $(SIM_BUILD)/Vtop.mk: $(COVERAGE_OFF)
 endif
