@@ -47,6 +47,7 @@ Features that work:
 | Streaming 1:1 trilinear RGBA8, 160-cycle memory, 8x8-quad tiles, 2048 quads | at least 0.9 quads per cycle | 0.963 in steady state, 0.875 including the cold start | `make test` (`test_perf.test_streaming_trilinear_throughput`) |
 | The same stream in scanline order, 512 texels wide | at least 0.9 quads per cycle | 0.971 in steady state, 0.802 including the cold start | `make test` (`test_perf.test_streaming_trilinear_scanline_throughput`) |
 | The same stream in scanline order, 2048 texels wide | none (outside the stated workload) | 0.600 in steady state, 56.1 bytes per quad, because a level's group holds 256 lines, fewer than one line row of level 0 | `make test` (`test_perf.test_streaming_trilinear_scanline_wide`) |
+| CI run from a clean clone | about 30 minutes on 8 cores (aim), within the 120 minutes CI allows on 2 cores | not measured to its end: a 2-core run on a shared machine was stopped after 45 minutes in the unit testbenches (see the known issues) | `taskset -c 0,1 .ci/run` |
 | Mean absolute error against the float EWA reference, per channel | 0.02 (high quality), 0.03 (high efficiency, custom) | worst 0.0201 (high quality, bilinear probes), 0.0195 (high quality, Gaussian), at most 0.0197 for the others | `make test` (`dv/model/tests/test_ewa.py`) |
 
 Synthesis (`make synth`: the OpenROAD flow's synthesis for ASAP7 with the RAM macros, then OpenSTA at the slow and fast corners with a 2.5 ns clock and a per-unit report) is set up in `syn/`. A full-size run passed the flow's memory check (every array over 4,096 bits is a RAM macro behind a project wrapper) and was stopped in technology mapping after about 85 minutes, so no cell count or slack of the whole block is claimed. That run was on the RTL before cube maps (which add `cpt_cube`, the cube queue and the centre dividers) and before the timing changes in `cpt_tag` and `cpt_probe`, and the full size has not been run since.
@@ -93,8 +94,9 @@ Each line is a failing or missing check, with its reason.
 - The Feline setup forms the LOD of the widened minor radius from log tables and the step length from a reciprocal table, as the specification states, so near a tie of the ceiling rule the two can take different branches.
 - The Murphi cycle model of `cpt_tag` was cut to stay under five minutes (no fill errors, two tag banks with two trackers, one lane per tag bank), as the cache protocol chapter states.
 - `cpt_data` and `cpt_aniso` (apart from its centre divider) have no testbench of their own. They are covered by the top-level tests and their bound checkers. The `cpt_addr` testbench (`dv/units/cubefold`) checks every pass record of random and edge probe cycles against the folding, layout and placement rules.
-- `.ci/run` took 995 s in the last clean-clone run on an 8-core machine, of which the mutant rows took 410 s (the proofs run beside the tests). On a 2-core machine the mutant rows are not expected to fit in the 30-minute budget, and `make mutants` then reports the rows it could not start as not run, which fails the run.
-- The coverage target and `make pnr` are not set up. The synthesized netlist has not been simulated.
+- The CI run has not been timed to its end on 2 cores, so it is not known whether it fits in 120 minutes there, nor how near it stays to the half-hour aim on 8 cores. One clean-clone run pinned to 2 cores (`env -i PATH=$PATH HOME= FLOW_HOME=$FLOW_HOME taskset -c 0,1 .ci/run`) shared the machine with other work at a load average of about 30 on 8 cores, so its step times are upper figures: lint 6 minutes, elab 8 minutes and formal 12 minutes, then the model tests in 340 s, after which it was stopped 45 minutes in, with one of the six unit testbenches done.
+- In that run `make formal` failed because the three fill proofs (`cpt_fill:bmc`, `cpt_fill:rows`, `cpt_fill:cover`) reached their 300 s limit (`FORMAL_TIMEOUT`). On a loaded or 2-core machine they need a longer limit or fewer proofs side by side.
+- `make pnr` is not set up. The synthesized netlist has not been simulated.
 - The fill proofs of `make formal` are bounded (14 cycles from reset for id reuse and beat routing, 10 cycles for the rows that beats land on), because the solver slows sharply past these depths at full size. They show that a fill keeps one row of its own, not that it is the row allocated to its tracker, which only the simulation checker covers. No formal proof covers progress (that a fill is requested or a response leaves within a bound). `cpt_fifo_ram` is proved alone at depths 4 and 6 and inside `cpt_ret` at 16. Its depths 8 and 192 are checked only by the simulation checker.
 
 
