@@ -91,7 +91,7 @@ Coverage
 
 ``make coverage`` runs every test and then reports line and branch coverage of the shipped RTL (``rtl/*.v`` and ``rtl/common/*.v``, without the checkers and the macro models) together with the count of every cover point. The simulator builds of ``make test`` and of the unit testbenches carry ``--coverage-line --coverage-user``, and each run writes its counts beside its results file. CI therefore reports coverage from the runs of ``make test`` (``make coverage-report``) instead of running the tests twice. Mutant builds are made without coverage.
 
-The target is 90% of lines and 90% of branches for the block. The report gives the same figures for each unit and holds each unit to 90% as well. Branches are the two arms of every ``if``, and every ``case`` item counts as a line. Exclusions are listed in ``dv/coverage_exclusions.tsv``, one file or one exactly matching source line per row, each with its reason. Only the generated constant tables are excluded. A shortfall or an unhit cover point fails the target unless it is listed in ``dv/coverage_misses.tsv`` with its figure and reason. A listed miss is reported without failing, and a listed miss that is met is reported so that its row can be removed. The report also writes annotated sources and the list of unhit lines to ``build/coverage``.
+The target is 90% of lines and 90% of branches for the block. The report gives the same figures for each unit and holds each unit to 90% as well. Branches are the two arms of every ``if``, and every ``case`` item counts as a line. Exclusions are listed in ``dv/coverage_exclusions.tsv``, one file or one exactly matching source line per row, each with its reason. The generated constant tables are excluded whole, and so is the default of the cube edge table in ``cpt_addr_cube_edge``, which only the face codes 6 and 7 reach and ``cpt_cube`` never sends. A shortfall or an unhit cover point fails the target unless it is listed in ``dv/coverage_misses.tsv`` with its figure and reason. A listed miss is reported without failing, and a listed miss that is met is reported so that its row can be removed. The report also writes annotated sources and the list of unhit lines to ``build/coverage``.
 
 The cover points are ``cover property`` statements in ``rtl/checkers/cpt_cover.sv``, which is bound into ``cpt_top`` and reads only its ports and the nets between the units. Descriptor fields are sampled on ``qd_data`` of quads without an error, probe counts and cube faces on ``qa_data``. The fill level of each credit loop is counted in the checker from the valid and credit nets of the loop, and fills and descriptor reads in flight from the AXI handshakes.
 
