@@ -93,6 +93,8 @@ Coverage
 
 The target is 90% of lines and 90% of branches for the block. The report gives the same figures for each unit and holds each unit to 90% as well. Branches are the two arms of every ``if``, and every ``case`` item counts as a line. Exclusions are listed in ``dv/coverage_exclusions.tsv``, one file or one exactly matching source line per row, each with its reason. The generated constant tables are excluded whole, and so is the default of the cube edge table in ``cpt_addr_cube_edge``, which only the face codes 6 and 7 reach and ``cpt_cube`` never sends. A shortfall or an unhit cover point fails the target unless it is listed in ``dv/coverage_misses.tsv`` with its figure and reason. A listed miss is reported without failing, and a listed miss that is met is reported so that its row can be removed. The report also writes annotated sources and the list of unhit lines to ``build/coverage``.
 
+The cost of coverage in the test builds was measured on one testbench and on the top-level model, on a machine shared with other work. The ``cpt_tag`` testbench (27 tests) ran in 1,100 s with coverage and 967 s without, and compiled from 41.2 MB of C++ against 39.8 MB. Verilator wrote 106 MB of C++ in 80 files for the top-level model with coverage against 82 MB in 61 files without, in 67 s and 59 s of processor time. The generated tables are built without coverage points, because with them the ``cpt_fmt`` model alone had 16 MB of C++ against 6.9 MB.
+
 The cover points are ``cover property`` statements in ``rtl/checkers/cpt_cover.sv``, which is bound into ``cpt_top`` and reads only its ports and the nets between the units. Descriptor fields are sampled on ``qd_data`` of quads without an error, probe counts and cube faces on ``qa_data``. The fill level of each credit loop is counted in the checker from the valid and credit nets of the loop, and fills and descriptor reads in flight from the AXI handshakes.
 
 .. list-table::
