@@ -47,6 +47,7 @@ Features that work:
 | Streaming 1:1 trilinear RGBA8, 160-cycle memory, 8x8-quad tiles, 2048 quads | at least 0.9 quads per cycle | 0.963 in steady state, 0.875 including the cold start | `make test` (`test_perf.test_streaming_trilinear_throughput`) |
 | The same stream in scanline order, 512 texels wide | at least 0.9 quads per cycle | 0.971 in steady state, 0.802 including the cold start | `make test` (`test_perf.test_streaming_trilinear_scanline_throughput`) |
 | The same stream in scanline order, 2048 texels wide | none (outside the stated workload) | 0.600 in steady state, 56.1 bytes per quad, because a level's group holds 256 lines, fewer than one line row of level 0 | `make test` (`test_perf.test_streaming_trilinear_scanline_wide`) |
+| Line and branch coverage of the shipped RTL, whole block | 90% of lines, 90% of branches, every cover point hit | not measured, because `make coverage` has not run to its end (see the known issues). The unit testbenches of `cpt_cube`, `cpt_tag`, `cpt_filt`, the `cpt_addr` folding and the centre divider alone cover 1,143 of 1,143 lines and 529 of 530 branches of the files they build | `make coverage` |
 | CI run from a clean clone | about 30 minutes on 8 cores (aim), within the 120 minutes CI allows on 2 cores | not measured to its end: a 2-core run on a shared machine was stopped after 45 minutes in the unit testbenches (see the known issues) | `taskset -c 0,1 .ci/run` |
 | Mean absolute error against the float EWA reference, per channel | 0.02 (high quality), 0.03 (high efficiency, custom) | worst 0.0201 (high quality, bilinear probes), 0.0195 (high quality, Gaussian), at most 0.0197 for the others | `make test` (`dv/model/tests/test_ewa.py`) |
 
@@ -96,6 +97,10 @@ Each line is a failing or missing check, with its reason.
 - `cpt_data` and `cpt_aniso` (apart from its centre divider) have no testbench of their own. They are covered by the top-level tests and their bound checkers. The `cpt_addr` testbench (`dv/units/cubefold`) checks every pass record of random and edge probe cycles against the folding, layout and placement rules.
 - The CI run has not been timed to its end on 2 cores, so it is not known whether it fits in 120 minutes there, nor how near it stays to the half-hour aim on 8 cores. One clean-clone run pinned to 2 cores (`env -i PATH=$PATH HOME= FLOW_HOME=$FLOW_HOME taskset -c 0,1 .ci/run`) shared the machine with other work at a load average of about 30 on 8 cores, so its step times are upper figures: lint 6 minutes, elab 8 minutes and formal 12 minutes, then the model tests in 340 s, after which it was stopped 45 minutes in, with one of the six unit testbenches done.
 - In that run `make formal` failed because the three fill proofs (`cpt_fill:bmc`, `cpt_fill:rows`, `cpt_fill:cover`) reached their 300 s limit (`FORMAL_TIMEOUT`). On a loaded or 2-core machine they need a longer limit or fewer proofs side by side.
+- `make coverage` has not run to its end on this revision. On a machine shared with other work, the top-level model with coverage did not finish compiling in the time available, so no top-level module, no cover point and the `cpt_fmt` testbench have coverage figures yet. The figures so far come from five of the six unit testbenches: every line and every branch of the files they build, except one branch of the fp16 overflow select in `cpt_filt_chan`. The list of known coverage misses (`dv/coverage_misses.tsv`) is therefore empty, and the first full run will fail on every miss until it is run and listed.
+- The top-level tests have not yet run with the test build that shows only the ports and the reset synchroniser to the testbench (instead of every signal), nor with coverage on. The unit testbenches of `cpt_cube`, `cpt_tag`, `cpt_filt`, the `cpt_addr` folding and the centre divider pass with both.
+- `make mutants` in its form without a time budget has run one row to its end (m41, on the `cpt_cube` testbench). No top-level row, no `eqy` proof and no hang guard of a top-level row has run yet.
+- The cover point `c_backpressure_every_queue_full` (response backpressure while the slot table and every queue are full) may be out of reach: with single-probe quads the 192 slots fill before the pending queue holds 192 passes, so it needs a mix of about 1.4 probes per quad in the pending queue. No test aims at it.
 - `make pnr` is not set up. The synthesized netlist has not been simulated.
 - The fill proofs of `make formal` are bounded (14 cycles from reset for id reuse and beat routing, 10 cycles for the rows that beats land on), because the solver slows sharply past these depths at full size. They show that a fill keeps one row of its own, not that it is the row allocated to its tracker, which only the simulation checker covers. No formal proof covers progress (that a fill is requested or a response leaves within a bound). `cpt_fifo_ram` is proved alone at depths 4 and 6 and inside `cpt_ret` at 16. Its depths 8 and 192 are checked only by the simulation checker.
 
