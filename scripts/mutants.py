@@ -441,7 +441,8 @@ def baseline(rows, workers):
             print("base: top-level build %s in %.0f s" % ("pass" if os.path.exists(binary) else "failed, see %s" %
                   os.path.relpath(build_log, ROOT), times["build"]), flush=True)
             ok = ok and os.path.exists(binary)
-        for test in top:
+        # without a top-level model every top-level test would start its own build of it
+        for test in top if ok else []:
             name = test.split(".")[-1].replace("|", "_")
             cmd, results, binary = command(test, tree, 1, os.path.join(tree, "results", name))
             log = os.path.join(tree, "run_%s.log" % name)
