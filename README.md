@@ -47,6 +47,8 @@ Features that work:
 | Streaming 1:1 trilinear RGBA8, 160-cycle memory, 8x8-quad tiles, 2048 quads | at least 0.9 quads per cycle | 0.963 in steady state, 0.875 including the cold start | `make test` (`test_perf.test_streaming_trilinear_throughput`) |
 | The same stream in scanline order, 512 texels wide | at least 0.9 quads per cycle | 0.971 in steady state, 0.802 including the cold start | `make test` (`test_perf.test_streaming_trilinear_scanline_throughput`) |
 | The same stream in scanline order, 2048 texels wide | none (outside the stated workload) | 0.600 in steady state, 56.1 bytes per quad, because a level's group holds 256 lines, fewer than one line row of level 0 | `make test` (`test_perf.test_streaming_trilinear_scanline_wide`) |
+| Line and branch coverage of the shipped RTL, whole block | 90% of lines, 90% of branches, every cover point hit | not measured, because `make coverage` has not run to its end (see the known issues). The unit testbenches of `cpt_cube`, `cpt_tag`, `cpt_filt`, the `cpt_addr` folding and the centre divider alone cover 1,143 of 1,143 lines and 529 of 530 branches of the files they build | `make coverage` |
+| CI run from a clean clone | about 30 minutes on 8 cores (aim), within the 120 minutes CI allows on 2 cores | not measured to its end: a 2-core run on a shared machine was stopped after 45 minutes in the unit testbenches (see the known issues) | `taskset -c 0,1 .ci/run` |
 | Mean absolute error against the float EWA reference, per channel | 0.02 (high quality), 0.03 (high efficiency, custom) | worst 0.0201 (high quality, bilinear probes), 0.0195 (high quality, Gaussian), at most 0.0197 for the others | `make test` (`dv/model/tests/test_ewa.py`) |
 
 Synthesis (`make synth`: the OpenROAD flow's synthesis for ASAP7 with the RAM macros, then OpenSTA at the slow and fast corners with a 2.5 ns clock and a per-unit report) is set up in `syn/`. A full-size run passed the flow's memory check (every array over 4,096 bits is a RAM macro behind a project wrapper) and was stopped in technology mapping after about 85 minutes, so no cell count or slack of the whole block is claimed. That run was on the RTL before cube maps (which add `cpt_cube`, the cube queue and the centre dividers) and before the timing changes in `cpt_tag` and `cpt_probe`, and the full size has not been run since.
@@ -103,6 +105,14 @@ Each line is a failing or missing check, with its reason.
 - `.ci/run` took 995 s in the last clean-clone run on an 8-core machine, of which the mutant rows took 410 s (the proofs run beside the tests). On a 2-core machine the mutant rows are not expected to fit in the 30-minute budget, and `make mutants` then reports the rows it could not start as not run, which fails the run.
 - The coverage target and `make pnr` are not set up. The synthesized netlist has not been simulated.
 - The fill proofs of `make formal` run `cpt_axi` and `cpt_tag_fill` at a small size (four trackers, eight AXI ids, eight rows), set through their module parameters, and the full-size design is checked against the same properties only by the simulation checkers. Progress is proved for fills (with a memory that answers within a bound) and for the return path, not for a whole quad, because `cpt_tag` and `cpt_data` cannot be instantiated at a small size while their pass and pending records are laid out at full size by `cpt_rec.vh`. A pass waiting at `cpt_tag` for a way or a tracker, and the pending queue head waiting on a fill, are covered only by the top-level tests and their cycle watchdog. `cpt_fifo_ram` is proved alone at depths 4 and 6 and inside `cpt_ret` at 16. Its depths 8 and 192 are checked only by the simulation checker. On a shared machine loaded about four times over, `cpt_fill:prove` ran past its 600 s limit, so `make formal` failed there, and it passed alone in 141 s. `cpt_fill:progress` is bounded (24 cycles from reset), because `abc pdr` did not close it in 20 minutes.
+- The CI run has not been timed to its end on 2 cores, so it is not known whether it fits in 120 minutes there, nor how near it stays to the half-hour aim on 8 cores. One clean-clone run pinned to 2 cores (`env -i PATH=$PATH HOME= FLOW_HOME=$FLOW_HOME taskset -c 0,1 .ci/run`) shared the machine with other work at a load average of about 30 on 8 cores, so its step times are upper figures: lint 6 minutes, elab 8 minutes and formal 12 minutes, then the model tests in 340 s, after which it was stopped 45 minutes in, with one of the six unit testbenches done.
+- In that run `make formal` failed because the three fill proofs (`cpt_fill:bmc`, `cpt_fill:rows`, `cpt_fill:cover`) reached their 300 s limit (`FORMAL_TIMEOUT`). On a loaded or 2-core machine they need a longer limit or fewer proofs side by side.
+- `make coverage` has not run to its end on this revision. On a machine shared with other work, the top-level model with coverage did not finish compiling in the time available, so no top-level module, no cover point and the `cpt_fmt` testbench have coverage figures yet. The figures so far come from five of the six unit testbenches: every line and every branch of the files they build, except one branch of the fp16 overflow select in `cpt_filt_chan`. The list of known coverage misses (`dv/coverage_misses.tsv`) is therefore empty, and the first full run will fail on every miss until it is run and listed.
+- The top-level tests have not yet run with the test build that shows only the ports and the reset synchroniser to the testbench (instead of every signal), nor with coverage on. The unit testbenches of `cpt_cube`, `cpt_tag`, `cpt_filt`, the `cpt_addr` folding and the centre divider pass with both.
+- `make mutants` in its form without a time budget has run one row to its end (m41, on the `cpt_cube` testbench). No top-level row, no `eqy` proof and no hang guard of a top-level row has run yet.
+- The cover point `c_backpressure_every_queue_full` (response backpressure while the slot table and every queue are full) may be out of reach: with single-probe quads the 192 slots fill before the pending queue holds 192 passes, so it needs a mix of about 1.4 probes per quad in the pending queue. No test aims at it.
+- `make pnr` is not set up. The synthesized netlist has not been simulated.
+- The fill proofs of `make formal` are bounded (14 cycles from reset for id reuse and beat routing, 10 cycles for the rows that beats land on), because the solver slows sharply past these depths at full size. They show that a fill keeps one row of its own, not that it is the row allocated to its tracker, which only the simulation checker covers. No formal proof covers progress (that a fill is requested or a response leaves within a bound). `cpt_fifo_ram` is proved alone at depths 4 and 6 and inside `cpt_ret` at 16. Its depths 8 and 192 are checked only by the simulation checker.
 
 
 ## Layout
@@ -121,12 +131,13 @@ Each line is a failing or missing check, with its reason.
 
 ## Running
 
-The test command is `make test`. CI runs `.ci/run`, which installs the pinned Python packages into `build/venv` and `ccache` (with `apt-get`, when it is missing), runs `make lint test elab formal` and then `make mutants` with what is left of a 30-minute budget. Mutant rows that cannot start within the budget are reported as not run and fail CI.
+The test command is `make test`. CI runs `.ci/run`, which installs `ccache` (with `apt-get`, when it is missing) and the pinned Python packages into `build/venv`, then runs `make lint elab formal`, `make test`, `make coverage-report` on the counts of those test runs, and `make mutants`. On four or more cores, lint, elab and formal run beside the tests. Every step runs to its end, and the run fails at the end if any step failed. There is no time budget, so every mutant row runs to its result on every run. One compiler cache (`build/ccache`) serves every Verilator build of the run. The run prints the time of each step and the total.
 
 | Target | What it does |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on the simulation build, with the bound checkers |
 | `make test` | model unit tests, unit testbenches, the cocotb top-level tests, and four top-level modules again on three named random initial states (`make test-init-seeds`) |
+| `make coverage` | every test as `make test` does, then `make coverage-report`: line and branch coverage of the shipped RTL per unit and for the block, and the count of every cover point, against the 90% target |
 | `make mutants` | every row of `dv/mutants.tsv` against its test, on a copy of the RTL each (`make mutants-refresh` follows moved lines and replaces rows whose line is gone) |
 | `make elab` | Yosys reads the whole design and checks for latches, loops, undriven and multiply driven nets |
 | `make model` | the Murphi models (outside CI, installs `rumur`) |
