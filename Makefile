@@ -57,9 +57,10 @@ init-seed-%:
 model:
 	bash model/murphi/run.sh
 
-# FORMAL_JOBS proofs side by side, each stopped after FORMAL_TIMEOUT seconds
+# FORMAL_JOBS proofs side by side. FORMAL_TIMEOUT only guards against a hung solver: it is
+# about 17 times the longest proof alone (cpt_fill:prove, 141 s), and a proof that reaches it fails
 FORMAL_JOBS ?= 2
-FORMAL_TIMEOUT ?= 600
+FORMAL_TIMEOUT ?= 2400
 formal:
 	FORMAL_BUILD=$(BUILD)/formal FORMAL_JOBS=$(FORMAL_JOBS) FORMAL_TIMEOUT=$(FORMAL_TIMEOUT) bash formal/run.sh
 
