@@ -1,7 +1,7 @@
 Design review
 =============
 
-The plan was reviewed twice before and during design, its texel cache once more when it changed, and the cube change before its RTL. Reviewers who had no part in it worked concrete cases through it (operations meeting on one state, full queues, errors and resets in mid-operation) and recomputed its budgets. Every fault that could be shown with a failing case is listed here with the fix and the test or run that covers it. Tests are named as ``module.test`` under ``dv/tests``.
+The plan was reviewed twice before and during design, its texel cache once more when it changed, the cube change before its RTL, and the descriptor, R32F and cube-fold changes before theirs. Reviewers who had no part in it worked concrete cases through it (operations meeting on one state, full queues, errors and resets in mid-operation) and recomputed its budgets. Every fault that could be shown with a failing case is listed here with the fix and the test or run that covers it. Tests are named as ``module.test`` under ``dv/tests``.
 
 First review
 ------------
@@ -148,3 +148,35 @@ Cube maps moved the face selection and the quotient-rule derivatives out of ``cp
      - the ``cpt_aniso`` checker (``a_cube_head_valid``, ``a_cube_pop``, ``a_cube_head_slot``) and the ``cpt_cube`` checker in every top-level test, ``test_perf.test_cube_hit_latency`` and ``test_perf.test_cube_hit_throughput`` (back-to-back quads at the minimum latency), ``cpt_cube`` unit test ``test_cube.test_latency``
 
 Also checked and found sound: the cube edge table (all 24 entries derived from the face table, the table is its own inverse and every corner joins the right three faces); texel indices in [-1, W] after the fold and agreement of probe and texel folds at a seam; point filtering at s = 1.0; zero-weight texels at the 1x1 level; BC faces whose size is not a multiple of 4; face selection on ties, -0 and NaN; the implicit and explicit numerators against the quotient rule and their continuity across an edge; the parallel-derivative case (numerators near 4.5e-10, about 4e-6 texels on a 16384 face); the GQ table (19 bits, neighbour differences at most 2036, relative error of q at most 2.5e-5); the cube queue depth (at most 13 records wait, through a descriptor miss, and every quad pushes and pops once); descriptor invalidation; the unchanged 32-cycle budget; corner placement with texels from two or three faces.
+
+Review of the descriptor, R32F and cube-fold changes
+----------------------------------------------------
+
+Three parts of the plan changed after every feature was built: descriptor misses are fetched ahead of the oldest quad on IDs 96 to 127, R32F lanes accumulate in an extended float in place of a 311-bit exact sum, and the linear cube fold is measured against the float EWA reference, with a projective fold as the fallback. One reviewer who had no part in the change read the requirements and the whole plan and worked cases through it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 10 30 20
+
+   * - Failing case
+     - Severity
+     - Fix or reason
+     - Covered by
+   * - Textures 5 and 69 share entry 5 of a direct-mapped descriptor cache. A shader that alternates them, with every texel resident, misses on every quad, fills every texture read slot and drains one group of quads per memory latency, about 0.1 quads per clock with no end. The blocking design had the same fault.
+     - serious
+     - Both descriptor caches are fully associative on the 8-bit index (64 tags in flops each), and a miss replaces an entry that is not the previous quad's. Any victim is safe, because every quad that recorded a hit on it is ahead of the quad that replaces it. A failed read clears the look-up state of its entry, not of an index.
+     - ``test_perf.test_d1_alternating_indices`` (5, 69, 133 and 197 after warm-up), ``test_perf.test_d1_sixty_four_then_another``, ``cpt_desc`` unit tests ``test_desc.test_alternating_indices`` and ``test_desc.test_first_use_count``, model tests ``test_descriptor_cache.test_indices_sharing_low_bits_are_held_together`` and ``test_descriptor_cache.test_sixty_four_held_then_a_sixty_fifth_replaces_one_not_the_previous``
+   * - On face +X of a 256-texel level a probe lands 8 texels past the edge at 0.9 of the half face from the centre along the edge. The projection puts it at depth 7.53 and 0.847 along the edge, the linear fold at 8 and 0.9, about 6.8 texels off along the edge. A fallback that corrects only the depth leaves the larger error.
+     - moderate
+     - The projective fold scales both the depth past the edge and the offset along the edge by 1/(1+d), d in half-face units. It is not built: the fold is still linear, and the float EWA comparison of cube maps shows the high-quality preset outside its bound at edges and corners, so the miss is listed as a known issue.
+     - model tests ``test_ewa_cube.test_d2_projection_figures`` and ``test_ewa_cube.test_d2_linear_fold_against_projection`` (an expected failure while the fold is linear), ``test_ewa_cube.test_cube_mean_error_against_ewa`` (edges, far along edges, corners and face interiors)
+   * - An R32F buffer cleared to FLT_MAX beside a texel of 5.0, sampled at the texel centre (weights 1, 0, 0, 0) or trilinearly at a whole LOD. A zero-weight FLT_MAX texel sets the window exponent, the 5.0 product falls into the sticky bit and the lane returns 0. The model would follow the same rule, so bit-exact checks would pass.
+     - moderate
+     - The window aligns only to texels with a non-zero weight, and a texel with a zero weight takes no part, in the exponent or in any flag.
+     - ``test_r32f.test_r32f_zero_weight_extreme_d3``, model tests ``test_r32f_filter.test_zero_weight_extremes_take_no_part`` and ``test_r32f_filter.test_zero_weight_extremes_at_texel_centres_and_whole_lods``
+   * - A constant R32F texture of +inf, NaN or -0.0 cannot come back from a finite window, so "a constant R32F texture is returned exactly" did not hold as written, and the width needed for exactness was not stated.
+     - minor
+     - NaN, both infinities and the sign of zero are flags beside the window, set only by weighted texels, with the outcomes the specification states. The window is 64 bits: 24 bits of significand, 32 fraction bits of the weight, 7 carry bits for 128 terms and a sign, so a constant finite texture is exact.
+     - ``test_r32f.test_r32f_constant_specials_d4`` (+inf, -inf, NaN, -0.0, the largest finite and the smallest normal values in every filter mode), model test ``test_r32f_filter.test_constant_textures_in_every_mode``, ``cpt_filt`` unit tests
+
+Also checked and found sound: aliasing indices with quads merged onto a read; a failed read with quads merged onto it; an invalidate between a miss and its return, and between a failed read and the head; the head and the look-ahead pointer on one quad; an empty queue and a full set of slots; reset with reads in flight; 96 fill IDs and 32 descriptor IDs outstanding together. Installs at the head in queue order keep every recorded hit, and clearing a look-up entry only ever adds a read. These cases are covered by ``test_descriptors`` (``test_aliasing_indices_merged``, ``test_failed_read_with_merged_quads``, ``test_head_and_look_ahead_on_one_quad``, ``test_all_read_slots_busy``, ``test_all_ids_outstanding``, ``test_reset_with_descriptor_reads_in_flight``) and ``test_invalidate`` (``test_invalidate_between_miss_and_return``, ``test_invalidate_between_failed_read_and_head``).
