@@ -73,7 +73,13 @@ module cpt_cover (
 
   default clocking cb @(posedge clk);
   endclocking
-  default disable iff (!rst_n);
+  // flops come up random in simulation, so nothing is checked before the first reset
+  bit reset_seen;
+  initial reset_seen = 1'b0;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) reset_seen <= 1'b1;
+  end
+  default disable iff (!rst_n || !reset_seen);
 
   // quad fields after the descriptor caches
   wire qd_good = qd_valid && !qd_data[QD_ERR_BIT];

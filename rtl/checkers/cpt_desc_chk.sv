@@ -127,7 +127,13 @@ module cpt_desc_chk (
 
   default clocking cb @(posedge clk);
   endclocking
-  default disable iff (!rst_n);
+  // flops come up random in simulation, so nothing is checked before the first reset
+  bit reset_seen;
+  initial reset_seen = 1'b0;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) reset_seen <= 1'b1;
+  end
+  default disable iff (!rst_n || !reset_seen);
 
   // reference counts of queue entries, quad credits and slots
   logic [HELD_W-1:0] model_held;

@@ -27,7 +27,13 @@ module cpt_fmt_chk (
 
   default clocking cb @(posedge clk);
   endclocking
-  default disable iff (!rst_n);
+  // flops come up random in simulation, so nothing is checked before the first reset
+  bit reset_seen;
+  initial reset_seen = 1'b0;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) reset_seen <= 1'b1;
+  end
+  default disable iff (!rst_n || !reset_seen);
 
   wire [SB_W-1:0] sideband = tx_data[TX_SB_LSB+:SB_W];
   wire gaussian = sideband[SB_PFILT_BIT];

@@ -49,7 +49,13 @@ module cpt_probe_chk (
 
   default clocking cb @(posedge clk);
   endclocking
-  default disable iff (!rst_n);
+  // flops come up random in simulation, so nothing is checked before the first reset
+  bit reset_seen;
+  initial reset_seen = 1'b0;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) reset_seen <= 1'b1;
+  end
+  default disable iff (!rst_n || !reset_seen);
 
   wire pc_first = pc_data[PC_FIRST_BIT];
   wire pc_last = pc_data[PC_LAST_BIT];

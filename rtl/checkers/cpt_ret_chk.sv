@@ -55,7 +55,13 @@ module cpt_ret_chk #(
 
   default clocking cb @(posedge clk);
   endclocking
-  default disable iff (!rst_n);
+  // flops come up random in simulation, so nothing is checked before the first reset
+  bit reset_seen;
+  initial reset_seen = 1'b0;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) reset_seen <= 1'b1;
+  end
+  default disable iff (!rst_n || !reset_seen);
 
   wire handshake = resp_valid && resp_ready;
   wire [CPT_RESP_DATA_W+CPT_TAG_W:0] resp_payload = {resp_data, resp_tag, resp_error};
