@@ -148,7 +148,7 @@ A lane reads at most one line per tag bank and at most one row per data bank in 
 
 A fill beat of 256 bits is written to all four copies through their write ports, by 64-bit column with the macro write mask, so fills never block reads and no fill needs a read-modify-write. A 4-byte beat b carries element rows 2b and 2b + 1, which are written to columns 2b and 2b + 1 of the even and the odd data bank. An 8- or 16-byte beat b carries element row b, the whole row of data bank b. ``cpt_data`` reads a row only after its line's ``pend`` bit has cleared, which ``cpt_tag`` does at the edge after the last beat is written, so a read never meets a write of its own row.
 
-In the read stage each lane reads, for every tag bank that one of its texels names, the row {set, way} of its line in the parity banks that its texels name. In the next cycle every texel picks its 256-bit row by tag bank and parity and its element from its column, and 4- and 8-byte elements are zero-extended to 128 bits.
+In the read stage each lane reads, for every tag bank that one of its texels names, the row {set, way} of its line in the parity banks that its texels name. In the next cycle each lane's sixteen rows are first split by level: a lane's fine level is in one group and its coarse level in the other, so the eight rows of the fine level's group go to texels 0 to 3 and the other eight to texels 4 to 7. Every texel then picks its 256-bit row among the eight of its level by bank in the group and parity, and its element from its column, and 4- and 8-byte elements are zero-extended to 128 bits. The group of the fine level is taken from the enabled texel entries of the pass, which the checkers of ``cpt_addr`` and ``cpt_data`` hold to one group per level and opposite groups for the two levels.
 
 Every line has ``hit``, ``pend`` and ``err`` bits and an 8-bit reference count. The protocol between lookups, fills, releases and invalidation is described in the cache protocol chapter, with what its Murphi models check.
 

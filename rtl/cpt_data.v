@@ -63,6 +63,8 @@ module cpt_data (
   localparam HALF_W = ROW_W / 2;
   localparam LANE_ROWS = CPT_TBANKS * PARITIES;
   localparam LANE_ROWS_W = LANE_ROWS * ROW_W;
+  localparam GROUP_ROWS_W = LANE_ROWS_W / CPT_GROUPS;
+  localparam BANK_W = CPT_TBANK_W - 1;
   localparam LINES_PER_TBANK = CPT_SETS * CPT_WAYS;
   localparam COUNT_W = $clog2(CPT_PEND_DEPTH + 3);
   localparam CREDIT_W = $clog2(CPT_RETQ_DEPTH + 1);
@@ -161,6 +163,25 @@ module cpt_data (
     endcase
   end
 
+  // group of each lane's fine level; the coarse level sits in the other group, so every
+  // enabled texel names it
+  wire [CPT_LANES-1:0] data_fine_group_s0;
+
+  generate
+    for (lane = 0; lane < CPT_LANES; lane = lane + 1) begin : g_group_lane
+      wire [CPT_TEXELS-1:0] names_group1;
+
+      for (texel = 0; texel < CPT_TEXELS; texel = texel + 1) begin : g_group_texel
+        localparam [0:0] COARSE = (texel >= CPT_TBANKS_PER_GROUP);
+        localparam LSB = PD_TEX_LSB + (lane * CPT_TEXELS + texel) * TE_W;
+        assign names_group1[texel] = data_head_s0[LSB+TE_EN_BIT] &
+            (data_head_s0[LSB+TE_TB_LSB+TE_TB_W-1] ^ COARSE);
+      end
+
+      assign data_fine_group_s0[lane] = |names_group1;
+    end
+  endgenerate
+
   // read stage
   reg data_valid_s1_q;
   reg [CPT_SLOT_W-1:0] data_slot_s1_q;
@@ -170,6 +191,7 @@ module cpt_data (
   reg [LINES-1:0] data_rel_s1_q;
   reg [LINES*SETWAY_W-1:0] data_line_setway_s1_q;
   reg [TEXELS*TE_W-1:0] data_tex_s1_q;
+  reg [CPT_LANES-1:0] data_fine_group_s1_q;
   reg [SB_W-1:0] data_sb_s1_q;
 
   always @(posedge clk or negedge rst_n) begin
@@ -188,6 +210,7 @@ module cpt_data (
     data_rel_s1_q <= data_head_s0[PD_REL_LSB+:LINES];
     data_line_setway_s1_q <= data_line_setway_s0;
     data_tex_s1_q <= data_head_s0[PD_TEX_LSB+:TEXELS*TE_W];
+    data_fine_group_s1_q <= data_fine_group_s0;
     data_sb_s1_q <= data_head_s0[PD_SB_LSB+:SB_W];
   end
 
@@ -251,20 +274,27 @@ module cpt_data (
     end
   endgenerate
 
-  // texel select: row by tag bank and parity, element from the 32-bit column
+  // texel select: the lane's rows are split by level first, so that every texel picks its
+  // row by bank in group and parity among the eight rows of its own level
   wire [TEXELS-1:0] data_tvalid_s1;
   wire [TEXELS*CPT_ELEM_W-1:0] data_texels_s1;
 
   generate
     for (lane = 0; lane < CPT_LANES; lane = lane + 1) begin : g_texel_lane
       wire [LANE_ROWS_W-1:0] rows = data_row_s1[lane*LANE_ROWS_W+:LANE_ROWS_W];
+      wire [GROUP_ROWS_W-1:0] group0_rows = rows[0+:GROUP_ROWS_W];
+      wire [GROUP_ROWS_W-1:0] group1_rows = rows[GROUP_ROWS_W+:GROUP_ROWS_W];
+      wire fine_group = data_fine_group_s1_q[lane];
+      wire [GROUP_ROWS_W-1:0] fine_rows = fine_group ? group1_rows : group0_rows;
+      wire [GROUP_ROWS_W-1:0] coarse_rows = fine_group ? group0_rows : group1_rows;
 
       for (texel = 0; texel < CPT_TEXELS; texel = texel + 1) begin : g_texel
         localparam TEXEL = lane * CPT_TEXELS + texel;
+        wire [GROUP_ROWS_W-1:0] level_rows = (texel < CPT_TBANKS_PER_GROUP) ? fine_rows : coarse_rows;
         wire [TE_W-1:0] entry = data_tex_s1_q[TEXEL*TE_W+:TE_W];
-        wire [TE_TB_W-1:0] entry_tb = entry[TE_TB_LSB+:TE_TB_W];
+        wire [BANK_W-1:0] entry_bank = entry[TE_TB_LSB+:BANK_W];
         wire [TE_COL_W-1:0] entry_col = entry[TE_COL_LSB+:TE_COL_W];
-        wire [ROW_W-1:0] row = rows[{entry_tb, entry[TE_PAR_BIT]}*ROW_W+:ROW_W];
+        wire [ROW_W-1:0] row = level_rows[{entry_bank, entry[TE_PAR_BIT]}*ROW_W+:ROW_W];
         // 64- and 128-bit elements start at even and quad columns, so their upper words
         // select among fewer columns
         wire [WORD_W-1:0] word0 = row[entry_col*WORD_W+:WORD_W];

@@ -144,6 +144,26 @@ module cpt_data_chk (
     return ok;
   endfunction
 
+  // the texel select takes a lane's fine level from one group and its coarse level from the other
+  function automatic logic levels_in_groups(input logic [PD_W-1:0] pass);
+    logic ok = 1'b1;
+    for (int lane = 0; lane < CPT_LANES; lane++) begin
+      logic seen = 1'b0;
+      logic fine_group = 1'b0;
+      for (int texel = 0; texel < CPT_TEXELS; texel++) begin
+        logic [TE_W-1:0] entry = tex_entry(pass, lane * CPT_TEXELS + texel);
+        logic coarse = (texel >= CPT_TBANKS_PER_GROUP);
+        logic group = entry[TE_TB_LSB+TE_TB_W-1] ^ coarse;
+        if (entry[TE_EN_BIT]) begin
+          if (seen && (group != fine_group)) ok = 1'b0;
+          seen = 1'b1;
+          fine_group = group;
+        end
+      end
+    end
+    return ok;
+  endfunction
+
   function automatic logic [TEXELS-1:0] texel_mask(input logic [PD_W-1:0] pass);
     logic [TEXELS-1:0] mask;
     for (int texel = 0; texel < TEXELS; texel++) begin
@@ -286,6 +306,9 @@ module cpt_data_chk (
   assert property (head_valid |-> head_data == model_pass[model_rd]);
   a_pass_consistent :
   assert property (pd_valid |-> pass_consistent(pd_data));
+  a_levels_in_groups :
+  assert property (pd_valid |-> levels_in_groups(pd_data))
+  else $error("cpt_data: texels of one lane and level in two groups, or both levels in one group");
 
   // issue rule
   a_issue_has_head :
