@@ -86,6 +86,8 @@ A quad is one request of four lanes. A probe cycle is one probe position for eac
 
 A pass carries a line entry for each lane and tag bank (valid, 34-bit line address, set) and a texel entry for each lane and texel (enable, tag bank, element-row parity and 32-bit column within the data row), followed by the probe cycle's filter sideband. ``cpt_tag`` resolves each line entry to a way and passes the texel entries on unchanged, so ``cpt_data`` finds every texel from its lane, tag bank, parity and column alone.
 
+The pass queue keeps each pass in an entry of 2,049 bits instead of the 2,143 of the record and rebuilds the record at its head. The entry drops what the texel entries and the format give back: the valid bit of each line entry (a line entry is valid exactly when an enabled texel entry names its tag bank), the group bit of each texel entry (one bit per lane names the group of the fine level), the border flags (a border texel has no enable and keeps its flag in its parity bit) and the element class. The line addresses are kept whole. At a repeat seam the lines of one footprint can lie a whole level apart, and at a cube edge or corner on up to three faces a layer stride apart, so a shared base with short per-corner offsets would not cover every footprint, and rebuilding the addresses after the queue would need the multiply and adds of stages 4 and 5 of ``cpt_addr`` again.
+
 Flow control
 ------------
 
@@ -259,8 +261,8 @@ Storage
      - 192 passes
      - ``fakeregfile_128x64`` behind ``cpt_ram_1r1w``
    * - Pass queue
-     - 8 passes of about 2,140 bits
-     - ``fakeregfile_32x46`` macros behind ``cpt_ram_1r1w`` with a flop head
+     - 8 entries of 2,049 bits
+     - 45 ``fakeregfile_32x46`` behind ``cpt_ram_1r1w`` with a flop head
    * - Request, cube, quad and return queues
      - 8 to 16 entries (the cube queue 16 x 916 bits)
      - ``fakeregfile`` macros behind ``cpt_ram_1r1w`` with a flop head

@@ -176,6 +176,7 @@ module cpt_addr (
   wire [TEXELS*SB_SUB_W-1:0] addr_sub_s5;
   wire [CPT_LANES*LEVELS*FRAC_W-1:0] addr_fx_s5;
   wire [CPT_LANES*LEVELS*FRAC_W-1:0] addr_fy_s5;
+  wire [CPT_LANES-1:0] addr_fine_group_s5;
 
   genvar lane;
   generate
@@ -215,7 +216,8 @@ module cpt_addr (
           .bflag_s5(addr_bflag_s5[lane*CPT_TEXELS+:CPT_TEXELS]),
           .sub_s5(addr_sub_s5[lane*CPT_TEXELS*SB_SUB_W+:CPT_TEXELS*SB_SUB_W]),
           .fx_s5(addr_fx_s5[lane*LEVELS*FRAC_W+:LEVELS*FRAC_W]),
-          .fy_s5(addr_fy_s5[lane*LEVELS*FRAC_W+:LEVELS*FRAC_W])
+          .fy_s5(addr_fy_s5[lane*LEVELS*FRAC_W+:LEVELS*FRAC_W]),
+          .fine_group_s5(addr_fine_group_s5[lane])
       );
     end
   endgenerate
@@ -237,7 +239,9 @@ module cpt_addr (
     addr_lmask_s5
   };
 
-  // pass record
+  // pass record; the queue keeps it in a shorter entry, and only the bound checker reads
+  // it whole
+  /* verilator lint_off UNUSEDSIGNAL */
   wire [PS_W-1:0] addr_pass_s5 = {
     addr_sb_s5,
     addr_tex_s5,
@@ -248,9 +252,60 @@ module cpt_addr (
     addr_err_s5,
     addr_carry_s5[CA_SLOT_LSB+:CPT_SLOT_W]
   };
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // queue entry: the pass without the fields that its texel entries and format give back
+  // after the queue (line valid bits, texel groups, border flags, element class); a border
+  // texel has no enable and keeps its flag in the parity bit
+  localparam LINE_KEEP_W = LE_W - 1;
+  localparam BANK_W = TE_TB_W - 1;
+  localparam TEX_KEEP_W = TE_W - 1;
+  localparam TK_EN_BIT = 0;
+  localparam TK_BANK_LSB = TK_EN_BIT + 1;
+  localparam TK_PAR_BIT = TK_BANK_LSB + BANK_W;
+  localparam TK_COL_LSB = TK_PAR_BIT + 1;
+  localparam SB_LOW_W = SB_BFLAG_LSB;
+  localparam SB_HIGH_W = SB_W - SB_FMT_LSB;
+  localparam HEAD_W = PS_ECLASS_LSB;
+  localparam PQ_HEAD_LSB = 0;
+  localparam PQ_GROUP_LSB = PQ_HEAD_LSB + HEAD_W;
+  localparam PQ_LINE_LSB = PQ_GROUP_LSB + CPT_LANES;
+  localparam PQ_TEX_LSB = PQ_LINE_LSB + CPT_PASS_LINES * LINE_KEEP_W;
+  localparam PQ_SB_LSB = PQ_TEX_LSB + TEXELS * TEX_KEEP_W;
+  localparam PQ_W = PQ_SB_LSB + SB_LOW_W + SB_HIGH_W;
+
+  wire [PQ_W-1:0] addr_entry_s5;
+
+  assign addr_entry_s5[PQ_HEAD_LSB+:HEAD_W] = addr_pass_s5[0+:HEAD_W];
+  assign addr_entry_s5[PQ_GROUP_LSB+:CPT_LANES] = addr_fine_group_s5;
+  assign addr_entry_s5[PQ_SB_LSB+:SB_LOW_W+SB_HIGH_W] = {
+    addr_sb_s5[SB_FMT_LSB+:SB_HIGH_W], addr_sb_s5[0+:SB_LOW_W]
+  };
+
+  genvar line;
+  genvar texel;
+  genvar group;
+  genvar bank;
+  generate
+    for (line = 0; line < CPT_PASS_LINES; line = line + 1) begin : g_line_pack
+      assign addr_entry_s5[PQ_LINE_LSB+line*LINE_KEEP_W+:LINE_KEEP_W] =
+          addr_line_s5[line*LE_W+LE_ADDR_LSB+:LINE_KEEP_W];
+    end
+
+    for (texel = 0; texel < TEXELS; texel = texel + 1) begin : g_tex_pack
+      wire [TE_W-1:0] entry = addr_tex_s5[texel*TE_W+:TE_W];
+      wire [TEX_KEEP_W-1:0] kept;
+      assign kept[TK_EN_BIT] = entry[TE_EN_BIT];
+      assign kept[TK_BANK_LSB+:BANK_W] = entry[TE_TB_LSB+:BANK_W];
+      assign kept[TK_PAR_BIT] = entry[TE_PAR_BIT] | addr_bflag_s5[texel];
+      assign kept[TK_COL_LSB+:TE_COL_W] = entry[TE_COL_LSB+:TE_COL_W];
+      assign addr_entry_s5[PQ_TEX_LSB+texel*TEX_KEEP_W+:TEX_KEEP_W] = kept;
+    end
+  endgenerate
 
   // pass queue, one credit per pass
   wire addr_pop = ps_valid && ps_ready;
+  wire [PQ_W-1:0] addr_entry_head;
   // read by the bound checker only
   /* verilator lint_off UNUSEDSIGNAL */
   wire addr_queue_full;
@@ -259,19 +314,88 @@ module cpt_addr (
 
   cpt_fifo_ram #(
       .DEPTH(CPT_PQ_DEPTH),
-      .WIDTH(PS_W)
+      .WIDTH(PQ_W)
   ) u_queue (
       .clk(clk),
       .rst_n(rst_n),
       .push(addr_valid_s5),
-      .push_data(addr_pass_s5),
+      .push_data(addr_entry_s5),
       .pop(addr_pop),
       .out_valid(ps_valid),
-      .out_data(ps_data),
+      .out_data(addr_entry_head),
       .full(addr_queue_full),
       .count(addr_queue_count)
   );
 
   assign pq_credit = addr_pop;
+
+  // pass record at the queue head
+  wire [SB_HIGH_W-1:0] addr_sb_high_head = addr_entry_head[PQ_SB_LSB+SB_LOW_W+:SB_HIGH_W];
+  wire [TC_FMT_W-1:0] addr_fmt_head = addr_sb_high_head[0+:TC_FMT_W];
+  wire [TEXELS-1:0] addr_bflag_head;
+  reg [ELEM_W-1:0] addr_elem_head;
+
+  always @(*) begin
+    case (addr_fmt_head)
+      CPT_FMT_RGBA16F, CPT_FMT_BC1, CPT_FMT_BC4: addr_elem_head = CPT_ELEM_8B;
+      CPT_FMT_BC3, CPT_FMT_BC5: addr_elem_head = CPT_ELEM_16B;
+      default: addr_elem_head = CPT_ELEM_4B;
+    endcase
+  end
+
+  assign ps_data[0+:HEAD_W] = addr_entry_head[PQ_HEAD_LSB+:HEAD_W];
+  assign ps_data[PS_ECLASS_LSB+:ELEM_W] = addr_elem_head;
+  assign ps_data[PS_SB_LSB+:SB_W] = {
+    addr_sb_high_head, addr_bflag_head, addr_entry_head[PQ_SB_LSB+:SB_LOW_W]
+  };
+
+  generate
+    for (lane = 0; lane < CPT_LANES; lane = lane + 1) begin : g_unpack_lane
+      wire fine_group = addr_entry_head[PQ_GROUP_LSB+lane];
+      wire [CPT_TEXELS-1:0] enables;
+      wire [CPT_TEXELS*BANK_W-1:0] banks;
+
+      for (texel = 0; texel < CPT_TEXELS; texel = texel + 1) begin : g_tex
+        localparam TEXEL = lane * CPT_TEXELS + texel;
+        localparam [0:0] COARSE = (texel >= CPT_TBANKS_PER_GROUP);
+        wire [TEX_KEEP_W-1:0] kept = addr_entry_head[PQ_TEX_LSB+TEXEL*TEX_KEEP_W+:TEX_KEEP_W];
+        wire [TE_W-1:0] entry;
+
+        assign enables[texel] = kept[TK_EN_BIT];
+        assign banks[texel*BANK_W+:BANK_W] = kept[TK_BANK_LSB+:BANK_W];
+        assign entry[TE_EN_BIT] = 1'b1;
+        assign entry[TE_TB_LSB+:TE_TB_W] = {fine_group ^ COARSE, kept[TK_BANK_LSB+:BANK_W]};
+        assign entry[TE_PAR_BIT] = kept[TK_PAR_BIT];
+        assign entry[TE_COL_LSB+:TE_COL_W] = kept[TK_COL_LSB+:TE_COL_W];
+        assign ps_data[PS_TEX_LSB+TEXEL*TE_W+:TE_W] = kept[TK_EN_BIT] ? entry : {TE_W{1'b0}};
+        assign addr_bflag_head[TEXEL] = !kept[TK_EN_BIT] && kept[TK_PAR_BIT];
+      end
+
+      // a line entry is valid when a texel of the level in its group reads it
+      for (group = 0; group < CPT_GROUPS; group = group + 1) begin : g_group
+        for (bank = 0; bank < CPT_TBANKS_PER_GROUP; bank = bank + 1) begin : g_line
+          localparam LINE = lane * CPT_TBANKS + group * CPT_TBANKS_PER_GROUP + bank;
+          localparam [BANK_W-1:0] BANK = bank;
+          localparam [0:0] GROUP = group;
+          reg used;
+          integer t;
+
+          always @(*) begin
+            used = 1'b0;
+            for (t = 0; t < CPT_TEXELS; t = t + 1) begin
+              if (enables[t] && (banks[t*BANK_W+:BANK_W] == BANK) &&
+                  ((fine_group ^ (t >= CPT_TBANKS_PER_GROUP)) == GROUP)) begin
+                used = 1'b1;
+              end
+            end
+          end
+
+          assign ps_data[PS_LINE_LSB+LINE*LE_W+:LE_W] = {
+            addr_entry_head[PQ_LINE_LSB+LINE*LINE_KEEP_W+:LINE_KEEP_W], used
+          };
+        end
+      end
+    end
+  endgenerate
 
 endmodule

@@ -30,7 +30,8 @@ module cpt_addr_lane (
     bflag_s5,
     sub_s5,
     fx_s5,
-    fy_s5
+    fy_s5,
+    fine_group_s5
 );
 
   // verilator lint_off UNUSEDPARAM
@@ -95,6 +96,7 @@ module cpt_addr_lane (
   output [TEXELS*SUB_W-1:0] sub_s5;
   output [LEVELS*FRAC_W-1:0] fx_s5;
   output [LEVELS*FRAC_W-1:0] fy_s5;
+  output fine_group_s5;
 
   // level sizes and offsets; a cube takes its layer offset per texel from the texel's face
   wire [SIZE_W-1:0] width_s1 = {1'b0, width_m1_s1} + 1'b1;
@@ -275,6 +277,7 @@ module cpt_addr_lane (
 
   assign fx_s5 = frac_x_s5;
   assign fy_s5 = frac_y_s5;
+  assign fine_group_s5 = level_s5[0][0];
 
   // texels: line, natural tag bank, element row and column
   wire [TEXELS-1:0] tex_en;

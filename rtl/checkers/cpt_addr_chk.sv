@@ -165,6 +165,30 @@ module cpt_addr_chk (
   assert property (pass_leave |-> (in_unit_q != '0) && (ps_order == order_q[order_rd_q]))
   else $error("cpt_addr: pass does not match the next probe cycle");
 
+  // the pass leaves the queue exactly as stage 5 formed it
+  logic [PS_W-1:0] record_q[ORDER_DEPTH];
+  logic [ORDER_PTR_W-1:0] record_wr_q;
+  logic [ORDER_PTR_W-1:0] record_rd_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      record_wr_q <= '0;
+      record_rd_q <= '0;
+    end else begin
+      if (queue_push) begin
+        record_q[record_wr_q] <= pass_s5;
+        record_wr_q <= record_wr_q + 1'b1;
+      end
+      if (pass_leave) begin
+        record_rd_q <= record_rd_q + 1'b1;
+      end
+    end
+  end
+
+  a_pass_unchanged :
+  assert property (pass_leave |-> (record_wr_q != record_rd_q) && (ps_data == record_q[record_rd_q]))
+  else $error("cpt_addr: pass record changed in the pass queue");
+
   // handshake
   a_ps_hold :
   assert property (ps_valid && !ps_ready |=> ps_valid && $stable(ps_data))

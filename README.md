@@ -86,7 +86,7 @@ Each line is a failing or missing check, with its reason.
 - The full-size `make synth` has not completed in two attempts, so the whole block has no synthesized cell count or worst slack yet. The best figures are the single-unit runs above. `cpt_aniso`, `cpt_addr`, `cpt_data`, `cpt_fmt` and `cpt_filt` were timed before the cube change, and `cpt_cube` and the centre divider only in part (one lane, one divider).
 - `cpt_cube` is about 290,000 cells (four lanes of the one synthesized), mostly the 48 exact 24x24 multipliers that form every cross product before the face is known, and the eight exact centre dividers add about 94,000 cells to `cpt_aniso`. Neither the whole `cpt_cube` nor `cpt_aniso` with its dividers has been synthesized.
 - The exact R32F accumulators (about 86,000 cells per lane) are large. The texel select of `cpt_data` now splits each lane's 16 rows by level group before every texel picks one of 8 rows of 256 bits. `make synth-unit UNIT=cpt_data` gave 285,183 cells and 292 macros before this change, with +1,065 ps of setup slack from the texel entries to `tx_data` and a worst slack of -18,839 ps on the unbuffered fill-write nets (`fw_beat` to the macro write enables), which wait for the buffer trees of placement. The unit has not been synthesized after the change.
-- The pass queue (8 entries of about 2,140 bits) occupies 47 `fakeregfile_32x46` macros with three quarters of their rows unused.
+- The pass queue keeps 8 entries of 2,049 bits (the 2,143-bit pass record less the fields rebuilt at its head) in 45 `fakeregfile_32x46` macros, still with three quarters of their rows unused. A one-read one-write macro takes one row per cycle, so the macro count follows the entry width, and the line addresses (1,088 of the bits) cannot share a base per lane and level, because the lines of one footprint can be a level apart at a repeat seam and a layer stride apart at a cube edge. The cell count of `cpt_addr` after this change has not been measured with `make synth-unit`.
 - Hold fails by 21 ps at the fast corner in `cpt_probe`, `cpt_desc` and `cpt_ret` (`make synth-unit`), on input ports that reach RAM macro write pins with no gate between. Hold repair comes after clock tree synthesis in the flow, which has not been run. `cpt_probe` meets setup with only +75 ps on an input path that assumes 30% of the cycle outside the unit.
 - Test weaknesses: the aliasing test (`test_cache.test_aliased_element_sizes`) also passes on the earlier bank layout and has not been shown to catch a tag without the element class; the placement model in `dv/model/cache.py` is valid only while nothing is evicted, so its tests invalidate texels between phases; the random fill-error test fails only lines that are fetched once in a burst; depth compare is tested in 7 of the 11 formats; the EWA comparison uses maxProbes 16 and repeat wrapping only.
 - The Feline setup forms the LOD of the widened minor radius from log tables and the step length from a reciprocal table, as the specification states, so near a tie of the ceiling rule the two can take different branches.
