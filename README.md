@@ -84,7 +84,7 @@ Each line is a failing or missing check, with its reason.
 - The two-part length approximation exceeds the 1.2% error stated in the Feline paper by a little: its worst error is +1.213% at b = 5a/32. The model test `test_length_within_stated_bound` is an expected failure.
 - Mutants (`dv/mutants.tsv`, each applied to a copy of the RTL, run by `make mutants` in CI): of the 37 rows in force, 32 are killed, m22 is proved equivalent by `eqy`, and m02 and m16 use both allowed waivers. Two survive and are listed here. m21 in `cpt_probe` gives a finished lane a wrong probe offset, which `cpt_addr` never reads because the lane is masked. m28 in `cpt_fp32_sub` changes only the sign of an exact zero derivative, which no unit reads. Neither has a test that kills it, and an `eqy` proof of its own module cannot hold because the module's output does change.
 - The full-size `make synth` has not completed in two attempts, so the whole block has no synthesized cell count or worst slack yet. The best figures are the single-unit runs above. `cpt_aniso`, `cpt_addr`, `cpt_data`, `cpt_fmt` and `cpt_filt` were timed before the cube change, and `cpt_cube` and the centre divider only in part (one lane, one divider).
-- `cpt_cube` is about 290,000 cells (four lanes of the one synthesized), mostly the 48 exact 24x24 multipliers that form every cross product before the face is known, and the eight exact centre dividers add about 94,000 cells to `cpt_aniso`. Neither the whole `cpt_cube` nor `cpt_aniso` with its dividers has been synthesized.
+- `cpt_cube` is about 290,000 cells (four lanes of the one synthesized), mostly the 48 exact 24x24 multipliers that form every cross product before the face is known, and the eight exact centre dividers add about 94,000 cells to `cpt_aniso`. Neither the whole `cpt_cube` nor `cpt_aniso` with its dividers has been synthesized. Choosing the face first and forming only the 32 products that the faces need does not fit stage 1: one lane built that way measured 64,632 cells and -722 ps of setup slack (`make synth-unit UNIT=cpt_cube_lane`), because the magnitude compare and the operand select (about 1 ns) then sit in front of the 1.5 ns multiply. It would need the face decided in the cycle before the handshake edge, or the products kept in carry-save form into stage 2.
 - The exact R32F accumulators (about 86,000 cells per lane) are large. The texel select of `cpt_data` now splits each lane's 16 rows by level group before every texel picks one of 8 rows of 256 bits. `make synth-unit UNIT=cpt_data` gave 285,183 cells and 292 macros before this change, with +1,065 ps of setup slack from the texel entries to `tx_data` and a worst slack of -18,839 ps on the unbuffered fill-write nets (`fw_beat` to the macro write enables), which wait for the buffer trees of placement. The unit has not been synthesized after the change.
 - The pass queue keeps 8 entries of 2,049 bits (the 2,143-bit pass record less the fields rebuilt at its head) in 45 `fakeregfile_32x46` macros, still with three quarters of their rows unused. A one-read one-write macro takes one row per cycle, so the macro count follows the entry width, and the line addresses (1,088 of the bits) cannot share a base per lane and level, because the lines of one footprint can be a level apart at a repeat seam and a layer stride apart at a cube edge. The cell count of `cpt_addr` after this change has not been measured with `make synth-unit`.
 - Hold fails by 21 ps at the fast corner in `cpt_probe`, `cpt_desc` and `cpt_ret` (`make synth-unit`), on input ports that reach RAM macro write pins with no gate between. Hold repair comes after clock tree synthesis in the flow, which has not been run. `cpt_probe` meets setup with only +75 ps on an input path that assumes 30% of the cycle outside the unit.
