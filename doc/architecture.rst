@@ -86,6 +86,8 @@ A quad is one request of four lanes. A probe cycle is one probe position for eac
 
 A pass carries a line entry for each lane and tag bank (valid, 34-bit line address, set) and a texel entry for each lane and texel (enable, tag bank, element-row parity and 32-bit column within the data row), followed by the probe cycle's filter sideband. ``cpt_tag`` resolves each line entry to a way and passes the texel entries on unchanged, so ``cpt_data`` finds every texel from its lane, tag bank, parity and column alone.
 
+The pass queue keeps each pass in an entry of 2,049 bits instead of the 2,143 of the record and rebuilds the record at its head. The entry drops what the texel entries and the format give back: the valid bit of each line entry (a line entry is valid exactly when an enabled texel entry names its tag bank), the group bit of each texel entry (one bit per lane names the group of the fine level), the border flags (a border texel has no enable and keeps its flag in its parity bit) and the element class. The line addresses are kept whole. At a repeat seam the lines of one footprint can lie a whole level apart, and at a cube edge or corner on up to three faces a layer stride apart, so a shared base with short per-corner offsets would not cover every footprint, and rebuilding the addresses after the queue would need the multiply and adds of stages 4 and 5 of ``cpt_addr`` again.
+
 Flow control
 ------------
 
@@ -148,7 +150,7 @@ A lane reads at most one line per tag bank and at most one row per data bank in 
 
 A fill beat of 256 bits is written to all four copies through their write ports, by 64-bit column with the macro write mask, so fills never block reads and no fill needs a read-modify-write. A 4-byte beat b carries element rows 2b and 2b + 1, which are written to columns 2b and 2b + 1 of the even and the odd data bank. An 8- or 16-byte beat b carries element row b, the whole row of data bank b. ``cpt_data`` reads a row only after its line's ``pend`` bit has cleared, which ``cpt_tag`` does at the edge after the last beat is written, so a read never meets a write of its own row.
 
-In the read stage each lane reads, for every tag bank that one of its texels names, the row {set, way} of its line in the parity banks that its texels name. In the next cycle every texel picks its 256-bit row by tag bank and parity and its element from its column, and 4- and 8-byte elements are zero-extended to 128 bits.
+In the read stage each lane reads, for every tag bank that one of its texels names, the row {set, way} of its line in the parity banks that its texels name. In the next cycle each lane's sixteen rows are first split by level: a lane's fine level is in one group and its coarse level in the other, so the eight rows of the fine level's group go to texels 0 to 3 and the other eight to texels 4 to 7. Every texel then picks its 256-bit row among the eight of its level by bank in the group and parity, and its element from its column, and 4- and 8-byte elements are zero-extended to 128 bits. The group of the fine level is taken from the enabled texel entries of the pass, which the checkers of ``cpt_addr`` and ``cpt_data`` hold to one group per level and opposite groups for the two levels.
 
 Every line has ``hit``, ``pend`` and ``err`` bits and an 8-bit reference count. The protocol between lookups, fills, releases and invalidation is described in the cache protocol chapter, with what its Murphi models check.
 
@@ -265,8 +267,8 @@ Storage
      - 192 passes
      - ``fakeregfile_128x64`` behind ``cpt_ram_1r1w``
    * - Pass queue
-     - 8 passes of about 2,140 bits
-     - ``fakeregfile_32x46`` macros behind ``cpt_ram_1r1w`` with a flop head
+     - 8 entries of 2,049 bits
+     - 45 ``fakeregfile_32x46`` behind ``cpt_ram_1r1w`` with a flop head
    * - Request, cube, quad and return queues
      - 16 to 32 entries (the cube queue 32 x 916 bits)
      - ``fakeregfile`` macros behind ``cpt_ram_1r1w`` with a flop head

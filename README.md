@@ -72,7 +72,6 @@ The units below were synthesized by the same flow outside `make synth`, before `
 |---|---|---|
 | `cpt_aniso` | 163,775 | +230 ps slack |
 | `cpt_addr` | not recorded | +156 ps slack |
-| `cpt_data` | about 285,000 | 0.70 ns for the texel select, with the unbuffered queue-head and fill-write nets failing until placement builds their buffer trees |
 | `cpt_fmt` | about 240,000 for the 32 texel decoders | 1.88 ns arrival for the texel decode stage, 0.82 ns for the next stage |
 | `cpt_filt` | about 86,000 per R32F lane accumulator | 2.07 ns arrival for the worst R32F stage |
 | `cpt_cube`, one lane of four | 72,531 | 1.92 ns arrival for the worst stage (align and subtract of the numerators) |
@@ -87,9 +86,9 @@ Each line is a failing or missing check, with its reason.
 - The two-part length approximation exceeds the 1.2% error stated in the Feline paper by a little: its worst error is +1.213% at b = 5a/32. The model test `test_length_within_stated_bound` is an expected failure.
 - Mutants (`dv/mutants.tsv`, each applied to a copy of the RTL, run by `make mutants` in CI): of the 37 rows in force, 32 are killed, m22 is proved equivalent by `eqy`, and m02 and m16 use both allowed waivers. Two survive and are listed here. m21 in `cpt_probe` gives a finished lane a wrong probe offset. It also survives `test_masked_lanes.test_finished_lanes_fetch_nothing`, which checks that quads with finished lanes fetch exactly the lines of the placement model, because a finished lane contributes nothing and reads no memory. m28 in `cpt_fp32_sub` changes only the sign of an exact zero fine difference, which the Feline setup drops (a zero part carries no sign, and a zero step component is +0), and nothing else reads the fine differences. Neither is visible at a port by the specification, so no test can kill them. An `eqy` proof of the mutated module alone cannot hold, because its output does change, and a proof over the units that read the value (`cpt_probe` with `cpt_addr`, `cpt_req` with `cpt_desc` and `cpt_aniso`) needs a row kind with its own top, which `scripts/mutants.py` does not have.
 - The full-size `make synth` has not completed in two attempts, so the whole block has no synthesized cell count or worst slack yet. The best figures are the single-unit runs above. `cpt_aniso`, `cpt_addr`, `cpt_data`, `cpt_fmt` and `cpt_filt` were timed before the cube change, and `cpt_cube` and the centre divider only in part (one lane, one divider).
-- `cpt_cube` is about 290,000 cells (four lanes of the one synthesized), mostly the 48 exact 24x24 multipliers that form every cross product before the face is known, and the eight exact centre dividers add about 94,000 cells to `cpt_aniso`. Neither the whole `cpt_cube` nor `cpt_aniso` with its dividers has been synthesized.
-- The exact R32F accumulators (about 86,000 cells per lane) and the per-texel data select of `cpt_data` (about 285,000 cells for 32 texels, each choosing one of 16 rows of 256 bits) are large. Selecting the level's group first would roughly halve the data select and has not been done.
-- The pass queue (8 entries of about 2,140 bits) occupies 47 `fakeregfile_32x46` macros with three quarters of their rows unused.
+- `cpt_cube` is about 290,000 cells (four lanes of the one synthesized), mostly the 48 exact 24x24 multipliers that form every cross product before the face is known, and the eight exact centre dividers add about 94,000 cells to `cpt_aniso`. Neither the whole `cpt_cube` nor `cpt_aniso` with its dividers has been synthesized. Choosing the face first and forming only the 32 products that the faces need does not fit stage 1: one lane built that way measured 64,632 cells and -722 ps of setup slack (`make synth-unit UNIT=cpt_cube_lane`), because the magnitude compare and the operand select (about 1 ns) then sit in front of the 1.5 ns multiply. It would need the face decided in the cycle before the handshake edge, or the products kept in carry-save form into stage 2.
+- The exact R32F accumulators (about 86,000 cells per lane) are large. The texel select of `cpt_data` now splits each lane's 16 rows by level group before every texel picks one of 8 rows of 256 bits. `make synth-unit UNIT=cpt_data` gave 285,183 cells and 292 macros before this change, with +1,065 ps of setup slack from the texel entries to `tx_data` and a worst slack of -18,839 ps on the unbuffered fill-write nets (`fw_beat` to the macro write enables), which wait for the buffer trees of placement. The unit has not been synthesized after the change.
+- The pass queue keeps 8 entries of 2,049 bits (the 2,143-bit pass record less the fields rebuilt at its head) in 45 `fakeregfile_32x46` macros, still with three quarters of their rows unused. A one-read one-write macro takes one row per cycle, so the macro count follows the entry width, and the line addresses (1,088 of the bits) cannot share a base per lane and level, because the lines of one footprint can be a level apart at a repeat seam and a layer stride apart at a cube edge. The cell count of `cpt_addr` after this change has not been measured with `make synth-unit`.
 - Hold fails by 21 ps at the fast corner in `cpt_probe`, `cpt_desc` and `cpt_ret` (`make synth-unit`), on input ports that reach RAM macro write pins with no gate between. Hold repair comes after clock tree synthesis in the flow, which has not been run. `cpt_probe` meets setup with only +75 ps on an input path that assumes 30% of the cycle outside the unit.
 - Test weaknesses: the aliasing test (`test_cache.test_aliased_element_sizes`) also passes on the earlier bank layout and has not been shown to catch a tag without the element class; the placement model in `dv/model/cache.py` is valid only while nothing is evicted, so its tests invalidate texels between phases; the random fill-error test fails only lines that are fetched once in a burst; depth compare is tested in 7 of the 11 formats; the EWA comparison uses maxProbes 16 and repeat wrapping only.
 - The descriptor look-ahead (`cpt_desc` with `cpt_desc_cache`, IDs 96 to 127) has passed its own testbench (`dv/units/desc`) and lint, but the top-level modules (`test_descriptors`, `test_cache`, `test_errors`, `test_invalidate`, `test_reset`, `test_registers`, `test_mix`, `test_perf`) have not been run on it, because the Verilator build of `cpt_top` did not finish in the time available.
