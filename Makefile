@@ -63,8 +63,11 @@ FORMAL_TIMEOUT ?= 300
 formal:
 	FORMAL_BUILD=$(BUILD)/formal FORMAL_JOBS=$(FORMAL_JOBS) FORMAL_TIMEOUT=$(FORMAL_TIMEOUT) bash formal/run.sh
 
+# every unit alone (SYN_JOBS at once), the top with the units as black boxes, then
+# OpenSTA on the linked netlist. a unit whose sources are unchanged keeps its netlist.
+SYN_JOBS ?= 3
 synth:
-	bash syn/run_synth.sh
+	SYN_JOBS=$(SYN_JOBS) $(PYTHON) syn/synth_block.py
 
 # one unit as the top, for example make synth-unit UNIT=cpt_tag
 UNIT ?=

@@ -18,12 +18,15 @@ export SDC_FILE = $(CPT_ROOT)/syn/constraints.sdc
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
 
-# units stay separate modules so that area and timing can be reported per unit.
-# slang names every module after its instance path, so the names are built from that.
-CPT_UNITS = rst_sync req desc aniso probe addr tag data fmt filt ret axi
-export SYNTH_HIERARCHICAL = 1
+# every unit is synthesized alone (make synth-unit, and each unit of make synth), and
+# make synth then maps the top's own logic with the units as black boxes
+CPT_UNIT_MODULES = cpt_rst_sync cpt_req cpt_cube cpt_desc cpt_aniso cpt_probe cpt_addr \
+  cpt_tag cpt_data cpt_fmt cpt_filt cpt_ret cpt_axi
 ifeq ($(CPT_UNIT),)
-export SYNTH_KEEP_MODULES = $(foreach u,$(CPT_UNITS),cpt_$(u)$$cpt_top.u_$(u))
+export SYNTH_HIERARCHICAL = 0
+export SYNTH_BLACKBOXES = $(CPT_UNIT_MODULES)
+else
+export SYNTH_HIERARCHICAL = 1
 endif
 
 # ram macros behind the cpt_ram wrappers
@@ -38,3 +41,7 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY = fake.*
 export ADDER_MAP_FILE :=
+
+# layout, make pnr
+export CORE_UTILIZATION ?= 40
+export TNS_END_PERCENT = 100

@@ -3,9 +3,9 @@ set -euo pipefail
 
 root=${CPT_ROOT:?CPT_ROOT must name the repository root}
 flow=${FLOW_HOME:?FLOW_HOME must name the OpenROAD flow directory}
-unit=${CPT_UNIT:-}
-top=${unit:-cpt_top}
-build=${SYN_BUILD:-${BUILD:-$root/build}/syn${unit:+-$unit}}
+unit=${CPT_UNIT:?CPT_UNIT must name the unit, make synth runs the whole block}
+top=$unit
+build=${SYN_BUILD:-${BUILD:-$root/build}/syn-$unit}
 export NUM_CORES=${NUM_CORES:-2}
 export TMPDIR=/tmp
 

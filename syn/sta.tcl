@@ -22,6 +22,10 @@ if {$top eq "cpt_top" && [llength [get_pins -quiet -of_objects [get_nets -quiet 
 }
 read_sdc $::env(CPT_STA_SDC)
 
+# data pins only before placement. the reset tree is not built yet, so recovery and
+# removal at the asynchronous reset pins are left to the layout runs
+set sta_recovery_removal_checks_enabled 0
+
 close [open $report w]
 section "corner $corner"
 section "check_setup"
@@ -35,7 +39,7 @@ if {$corner eq "wc"} {
 
   # one path per endpoint over every endpoint, split per unit by report.py
   section "setup paths"
-  report_checks -path_delay max -group_path_count 1000000 -endpoint_path_count 1 \
+  report_checks -path_delay max -group_path_count 10000000 -endpoint_path_count 1 \
     -format summary -no_line_splits >> $report
 
   section "worst setup path"
