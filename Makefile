@@ -9,7 +9,7 @@ YOSYS ?= yosys
 SIM_F := rtl/cpt_sim.f
 CHECKERS := $(sort $(wildcard rtl/checkers/*.sv))
 
-.PHONY: all lint lint-verilator lint-slang lint-checkers elab test test-model test-top test-init-seeds test-units model synth synth-unit formal mutants mutants-refresh mutants-draw clean
+.PHONY: all lint lint-verilator lint-slang lint-checkers elab test test-model test-top test-init-seeds test-units model synth synth-unit pnr gl-reset formal mutants mutants-refresh mutants-draw clean
 
 all: lint test elab
 
@@ -75,6 +75,18 @@ UNIT ?=
 synth-unit:
 	@test -n "$(UNIT)" || { echo "synth-unit: set UNIT, for example UNIT=cpt_tag" >&2; exit 1; }
 	CPT_UNIT=$(UNIT) bash syn/run_synth.sh
+
+# layout, one run at a time. a run is a unit, or unit:PARAM=value,... for a reduced size
+PNR_RUNS ?= cpt_ret cpt_axi cpt_desc cpt_req
+pnr:
+	@status=0; for run in $(PNR_RUNS); do \
+	  unit=$${run%%:*}; params=$$(echo "$${run#$$unit}" | sed 's/^://; s/,/ /g; s/=/ /g'); \
+	  CPT_UNIT=$$unit CPT_PARAMS="$$params" CPT_RUN=$$(echo $$run | tr ':=,' '_-_') bash syn/run_pnr.sh || status=1; \
+	done; exit $$status
+
+# the synthesized netlist of make synth from unknown state through reset, in Icarus
+gl-reset:
+	bash syn/gl_reset.sh
 
 # MUTANT_ARGS takes --jobs, --budget (seconds) and --update
 MUTANT_ARGS ?=

@@ -1,0 +1,42 @@
+#!/usr/bin/env bash
+set -euo pipefail
+
+root=${CPT_ROOT:?CPT_ROOT must name the repository root}
+flow=${FLOW_HOME:?FLOW_HOME must name the OpenROAD flow directory}
+unit=${CPT_UNIT:?CPT_UNIT must name the unit to lay out}
+
+# a reduced size is a list of top parameters, for example "SLOTS 16"
+params=${CPT_PARAMS:-}
+run=${CPT_RUN:-$unit}
+build=${PNR_BUILD:-${BUILD:-$root/build}/pnr/$run}
+export NUM_CORES=${NUM_CORES:-2}
+export TMPDIR=/tmp
+
+orfs=(make -f "$flow/Makefile" DESIGN_CONFIG="$root/syn/config.mk" WORK_HOME="$build" CPT_UNIT="$unit")
+if [ -n "$params" ]; then
+  orfs+=(VERILOG_TOP_PARAMS="$params")
+fi
+
+mkdir -p "$build"
+cd "$build"
+flow_status=0
+"${orfs[@]}" finish >"$build/flow.log" 2>&1 || flow_status=$?
+
+results=$("${orfs[@]}" --no-print-directory print-RESULTS_DIR | sed -n 's/^RESULTS_DIR: //p')
+reports=$("${orfs[@]}" --no-print-directory print-REPORTS_DIR | sed -n 's/^REPORTS_DIR: //p')
+logs=$("${orfs[@]}" --no-print-directory print-LOG_DIR | sed -n 's/^LOG_DIR: //p')
+
+# setup and hold at each corner on the routed design, with its extracted parasitics.
+# the flow's run target drops the exit code, so the report reader checks the end marker
+rm -f "$reports/pnr_sta.txt"
+if [ -f "$results/6_final.odb" ]; then
+  CPT_PNR_REPORT="$reports/pnr_sta.txt" "${orfs[@]}" RUN_SCRIPT="$root/syn/pnr_sta.tcl" \
+    RUN_LOG_NAME_STEM=pnr_sta run >/dev/null 2>&1 || true
+fi
+
+report_status=0
+python3 "$root/syn/report_pnr.py" "$run" "$reports" "$logs" || report_status=$?
+if [ "$flow_status" -ne 0 ] || [ "$report_status" -ne 0 ]; then
+  echo "pnr $run: failed (flow $flow_status, report $report_status)" >&2
+  exit 1
+fi
