@@ -16,6 +16,9 @@ orfs=(make -f "$flow/Makefile" DESIGN_CONFIG="$root/syn/config.mk" WORK_HOME="$b
 if [ -n "$params" ]; then
   orfs+=(VERILOG_TOP_PARAMS="$params")
 fi
+# flow settings of one run, for example CORE_UTILIZATION=30
+read -r -a flow_args <<<"${CPT_FLOW_ARGS:-}"
+orfs+=("${flow_args[@]}")
 
 mkdir -p "$build"
 cd "$build"

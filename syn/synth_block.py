@@ -208,7 +208,7 @@ def link(build, units, out):
         lines.append(line)
     if placed != set(instances):
         raise SystemExit(f"synth: top netlist lacks unit instances {sorted(set(instances) - placed)}")
-    parts = ["\n".join(lines) + "\n"]
+    parts = {TOP: "\n".join(lines) + "\n"}
 
     # submodules of one unit get the unit's name in front, so that no two units define one module
     for unit in units:
@@ -223,8 +223,13 @@ def link(build, units, out):
             if hit and (hit.group(2) or hit.group(3)) in rename:
                 line = hit.group(1) + escape(rename[hit.group(2) or hit.group(3)]) + hit.group(4)
             out_lines.append(line)
-        parts.append("\n".join(out_lines) + "\n")
-    out.write_text("".join(parts))
+        parts[unit] = "\n".join(out_lines) + "\n"
+
+    # each part alone too, for a gate-level run of one unit among the others' rtl
+    (out.parent / "linked").mkdir(exist_ok=True)
+    for name, part in parts.items():
+        (out.parent / "linked" / f"{name}.v").write_text(part)
+    out.write_text("".join(parts.values()))
 
 
 def run_sta(build, corner, netlist):
@@ -247,6 +252,7 @@ def main():
     parser.add_argument("--min-free", type=float, default=float(os.environ.get("SYN_MIN_FREE_GB", "6")))
     parser.add_argument("--units", default=os.environ.get("SYN_UNITS", ""))
     parser.add_argument("--force", action="store_true")
+    parser.add_argument("--relink", action="store_true", help="link, time and report the netlists of the last run")
     parser.add_argument("--one", help=argparse.SUPPRESS)
     args = parser.parse_args()
     if FLOW is None:
@@ -265,13 +271,16 @@ def main():
     all_units = flow_var(build, "", "CPT_UNIT_MODULES").split()
     units = args.units.split() or all_units
     start = time.time()
-    status = synth_units(build, units, args.jobs, args.min_free, args.force)
+    if args.relink:
+        status = dict(line.split() for line in (build / "status.txt").read_text().splitlines())
+    else:
+        status = synth_units(build, units, args.jobs, args.min_free, args.force)
 
-    # the top's own logic, with every unit a black box
-    print("synth: cpt_top with the units as black boxes", flush=True)
-    top_status = run_flow(TOP, build / "top", "", build / "top" / "run.log")
-    status[TOP] = "synthesized" if top_status == 0 else "failed"
-    (build / "status.txt").write_text("".join(f"{u} {s}\n" for u, s in status.items()))
+        # the top's own logic, with every unit a black box
+        print("synth: cpt_top with the units as black boxes", flush=True)
+        top_status = run_flow(TOP, build / "top", "", build / "top" / "run.log")
+        status[TOP] = "synthesized" if top_status == 0 else "failed"
+        (build / "status.txt").write_text("".join(f"{u} {s}\n" for u, s in status.items()))
     if "failed" in status.values():
         print("synth: failed runs: " + " ".join(u for u, s in status.items() if s == "failed"), file=sys.stderr)
         return 1
