@@ -121,6 +121,22 @@ def elapsed(log_dir):
     return total
 
 
+def pid_alive(pid):
+    try:
+        os.kill(pid, 0)
+    except ProcessLookupError:
+        return False
+    return True
+
+
+def running_pid(work):
+    path = work / "running.pid"
+    if not path.is_file():
+        return None
+    pid = int(path.read_text().split()[0])
+    return pid if pid_alive(pid) else None
+
+
 def mem_available_gb():
     for line in Path("/proc/meminfo").read_text().splitlines():
         if line.startswith("MemAvailable:"):
@@ -146,32 +162,49 @@ def synth_units(build, units, jobs, min_free, force):
             pending.append((unit, work, key, key_file))
     pending.sort(key=lambda item: SIZE_ORDER.index(item[0]) if item[0] in SIZE_ORDER else 0)
 
+    # a run left by another make synth on the same build is waited for, not restarted
     running = {}
+    for item in list(pending):
+        unit, work, key, key_file = item
+        owner = running_pid(work)
+        if owner:
+            pending.remove(item)
+            running[unit] = (owner, work, key, key_file, time.time())
+            print(f"synth: {unit} already running as process {owner}, waiting for it", flush=True)
+
     while pending or running:
         # start the next unit only when a slot and the memory are free
         while pending and len(running) < jobs and (not running or mem_available_gb() >= min_free):
             unit, work, key, key_file = pending.pop(0)
             work.mkdir(parents=True, exist_ok=True)
-            log = work / "run.log"
+            (work / "run.status").unlink(missing_ok=True)
             command = [sys.executable, __file__, "--one", unit, "--build", str(build)]
-            running[unit] = (subprocess.Popen(command, stdout=subprocess.DEVNULL,
-                                              stderr=subprocess.DEVNULL), work, key, key_file, time.time())
+            process = subprocess.Popen(command, stdout=subprocess.DEVNULL, stderr=subprocess.DEVNULL,
+                                       start_new_session=True)
+            (work / "running.pid").write_text(f"{process.pid}\n")
+            running[unit] = (process, work, key, key_file, time.time())
             print(f"synth: {unit} started ({mem_available_gb():.1f} GB available)", flush=True)
         time.sleep(10)
         for unit in list(running):
             process, work, key, key_file, start = running[unit]
-            if process.poll() is None:
+            if isinstance(process, int):
+                if pid_alive(process):
+                    continue
+            elif process.poll() is None:
                 continue
             del running[unit]
             minutes = (time.time() - start) / 60
             peak = peak_memory(work / "logs" / "asap7" / unit / "base")
-            if process.returncode == 0:
+            result = work / "run.status"
+            code = result.read_text().strip() if result.is_file() else "no status"
+            (work / "running.pid").unlink(missing_ok=True)
+            if code == "0":
                 key_file.write_text(key + "\n")
                 status[unit] = "synthesized"
                 print(f"synth: {unit} done in {minutes:.1f} min, peak {peak} MB", flush=True)
             else:
                 status[unit] = "failed"
-                print(f"synth: {unit} failed after {minutes:.1f} min (log {work / 'run.log'})", flush=True)
+                print(f"synth: {unit} failed ({code}) after {minutes:.1f} min (log {work / 'run.log'})", flush=True)
     return status
 
 
@@ -265,7 +298,9 @@ def main():
     if args.one is not None:
         unit = args.one
         work = build / ("units/" + unit if unit else "top")
-        return run_flow(unit or TOP, work, unit, work / "run.log")
+        code = run_flow(unit or TOP, work, unit, work / "run.log")
+        (work / "run.status").write_text(f"{code}\n")
+        return code
 
     build.mkdir(parents=True, exist_ok=True)
     all_units = flow_var(build, "", "CPT_UNIT_MODULES").split()
