@@ -9,7 +9,7 @@ YOSYS ?= yosys
 SIM_F := rtl/cpt_sim.f
 CHECKERS := $(sort $(wildcard rtl/checkers/*.sv))
 
-.PHONY: all lint lint-verilator lint-slang lint-checkers elab test test-model test-top test-init-seeds test-units model synth synth-unit pnr gl-reset formal mutants mutants-refresh mutants-draw clean
+.PHONY: all lint lint-verilator lint-slang lint-checkers elab test test-model test-top test-init-seeds test-units model synth synth-unit pnr gl-reset gl-test formal mutants mutants-refresh mutants-draw clean
 
 all: lint test elab
 
@@ -87,6 +87,11 @@ pnr:
 # the synthesized netlist of make synth from unknown state through reset, in Icarus
 gl-reset:
 	bash syn/gl_reset.sh
+
+# test_gl_stream on the netlist of make synth, whole or one unit in place of its rtl (GL_UNIT=cpt_ret)
+GL_UNIT ?= cpt_top
+gl-test:
+	GL_UNIT=$(GL_UNIT) bash syn/gl_test.sh
 
 # MUTANT_ARGS takes --jobs, --budget (seconds) and --update
 MUTANT_ARGS ?=

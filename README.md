@@ -109,7 +109,7 @@ Each line is a failing or missing check, with its reason.
 | `doc/` | `interface.rst` (specification), `architecture.rst`, `cache_protocol.rst`, `design_review.rst`, `test_plan.rst` |
 | `model/murphi/` | Murphi models of the texel cache protocol |
 | `formal/` | SymbiYosys harnesses and proof files, and the script behind `make formal` |
-| `syn/` | OpenROAD flow configuration and constraints |
+| `syn/` | OpenROAD flow configuration and constraints, the scripts behind `make synth`, `make pnr` and the gate-level checks, and their report readers |
 | `sw/cpt_regs.h` | register and descriptor header for software |
 
 ## Running
@@ -124,7 +124,10 @@ The test command is `make test`. CI runs `.ci/run`, which installs the pinned Py
 | `make elab` | Yosys reads the whole design and checks for latches, loops, undriven and multiply driven nets |
 | `make model` | the Murphi models (outside CI, installs `rumur`) |
 | `make formal` | the SymbiYosys proofs in `formal/` (FIFO order, in-order return, fill id reuse and beat routing), one line per proof, failing on any result but a pass |
-| `make synth` | OpenROAD flow synthesis for ASAP7 and OpenSTA at the slow corner (outside CI) |
+| `make synth` | every unit by the OpenROAD flow's synthesis for ASAP7, the top with the units as black boxes, and OpenSTA on the linked netlist at the slow and fast corners (outside CI) |
 | `make synth-unit UNIT=cpt_tag` | the same flow with one unit as the top, with the project's constraints on its ports (outside CI) |
+| `make pnr` | the OpenROAD flow from synthesis to routing, one unit per run (`PNR_RUNS`), with slack at both corners, DRC and unrouted nets read from the routed design (outside CI) |
+| `make gl-reset` | the netlist of `make synth` in Icarus, started from unknown state, through reset (outside CI) |
+| `make gl-test GL_UNIT=cpt_ret` | `test_gl_stream` in Icarus with one unit's netlist in place of its RTL, or the whole netlist with `GL_UNIT=cpt_top` (outside CI) |
 
 Verilator 5.052, slang, Yosys 0.69 and the OpenROAD flow are expected on `PATH` (and `FLOW_HOME` for synthesis).
