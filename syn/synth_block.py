@@ -3,6 +3,7 @@ import argparse
 import hashlib
 import os
 import re
+import shutil
 import subprocess
 import sys
 import time
@@ -144,19 +145,24 @@ def mem_available_gb():
     return 0.0
 
 
-def synth_units(build, units, jobs, min_free, force):
+def synth_units(build, units, jobs, min_free, force, reuse_from=None):
     files, incdirs = source_files()
     defined, uses = module_graph(files)
     status = {}
     pending = []
+    borrowed = {}
     for unit in units:
         work = build / "units" / unit
         key = unit_key(unit, defined, uses, incdirs)
         key_file = work / "source.sha256"
         netlist = work / "results" / "asap7" / unit / "base" / "1_2_yosys.v"
+        other = reuse_from / "units" / unit if reuse_from else None
         if not force and key_file.is_file() and key_file.read_text().strip() == key and netlist.is_file():
             status[unit] = "reused"
             print(f"synth: {unit} reused (sources, config and constraints unchanged)", flush=True)
+        elif not force and other and (other / "expected.sha256").is_file() \
+                and (other / "expected.sha256").read_text().strip() == key:
+            borrowed[unit] = (other, work, key)
         else:
             key_file.unlink(missing_ok=True)
             pending.append((unit, work, key, key_file))
@@ -172,7 +178,23 @@ def synth_units(build, units, jobs, min_free, force):
             running[unit] = (owner, work, key, key_file, time.time())
             print(f"synth: {unit} already running as process {owner}, waiting for it", flush=True)
 
-    while pending or running:
+    while pending or running or borrowed:
+        # a unit of the same key in another build is copied once that build's run of it is done
+        for unit, (other, work, key) in list(borrowed.items()):
+            unfinished = not (other / "source.sha256").is_file() and not (other / "run.status").is_file()
+            if running_pid(other) or unfinished:
+                continue
+            del borrowed[unit]
+            done = other / "source.sha256"
+            if done.is_file() and done.read_text().strip() == key:
+                if work.exists():
+                    shutil.rmtree(work)
+                shutil.copytree(other, work, symlinks=True)
+                status[unit] = "reused"
+                print(f"synth: {unit} reused from {other.parent.parent} (same sources, config and constraints)", flush=True)
+            else:
+                pending.append((unit, work, key, work / "source.sha256"))
+
         # start the next unit only when a slot and the memory are free
         while pending and len(running) < jobs and (not running or mem_available_gb() >= min_free):
             unit, work, key, key_file = pending.pop(0)
@@ -182,6 +204,7 @@ def synth_units(build, units, jobs, min_free, force):
             process = subprocess.Popen(command, stdout=subprocess.DEVNULL, stderr=subprocess.DEVNULL,
                                        start_new_session=True)
             (work / "running.pid").write_text(f"{process.pid}\n")
+            (work / "expected.sha256").write_text(key + "\n")
             running[unit] = (process, work, key, key_file, time.time())
             print(f"synth: {unit} started ({mem_available_gb():.1f} GB available)", flush=True)
         time.sleep(10)
@@ -285,6 +308,8 @@ def main():
     parser.add_argument("--min-free", type=float, default=float(os.environ.get("SYN_MIN_FREE_GB", "6")))
     parser.add_argument("--units", default=os.environ.get("SYN_UNITS", ""))
     parser.add_argument("--force", action="store_true")
+    parser.add_argument("--reuse-from", default=os.environ.get("SYN_REUSE_FROM", ""),
+                        help="another build whose unit netlists of the same key are copied")
     parser.add_argument("--relink", action="store_true", help="link, time and report the netlists of the last run")
     parser.add_argument("--one", help=argparse.SUPPRESS)
     args = parser.parse_args()
@@ -309,7 +334,8 @@ def main():
     if args.relink:
         status = dict(line.split() for line in (build / "status.txt").read_text().splitlines())
     else:
-        status = synth_units(build, units, args.jobs, args.min_free, args.force)
+        reuse = Path(args.reuse_from).resolve() if args.reuse_from else None
+        status = synth_units(build, units, args.jobs, args.min_free, args.force, reuse)
 
         # the top's own logic, with every unit a black box
         print("synth: cpt_top with the units as black boxes", flush=True)
