@@ -18,6 +18,11 @@ export SDC_FILE = $(CPT_ROOT)/syn/constraints.sdc
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
 
+# one area mapping pass instead of the flow's five timing passes. the timing script
+# spent 86% of a unit's synthesis in abc and did not fit the block in two hours on a
+# shared machine (cpt_tag and cpt_filt each needed more than three hours)
+export ABC_AREA = 1
+
 # every unit is synthesized alone (make synth-unit, and each unit of make synth), and
 # make synth then maps the top's own logic with the units as black boxes
 CPT_UNIT_MODULES = cpt_rst_sync cpt_req cpt_cube cpt_desc cpt_aniso cpt_probe cpt_addr \
