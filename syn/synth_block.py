@@ -237,6 +237,22 @@ def escape(name):
     return name if re.fullmatch(r"[A-Za-z_]\w*", name) else "\\" + name + " "
 
 
+def unit_part(build, unit):
+    """The unit's netlist with its submodules renamed after it, so that no two units define one module."""
+    body = (build / "units" / unit / "results" / "asap7" / unit / "base" / "1_2_yosys.v").read_text()
+    names = [m.group(1) or m.group(2) for m in re.finditer(r"^module (?:\\(\S+) |(\w+))", body, re.M)]
+    if unit not in names:
+        raise SystemExit(f"synth: netlist of {unit} does not define {unit}")
+    rename = {n: f"{unit}__{n}" for n in names if n != unit}
+    out_lines = []
+    for line in body.splitlines():
+        hit = re.match(r"^(module |\s+)(?:\\(\S+) |(\w+))(.*)$", line)
+        if hit and (hit.group(2) or hit.group(3)) in rename:
+            line = hit.group(1) + escape(rename[hit.group(2) or hit.group(3)]) + hit.group(4)
+        out_lines.append(line)
+    return "\n".join(out_lines) + "\n"
+
+
 def link(build, units, out):
     top_netlist = build / "top" / "results" / "asap7" / TOP / "base" / "1_2_yosys.v"
     text = top_netlist.read_text()
@@ -266,20 +282,8 @@ def link(build, units, out):
         raise SystemExit(f"synth: top netlist lacks unit instances {sorted(set(instances) - placed)}")
     parts = {TOP: "\n".join(lines) + "\n"}
 
-    # submodules of one unit get the unit's name in front, so that no two units define one module
     for unit in units:
-        body = (build / "units" / unit / "results" / "asap7" / unit / "base" / "1_2_yosys.v").read_text()
-        names = [m.group(1) or m.group(2) for m in re.finditer(r"^module (?:\\(\S+) |(\w+))", body, re.M)]
-        if unit not in names:
-            raise SystemExit(f"synth: netlist of {unit} does not define {unit}")
-        rename = {n: f"{unit}__{n}" for n in names if n != unit}
-        out_lines = []
-        for line in body.splitlines():
-            hit = re.match(r"^(module |\s+)(?:\\(\S+) |(\w+))(.*)$", line)
-            if hit and (hit.group(2) or hit.group(3)) in rename:
-                line = hit.group(1) + escape(rename[hit.group(2) or hit.group(3)]) + hit.group(4)
-            out_lines.append(line)
-        parts[unit] = "\n".join(out_lines) + "\n"
+        parts[unit] = unit_part(build, unit)
 
     # each part alone too, for a gate-level run of one unit among the others' rtl
     (out.parent / "linked").mkdir(exist_ok=True)
