@@ -292,7 +292,7 @@ def link(build, units, out):
     out.write_text("".join(parts.values()))
 
 
-def run_sta(build, corner, netlist):
+def start_sta(build, corner, netlist):
     reports = build / "reports"
     reports.mkdir(parents=True, exist_ok=True)
     libs = flow_var(build / "top", "", f"{corner.upper()}_LIB_FILES")
@@ -301,8 +301,8 @@ def run_sta(build, corner, netlist):
                CPT_STA_REPORT=str(reports / f"sta_{corner}.txt"))
     (reports / f"sta_{corner}.txt").unlink(missing_ok=True)
     with open(reports / f"sta_{corner}.log", "w") as handle:
-        return subprocess.run(["sta", "-no_init", "-no_splash", "-exit", str(ROOT / "syn" / "sta.tcl")],
-                              env=env, stdout=handle, stderr=subprocess.STDOUT).returncode
+        return subprocess.Popen(["sta", "-no_init", "-no_splash", "-exit", str(ROOT / "syn" / "sta.tcl")],
+                                env=env, stdout=handle, stderr=subprocess.STDOUT)
 
 
 def main():
@@ -355,10 +355,12 @@ def main():
 
     linked = build / "cpt_top_linked.v"
     link(build, all_units, linked)
+    # both corners at once
+    print("synth: OpenSTA on the linked netlist at the WC and BC corners", flush=True)
+    runs = [start_sta(build, corner, linked) for corner in ("wc", "bc")]
     sta_status = 0
-    for corner in ("wc", "bc"):
-        print(f"synth: OpenSTA on the linked netlist at the {corner.upper()} corner", flush=True)
-        sta_status |= run_sta(build, corner, linked)
+    for run in runs:
+        sta_status |= run.wait()
     report_status = subprocess.run([sys.executable, str(ROOT / "syn" / "report_block.py"), str(build)]).returncode
     print(f"synth: {(time.time() - start) / 60:.1f} min in all", flush=True)
     if sta_status or report_status:
