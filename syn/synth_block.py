@@ -355,12 +355,11 @@ def main():
 
     linked = build / "cpt_top_linked.v"
     link(build, all_units, linked)
-    # both corners at once
-    print("synth: OpenSTA on the linked netlist at the WC and BC corners", flush=True)
-    runs = [start_sta(build, corner, linked) for corner in ("wc", "bc")]
+    # one corner after the other, because each takes about 7 GB at full size
     sta_status = 0
-    for run in runs:
-        sta_status |= run.wait()
+    for corner in ("wc", "bc"):
+        print(f"synth: OpenSTA on the linked netlist at the {corner.upper()} corner", flush=True)
+        sta_status |= start_sta(build, corner, linked).wait()
     report_status = subprocess.run([sys.executable, str(ROOT / "syn" / "report_block.py"), str(build)]).returncode
     print(f"synth: {(time.time() - start) / 60:.1f} min in all", flush=True)
     if sta_status or report_status:
