@@ -26,7 +26,11 @@ if [ "$target" = cpt_top ]; then
     sources+=("$part")
   done
 else
-  own=$(grep -l "^module $target\b" "$root"/rtl/*.v)
+  own=$(grep -l "^module $target\b" "$root"/rtl/*.v "$root"/rtl/common/*.v || true)
+  if [ -z "$own" ]; then
+    echo "gl test: no rtl file defines $target" >&2
+    exit 1
+  fi
   while read -r line; do
     case $line in
       *.v) file=${line//\$\{CPT_ROOT\}/$root}; [ "$file" = "$own" ] || sources+=("$file") ;;
