@@ -65,7 +65,7 @@ The full-size block was synthesized and timed by `make synth` on this revision, 
 |---|---|---|---|
 | Cells of the whole block | none | 3,536,054 (the top's own logic maps to no cell) | `make synth` |
 | RAM macros | none | 452 | `make synth` |
-| Worst setup slack, WC corner | at least 0 ps at 2.5 ns | -20,539 ps in `cpt_data`, and -737 ps in `cpt_filt`, the worst of the other units | | `make synth` |
+| Worst setup slack, WC corner | at least 0 ps at 2.5 ns | -20,539 ps in `cpt_data`, and -737 ps in `cpt_filt`, the worst of the other units | `make synth` |
 | Worst hold slack, BC corner | at least 0 ps | -1.9 ps, from `record_r_q` of `cpt_desc` to the write data of the delay RAM of `cpt_aniso`, a macro with a 50 ps hold requirement (hold repair belongs to layout) | `make synth` |
 
 | Unit | Cells | Macros | Worst setup slack (WC) | Worst path |
@@ -84,7 +84,7 @@ The full-size block was synthesized and timed by `make synth` on this revision, 
 | `cpt_ret` | 5,674 | 6 | +1,050 ps | `resp_ready` (port) to the return queue write pointer |
 | `cpt_axi` | 4,143 | 0 | +1,302 ps | `s_apb_paddr` (port) to a parameter register |
 
-The merge of the main branch before the stop brought no change to any unit, so the unit figures above stand for both the state before and after it, and no second run was made.
+These are the figures of the first full-size run, so no earlier figures of the whole block exist to compare them with.
 
 ### Layout
 
@@ -103,7 +103,7 @@ The default runs are the small units, whole: `cpt_ret`, `cpt_axi`, `cpt_desc` an
 
 ### Gate-level checks
 
-`make gl-test GL_UNIT=...` runs `test_gl_stream` (trilinear and anisotropic quads that miss and then hit, with one fill that returns SLVERR on its first beat, every response compared with the reference model) in Icarus Verilog, with one unit's synthesized netlist and the asap7 cell models in place of that unit's RTL. The whole netlist of 3.5 million cells was not simulated, because Icarus could not be expected to build it in the time left on this machine. The same test passes on the RTL in Icarus and in Verilator.
+`make gl-test GL_UNIT=...` runs `test_gl_stream` (trilinear and anisotropic quads that miss and then hit, with one fill that returns SLVERR on its first beat, every response compared with the reference model) in Icarus Verilog, with one unit's synthesized netlist and the asap7 cell models in place of that unit's RTL. The whole netlist of 3.5 million cells has not been simulated. The same test passes on the RTL in Icarus and in Verilator.
 
 | Netlist in place of the RTL | Result | Make target |
 |---|---|---|
