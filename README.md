@@ -112,7 +112,8 @@ The default runs are the small units, whole: `cpt_ret`, `cpt_axi`, `cpt_desc` an
 | `cpt_req` | pass | `make gl-test GL_UNIT=cpt_req` |
 | `cpt_probe` | pass | `make gl-test GL_UNIT=cpt_probe` |
 | `cpt_axi` | pass | `make gl-test GL_UNIT=cpt_axi` |
-| `cpt_rst_sync`, `cpt_cube`, `cpt_aniso`, `cpt_addr`, `cpt_tag`, `cpt_data`, `cpt_fmt`, `cpt_filt` | not run | `make gl-test` |
+| `cpt_rst_sync` | pass | `make gl-test GL_UNIT=cpt_rst_sync` |
+| `cpt_cube`, `cpt_aniso`, `cpt_addr`, `cpt_tag`, `cpt_data`, `cpt_fmt`, `cpt_filt` | not run | `make gl-test` |
 
 `make gl-reset` builds the whole linked netlist of `make synth` with `syn/gl_reset_tb.v`, which starts from unknown state, asserts `rst_n` with every other input idle and checks `req_ready`, `resp_valid`, `m_axi_arvalid`, `m_axi_rready` and `s_apb_pready` at every edge against the reset section of the specification (low in reset, and `req_ready`, `m_axi_rready` and `s_apb_pready` high from edge 3). It passed on the RTL in Icarus, built by hand with the same testbench. It has not been run on the netlist.
 
@@ -138,7 +139,7 @@ Each line is a failing or missing check, with its reason.
 - `make synth` fits in two hours only with the flow's area mapping script. The timing script did not finish `cpt_tag` or `cpt_filt` in 90 minutes, so no slack of the timing mapping exists for the whole block.
 - The reuse key of a unit in `make synth` covers the files that a text scan of module instantiations finds under the unit, the include files, the configuration and the constraints. A source that a unit reads some other way would not change its key.
 - `make pnr` has one finished run. `cpt_ret` is routed with no DRC violation but misses hold at the fast corner by 2.4 ps, on a path from the input port `rs_data` to a RAM macro's write data (50 ps macro hold against a 20 ps minimum input delay). `cpt_axi`, `cpt_desc` and `cpt_req` were not laid out in time, and the larger units have neither a whole nor a reduced-size run.
-- The whole netlist has not been simulated: `make gl-reset` has not been run on it, and `make gl-test` has passed only with `cpt_ret`, `cpt_desc`, `cpt_req`, `cpt_probe` and `cpt_axi` in place of their RTL.
+- The whole netlist has not been simulated: `make gl-reset` has not been run on it, and `make gl-test` has passed only with `cpt_ret`, `cpt_desc`, `cpt_req`, `cpt_probe`, `cpt_axi` and `cpt_rst_sync` in place of their RTL, and has not been run with the eight large units.
 - The fill proofs of `make formal` are bounded (14 cycles from reset for id reuse and beat routing, 10 cycles for the rows that beats land on), because the solver slows sharply past these depths at full size. They show that a fill keeps one row of its own, not that it is the row allocated to its tracker, which only the simulation checker covers. No formal proof covers progress (that a fill is requested or a response leaves within a bound). `cpt_fifo_ram` is proved alone at depths 4 and 6 and inside `cpt_ret` at 16. Its depths 8 and 192 are checked only by the simulation checker.
 
 
