@@ -95,7 +95,7 @@ The default runs are the small units, whole: `cpt_ret`, `cpt_axi`, `cpt_desc` an
 | Run | Size | Cells | Macros | Core area | Setup slack WC, BC | Hold slack WC, BC | DRC violations | Make target |
 |---|---|---|---|---|---|---|---|---|
 | `cpt_ret` | whole | 5,145 | 6 | 3,139 um2 | +843 ps, +926 ps | +33.5 ps, -2.4 ps | 0 (every net routed) | `make pnr` |
-| `cpt_axi` | whole | not done | | | | | | `make pnr` |
+| `cpt_axi` | whole | not done (stopped in detailed routing, 997 violations after the first router iteration) | | | | | | `make pnr` |
 | `cpt_desc` | whole | not done | | | | | | `make pnr` |
 | `cpt_req` | whole | not done | | | | | | `make pnr` |
 
