@@ -9,7 +9,7 @@ YOSYS ?= yosys
 SIM_F := rtl/cpt_sim.f
 CHECKERS := $(sort $(wildcard rtl/checkers/*.sv))
 
-.PHONY: all lint lint-verilator lint-slang lint-checkers elab test test-model test-top test-init-seeds test-units model synth synth-unit formal mutants mutants-refresh mutants-draw coverage coverage-report clean
+.PHONY: all lint lint-verilator lint-slang lint-checkers elab test test-model test-top test-init-seeds test-units model synth synth-unit pnr gl-reset gl-test formal mutants mutants-refresh mutants-draw coverage coverage-report clean
 
 all: lint test elab
 
@@ -64,8 +64,11 @@ FORMAL_TIMEOUT ?= 2400
 formal:
 	FORMAL_BUILD=$(BUILD)/formal FORMAL_JOBS=$(FORMAL_JOBS) FORMAL_TIMEOUT=$(FORMAL_TIMEOUT) bash formal/run.sh
 
+# every unit alone (SYN_JOBS at once), the top with the units as black boxes, then
+# OpenSTA on the linked netlist. a unit whose sources are unchanged keeps its netlist.
+SYN_JOBS ?= 3
 synth:
-	bash syn/run_synth.sh
+	SYN_JOBS=$(SYN_JOBS) $(PYTHON) syn/synth_block.py
 
 # one unit as the top, for example make synth-unit UNIT=cpt_tag
 UNIT ?=
@@ -73,6 +76,23 @@ UNIT ?=
 synth-unit:
 	@test -n "$(UNIT)" || { echo "synth-unit: set UNIT, for example UNIT=cpt_tag" >&2; exit 1; }
 	CPT_UNIT=$(UNIT) bash syn/run_synth.sh
+
+# layout, one run at a time. a run is a unit, or unit:PARAM=value,... for a reduced size
+PNR_RUNS ?= cpt_ret cpt_axi cpt_desc cpt_req
+pnr:
+	@status=0; for run in $(PNR_RUNS); do \
+	  unit=$${run%%:*}; params=$$(echo "$${run#$$unit}" | sed 's/^://; s/,/ /g; s/=/ /g'); \
+	  CPT_UNIT=$$unit CPT_PARAMS="$$params" CPT_RUN=$$(echo $$run | tr ':=,' '_-_') bash syn/run_pnr.sh || status=1; \
+	done; exit $$status
+
+# the synthesized netlist of make synth from unknown state through reset, in Icarus
+gl-reset:
+	bash syn/gl_reset.sh
+
+# test_gl_stream on the netlist of make synth, whole or one unit in place of its rtl (GL_UNIT=cpt_ret)
+GL_UNIT ?= cpt_top
+gl-test:
+	GL_UNIT=$(GL_UNIT) bash syn/gl_test.sh
 
 # MUTANT_ARGS takes --jobs and --update
 MUTANT_ARGS ?=

@@ -24,9 +24,9 @@ Features that work:
 - bilinear or mip-mapped Gaussian 2x2 probes per sampler, and four parameter sets (high-quality and high-efficiency presets from reset, two programmable)
 - 2D textures, 2D arrays and cube maps, up to 16384 texels on a side with 15 levels
 - cube maps with face selection per lane, the face coordinates rounded exactly, face-space derivatives by the quotient rule with exact products (from the quad's directions or from explicit 3-component vectors), probes stepped in face coordinates, and probes and texels folded across edges and corners onto the adjacent faces, at the hit latency and rate of 2D textures
-- RGBA8 unorm, snorm and sRGB, RGB10A2, RG16, RGBA16F, R32F (filtered and returned in fp32), BC1, BC3, BC4 and BC5
+- RGBA8 unorm, snorm and sRGB, RGB10A2, RG16, RGBA16F, R32F (accumulated in an extended float with a 64-bit window and rounded once to fp32), BC1, BC3, BC4 and BC5
 - repeat, mirror, clamp-to-edge and clamp-to-border wrapping, with the border colour converted per format
-- depth compare with all eight functions, filtered to fractional visibility in every filter mode
+- depth compare with all eight functions in all eleven formats, filtered to fractional visibility in every filter mode
 - 64-entry fully associative texture and sampler descriptor caches with descriptor checks, invalidation under traffic and error quads, with misses looked up ahead of the head of a 16-quad request queue and read on 16 texture and 16 sampler read slots (AXI IDs 96 to 127)
 - 32 KB 16-bank non-blocking texel cache: one pass per probe cycle at wrap seams too (footprints whose lines collide are placed by corner), four read copies per data bank, one shared pool of 96 fill trackers, SLVERR and DECERR handling on descriptor reads and fills
 - APB4 register block (table bases, invalidate, status, sticky errors, four anisotropy parameter sets)
@@ -47,85 +47,128 @@ Features that work:
 | Streaming 1:1 trilinear RGBA8, 160-cycle memory, 8x8-quad tiles, 2048 quads | at least 0.9 quads per cycle | 0.963 in steady state, 0.875 including the cold start | `make test` (`test_perf.test_streaming_trilinear_throughput`) |
 | The same stream in scanline order, 512 texels wide | at least 0.9 quads per cycle | 0.971 in steady state, 0.802 including the cold start | `make test` (`test_perf.test_streaming_trilinear_scanline_throughput`) |
 | The same stream in scanline order, 2048 texels wide | none (outside the stated workload) | 0.600 in steady state, 56.1 bytes per quad, because a level's group holds 256 lines, fewer than one line row of level 0 | `make test` (`test_perf.test_streaming_trilinear_scanline_wide`) |
-| Line and branch coverage of the shipped RTL, whole block | 90% of lines, 90% of branches, every cover point hit | not measured, because `make coverage` has not run to its end (see the known issues). The unit testbenches of `cpt_cube`, `cpt_tag`, `cpt_filt`, the `cpt_addr` folding and the centre divider alone cover 1,143 of 1,143 lines and 529 of 530 branches of the files they build | `make coverage` |
-| CI run from a clean clone | about 30 minutes on 8 cores (aim), within the 120 minutes CI allows on 2 cores | not measured to its end: a 2-core run on a shared machine was stopped after 45 minutes in the unit testbenches (see the known issues) | `taskset -c 0,1 .ci/run` |
-| Mean absolute error against the float EWA reference, per channel | 0.02 (high quality), 0.03 (high efficiency, custom) | worst 0.0201 (high quality, bilinear probes), 0.0195 (high quality, Gaussian), at most 0.0197 for the others | `make test` (`dv/model/tests/test_ewa.py`) |
+| Descriptor misses: 32 quads after an invalidate, each with a texture and a sampler not cached | one memory latency plus issue | @DESCRUN@ | `make test` (`test_perf.test_descriptor_miss_run`) |
+| Alternating texture indices 5, 69, 133 and 197 after warm-up, and 64 distinct indices then a 65th | 32 cycles, 1 quad per cycle | @D1@ | `make test` (`test_perf.test_d1_alternating_indices`, `test_d1_sixty_four_then_another`) |
+| Reads outstanding at once | 96 fills and 32 descriptor reads (all 128 IDs) | @IDS@ | `make test` (`test_descriptors.test_all_ids_outstanding`) |
+| Line and branch coverage of the shipped RTL, whole block | 90% of lines, 90% of branches, every cover point hit | @COV@ | `make coverage` |
+| CI run from a clean clone | about 30 minutes on 8 cores (aim), within the 120 minutes CI allows on 2 cores | @CI@ | `.ci/run`, and `taskset -c 0,1 .ci/run` for 2 cores |
+| Mean absolute error against the float EWA reference, per channel, 2D textures | 0.02 (high quality), 0.03 (high efficiency, custom) | worst 0.0201 (high quality, bilinear probes), 0.0195 (high quality, Gaussian), at most 0.0197 for the others | `make test` (`dv/model/tests/test_ewa.py`) |
+| The same on cube maps (64-texel faces), footprints inside faces, on edges, far along edges and on corners | 0.02 (high quality), 0.03 (high efficiency) | high quality: at most 0.0193 inside faces, 0.0208 on edges, 0.0216 far along edges, 0.0280 on corners; high efficiency: at most 0.0294 anywhere (corners) | `make test` (`dv/model/tests/test_ewa_cube.py`) |
 
-Synthesis (`make synth`: the OpenROAD flow's synthesis for ASAP7 with the RAM macros, then OpenSTA at the slow and fast corners with a 2.5 ns clock and a per-unit report) is set up in `syn/`. A full-size run passed the flow's memory check (every array over 4,096 bits is a RAM macro behind a project wrapper) and was stopped in technology mapping after about 85 minutes, so no cell count or slack of the whole block is claimed. That run was on the RTL before cube maps (which add `cpt_cube`, the cube queue and the centre dividers) and before the timing changes in `cpt_tag` and `cpt_probe`, and the full size has not been run since.
+### Synthesis
 
-`make synth-unit UNIT=cpt_tag` runs the same flow with one unit as the top. It reads the same file list, configuration and constraints, keeps the unit's own submodules as separate modules as the full run does, maps arrays over 4,096 bits to the same RAM macros, and gives every port of the unit the project's input and output delays (30% of the cycle at the slow end). The unit's `rst_n` port stands for the synchronised reset and is left untimed, as `rst_sync_n` is in the full run. The report has one row with the unit's cells, macros and worst setup slack, the failing endpoints and the memory check. Figures are unplaced, at the slow corner, before any buffer tree or hold repair, so nets of high fanout are buffered only by the mapper. The units below were measured with `make synth-unit`, `cpt_desc` after the descriptor look-ahead change and the others before it (the change also touched `cpt_axi` and the request queue credit of `cpt_req`, which have not been measured again):
+`make synth` synthesizes each of the thirteen units that `cpt_top` instantiates (`cpt_rst_sync` and `cpt_cube` included) as its own top, with the OpenROAD flow's synthesis and the one configuration and constraint file in `syn/`. Up to `SYN_JOBS` units run at once (three by default), and a unit starts only while enough memory is free. The top's own logic is then mapped with every unit as a black box, the units' netlists are linked into it, and OpenSTA times the linked netlist: setup at the slow corner (WC) and hold at the fast corner (BC), with the 2.5 ns clock. Paths between units are timed through the linked netlist, so no share of the cycle is assumed at a unit boundary. Arrays over 4,096 bits become RAM macros behind the project wrappers in every unit, and the report checks this per unit.
 
-| Unit | Cells | Macros | Worst setup slack | Limiting path |
+Every port of the block, and of a unit synthesized alone, has its own minimum and maximum delay (30% of the cycle outside at the slow end, a launch no earlier than 20 ps after the edge and 20 ps of hold at the fast end). The delays are taken from the clock at one register of the design, which is the ideal edge before clock tree synthesis and the tree's own insertion delay after it, because the neighbours sit on the same tree. Before placement only data pins are timed. Recovery and removal at the asynchronous reset pins are left out, and paths from `rst_n` and through the unbuffered `rst_sync_n` are false paths, because the reset tree is built only in layout.
+
+A unit keeps the netlist of its last run when a hash of its sources (the files of `rtl/cpt_top.f` that it instantiates, and the include files), `syn/config.mk` and the constraints is unchanged, and the report names the units that were reused. `SYN_REUSE_FROM` names another build directory whose netlists of the same hash are copied. The report reader fails on a missing report, a missing section or a line that it cannot parse. `make synth-unit UNIT=cpt_tag` runs one unit's synthesis alone and times it against its own port delays.
+
+Technology mapping uses the flow's area script (one mapping pass) rather than its timing script, which repeats resynthesis and mapping five times. With the timing script, mapping took 86% of the synthesis time of `cpt_data`, and the runs of `cpt_tag` and `cpt_filt` were stopped after about 90 minutes on this machine, shared with other jobs, having mapped 4 of the 9 modules of `cpt_tag` and 4 of the 16 channel modules of `cpt_filt`. Slack figures below are therefore those of the area mapping.
+
+The full-size block was synthesized and timed by `make synth` on this revision, with every unit synthesized in the run (none reused). The thirteen unit runs took 63 minutes, at most seven at once, and `cpt_filt` was the last to finish. Linking and timing both corners took about 17 minutes more, one corner after the other (each OpenSTA run used about 7.5 GB). Figures are unplaced and before any buffer tree or hold repair, so nets of high fanout are buffered only by the mapper.
+
+| Figure | Target | Measured | Make target |
+|---|---|---|---|
+| Cells of the whole block | none | 3,536,054 (the top's own logic maps to no cell) | `make synth` |
+| RAM macros | none | 452 | `make synth` |
+| Worst setup slack, WC corner | at least 0 ps at 2.5 ns | -20,539 ps in `cpt_data`, and -737 ps in `cpt_filt`, the worst of the other units | `make synth` |
+| Worst hold slack, BC corner | at least 0 ps | -1.9 ps, from `record_r_q` of `cpt_desc` to the write data of the delay RAM of `cpt_aniso`, a macro with a 50 ps hold requirement (hold repair belongs to layout) | `make synth` |
+
+| Unit | Cells | Macros | Worst setup slack (WC) | Worst path |
 |---|---|---|---|---|
-| `cpt_tag` | 265,976 | 0 | +460 ps | input buffer read pointer, tag compare, allocation grant, tracker address write |
-| `cpt_probe` | 54,538 | 32 | +75 ps | `qa_data` (an input port, on the queue bypass) through the probe offset and its product with the step to the alignment register of the position add |
-| `cpt_req` | 53,227 | 0 | +221 ps | second stage of an implicit derivative subtract (`cpt_fp32_sub`) to `rq_data` (an output port) |
-| `cpt_desc` | 45,557 | 41 | +242 ps | request queue head position to the read enable of the request queue RAM |
-| `cpt_ret` | 4,138 | 6 | +917 ps | `rs_data` to `tag_rd_slot`, port to port |
-| `cpt_axi` (with `cpt_apb_regs`) | 3,662 | 0 | +823 ps | `dr_valid` to `fr_ready`, port to port |
+| `cpt_rst_sync` | 5 | 0 | +2,361 ps | between its two synchroniser flops |
+| `cpt_req` | 57,184 | 0 | +1,027 ps | lane coordinate register to the leading-zero stage of an implicit derivative subtract |
+| `cpt_desc` | 28,243 | 32 | +532 ps | request queue output data to its RAM count |
+| `cpt_cube` | 501,492 | 20 | +883 ps | lane stage 3 to the cube queue |
+| `cpt_aniso` | 346,811 | 23 | +355 ps | delay pointer to the write address of the delay RAM |
+| `cpt_probe` | 54,535 | 32 | +554 ps | quad queue head count to its read request |
+| `cpt_addr` | 320,436 | 47 | +108 ps | pass queue head count to its RAM count |
+| `cpt_tag` | 405,446 | 0 | +202 ps | input buffer read entry to the fill wait register |
+| `cpt_data` | 279,486 | 292 | -20,539 ps (18,176 endpoints below 0) | `fw_beat` in `cpt_tag` through one INVx1 that drives the write enables of 520 macro pins, a net that the mapper cannot buffer across the RAM wrappers |
+| `cpt_fmt` | 459,590 | 0 | +28 ps | `cpt_data` texel register to the first decode stage |
+| `cpt_filt` | 1,073,009 | 0 | -737 ps (1,360 endpoints below 0) | R32F accumulator of lane 1, `s3_magnitude_q` to `s4_sticky_q` |
+| `cpt_ret` | 5,674 | 6 | +1,050 ps | `resp_ready` (port) to the return queue write pointer |
+| `cpt_axi` | 4,143 | 0 | +1,302 ps | `s_apb_paddr` (port) to a parameter register |
 
-Hold is checked at the fast corner in the same run. `cpt_probe`, `cpt_desc` and `cpt_ret` miss it by 21 ps on input ports that reach the write pins of a RAM macro without a gate between. Hold repair belongs to the flow's steps after clock tree synthesis, which have not been run. The other units meet hold.
+These are the figures of the first full-size run, and they were made on the RTL before the changes of this revision: the R32F extended-float accumulation of `cpt_filt` (its -737 ps path is in the exact accumulator that this revision removes), the level-group texel select of `cpt_data`, the shorter pass-queue entry of `cpt_addr` and the descriptor look-ahead of `cpt_desc` and `cpt_axi`. The full size has not been run again on this revision, so no after figures of the whole block exist. Single-unit runs of the changed units (`make synth-unit`) gave: one R32F lane of `cpt_filt` (`cpt_filt_single`) 87,801 cells and -122 ps before, 56,086 cells and +218 ps after (timing mapping script); `cpt_desc` with the look-ahead 45,557 cells, 41 macros and +242 ps. `cpt_data` and `cpt_addr` have not been synthesized after their change, and the pass queue's macro count (45 in place of 47) follows from the wrapper's arithmetic.
 
-The units below were synthesized by the same flow outside `make synth`, before `make synth-unit` existed, at the slow corner with the project's constraints:
+### Layout
 
-| Unit | Cells | Worst setup path |
+`make pnr` runs the OpenROAD flow on ASAP7 from synthesis to the final report, with the RAM macros and the same configuration and constraints as `make synth`, one run at a time. The block is far past 40,000 cells, so it is laid out unit by unit, each unit with its own ports constrained as in synthesis. A run is named in `PNR_RUNS` (the small units by default), and `CPT_FLOW_ARGS` passes a flow setting to one run. After routing, the script times the routed design with its extracted parasitics at both corners and counts unrouted signal nets, and `syn/report_pnr.py` reads that report and the detailed router's violation count. It fails on a missing report or section, a line that it cannot parse, an unrouted net, a DRC violation or a negative slack.
+
+The default runs are the small units, whole: `cpt_ret`, `cpt_axi`, `cpt_desc` and `cpt_req` (4,143 to 57,184 cells in synthesis). The other units (from 54,535 cells for `cpt_probe` to over a million for `cpt_filt`) are past what one layout run can take on this machine, and no reduced-size run of them is set up, because the sizes that would shrink them are project-wide constants of `rtl/include/cpt_defs.vh`, not unit parameters.
+
+| Run | Size | Cells | Macros | Core area | Setup slack WC, BC | Hold slack WC, BC | DRC violations | Make target |
+|---|---|---|---|---|---|---|---|---|
+| `cpt_ret` | whole | 5,145 | 6 | 3,139 um2 | +843 ps, +926 ps | +33.5 ps, -2.4 ps | 0 (every net routed) | `make pnr` |
+| `cpt_axi` | whole | not done (stopped in detailed routing, 997 violations after the first router iteration) | | | | | | `make pnr` |
+| `cpt_desc` | whole | not done | | | | | | `make pnr` |
+| `cpt_req` | whole | not done | | | | | | `make pnr` |
+
+`cpt_ret` misses hold at the fast corner by 2.4 ps, from the input port `rs_data` through two buffers to the write data of a return queue RAM macro, whose hold requirement is 50 ps against the 20 ps minimum input delay. The clock tree step had repaired 248 such endpoints with 405 buffers, and the remaining margin was lost after routing. This run was synthesized with the flow's timing mapping script, before the configuration moved to the area script. With port delays taken from the ideal clock, the same step had found 1,081 hold endpoints at up to -167 ps and stopped at the flow's buffer limit, which is why the constraints take port delays from the clock at a register.
+
+### Gate-level checks
+
+`make gl-test GL_UNIT=...` runs `test_gl_stream` (trilinear and anisotropic quads that miss and then hit, with one fill that returns SLVERR on its first beat, every response compared with the reference model) in Icarus Verilog, with one unit's synthesized netlist and the asap7 cell models in place of that unit's RTL. The whole netlist of 3.5 million cells has not been simulated. The same test passes on the RTL in Icarus and in Verilator. The netlists in the table below are those of the full-size run above, on the RTL before this revision's changes, so the results for `cpt_desc`, `cpt_axi` and `cpt_req` (whose request credit widened) are for their earlier RTL and have not been repeated on this revision.
+
+| Netlist in place of the RTL | Result | Make target |
 |---|---|---|
-| `cpt_aniso` | 163,775 | +230 ps slack |
-| `cpt_addr` | not recorded | +156 ps slack |
-| `cpt_fmt` | about 240,000 for the 32 texel decoders | 1.88 ns arrival for the texel decode stage, 0.82 ns for the next stage |
-| `cpt_filt` | about 86,000 per R32F lane accumulator | 2.07 ns arrival for the worst R32F stage |
-| `cpt_cube`, one lane of four | 72,531 | 1.92 ns arrival for the worst stage (align and subtract of the numerators) |
-| `cpt_aniso_centre`, one divider of eight | 11,705 | +672 ps slack |
+| `cpt_ret` | pass | `make gl-test GL_UNIT=cpt_ret` |
+| `cpt_desc` | pass | `make gl-test GL_UNIT=cpt_desc` |
+| `cpt_req` | pass | `make gl-test GL_UNIT=cpt_req` |
+| `cpt_probe` | pass | `make gl-test GL_UNIT=cpt_probe` |
+| `cpt_axi` | pass | `make gl-test GL_UNIT=cpt_axi` |
+| `cpt_rst_sync` | pass | `make gl-test GL_UNIT=cpt_rst_sync` |
+| `cpt_cube`, `cpt_aniso`, `cpt_addr`, `cpt_tag`, `cpt_data`, `cpt_fmt`, `cpt_filt` | not run | `make gl-test` |
+
+`make gl-reset` builds the whole linked netlist of `make synth` with `syn/gl_reset_tb.v`, which starts from unknown state, asserts `rst_n` with every other input idle and checks `req_ready`, `resp_valid`, `m_axi_arvalid`, `m_axi_rready` and `s_apb_pready` at every edge against the reset section of the specification (low in reset, and `req_ready`, `m_axi_rready` and `s_apb_pready` high from edge 3). It passed on the RTL in Icarus, built by hand with the same testbench. It has not been run on the netlist.
+
 
 ### Known issues
 
 Each line is a failing or missing check, with its reason.
 
-- The cube fold is linear: a probe that leaves its face by a depth d lands at depth d on the adjacent face (held to half a face), where the projection of the same point would land nearer the edge, at d / (1 + 2d) in face units. Anisotropic footprints that reach far past an edge are therefore placed too deep into the adjacent face. The specification states this, and no test bounds the error, because the float EWA comparison covers 2D textures only.
-- The high-quality preset with bilinear probes misses its EWA error bound on one channel: 0.0201 on blue against 0.02 (`make test`, `dv/model/tests/test_ewa.py`, an expected failure). The other channels and every other preset and probe filter are within their bounds.
+- The cube fold is linear: a probe that leaves its face by a depth d lands at depth d on the adjacent face (held to half a face), where the projection would land nearer the edge. The float EWA comparison of cube maps (`dv/model/tests/test_ewa_cube.py`, expected failures) now bounds this: the high-quality preset misses its 0.02 bound on edges (0.0208 on B with bilinear probes), far along edges (up to 0.0216) and on corners (0.0280 with bilinear probes, 0.0262 with Gaussian probes), and the D2 point of the design review lies 6.8 texels along the edge from its projection (`test_ewa_cube.test_d2_linear_fold_against_projection`). The projective fold that the design review gives as the fix is not built. The high-efficiency preset is within its 0.03 bound everywhere (0.0294 at worst). The cube comparison uses the two presets only, maxProbes 16 and 64-texel faces.
+- The high-quality preset with bilinear probes misses its 2D EWA error bound on one channel: 0.0201 on blue against 0.02 (`make test`, `dv/model/tests/test_ewa.py`, an expected failure). The 2D comparison uses maxProbes 16 and repeat wrapping only.
 - The two-part length approximation exceeds the 1.2% error stated in the Feline paper by a little: its worst error is +1.213% at b = 5a/32. The model test `test_length_within_stated_bound` is an expected failure.
-- Mutants (`dv/mutants.tsv`, each applied to a copy of the RTL, run by `make mutants` in CI): of the 37 rows in force, 32 are killed, m22 is proved equivalent by `eqy`, and m02 and m16 use both allowed waivers. Two survive and are listed here. m21 in `cpt_probe` gives a finished lane a wrong probe offset. It also survives `test_masked_lanes.test_finished_lanes_fetch_nothing`, which checks that quads with finished lanes fetch exactly the lines of the placement model, because a finished lane contributes nothing and reads no memory. m28 in `cpt_fp32_sub` changes only the sign of an exact zero fine difference, which the Feline setup drops (a zero part carries no sign, and a zero step component is +0), and nothing else reads the fine differences. Neither is visible at a port by the specification, so no test can kill them. An `eqy` proof of the mutated module alone cannot hold, because its output does change, and a proof over the units that read the value (`cpt_probe` with `cpt_addr`, `cpt_req` with `cpt_desc` and `cpt_aniso`) needs a row kind with its own top, which `scripts/mutants.py` does not have.
-- The full-size `make synth` has not completed in two attempts, so the whole block has no synthesized cell count or worst slack yet. The best figures are the single-unit runs above. `cpt_aniso`, `cpt_addr`, `cpt_data`, `cpt_fmt` and `cpt_filt` were timed before the cube change, and `cpt_cube` and the centre divider only in part (one lane, one divider).
-- `cpt_cube` is about 290,000 cells (four lanes of the one synthesized), mostly the 48 exact 24x24 multipliers that form every cross product before the face is known, and the eight exact centre dividers add about 94,000 cells to `cpt_aniso`. Neither the whole `cpt_cube` nor `cpt_aniso` with its dividers has been synthesized. Choosing the face first and forming only the 32 products that the faces need does not fit stage 1: one lane built that way measured 64,632 cells and -722 ps of setup slack (`make synth-unit UNIT=cpt_cube_lane`), because the magnitude compare and the operand select (about 1 ns) then sit in front of the 1.5 ns multiply. It would need the face decided in the cycle before the handshake edge, or the products kept in carry-save form into stage 2.
-- The exact R32F accumulators (about 86,000 cells per lane) are large. The texel select of `cpt_data` now splits each lane's 16 rows by level group before every texel picks one of 8 rows of 256 bits. `make synth-unit UNIT=cpt_data` gave 285,183 cells and 292 macros before this change, with +1,065 ps of setup slack from the texel entries to `tx_data` and a worst slack of -18,839 ps on the unbuffered fill-write nets (`fw_beat` to the macro write enables), which wait for the buffer trees of placement. The unit has not been synthesized after the change.
-- The pass queue keeps 8 entries of 2,049 bits (the 2,143-bit pass record less the fields rebuilt at its head) in 45 `fakeregfile_32x46` macros, still with three quarters of their rows unused. A one-read one-write macro takes one row per cycle, so the macro count follows the entry width, and the line addresses (1,088 of the bits) cannot share a base per lane and level, because the lines of one footprint can be a level apart at a repeat seam and a layer stride apart at a cube edge. The cell count of `cpt_addr` after this change has not been measured with `make synth-unit`.
-- Hold fails by 21 ps at the fast corner in `cpt_probe`, `cpt_desc` and `cpt_ret` (`make synth-unit`), on input ports that reach RAM macro write pins with no gate between. Hold repair comes after clock tree synthesis in the flow, which has not been run. `cpt_probe` meets setup with only +75 ps on an input path that assumes 30% of the cycle outside the unit.
-- Test weaknesses: the aliasing test (`test_cache.test_aliased_element_sizes`) also passes on the earlier bank layout and has not been shown to catch a tag without the element class; the placement model in `dv/model/cache.py` is valid only while nothing is evicted, so its tests invalidate texels between phases; the random fill-error test fails only lines that are fetched once in a burst; depth compare is tested in 7 of the 11 formats; the EWA comparison uses maxProbes 16 and repeat wrapping only.
-- The descriptor look-ahead (`cpt_desc` with `cpt_desc_cache`, IDs 96 to 127) has passed its own testbench (`dv/units/desc`) and lint, but the top-level modules (`test_descriptors`, `test_cache`, `test_errors`, `test_invalidate`, `test_reset`, `test_registers`, `test_mix`, `test_perf`) have not been run on it, because the Verilator build of `cpt_top` did not finish in the time available.
-- `test_cache.test_descriptor_miss_back_to_back` counts the reads of a direct-mapped descriptor cache (indices 0 and 64, and 5 and 69, sharing an entry), so under the fully associative caches of the specification it expects more reads than the block makes. Its expectation needs the specification's rule, one read per index while at most 64 are used.
-- The mutant rows m03, m11, m12, m31 and m32 name `cpt_desc` lines that no longer exist, and the test that `scripts/mutants.py` gives the `desc` unit is the direct-mapped test above. `make mutants-refresh` has not been run, and the unit's rows need a test that follows the specification (for example `unit:desc`).
-- `cpt_ram_sp` and the `fakeram7_64x256` model are no longer instantiated by any unit, and the formal fill harness ties the new descriptor slot input of `cpt_axi` to zero. `make elab` passes on the change, and `make formal` has not been run since it.
-- The correction of the stage A match vector for the tag written in the same cycle by stage B, which keeps the look-ahead from recording a stale hit, is checked by the unit testbench and by the one-match assertion of the bound checker, and has no formal proof. A copy with the correction removed fails the unit testbench (`test_random_traffic`, a wrong descriptor delivered).
-- Texture descriptor reads are sent before sampler reads through one AR request register. The wait of a sampler read is bounded only because every read slot belongs to a quad in the request queue.
-- Test weaknesses: the aliasing test (`test_cache.test_aliased_element_sizes`) fails on a copy whose tag leaves out the element class (`dv/planted_bugs.tsv`), through the bound checker of `cpt_data` (`scripts/planted_bugs.py`), and whether its scoreboard alone sees the fault is not known; the placement model in `dv/model/cache.py` is valid only while nothing is evicted, so its tests invalidate texels between phases; the random fill-error test fails only lines that are fetched once in a burst; depth compare is tested in 7 of the 11 formats; the EWA comparison uses maxProbes 16 and repeat wrapping only.
+- Mutants (`dv/mutants.tsv`, each applied to a copy of the RTL, run by `make mutants` in CI): @MUTANTS@ m21 in `cpt_probe` gives a finished lane a wrong probe offset, and it also survives `test_masked_lanes.test_finished_lanes_fetch_nothing`, which checks that quads with finished lanes fetch exactly the lines of the placement model. m28 in `cpt_fp32_sub` changes only the sign of an exact zero fine difference, which the Feline setup drops. Neither is visible at a port by the specification. An `eqy` proof over the units that read the value (`cpt_probe` with `cpt_addr`, `cpt_req` with `cpt_aniso`) needs a row kind with its own top, which `scripts/mutants.py` does not have, and both waivers are used by m02 and m16.
+- Full-size `make synth` (on the RTL before this revision's changes, area mapping, unplaced) misses setup at the slow corner in `cpt_data` (-20,539 ps, 18,176 endpoints), because `fw_beat` of `cpt_tag` reaches 520 macro write-enable pins through one INVx1 that the mapper cannot buffer across the RAM wrappers, and in the exact R32F accumulator of `cpt_filt` (-737 ps), which this revision replaces. It misses hold at the fast corner by 1.9 ps (`record_r_q` of `cpt_desc` to a RAM macro of `cpt_aniso`). `cpt_fmt` meets setup by only +28 ps. The fill-write fanout needs an explicit buffer tree in the RTL or placement's buffering, and neither has been tried. The full size has not been run on this revision.
+- `make synth` fits in two hours only with the flow's area mapping script. The timing script did not finish `cpt_tag` or `cpt_filt` in 90 minutes on a shared machine, so no slack of the timing mapping exists for the whole block.
+- The reuse key of a unit in `make synth` covers the files that a text scan of module instantiations finds under the unit, the include files, the configuration and the constraints. A source that a unit reads some other way would not change its key.
+- `cpt_cube` is 501,492 cells (`make synth`), mostly the 48 exact 24x24 multipliers that form every cross product before the face is known. Choosing the face first and forming only the products that the face needs does not fit stage 1: one lane built that way measured 64,632 cells and -722 ps (`make synth-unit UNIT=cpt_cube_lane`), because the magnitude compare and the operand select (about 1 ns) sit in front of the 1.5 ns multiply, so the change was not made. `cpt_aniso` with its eight exact centre dividers is 346,811 cells, and the 32 texel decoders of `cpt_fmt` 459,590, each with eight normalizers of which four are idle in any pass; neither has been reduced.
+- The pass queue keeps 8 entries of 2,049 bits (the pass record less the fields rebuilt at its head) in 45 `fakeregfile_32x46` macros, still with three quarters of their rows unused. A one-read one-write macro takes one row per cycle, so the macro count follows the entry width, and the line addresses (1,088 of the bits) cannot share a base, because the lines of one footprint can be a level apart at a repeat seam and a layer stride apart at a cube edge.
+- The R32F lanes of `cpt_filt` compute on every quad and their results are discarded for the fp16 formats, with no gating. The window cannot overflow only because each lane's weights sum to at most 2^32, which a checker asserts and no proof covers.
+- The Filter section says the sticky half unit is never taken for an exact tie, but after cancellation W + s/2 can itself be a tie, so an R32F result can differ from the correctly rounded exact sum in its last bit (`test_r32f.test_r32f_sticky_after_cancellation`). The specification's formula decides the result, and model and RTL follow it. Only that test and the -0 constants tell the extended float from the exact sum, because random R32F stimulus rarely does.
+- `make pnr` has one finished run. `cpt_ret` (synthesized with the timing mapping script) is routed with no DRC violation but misses hold at the fast corner by 2.4 ps, from the input port `rs_data` to a RAM macro's write data (50 ps macro hold against the 20 ps minimum input delay). `cpt_axi` was stopped in detailed routing with 997 violations after the router's first iteration, and `cpt_desc` and `cpt_req` were not laid out. The larger units have neither a whole nor a reduced-size run, because their sizes are project-wide constants in `rtl/include/cpt_defs.vh`, not unit parameters.
+- The whole netlist has not been simulated: `make gl-reset` has not been run on it, and `make gl-test` has passed with six unit netlists in place of their RTL, all from the earlier RTL.
+- Formal (`make formal`): the fill proofs run `cpt_axi` and `cpt_tag_fill` at a small size (four trackers, eight AXI ids, eight rows); the full-size design is checked against the same properties only by the simulation checkers. Fill progress is bounded (24 cycles from reset, allocations in the first 14 cycles), because `abc pdr` did not close it in 20 minutes. Progress of a whole quad is not proved, because `cpt_tag` and `cpt_data` cannot be built at a small size while their records are laid out at full size in `cpt_rec.vh`, and `cpt_tag_fill` cannot be proved below four trackers. The descriptor look-ahead (`cpt_desc_cache`, including the correction of a stale look-up hit) has no proof, only its unit testbench and bound checker. The per-proof limit of `make formal` is a hang guard of 2,400 s.
+- Coverage (`make coverage`): @COVMISS@
+- The CI run on 2 cores has not been timed to its end. A clean-clone run of an earlier revision of this session (before the descriptor, R32F and cache test changes were merged), on two cores that no other process used (`taskset -c 0,1 .ci/run`), took 9 minutes for lint, elab and formal (every proof passed), 31 s for the model tests, 14 minutes for the unit testbenches and 26 minutes to build the top-level model with coverage, and was stopped 50 minutes in, at the start of the top-level tests, when the session ended. Whether the whole run fits in 120 minutes on 2 cores is therefore not known.
+- No mutant row's test has been narrowed to its shortest killing test case.
+- The aliasing test (`test_cache.test_aliased_element_sizes`) fails on a copy whose tag leaves out the element class (`dv/planted_bugs.tsv`, `scripts/planted_bugs.py`) through the bound checker of `cpt_data`. Whether its scoreboard alone sees the fault is not known.
+- The eviction-aware placement model of the cache tests (`ResidencyChoices`) does not track how sets were correlated between phases, so it can accept an outcome that no single victim sequence gives. It does not model failed fills, and the block is drained between phases. The older exact placement model, used by `test_placement`, `test_perf` and the cube fill-error test, ignores ways left by failed fills. The Cache placement section of the specification gives neither the number of ways nor a victim rule, so the fetch checks take four ways from the architecture.
+- The descriptor model replaces the least recently used entry once 64 indices are held, one of the outcomes that the specification allows, so read counts are checked exactly only up to 64 distinct indices. Which quads are merged onto a failed read depends on timing and is not modelled; the tests accept any leading run of error responses, as the specification allows.
+- The victim of `cpt_desc` is a not-recently-used approximation, not the least recently used entry, so after its used bits are cleared an entry used two quads earlier can be replaced (the specification only forbids the previous quad's). Texture descriptor reads go ahead of sampler reads on AR, and a sampler read's wait is bounded only because every read slot belongs to a quad in the request queue.
+- The `cpt_aniso` testbench (`dv/units/aniso`) checks error quads only for slot and error flag, accepts a subnormal 2D centre either as given or flushed to zero, and takes its 9-cycle latency from the architecture, not the specification.
 - The Feline setup forms the LOD of the widened minor radius from log tables and the step length from a reciprocal table, as the specification states, so near a tie of the ceiling rule the two can take different branches.
 - The Murphi cycle model of `cpt_tag` was cut to stay under five minutes (no fill errors, two tag banks with two trackers, one lane per tag bank), as the cache protocol chapter states.
-- `cpt_data` and `cpt_aniso` (apart from its centre divider) have no testbench of their own. They are covered by the top-level tests and their bound checkers. The `cpt_addr` testbench (`dv/units/cubefold`) checks every pass record of random and edge probe cycles against the folding, layout and placement rules.
-- `.ci/run` took 995 s in the last clean-clone run on an 8-core machine, of which the mutant rows took 410 s (the proofs run beside the tests). On a 2-core machine the mutant rows are not expected to fit in the 30-minute budget, and `make mutants` then reports the rows it could not start as not run, which fails the run.
-- The coverage target and `make pnr` are not set up. The synthesized netlist has not been simulated.
-- The fill proofs of `make formal` run `cpt_axi` and `cpt_tag_fill` at a small size (four trackers, eight AXI ids, eight rows), set through their module parameters, and the full-size design is checked against the same properties only by the simulation checkers. Progress is proved for fills (with a memory that answers within a bound) and for the return path, not for a whole quad, because `cpt_tag` and `cpt_data` cannot be instantiated at a small size while their pass and pending records are laid out at full size by `cpt_rec.vh`. A pass waiting at `cpt_tag` for a way or a tracker, and the pending queue head waiting on a fill, are covered only by the top-level tests and their cycle watchdog. `cpt_fifo_ram` is proved alone at depths 4 and 6 and inside `cpt_ret` at 16. Its depths 8 and 192 are checked only by the simulation checker. On a shared machine loaded about four times over, `cpt_fill:prove` ran past its 600 s limit, so `make formal` failed there, and it passed alone in 141 s. `cpt_fill:progress` is bounded (24 cycles from reset), because `abc pdr` did not close it in 20 minutes.
-- The CI run has not been timed to its end on 2 cores, so it is not known whether it fits in 120 minutes there, nor how near it stays to the half-hour aim on 8 cores. One clean-clone run pinned to 2 cores (`env -i PATH=$PATH HOME= FLOW_HOME=$FLOW_HOME taskset -c 0,1 .ci/run`) shared the machine with other work at a load average of about 30 on 8 cores, so its step times are upper figures: lint 6 minutes, elab 8 minutes and formal 12 minutes, then the model tests in 340 s, after which it was stopped 45 minutes in, with one of the six unit testbenches done.
-- In that run `make formal` failed because the three fill proofs (`cpt_fill:bmc`, `cpt_fill:rows`, `cpt_fill:cover`) reached their 300 s limit (`FORMAL_TIMEOUT`). On a loaded or 2-core machine they need a longer limit or fewer proofs side by side.
-- `make coverage` has not run to its end on this revision. On a machine shared with other work, the top-level model with coverage did not finish compiling in the time available, so no top-level module, no cover point and the `cpt_fmt` testbench have coverage figures yet. The figures so far come from five of the six unit testbenches: every line and every branch of the files they build, except one branch of the fp16 overflow select in `cpt_filt_chan`. The list of known coverage misses (`dv/coverage_misses.tsv`) is therefore empty, and the first full run will fail on every miss until it is run and listed.
-- The top-level tests have not yet run with the test build that shows only the ports and the reset synchroniser to the testbench (instead of every signal), nor with coverage on. The unit testbenches of `cpt_cube`, `cpt_tag`, `cpt_filt`, the `cpt_addr` folding and the centre divider pass with both.
-- `make mutants` in its form without a time budget has run one row to its end (m41, on the `cpt_cube` testbench). No top-level row, no `eqy` proof and no hang guard of a top-level row has run yet.
-- The cover point `c_backpressure_every_queue_full` (response backpressure while the slot table and every queue are full) may be out of reach: with single-probe quads the 192 slots fill before the pending queue holds 192 passes, so it needs a mix of about 1.4 probes per quad in the pending queue. No test aims at it.
-- `make pnr` is not set up. The synthesized netlist has not been simulated.
-- The fill proofs of `make formal` are bounded (14 cycles from reset for id reuse and beat routing, 10 cycles for the rows that beats land on), because the solver slows sharply past these depths at full size. They show that a fill keeps one row of its own, not that it is the row allocated to its tracker, which only the simulation checker covers. No formal proof covers progress (that a fill is requested or a response leaves within a bound). `cpt_fifo_ram` is proved alone at depths 4 and 6 and inside `cpt_ret` at 16. Its depths 8 and 192 are checked only by the simulation checker.
-
+- `cpt_data` has no testbench of its own. It is covered by the top-level tests and its bound checker.
+- `cpt_ram_sp` and the `fakeram7_64x256` model are no longer instantiated by any unit.
 
 ## Layout
 
 | Path | Contents |
 |---|---|
-| `rtl/` | units (`cpt_*.v`), `include/` record and parameter files, `common/` RAM wrappers, the RAM-backed FIFO and the reset synchroniser, `sim/` macro simulation models, `checkers/` bound assertion checkers, file lists `cpt_top.f` (synthesis) and `cpt_sim.f` (simulation) |
-| `dv/model/` | Python and NumPy reference model |
+| `rtl/` | units (`cpt_*.v`), `include/` record and parameter files, `common/` RAM wrappers, the RAM-backed FIFO and the reset synchroniser, `sim/` macro simulation models, `checkers/` bound assertion checkers and cover points, file lists `cpt_top.f` (synthesis) and `cpt_sim.f` (simulation) |
+| `dv/model/` | Python and NumPy reference model and the float EWA reference |
 | `dv/tests/` | cocotb top-level testbench and tests, `cases/` generated test inputs |
-| `dv/units/` | unit testbenches of `cpt_tag`, `cpt_desc`, `cpt_cube`, the centre divider, the `cpt_addr` folding and address path, `cpt_fmt` and `cpt_filt` |
+| `dv/units/` | unit testbenches of `cpt_tag`, `cpt_desc`, `cpt_aniso`, `cpt_cube`, the centre divider, the `cpt_addr` folding and address path, `cpt_fmt` and `cpt_filt` |
+| `dv/mutants.tsv`, `dv/planted_bugs.tsv` | the mutant table and the table of deliberate test bugs |
+| `dv/coverage_exclusions.tsv`, `dv/coverage_misses.tsv` | coverage exclusions with their reasons, and the known coverage misses |
 | `doc/` | `interface.rst` (specification), `architecture.rst`, `cache_protocol.rst`, `design_review.rst`, `test_plan.rst` |
 | `model/murphi/` | Murphi models of the texel cache protocol |
 | `formal/` | SymbiYosys harnesses and proof files, and the script behind `make formal` |
-| `syn/` | OpenROAD flow configuration and constraints |
+| `syn/` | OpenROAD flow configuration and constraints, the scripts behind `make synth`, `make pnr` and the gate-level checks |
 | `sw/cpt_regs.h` | register and descriptor header for software |
 
 ## Running
@@ -141,7 +184,11 @@ The test command is `make test`. CI runs `.ci/run`, which installs `ccache` (wit
 | `make elab` | Yosys reads the whole design and checks for latches, loops, undriven and multiply driven nets |
 | `make model` | the Murphi models (outside CI, installs `rumur`) |
 | `make formal` | the SymbiYosys proofs in `formal/` (FIFO order, in-order return and its progress, fill ownership and fill progress at a small size), one line per proof, failing on any result but a pass |
-| `make synth` | OpenROAD flow synthesis for ASAP7 and OpenSTA at the slow corner (outside CI) |
+| `make synth` | every unit by the OpenROAD flow's synthesis for ASAP7, the top with the units as black boxes, and OpenSTA on the linked netlist at the slow and fast corners (outside CI) |
 | `make synth-unit UNIT=cpt_tag` | the same flow with one unit as the top, with the project's constraints on its ports (outside CI) |
+| `make pnr` | the OpenROAD flow from synthesis to routing, one unit per run (`PNR_RUNS`), with slack at both corners, DRC and unrouted nets read from the routed design (outside CI) |
+| `make gl-reset` | the netlist of `make synth` in Icarus, started from unknown state, through reset (outside CI) |
+| `make gl-test GL_UNIT=cpt_ret` | `test_gl_stream` in Icarus with one unit's netlist in place of its RTL, or the whole netlist with `GL_UNIT=cpt_top` (outside CI) |
+| `python3 scripts/planted_bugs.py` | each deliberate test bug of `dv/planted_bugs.tsv` on a copy of the RTL against its test (outside CI) |
 
 Verilator 5.052, slang, Yosys 0.69 and the OpenROAD flow are expected on `PATH` (and `FLOW_HOME` for synthesis).
