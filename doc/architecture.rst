@@ -63,7 +63,7 @@ Units
      - 1 probe cycle/clk
      - 2
    * - cpt_filt
-     - exact per-lane accumulation over all probes, one final rounding, with four fp16 channel accumulators and one 311-bit fp32 accumulator per lane for R32F
+     - exact per-lane accumulation over all probes and one final rounding for the fp16 formats, with four fp16 channel accumulators per lane, and for R32F a 64-bit extended-float window per lane with a sticky bit and special-value flags, rounded once
      - 1 probe cycle/clk
      - 5
    * - cpt_ret
