@@ -226,9 +226,9 @@ The cover points are ``cover property`` statements in ``rtl/checkers/cpt_cover.s
    * - ``c_slot_table_full``, ``c_request_refused``
      - all 192 slots are in use, a request is offered while ``req_ready`` is low
    * - ``c_request_queue_full``, ``c_quad_queue_full``, ``c_pass_queue_full``, ``c_pending_queue_full``, ``c_return_queue_full``
-     - every credit of the loop is taken (8, 16, 8, 192 and 16 entries)
-   * - ``c_trackers_full``
-     - 96 fills are in flight
+     - every credit of the loop is taken (16, 16, 8, 192 and 16 entries)
+   * - ``c_trackers_full``, ``c_descriptor_reads_all_open``
+     - 96 fills are in flight, 32 descriptor reads (every read slot of both kinds) are in flight
    * - ``c_response_backpressure``, ``c_backpressure_every_queue_full``
      - ``resp_ready`` is low while ``resp_valid`` is high, and then also while the slot table and every queue above are full
    * - ``c_invalidate_texels_fills_in_flight``, ``c_invalidate_descriptors_reads_in_flight``

@@ -120,7 +120,7 @@ module cpt_cover (
   endfunction
 
   // occupancy of each credit loop and of the AXI ids, from the nets between the units
-  logic [3:0] rq_used;
+  logic [4:0] rq_used;
   logic [4:0] qq_used;
   logic [3:0] pq_used;
   logic [7:0] pend_used;
@@ -146,7 +146,7 @@ module cpt_cover (
       fills_open <= '0;
       desc_reads_open <= '0;
     end else begin
-      rq_used <= rq_used + 4'(req_valid && req_ready) - 4'(rq_credit);
+      rq_used <= rq_used + 5'(req_valid && req_ready) - 5'(rq_credit);
       qq_used <= qq_used + 5'(qd_valid) - 5'(qq_credit);
       pq_used <= pq_used + 4'(pc_valid) - 4'(pq_credit);
       pend_used <= pend_used + 8'(pd_valid) - 8'(pd_credit);
@@ -253,6 +253,7 @@ module cpt_cover (
   c_slot_table_full : cover property (slots_full);
   c_request_refused : cover property (req_valid && !req_ready);
   c_request_queue_full : cover property (rq_full);
+  c_descriptor_reads_all_open : cover property (32'(desc_reads_open) == 2 * CPT_DESC_SLOTS);
   c_quad_queue_full : cover property (qq_full);
   c_pass_queue_full : cover property (pq_full);
   c_pending_queue_full : cover property (pend_full);

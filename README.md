@@ -47,10 +47,10 @@ Features that work:
 | Streaming 1:1 trilinear RGBA8, 160-cycle memory, 8x8-quad tiles, 2048 quads | at least 0.9 quads per cycle | 0.963 in steady state, 0.875 including the cold start | `make test` (`test_perf.test_streaming_trilinear_throughput`) |
 | The same stream in scanline order, 512 texels wide | at least 0.9 quads per cycle | 0.971 in steady state, 0.802 including the cold start | `make test` (`test_perf.test_streaming_trilinear_scanline_throughput`) |
 | The same stream in scanline order, 2048 texels wide | none (outside the stated workload) | 0.600 in steady state, 56.1 bytes per quad, because a level's group holds 256 lines, fewer than one line row of level 0 | `make test` (`test_perf.test_streaming_trilinear_scanline_wide`) |
-| Descriptor misses: 32 quads after an invalidate, each with a texture and a sampler not cached | one memory latency plus issue | @DESCRUN@ | `make test` (`test_perf.test_descriptor_miss_run`) |
-| Alternating texture indices 5, 69, 133 and 197 after warm-up, and 64 distinct indices then a 65th | 32 cycles, 1 quad per cycle | @D1@ | `make test` (`test_perf.test_d1_alternating_indices`, `test_d1_sixty_four_then_another`) |
-| Reads outstanding at once | 96 fills and 32 descriptor reads (all 128 IDs) | @IDS@ | `make test` (`test_descriptors.test_all_ids_outstanding`) |
-| Line and branch coverage of the shipped RTL, whole block | 90% of lines, 90% of branches, every cover point hit | @COV@ | `make coverage` |
+| Descriptor misses: 32 quads after an invalidate, each with a texture and a sampler not cached | one memory latency plus issue | 16 quads with new descriptors: 244 cycles, within one memory latency plus issue (256 in this test). 32 quads: 446 cycles, about two memory latencies, against 304 for one latency plus issue, because the request queue holds 16 quads and each kind has 16 read slots | `make test` (`test_perf.test_descriptor_miss_run`) |
+| Alternating texture indices 5, 69, 133 and 197 after warm-up, and 64 distinct indices then a 65th | 32 cycles, 1 quad per cycle | 32 cycles and 1.000 quads per cycle in all three cases, with no descriptor read after warm-up | `make test` (`test_perf.test_d1_alternating_indices`, `test_d1_sixty_four_then_another`) |
+| Reads outstanding at once | 96 fills and 32 descriptor reads (all 128 IDs) | 96 fills and 32 descriptor reads outstanding at once, seen on the AR channel | `make test` (`test_descriptors.test_all_ids_outstanding`) |
+| Line and branch coverage of the shipped RTL, whole block | 90% of lines, 90% of branches, every cover point hit | 99.8% of lines (2,459 of 2,465) and 99.9% of branches (2,755 of 2,758) over the unit and top-level tests; every unit at 96.6% or more. 74 of 76 cover points hit, the two misses listed in the known issues; `c_descriptor_reads_all_open` was added after that run | `make coverage` |
 | CI run from a clean clone | about 30 minutes on 8 cores (aim), within the 120 minutes CI allows on 2 cores | @CI@ | `.ci/run`, and `taskset -c 0,1 .ci/run` for 2 cores |
 | Mean absolute error against the float EWA reference, per channel, 2D textures | 0.02 (high quality), 0.03 (high efficiency, custom) | worst 0.0201 (high quality, bilinear probes), 0.0195 (high quality, Gaussian), at most 0.0197 for the others | `make test` (`dv/model/tests/test_ewa.py`) |
 | The same on cube maps (64-texel faces), footprints inside faces, on edges, far along edges and on corners | 0.02 (high quality), 0.03 (high efficiency) | high quality: at most 0.0193 inside faces, 0.0208 on edges, 0.0216 far along edges, 0.0280 on corners; high efficiency: at most 0.0294 anywhere (corners) | `make test` (`dv/model/tests/test_ewa_cube.py`) |
@@ -142,12 +142,13 @@ Each line is a failing or missing check, with its reason.
 - `make pnr` has one finished run. `cpt_ret` (synthesized with the timing mapping script) is routed with no DRC violation but misses hold at the fast corner by 2.4 ps, from the input port `rs_data` to a RAM macro's write data (50 ps macro hold against the 20 ps minimum input delay). `cpt_axi` was stopped in detailed routing with 997 violations after the router's first iteration, and `cpt_desc` and `cpt_req` were not laid out. The larger units have neither a whole nor a reduced-size run, because their sizes are project-wide constants in `rtl/include/cpt_defs.vh`, not unit parameters.
 - The whole netlist has not been simulated: `make gl-reset` has not been run on it, and `make gl-test` has passed with six unit netlists in place of their RTL, all from the earlier RTL.
 - Formal (`make formal`): the fill proofs run `cpt_axi` and `cpt_tag_fill` at a small size (four trackers, eight AXI ids, eight rows); the full-size design is checked against the same properties only by the simulation checkers. Fill progress is bounded (24 cycles from reset, allocations in the first 14 cycles), because `abc pdr` did not close it in 20 minutes. Progress of a whole quad is not proved, because `cpt_tag` and `cpt_data` cannot be built at a small size while their records are laid out at full size in `cpt_rec.vh`, and `cpt_tag_fill` cannot be proved below four trackers. The descriptor look-ahead (`cpt_desc_cache`, including the correction of a stale look-up hit) has no proof, only its unit testbench and bound checker. The per-proof limit of `make formal` is a hang guard of 2,400 s.
-- Coverage (`make coverage`): @COVMISS@
+- Coverage (`make coverage`): two cover points were not hit in the last clean-clone run and are listed in `dv/coverage_misses.tsv`. `c_backpressure_every_queue_full` (response backpressure while the slot table and every queue are full) needs a probe mix that fills the pending queue before the slot table, which no test makes: with single-probe quads the 192 slots fill first. `c_request_queue_full` was counted with a 4-bit counter that could not reach the 16 entries of the request queue after it was deepened; the counter was widened after that run, and the point and the new `c_descriptor_reads_all_open` have not been run since. The line and branch figures come from the statement and branch points that Verilator places, and the cover points read only ports and nets between the units.
 - The CI run on 2 cores has not been timed to its end. A clean-clone run of an earlier revision of this session (before the descriptor, R32F and cache test changes were merged), on two cores that no other process used (`taskset -c 0,1 .ci/run`), took 9 minutes for lint, elab and formal (every proof passed), 31 s for the model tests, 14 minutes for the unit testbenches and 26 minutes to build the top-level model with coverage, and was stopped 50 minutes in, at the start of the top-level tests, when the session ended. Whether the whole run fits in 120 minutes on 2 cores is therefore not known.
 - No mutant row's test has been narrowed to its shortest killing test case.
 - The aliasing test (`test_cache.test_aliased_element_sizes`) fails on a copy whose tag leaves out the element class (`dv/planted_bugs.tsv`, `scripts/planted_bugs.py`) through the bound checker of `cpt_data`. Whether its scoreboard alone sees the fault is not known.
 - The eviction-aware placement model of the cache tests (`ResidencyChoices`) does not track how sets were correlated between phases, so it can accept an outcome that no single victim sequence gives. It does not model failed fills, and the block is drained between phases. The older exact placement model, used by `test_placement`, `test_perf` and the cube fill-error test, ignores ways left by failed fills. The Cache placement section of the specification gives neither the number of ways nor a victim rule, so the fetch checks take four ways from the architecture.
 - The descriptor model replaces the least recently used entry once 64 indices are held, one of the outcomes that the specification allows, so read counts are checked exactly only up to 64 distinct indices. Which quads are merged onto a failed read depends on timing and is not modelled; the tests accept any leading run of error responses, as the specification allows.
+- A run of 32 quads that each use a texture and a sampler not cached, after an invalidate, takes 446 cycles (`test_perf.test_descriptor_miss_run`), about two memory latencies, where one memory latency plus issue would be 304 cycles. The request queue holds 16 quads and each kind has 16 read slots, so the look-ahead reaches only 16 new descriptors of a kind per memory latency, as the specification states. Sixteen such quads take 244 cycles, within one latency plus issue.
 - The victim of `cpt_desc` is a not-recently-used approximation, not the least recently used entry, so after its used bits are cleared an entry used two quads earlier can be replaced (the specification only forbids the previous quad's). Texture descriptor reads go ahead of sampler reads on AR, and a sampler read's wait is bounded only because every read slot belongs to a quad in the request queue.
 - The `cpt_aniso` testbench (`dv/units/aniso`) checks error quads only for slot and error flag, accepts a subnormal 2D centre either as given or flushed to zero, and takes its 9-cycle latency from the architecture, not the specification.
 - The Feline setup forms the LOD of the widened minor radius from log tables and the step length from a reciprocal table, as the specification states, so near a tie of the ceiling rule the two can take different branches.
