@@ -370,7 +370,10 @@ def prove_one(row, timeout):
         files = sorted(os.path.join(root, "rtl", name) for name in os.listdir(os.path.join(root, "rtl"))
                        if name.endswith(".v"))
         files += sorted(os.path.join(root, "rtl", "common", name) for name in os.listdir(os.path.join(root, "rtl", "common")))
-        return "read_verilog -I %s %s\nprep -top %s\n" % (os.path.join(root, "rtl", "include"), " ".join(files), top)
+        # the macro models stand as black boxes, so a proof never looks inside a RAM
+        macros = sorted(os.path.join(root, "rtl", "sim", name) for name in os.listdir(os.path.join(root, "rtl", "sim")))
+        return "read_verilog -lib %s\nread_verilog -I %s %s\nprep -top %s\n" % (
+            " ".join(macros), os.path.join(root, "rtl", "include"), " ".join(files), top)
 
     config = os.path.join(tree, "equiv.eqy")
     with open(config, "w") as handle:
