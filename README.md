@@ -143,6 +143,7 @@ Each line is a failing or missing check, with its reason.
 - The whole netlist has not been simulated: `make gl-reset` has not been run on it, and `make gl-test` has passed with six unit netlists in place of their RTL, all from the earlier RTL.
 - Formal (`make formal`): the fill proofs run `cpt_axi` and `cpt_tag_fill` at a small size (four trackers, eight AXI ids, eight rows); the full-size design is checked against the same properties only by the simulation checkers. Fill progress is bounded (24 cycles from reset, allocations in the first 14 cycles), because `abc pdr` did not close it in 20 minutes. Progress of a whole quad is not proved, because `cpt_tag` and `cpt_data` cannot be built at a small size while their records are laid out at full size in `cpt_rec.vh`, and `cpt_tag_fill` cannot be proved below four trackers. The descriptor look-ahead (`cpt_desc_cache`, including the correction of a stale look-up hit) has no proof, only its unit testbench and bound checker. The per-proof limit of `make formal` is a hang guard of 2,400 s.
 - Coverage (`make coverage`): two cover points were not hit in the last clean-clone run and are listed in `dv/coverage_misses.tsv`. `c_backpressure_every_queue_full` (response backpressure while the slot table and every queue are full) needs a probe mix that fills the pending queue before the slot table, which no test makes: with single-probe quads the 192 slots fill first. `c_request_queue_full` was counted with a 4-bit counter that could not reach the 16 entries of the request queue after it was deepened; the counter was widened after that run, and the point and the new `c_descriptor_reads_all_open` have not been run since. The line and branch figures come from the statement and branch points that Verilator places, and the cover points read only ports and nets between the units.
+- The clean-clone CI run took 3,358 s on 8 cores, nearly twice the half-hour aim: the top-level model is now built with line, branch and cover-point counting, the tests alone took 2,135 s, and the 37 mutant rows 1,184 s. Part of the run shared the machine with a synthesis job. No mutant row has been narrowed to its shortest killing test, and no step has been split further.
 - The CI run on 2 cores has not been timed to its end. A clean-clone run of an earlier revision of this session (before the descriptor, R32F and cache test changes were merged), on two cores that no other process used (`taskset -c 0,1 .ci/run`), took 9 minutes for lint, elab and formal (every proof passed), 31 s for the model tests, 14 minutes for the unit testbenches and 26 minutes to build the top-level model with coverage, and was stopped 50 minutes in, at the start of the top-level tests, when the session ended. Whether the whole run fits in 120 minutes on 2 cores is therefore not known.
 - No mutant row's test has been narrowed to its shortest killing test case.
 - The aliasing test (`test_cache.test_aliased_element_sizes`) fails on a copy whose tag leaves out the element class (`dv/planted_bugs.tsv`, `scripts/planted_bugs.py`) through the bound checker of `cpt_data`. Whether its scoreboard alone sees the fault is not known.
