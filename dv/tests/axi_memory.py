@@ -2,11 +2,14 @@ import random
 from dataclasses import dataclass, field
 
 import cocotb
-from cocotb.triggers import FallingEdge, RisingEdge
+from cocotb.triggers import Event, FallingEdge, First, RisingEdge, Timer
 from cocotbext.axi import AxiReadBus
 from cocotbext.axi.axi_channels import AxiARSink, AxiRSource
 
 from model.memory import BEAT_BYTES, RESP_DECERR, RESP_OKAY, RESP_SLVERR
+from signals import SampledSignal
+
+PERIOD_PS = 2500
 
 FILL_IDS = range(0, 96)
 TEXTURE_IDS = range(96, 112)
@@ -57,12 +60,15 @@ class AxiReadMemory:
         self.jitter = 0
         self.interleave = False
         self.reorder = False
-        self.paused = False
-        self.ar_ready_probability = 1.0
         self.rng = random.Random(tb.seed ^ 0xA11)
+        self.wake = Event()
+        self._paused = False
+        self._ar_ready_probability = 1.0
+        self._ar_pause_task = None
         bus = AxiReadBus.from_prefix(self.dut, "m_axi")
         self.ar = AxiARSink(bus.ar, self.dut.clk)
         self.r = AxiRSource(bus.r, self.dut.clk)
+        self.rvalid = SampledSignal(self.dut.m_axi_rvalid)
         self.pending = []
         self.current = None
         self.outstanding_ids = {}
@@ -73,13 +79,30 @@ class AxiReadMemory:
         self.beats_sent = 0
         self.first_beat_latencies = []
         self.in_flight = {}
-        self.ar.set_pause_generator(self._ar_pause())
         cocotb.start_soon(self._accept())
         cocotb.start_soon(self._respond())
         cocotb.start_soon(self._watch_reset())
-        cocotb.start_soon(self._monitor_r())
 
     # control
+
+    @property
+    def paused(self):
+        return self._paused
+
+    @paused.setter
+    def paused(self, value):
+        self._paused = value
+        self.wake.set()
+
+    @property
+    def ar_ready_probability(self):
+        return self._ar_ready_probability
+
+    @ar_ready_probability.setter
+    def ar_ready_probability(self, value):
+        self._ar_ready_probability = value
+        if value < 1.0 and self._ar_pause_task is None:
+            self._ar_pause_task = cocotb.start_soon(self._ar_pause())
 
     def inject(self, address, beat=None, response=RESP_SLVERR, count=1):
         """Make the next ``count`` bursts covering ``address`` return ``response``.
@@ -104,9 +127,16 @@ class AxiReadMemory:
 
     # processes
 
-    def _ar_pause(self):
+    async def _ar_pause(self):
+        """arready drawn at every rising edge while its probability is below one."""
+        edge = RisingEdge(self.dut.clk)
         while True:
-            yield self.ar_ready_probability < 1.0 and self.rng.random() >= self.ar_ready_probability
+            await edge
+            if self._ar_ready_probability >= 1.0:
+                self.ar.pause = False
+                self._ar_pause_task = None
+                return
+            self.ar.pause = self.rng.random() >= self._ar_ready_probability
 
     async def _watch_reset(self):
         while True:
@@ -179,27 +209,29 @@ class AxiReadMemory:
             self.pending.append(burst)
             self.log.append((cycle, arid, address, beats))
             self.tb.progress()
+            self.wake.set()
 
-    async def _monitor_r(self):
+    def sample_r(self, cycle):
+        """R beat bookkeeping at a rising edge, called by the testbench's edge loop."""
+        if self.rvalid.value != 1:
+            return
         dut = self.dut
-        while True:
-            await RisingEdge(dut.clk)
-            try:
-                if not (int(dut.m_axi_rvalid.value) and int(dut.m_axi_rready.value)):
-                    continue
-                arid = int(dut.m_axi_rid.value)
-                last = int(dut.m_axi_rlast.value)
-            except ValueError:
-                continue
-            burst = self.in_flight.get(arid)
-            if burst is None:
-                self.violations.append(f"cycle {self.tb.cycle()}: R beat for id {arid} with no read in flight")
-                continue
-            if burst.first_sampled is None:
-                burst.first_sampled = self.tb.cycle()
-                self.first_beat_latencies.append(burst.first_sampled - burst.accept_cycle)
-            if last:
-                del self.in_flight[arid]
+        try:
+            if not int(dut.m_axi_rready.value):
+                return
+            arid = int(dut.m_axi_rid.value)
+            last = int(dut.m_axi_rlast.value)
+        except ValueError:
+            return
+        burst = self.in_flight.get(arid)
+        if burst is None:
+            self.violations.append(f"cycle {cycle}: R beat for id {arid} with no read in flight")
+            return
+        if burst.first_sampled is None:
+            burst.first_sampled = cycle
+            self.first_beat_latencies.append(burst.first_sampled - burst.accept_cycle)
+        if last:
+            del self.in_flight[arid]
 
     def _choose(self, cycle):
         due = [burst for burst in self.pending if burst.due_cycle <= cycle]
@@ -209,10 +241,24 @@ class AxiReadMemory:
             return self.rng.choice(due)
         return due[0]
 
+    def _next_due(self):
+        return min((burst.due_cycle for burst in self.pending), default=None)
+
     async def _respond(self):
+        edge = FallingEdge(self.dut.clk)
         while True:
-            await FallingEdge(self.dut.clk)
-            if self.paused or self.r.count() > 0:
+            # sleep through falling edges at which no beat can be queued, then wait for the edge itself
+            cycle = self.tb.cycle()
+            due = self._next_due()
+            if self._paused or (self.current is None and (due is None or due > cycle + 4)):
+                self.wake.clear()
+                if self._paused or due is None:
+                    await self.wake.wait()
+                else:
+                    # wake at least a period before the first falling edge that may choose the burst
+                    await First(Timer((due - 3 - cycle) * PERIOD_PS, unit="ps"), self.wake.wait())
+            await edge
+            if self._paused or self.r.count() > 0:
                 continue
             # a beat queued at a falling edge is driven at the next rising edge and sampled at the one after
             cycle = self.tb.cycle() + 1

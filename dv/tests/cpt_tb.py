@@ -1,4 +1,6 @@
 import hashlib
+import heapq
+import itertools
 import os
 import random
 from collections import deque
@@ -8,7 +10,7 @@ from pathlib import Path
 import cocotb
 import numpy as np
 from cocotb.clock import Clock
-from cocotb.triggers import FallingEdge, RisingEdge, Timer
+from cocotb.triggers import Event, FallingEdge, RisingEdge, Timer
 from cocotb.utils import get_sim_time
 from cocotbext.apb import Apb4Bus, ApbHost
 
@@ -26,6 +28,7 @@ from model import (
     lane_field,
 )
 from model.formats import element_size
+from signals import SampledSignal, signal_int
 
 PERIOD_PS = 2500
 TEXTURE_TABLE = 0x80_0010_0000
@@ -51,14 +54,6 @@ def report_target(name, **fields):
     with open(results_dir() / "targets.txt", "a") as handle:
         handle.write(line + "\n")
     return line
-
-
-def signal_int(handle):
-    value = handle.value
-    try:
-        return int(value)
-    except ValueError:
-        return None
 
 
 @dataclass
@@ -225,8 +220,8 @@ class RequestDriver:
         self.current = None
         self.valid = False
         self.rng = random.Random(tb.seed ^ 0x5EED)
+        self.valid_driven = False
         self.idle(initial=True)
-        cocotb.start_soon(self._run())
 
     def send(self, request):
         self.queue.append(request)
@@ -236,6 +231,7 @@ class RequestDriver:
         self.current = None
         self.valid = False
         self.dut.req_valid.value = 0
+        self.valid_driven = False
 
     @property
     def busy(self):
@@ -244,6 +240,7 @@ class RequestDriver:
     def idle(self, initial=False):
         dut = self.dut
         dut.req_valid.value = 0
+        self.valid_driven = False
         # idle request fields carry noise so that nothing may depend on them
         noise = self.rng.getrandbits
         for name in ("req_u", "req_v", "req_r", "req_dudx", "req_dvdx", "req_drdx", "req_dudy", "req_dvdy", "req_drdy", "req_ref"):
@@ -274,27 +271,25 @@ class RequestDriver:
         dut.req_ref.value = lane_field(request.ref)
         dut.req_tag.value = request.tag
         dut.req_valid.value = 1
+        self.valid_driven = True
 
-    async def _run(self):
-        dut = self.dut
-        while True:
-            await RisingEdge(dut.clk)
-            cycle = self.tb.cycle()
-            if self.valid and signal_int(dut.req_ready) == 1 and signal_int(dut.rst_n) == 1:
-                self.tb.scoreboard.accepted(self.current, cycle)
-                self.tb.request_accepted(cycle)
-                self.current = None
-                self.valid = False
-            if self.current is None and self.queue:
-                if self.gap_probability == 0 or self.rng.random() >= self.gap_probability:
-                    self.current = self.queue.popleft()
-            if self.current is not None:
-                if not self.valid:
-                    self.drive(self.current)
-                    self.valid = True
-            elif self.valid or signal_int(dut.req_valid) != 0:
-                self.idle()
-                self.valid = False
+    def step(self, cycle, reset_high):
+        """Work of one rising edge, called by the testbench's edge loop."""
+        if self.valid and reset_high and signal_int(self.dut.req_ready) == 1:
+            self.tb.scoreboard.accepted(self.current, cycle)
+            self.tb.request_accepted(cycle)
+            self.current = None
+            self.valid = False
+        if self.current is None and self.queue:
+            if self.gap_probability == 0 or self.rng.random() >= self.gap_probability:
+                self.current = self.queue.popleft()
+        if self.current is not None:
+            if not self.valid:
+                self.drive(self.current)
+                self.valid = True
+        elif self.valid or self.valid_driven:
+            self.idle()
+            self.valid = False
 
 
 class ResponseMonitor:
@@ -305,47 +300,68 @@ class ResponseMonitor:
         self.rng = random.Random(tb.seed ^ 0xBACC)
         self.held = None
         self.first_valid_cycle = None
+        self.allowance = None
+        self.ready = 0
         self.dut.resp_ready.value = 0
-        cocotb.start_soon(self._run())
+        self.resp_valid = SampledSignal(self.dut.resp_valid)
 
-    async def _run(self):
+    def hold(self):
+        """Keep resp_ready low until ``release`` or ``release_hold``."""
+        self.allowance = 0
+
+    def release(self, transfers=1):
+        """Let ``transfers`` more responses through while held."""
+        self.allowance = (self.allowance or 0) + transfers
+
+    def release_hold(self):
+        self.allowance = None
+
+    def step(self, cycle, reset_high):
+        """Work of one rising edge, called by the testbench's edge loop."""
         dut = self.dut
-        ready = 0
-        while True:
-            await RisingEdge(dut.clk)
-            cycle = self.tb.cycle()
-            if signal_int(dut.rst_n) != 1:
+        ready = self.ready
+        valid = self.resp_valid.value
+        if not reset_high:
+            self.held = None
+            self.first_valid_cycle = None
+        elif valid is None:
+            self.tb.scoreboard.fail(f"cycle {cycle}: resp_valid is X")
+        elif valid:
+            data = signal_int(dut.resp_data)
+            tag = signal_int(dut.resp_tag)
+            error = signal_int(dut.resp_error)
+            if data is None or tag is None or error is None:
+                self.tb.scoreboard.fail(f"cycle {cycle}: response fields hold X while resp_valid is high")
+                data, tag, error = data or 0, tag or 0, error or 0
+            sample = (data, tag, error)
+            if self.first_valid_cycle is None:
+                self.first_valid_cycle = cycle
+            if self.held is not None and self.held != sample:
+                self.tb.scoreboard.fail(f"cycle {cycle}: response changed while stalled")
+            if ready:
+                self.tb.scoreboard.observed(Response.from_port(data, error, tag), self.first_valid_cycle, cycle)
+                self.tb.progress()
                 self.held = None
                 self.first_valid_cycle = None
+                if self.allowance:
+                    self.allowance -= 1
             else:
-                valid = signal_int(dut.resp_valid)
-                if valid is None:
-                    self.tb.scoreboard.fail(f"cycle {cycle}: resp_valid is X")
-                elif valid:
-                    data = signal_int(dut.resp_data)
-                    tag = signal_int(dut.resp_tag)
-                    error = signal_int(dut.resp_error)
-                    if data is None or tag is None or error is None:
-                        self.tb.scoreboard.fail(f"cycle {cycle}: response fields hold X while resp_valid is high")
-                        data, tag, error = data or 0, tag or 0, error or 0
-                    sample = (data, tag, error)
-                    if self.first_valid_cycle is None:
-                        self.first_valid_cycle = cycle
-                    if self.held is not None and self.held != sample:
-                        self.tb.scoreboard.fail(f"cycle {cycle}: response changed while stalled")
-                    if ready:
-                        self.tb.scoreboard.observed(Response.from_port(data, error, tag), self.first_valid_cycle, cycle)
-                        self.tb.progress()
-                        self.held = None
-                        self.first_valid_cycle = None
-                    else:
-                        self.held = sample
-                elif self.held is not None:
-                    self.tb.scoreboard.fail(f"cycle {cycle}: resp_valid dropped before the transfer")
-                    self.held = None
-                    self.first_valid_cycle = None
-            ready = 1 if self.ready_probability >= 1.0 or self.rng.random() < self.ready_probability else 0
+                self.held = sample
+        elif self.held is not None:
+            self.tb.scoreboard.fail(f"cycle {cycle}: resp_valid dropped before the transfer")
+            self.held = None
+            self.first_valid_cycle = None
+
+        if self.allowance is not None:
+            ready = int(self.allowance > 0)
+        elif self.ready_probability >= 1.0 or self.rng.random() < self.ready_probability:
+            ready = 1
+        else:
+            ready = 0
+        # resp_ready is written only when it changes, because every write costs the simulator another evaluation
+        if ready != self.ready:
             dut.resp_ready.value = ready
+            self.ready = ready
 
 
 class CptTb:
@@ -384,8 +400,13 @@ class CptTb:
         self.driver = RequestDriver(self)
         self.monitor = ResponseMonitor(self)
         self.release_cycle = None
-        cocotb.start_soon(self._watchdog())
-        cocotb.start_soon(self._port_invariants())
+        self.edges = 0
+        self.edge_waiters = []
+        self.drain_waiters = []
+        self.waiter_numbers = itertools.count()
+        self.reset_sampled = SampledSignal(dut.rst_n)
+        self.ports_high = [(name, SampledSignal(getattr(dut, name))) for name in ("m_axi_rready", "s_apb_pready")]
+        cocotb.start_soon(self._edge_loop())
 
     # time
 
@@ -401,37 +422,72 @@ class CptTb:
         self.last_progress = cycle
 
     async def cycles(self, count):
-        for _ in range(count):
-            await RisingEdge(self.dut.clk)
+        """Wait for ``count`` rising edges, woken by the edge loop after its work at the last one.
 
-    async def _port_invariants(self):
-        """m_axi_rready and s_apb_pready stay high from edge 4 after rst_n rises until the next reset."""
-        dut = self.dut
-        while True:
-            await RisingEdge(dut.clk)
-            if signal_int(dut.rst_n) != 1:
-                self.release_cycle = None
-                continue
-            if self.release_cycle is None:
-                self.release_cycle = self.cycle()
-            if self.cycle() - self.release_cycle >= 3:
-                for name in ("m_axi_rready", "s_apb_pready"):
-                    if signal_int(getattr(dut, name)) != 1:
-                        self.scoreboard.fail(f"cycle {self.cycle()}: {name} is not high out of reset")
+        Edges are counted by the loop rather than from the time, because the clock of every test
+        after the first in a module starts at the time that test starts.
+        """
+        if count <= 0:
+            return
+        event = Event()
+        heapq.heappush(self.edge_waiters, (self.edges + count, next(self.waiter_numbers), event))
+        await event.wait()
 
-    async def _watchdog(self):
+    async def _edge_loop(self):
+        """Per-cycle work of the AXI beat monitor, the request driver, the response monitor, the
+        watchdog and the port checks, in that order, in one task.
+
+        One task instead of one per component saves a task switch per component and cycle. The
+        steps keep the order in which their separate tasks ran, ahead of the test's own task.
+        """
+        edge = RisingEdge(self.dut.clk)
+        axi, driver, monitor = self.axi, self.driver, self.monitor
         while True:
-            await RisingEdge(self.dut.clk)
+            await edge
+            cycle = int(get_sim_time("ps")) // PERIOD_PS
+            reset_high = self.reset_sampled.value == 1
+            axi.sample_r(cycle)
+            driver.step(cycle, reset_high)
+            monitor.step(cycle, reset_high)
+            self._watchdog(cycle)
+            self._port_invariants(cycle, reset_high)
+            self.edges += 1
+            self._wake_waiters(cycle)
+
+    def _wake_waiters(self, cycle):
+        waiters = self.edge_waiters
+        while waiters and waiters[0][0] <= self.edges:
+            heapq.heappop(waiters)[2].set()
+        if self.drain_waiters:
             busy = self.driver.busy or self.scoreboard.outstanding
-            if not busy:
-                self.last_progress = self.cycle()
-            elif self.cycle() - self.last_progress > self.watchdog_cycles:
-                message = (f"watchdog: no progress for {self.watchdog_cycles} cycles at cycle {self.cycle()}, "
-                           f"{len(self.scoreboard.outstanding)} responses outstanding, {len(self.driver.queue)} requests queued, "
-                           f"{len(self.axi.log)} AXI reads issued, {self.axi.beats_sent} beats returned, {len(self.axi.pending)} reads pending")
-                self.scoreboard.fail(message)
-                self.last_progress = self.cycle()
-                raise AssertionError(message)
+            for waiter in list(self.drain_waiters):
+                if not busy or cycle > waiter[0]:
+                    self.drain_waiters.remove(waiter)
+                    waiter[1].set()
+
+    def _port_invariants(self, cycle, reset_high):
+        """m_axi_rready and s_apb_pready stay high from edge 4 after rst_n rises until the next reset."""
+        if not reset_high:
+            self.release_cycle = None
+            return
+        if self.release_cycle is None:
+            self.release_cycle = cycle
+        if cycle - self.release_cycle >= 3:
+            for name, sampled in self.ports_high:
+                if sampled.value != 1:
+                    self.scoreboard.fail(f"cycle {cycle}: {name} is not high out of reset")
+
+    def _watchdog(self, cycle):
+        busy = self.driver.busy or self.scoreboard.outstanding
+        if not busy:
+            self.last_progress = cycle
+        elif cycle - self.last_progress > self.watchdog_cycles:
+            message = (f"watchdog: no progress for {self.watchdog_cycles} cycles at cycle {cycle}, "
+                       f"{len(self.scoreboard.outstanding)} responses outstanding, {len(self.driver.queue)} requests queued, "
+                       f"{len(self.axi.log)} AXI reads issued, {self.axi.beats_sent} beats returned, {len(self.axi.pending)} reads pending")
+            self.scoreboard.fail(message)
+            self.last_progress = cycle
+            raise AssertionError(message)
 
     # reset
 
@@ -542,9 +598,12 @@ class CptTb:
         return request
 
     async def drain(self, limit=200000):
+        """Wait until every request has been sent and answered, woken by the edge loop."""
         start = self.cycle()
         while self.driver.busy or self.scoreboard.outstanding:
-            await RisingEdge(self.dut.clk)
+            event = Event()
+            self.drain_waiters.append((start + limit, event))
+            await event.wait()
             if self.cycle() - start > limit:
                 raise AssertionError(f"drain did not finish in {limit} cycles")
 
