@@ -267,3 +267,85 @@ async def test_r32f_sticky_after_cancellation(dut):
 def result_of(tb, rows):
     """The model's result for the four equal weights of one texture."""
     return filter_single([[(1 << 30, bits) for row in rows for bits in row]])
+
+
+SPECIAL_TEXELS = (
+    ("+inf", (POSITIVE_INFINITY,)),
+    ("-inf", (NEGATIVE_INFINITY,)),
+    ("quiet NaN", (QUIET_NAN,)),
+    ("NaN with a payload", (0xFFC12345,)),
+    ("signalling NaN", (0x7F800001,)),
+    ("+inf beside -inf", (POSITIVE_INFINITY, NEGATIVE_INFINITY)),
+)
+
+
+def special_spot(level):
+    return 5 >> level, 9 >> level
+
+
+def with_specials(seed, codes):
+    """Finite texels of spread exponents, with the special codes placed from the spot of each level to the right."""
+    background = textures.r32f_noise(seed, low=-1e30, high=1e30)
+
+    def generate(level, layer, width, height):
+        values = background(level, layer, width, height)
+        x, y = special_spot(level)
+        for offset, code in enumerate(codes):
+            if x + offset < width:
+                values[y, x + offset] = code
+        return values
+    return generate
+
+
+def is_special(code):
+    return (code >> 23) & 0xFF == 0xFF
+
+
+@cocotb.test(timeout_time=20, timeout_unit="ms")
+async def test_r32f_infinite_and_nan_texels(dut):
+    """Infinite and NaN texels amid large finite ones, in every filter mode: each quad has a lane on the special
+    texel, a lane on the centre of its neighbour (where point and bilinear give the special a zero weight), a lane
+    halfway between them and a lane away from them, at whole LODs with zero derivatives, then 16-probe footprints
+    through the special texel and random quads."""
+    tb = CptTb(dut, "r32f_infinite_and_nan_texels", latency=40)
+    await tb.start()
+    tb.driver.gap_probability = 0.1
+    width = height = 16
+    levels = 5
+    for tex, (name, codes) in enumerate(SPECIAL_TEXELS):
+        add_element_texture(tb, tex, width, height, with_specials(f"r32f_specials_{tex}", codes), FORMAT_R32F,
+                            levels=levels)
+    samplers = add_mode_samplers(tb, wrap=WRAP_CLAMP_EDGE) + add_mode_samplers(tb, wrap=WRAP_MIRROR, first=len(MODES))
+
+    beside = set()
+    for tex in range(len(SPECIAL_TEXELS)):
+        for level in (0, 1, 3):
+            level_width, level_height = max(1, width >> level), max(1, height >> level)
+            x, y = special_spot(level)
+            nx, ny = (x - 1, y) if x > 0 else (x, y - 1)
+            us = [(x + 0.5) / level_width, (nx + 0.5) / level_width, (x + nx + 1) / (2 * level_width), 0.9]
+            vs = [(y + 0.5) / level_height, (ny + 0.5) / level_height, (y + ny + 1) / (2 * level_height), 0.1]
+            for smp in samplers[:len(MODES)]:
+                request = Request.from_floats(us, vs, tex=tex, smp=smp, lod=float(level), lod_explicit=True,
+                                              dudx=0.0, dvdx=0.0, dudy=0.0, dvdy=0.0)
+                beside.add(id(tb.send(request)))
+        x, y = special_spot(0)
+        for smp in samplers[:len(MODES)]:
+            tb.send(sixteen_probe_quad((x + 0.5) / width, (y + 0.5) / height, width, height, tex=tex, smp=smp))
+    for _ in range(150):
+        tb.send(random_quad(tb.rng, width, height, tex=tb.rng.randrange(len(SPECIAL_TEXELS)),
+                            smp=tb.rng.choice(samplers), levels=levels))
+    await tb.finish()
+
+    positive = negative = nan = finite_beside = 0
+    for done in tb.scoreboard.completed:
+        codes = [result_code(lane) for lane in done.response.lanes]
+        positive += codes.count(POSITIVE_INFINITY)
+        negative += codes.count(NEGATIVE_INFINITY)
+        nan += sum(is_special(code) and code & 0x7FFFFF != 0 for code in codes)
+        if id(done.request) in beside and not is_special(codes[1]):
+            finite_beside += 1
+    tb.log.info("lanes: %d +inf, %d -inf, %d NaN; %d finite lanes beside a special texel", positive, negative, nan,
+                finite_beside)
+    assert min(positive, negative, nan) >= 20, "too few lanes returned each special value"
+    assert finite_beside >= 40, "too few lanes beside a special texel gave it a zero weight"
