@@ -272,11 +272,14 @@ def command(test, tree, jobs, results_dir=None):
     """Make command, results file and simulator binary for one test, or for several top-level tests joined by |."""
     kind, target = test.split(":")
     if kind == "unit":
-        # a unit testbench has a small model, so its own build options are kept
-        return ["make", "-C", os.path.join(ROOT, "dv", "units"), "UNITS=%s" % target, "RTL_COVERAGE=0",
-                "UNITS_BUILD=%s" % os.path.join(tree, "units")] + objcache(), \
-            os.path.join(tree, "units", "results", "%s.xml" % target), \
-            os.path.join(tree, "units", target, "sim_build", "Vtop")
+        # a unit testbench has a small model, so its own build options are kept; unit:tag.test_a|test_b runs
+        # only the named test cases
+        unit, _, cases = target.partition(".")
+        results = results_dir or os.path.join(tree, "units", "results")
+        return ["make", "-C", os.path.join(ROOT, "dv", "units"), "UNITS=%s" % unit, "RTL_COVERAGE=0",
+                "UNITS_BUILD=%s" % os.path.join(tree, "units"), "RESULTS=%s" % results] \
+            + (["FILTER=\\.(%s)\\b" % cases] if cases else []) + objcache(), \
+            os.path.join(results, "%s.xml" % unit), os.path.join(tree, "units", unit, "sim_build", "Vtop")
     pairs = [part.split(".") for part in target.split("|")]
     module = " ".join(sorted({pair[0] for pair in pairs}))
     name = "|".join(pair[1] for pair in pairs)
@@ -359,26 +362,58 @@ def is_equivalent(row):
     return row["status"].startswith("equivalent")
 
 
+def is_proof(row):
+    return is_equivalent(row) or row["test"].startswith("eqy:")
+
+
+PROOF_TOPS = os.path.join(ROOT, "dv", "mutant_proofs")
+
+
+def proof_setup(row):
+    """(top, wrapper file or None, outputs kept or None, description) of a row's eqy proof.
+
+    eqy:cpt_x proves a unit or a proof top of dv/mutant_proofs whole; eqy:cpt_x/a,b cuts the top at its flip-flops
+    and RAM instances and proves only the named outputs as functions of the register and RAM outputs. A row
+    marked equivalent whose test is a simulation test is proved on the module of its own file."""
+    if not row["test"].startswith("eqy:"):
+        top = os.path.splitext(os.path.basename(row["file"]))[0]
+        return top, None, None, "eqy on %s" % top
+    top, _, outputs = row["test"][len("eqy:"):].partition("/")
+    wrapper = os.path.join(PROOF_TOPS, "%s.v" % top)
+    wrapper = wrapper if os.path.exists(wrapper) else None
+    if outputs:
+        return top, wrapper, outputs.split(","), "eqy on %s cut at its flip-flops and RAM instances, outputs %s" % (
+            top, " ".join(outputs.split(",")))
+    return top, wrapper, None, "eqy on %s" % top
+
+
 def prove_one(row, timeout):
-    """Prove the mutated module equivalent to the original with eqy, both read from the same file list."""
+    """Prove the mutated copy equivalent to the original with eqy, both read from the same file list."""
     tree = make_tree(row["id"], row)
     if tree is None:
         return row, "line gone", "old text not at line %s, run make mutants-refresh" % row["line"], 0.0
-    top = os.path.splitext(os.path.basename(row["file"]))[0]
+    top, wrapper, outputs, description = proof_setup(row)
 
     def read(root):
         files = sorted(os.path.join(root, "rtl", name) for name in os.listdir(os.path.join(root, "rtl"))
                        if name.endswith(".v"))
         files += sorted(os.path.join(root, "rtl", "common", name) for name in os.listdir(os.path.join(root, "rtl", "common")))
+        files += [wrapper] if wrapper else []
         # the macro models stand as black boxes, so a proof never looks inside a RAM
         macros = sorted(os.path.join(root, "rtl", "sim", name) for name in os.listdir(os.path.join(root, "rtl", "sim")))
-        return "read_verilog -lib %s\nread_verilog -I %s %s\nprep -top %s\n" % (
+        script = "read_verilog -lib %s\nread_verilog -I %s %s\nprep -top %s\n" % (
             " ".join(macros), os.path.join(root, "rtl", "include"), " ".join(files), top)
+        if outputs:
+            # every register becomes an input and an output, and only the named outputs and their cones stay
+            script += "flatten\nexpose -evert-dff\nselect -set others o:* %s %%d\ndelete -port @others\nopt_clean\n" % (
+                " ".join("o:%s" % name for name in outputs))
+        return script
 
     config = os.path.join(tree, "equiv.eqy")
     with open(config, "w") as handle:
-        handle.write("[gold]\n%s\n[gate]\n%s\n[collect *]\ngroup *\n\n[strategy sat]\nuse sat\ndepth 5\n" % (
-            read(ROOT), read(tree)))
+        # the sat strategy takes no memory, so a partition with a constant table goes to sby
+        handle.write("[gold]\n%s\n[gate]\n%s\n[collect *]\ngroup *\n\n[strategy sat]\nuse sat\ndepth 5\n\n"
+                     "[strategy sby]\nuse sby\ndepth 5\nengine smtbmc yices\n" % (read(ROOT), read(tree)))
     log = os.path.join(tree, "eqy.log")
     timed_out, elapsed = execute(["eqy", "--force", "-j", "1", "-d", os.path.join(tree, "eqy"), config], tree, log, timeout)
     with open(log) as handle:
@@ -386,13 +421,13 @@ def prove_one(row, timeout):
     if timed_out:
         return row, "timed out", "eqy reached the hang guard of %.0f s" % timeout, elapsed
     if "Successfully proved designs equivalent" in text and "DONE (PASS" in text:
-        return row, "equivalent", "proved by eqy on %s" % top, elapsed
-    return row, "not proved", "eqy on %s, see %s" % (top, os.path.relpath(log, ROOT)), elapsed
+        return row, "equivalent", "proved by %s" % description, elapsed
+    return row, "not proved", "%s, see %s" % (description, os.path.relpath(log, ROOT)), elapsed
 
 
 def run_one(row, jobs, guards):
     """Result of one row. guards holds the hang guard of each step: read, build and test."""
-    if is_equivalent(row):
+    if is_proof(row):
         return prove_one(row, PROOF_GUARD)
     tree = make_tree(row["id"], row)
     if tree is None:
@@ -425,19 +460,20 @@ def baseline(rows, workers):
           flush=True)
     ok = ok and error is None
 
-    tests = sorted({row["test"] for row in rows if not is_equivalent(row)})
+    tests = sorted({row["test"] for row in rows if not is_proof(row)})
     top = [test for test in tests if test.startswith("top:")]
-    units = [test for test in tests if test.startswith("unit:")]
+    units = unit_groups([test for test in tests if test.startswith("unit:")])
     # the top-level build takes every core; the unit testbenches build their own small models beside it
     build_log = os.path.join(tree, "build.log")
     with concurrent.futures.ThreadPoolExecutor(max_workers=1) as builder, \
             concurrent.futures.ThreadPoolExecutor(max_workers=workers) as pool:
         build_future = builder.submit(execute, top_build(tree, workers), tree, build_log, None) if top else None
         futures = {}
-        for test in units:
-            cmd, results, binary = command(test, tree, 1)
-            log = os.path.join(tree, "run_%s.log" % test.split(":")[1])
-            futures[pool.submit(execute, cmd, tree, log, None)] = (test, results, binary, log)
+        # one run per unit testbench, with every test case that a row names
+        for group, members in units.items():
+            cmd, results, binary = command(group, tree, 1)
+            log = os.path.join(tree, "run_%s.log" % group.split(":")[1].split(".")[0])
+            futures[pool.submit(execute, cmd, tree, log, None)] = (group, results, binary, log)
         if build_future:
             _, times["build"] = build_future.result()
             binary = os.path.join(tree, "dv_build", "sim_build", "Vtop")
@@ -454,18 +490,39 @@ def baseline(rows, workers):
             test, results, binary, log = futures[future]
             _, elapsed = future.result()
             result, detail = outcome(results, binary, log, False)
-            times[test] = elapsed
+            for member in units.get(test, [test]):
+                times[member] = elapsed
             print("base: %s %s in %.0f s %s" % (test, "pass" if result == "survived" else result, elapsed,
                   "" if result == "survived" else detail), flush=True)
-            if test.startswith("top:") and result == "survived":
+            if result == "survived":
                 ran = {case.get("name") for case in ElementTree.parse(results).getroot().iter("testcase")}
-                missing = [part.split(".")[1] for part in test.split(":")[1].split("|")
-                           if part.split(".")[1] not in ran]
+                missing = [name for name in case_names(test) if name not in ran]
                 if missing:
                     print("base: tests not found: %s" % " ".join(missing))
                     result = "no result"
             ok = ok and result == "survived"
     return ok, times
+
+
+def case_names(test):
+    """Test cases a test names, none for a whole unit testbench."""
+    kind, target = test.split(":")
+    if kind == "unit":
+        cases = target.partition(".")[2]
+        return cases.split("|") if cases else []
+    return [part.split(".")[1] for part in target.split("|")]
+
+
+def unit_groups(tests):
+    """Unit tests by the run that covers them on the unmutated copy: the whole testbench when a row names it,
+    otherwise the named test cases together."""
+    groups = {}
+    for unit in sorted({test.split(":")[1].split(".")[0] for test in tests}):
+        members = [test for test in tests if test.split(":")[1].split(".")[0] == unit]
+        cases = sorted({name for test in members for name in case_names(test)})
+        whole = any(not case_names(test) for test in members)
+        groups["unit:%s" % unit if whole else "unit:%s.%s" % (unit, "|".join(cases))] = members
+    return groups
 
 
 def guards_of(times):
@@ -520,7 +577,7 @@ def run(args):
 
     # every row runs to its result; the longest expected rows start first so that the last to finish are short
     def expected(row):
-        if is_equivalent(row):
+        if is_proof(row):
             return float("inf")
         return times.get(row["test"], 0.0) + (times.get("build", 0.0) if row["test"].startswith("top:") else 0.0)
 
