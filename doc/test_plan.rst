@@ -239,9 +239,25 @@ Mutants
 
 The mutant table (``dv/mutants.tsv``) holds one-line faults in the RTL, drawn with ``shuf`` from a fixed random source across the units, half of them on control lines. Each row gives the file, the line, the old and the new text, the test that must catch the fault and its status. These are deliberate test bugs. Each is applied to a copy of ``rtl/`` and never to the design.
 
-``make mutants`` builds the unmutated copy first, runs every row's test on it alone and checks that it passes, which also times each step for the hang guards below. It then takes every row on its own copy, side by side on all cores (``MUTANT_ARGS="--jobs N"`` limits them). The synthesis front end (``read_slang`` in Yosys) first elaborates the mutated unit of the copy as its own top (every unit is instantiated in ``cpt_top`` without parameters), and a mutant it refuses does not build. The simulator is then built and the row's test is run. A row is killed when its test fails through the scoreboard, a bound assertion or the testbench's cycle watchdog. A build error, a missing results file or the wall-clock limit is no kill. A row marked equivalent is checked by an ``eqy`` proof of its module against the original instead of a simulation.
+The test column names the check that must catch the row's fault, in one of the forms below.
 
-The run fails when a row's result differs from its status in the table, when a row does not build or has no result, when more than two rows are waived and when fewer than 30 rows are in force. A row that survives and is recorded as a survivor is reported and listed with the known issues in ``README.md``, like an expected test failure, and fails the run only when its result changes. Every row runs to its result on every run, with no time budget. Each step of a row has a hang guard of four times the same step on the unmutated copy in the same run (the synthesis read, and the top-level build plus the row's test, or the unit testbench with its build), and at least 600 s. An ``eqy`` proof has no unmutated run to time, so its guard is 1,800 s. A row that reaches its guard fails the run as a check that could not run, never as a kill or a survivor. ``MUTANT_ARGS=--update`` writes the results into the status column, and ``scripts/mutants.py prove --ids m22`` runs the ``eqy`` proof on a survivor and marks it equivalent when it holds.
+.. list-table::
+   :header-rows: 1
+
+   * - Test column
+     - Check
+   * - ``top:test_cache.test_descriptor_miss_back_to_back``
+     - one top-level test case, or several joined by ``|``
+   * - ``unit:tag.test_hit_miss_fill``
+     - the named test cases of a unit testbench, joined by ``|`` (``unit:tag`` alone runs the whole testbench)
+   * - ``eqy:cpt_desc/qd_data``
+     - an ``eqy`` proof of the unit with every flip-flop and every RAM instance cut into an input and an output, of the named outputs only, each as a function of the unit's inputs and of the register and RAM outputs
+   * - ``eqy:cpt_probe_addr``
+     - an ``eqy`` proof of a whole unit, or of a proof top in ``dv/mutant_proofs/`` that joins the mutated unit to the units that read its value, at the outputs of that top
+
+``make mutants`` builds the unmutated copy first, runs every row's test on it and checks that it passes, which also times each step for the hang guards below. Each unit testbench runs there once, with every test case that a row names. It then takes every row on its own copy, side by side on all cores (``MUTANT_ARGS="--jobs N"`` limits them). The synthesis front end (``read_slang`` in Yosys) first elaborates the mutated unit of the copy as its own top (every unit is instantiated in ``cpt_top`` without parameters), and a mutant it refuses does not build. The simulator is then built and the row's test is run. A row is killed when its test fails through the scoreboard, a bound assertion or the testbench's cycle watchdog. A build error, a missing results file or the wall-clock limit is no kill. A row marked equivalent whose test is a simulation test is checked by an ``eqy`` proof of the module of its file against the original, and an ``eqy`` row by its own proof. The gold and gate designs are read from the same file list, and the RAM macro models are black boxes. Each partition is proved by ``sat`` induction to depth 5, or by ``sby`` with ``smtbmc`` when it holds a memory (a constant table), which ``sat`` does not take. The cut form proves the whole mutated unit equivalent only when the mutated net reaches nothing but the named outputs, because every register input is an output that is not kept. The row's status says what was proved.
+
+The run fails when a row's result differs from its status in the table, when a row does not build or has no result, when more than two rows are waived and when fewer than 30 rows are in force. A row that survives and is recorded as a survivor is reported and listed with the known issues in ``README.md``, like an expected test failure, and fails the run only when its result changes. Every row runs to its result on every run, with no time budget. Each step of a row has a hang guard of four times the same step on the unmutated copy in the same run (the synthesis read, and the top-level build plus the row's test, or the unit testbench with its build), and at least 600 s. An ``eqy`` proof has no unmutated run to time, so its guard is 1,800 s. A row that reaches its guard fails the run as a check that could not run, never as a kill or a survivor. ``MUTANT_ARGS=--update`` writes the results into the status column, and ``scripts/mutants.py prove --ids m22`` runs the ``eqy`` proof of a row and marks it equivalent when it holds.
 
 Mutant builds are kept cheap without losing the assertions. Verilator keeps the modules apart (``-fno-inline``), the checkers are read from the worktree rather than the copy, and ``ccache`` compiles only the C++ of the mutated module. The rest comes from the cache filled by the unmutated build. Each mutant is compiled with one job at Verilator's default C++ optimisation, because only one module is recompiled and a model compiled at ``-O0`` simulated about eight times slower.
 
@@ -253,19 +269,76 @@ After the texel cache, Feline and format work was merged, ``make mutants-refresh
    * - Result
      - Rows
    * - killed by the row's test
-     - 32
-   * - proved equivalent by ``eqy`` (m22)
-     - 1
+     - 30
+   * - proved equivalent by ``eqy`` (m22 on ``cpt_req``, m50 on the cone of ``qd_data`` in ``cpt_desc``)
+     - 2
    * - waived (m02, m16)
      - 2
-   * - survived, listed with the known issues (m21, m28)
-     - 2
+   * - survived, listed with the known issues (m21, m28, m48)
+     - 3
    * - removed because the synthesis read refuses them (m05, m19, m20, m30)
      - 4
+   * - removed because their line is gone (m03, m08, m11, m12, m24, m25, m31, m32)
+     - 8
 
 Of the 37 rows in force, 18 are on control lines and 19 on data lines.
 
-The two survivors change values that the specification keeps from every port. m21 sets the probe offset of a lane that has finished, and a finished lane contributes nothing and reads no memory, so ``test_masked_lanes.test_finished_lanes_fetch_nothing`` (quads whose lanes have different probe counts, each on a cold cache, with the lines fetched compared to the placement model) passes on the mutated copy as on the design, and the row now runs both tests. m28 sets the sign of an exact zero fine difference, which the Feline setup drops (a zero part carries no sign, and a zero step component is +0). An ``eqy`` proof would need the units that read each value as its top, ``cpt_probe`` with ``cpt_addr`` and ``cpt_req`` with ``cpt_desc`` and ``cpt_aniso``, and the mutant script proves a row only on the module of its own file, so both rows stay survivors and no waiver is added.
+Each row runs the shortest test case that kills it. The rows of ``cpt_tag`` and ``cpt_cube`` ran their whole unit testbench, and each now runs the test case of that testbench that failed soonest on its mutated copy. m16 is waived and runs ``test_hit_miss_fill``, whose first fill follows the reset. Every top-level row already ran a single test case, and none was changed. The changed rows were timed with ``--ids`` and two workers, first with the old tests and then with the new ones, on the same machine under the same shared load. A row's time covers the synthesis read, the build of its copy and the test. The unmutated copy of these eight rows took 319 s before and 180 s after, and the eight rows together 845 s before and 405 s after.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Row
+     - Test before
+     - Test after
+     - Time before
+     - Time after
+   * - m01
+     - ``unit:tag``
+     - ``unit:tag.test_hit_miss_fill``
+     - 81 s
+     - 72 s
+   * - m14
+     - ``unit:tag``
+     - ``unit:tag.test_fill_errors``
+     - 246 s
+     - 69 s
+   * - m16 (waived)
+     - ``unit:tag``
+     - ``unit:tag.test_hit_miss_fill``
+     - 261 s
+     - 63 s
+   * - m29
+     - ``unit:tag``
+     - ``unit:tag.test_hit_under_miss``
+     - 88 s
+     - 61 s
+   * - m44
+     - ``unit:tag``
+     - ``unit:tag.test_stress_crowded_sets``
+     - 69 s
+     - 64 s
+   * - m47
+     - ``unit:tag``
+     - ``unit:tag.test_hit_miss_fill``
+     - 69 s
+     - 61 s
+   * - m41
+     - ``unit:cube``
+     - ``unit:cube.test_latency``
+     - 61 s
+     - 25 s
+   * - m42
+     - ``unit:cube``
+     - ``unit:cube.test_latency``
+     - 114 s
+     - 26 s
+
+A mutated copy stops at its first failed assertion, so m01 and m47 gained little. The gain is largest for m14 and m16, whose copies ran the long stress test cases of the ``cpt_tag`` testbench to their end.
+
+m50 changes the default of ``tex_ctx_r`` in ``cpt_desc``, which the field assignments after it overwrite bit for bit. The only reader of ``tex_ctx_r`` is ``qd_data``, so the row is proved on ``cpt_desc`` cut at its flip-flops and RAM instances with ``qd_data`` as the only output (835 cells of the Yosys netlist after the cut). The proof took 589 s on the shared machine. The same proof on a copy that inverts one bit of the levels field of ``tex_ctx_r`` fails, so the cut form can tell a fault from an equivalent change.
+
+Three rows survive, and each changes a value that the specification keeps from every port. m21 sets the probe offset of a lane that has finished, and a finished lane contributes nothing and reads no memory, so ``test_masked_lanes.test_finished_lanes_fetch_nothing`` (quads whose lanes have different probe counts, each on a cold cache, with the lines fetched compared to the placement model) passes on the mutated copy as on the design, and the row runs both tests. The proof top ``cpt_probe_addr`` joins ``cpt_probe`` to ``cpt_addr``, but the finished lane's position reaches the texel fractions that ``cpt_addr`` writes into the pass record without its lane mask, so the outputs of that top differ, and the value is dropped only in ``cpt_tag``, ``cpt_data`` and ``cpt_filt``. m28 sets the sign of an exact zero fine difference, which the Feline setup drops (a zero part carries no sign, and a zero step component is +0). The proof top ``cpt_req_aniso`` joins ``cpt_req`` to ``cpt_aniso`` and passes the request record straight across, because ``cpt_desc`` carries it unchanged beside the contexts, which are free inputs of the top. Neither top was proved. The first ``eqy`` run of each stopped at once, because ``sat`` takes no memory and both tops hold constant tables (the weight table of ``cpt_probe``, a log table of ``cpt_aniso``), which is why ``sby`` now takes such partitions. A second run of ``cpt_probe_addr`` proved 1 of its 78 partitions (the texel entries of the pass record) in 20 minutes and was stopped, and ``cpt_req_aniso`` was not run again. A run that finished would not prove either row, because ``eqy`` matches registers of the gold and gate designs by name and proves each partition between them, and the registers that hold the changed offset or sign differ between the two designs. m48 decodes an R32F texel with exponent 255 as a normal term. ``test_r32f.test_r32f_infinite_and_nan_texels`` samples infinite and NaN texels beside large finite ones, with a non-zero and with a zero weight, in every filter mode, and passes on the mutated copy. A texel with exponent 255 and a non-zero weight also sets its NaN or infinity flag, which decides the lane's result whatever the window holds, and a texel with a zero weight is left out either way. Its window registers differ from those of the design, so ``eqy`` cannot prove it either. A proof of these rows needs an invariant that relates the registers of the two designs, which neither ``eqy`` nor ``mcy`` provides here.
 
 A row leaves the table only when its line is gone or it does not build, and new draws only add rows. After RTL changes, ``make mutants-refresh`` follows a line that moved when its old text occurs once in the file, marks rows whose line is gone as removed (kept in the table with the reason, so that ids are never reused) and draws one replacement of the same unit and kind for each. ``make mutants-draw MUTANT_UNITS=tag MUTANT_COUNT=2`` adds rows for changed units. A survivor gets a test that kills it, added to the test module of its unit, or an equivalence argument by ``eqy`` or ``mcy``. At most two rows are waived, each with its reason in the status column.
 
