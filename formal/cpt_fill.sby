@@ -1,30 +1,40 @@
 [tasks]
 prove
+fair
 progress
 cover
+fair_cover
 progress_cover
 
 [options]
 prove: mode prove
-# abc pdr did not close the progress property in 20 minutes (it needs the round-robin
-# position and the age counters related), so progress is bounded: a read allocated in
-# the first 14 cycles after reset is accepted within 10 cycles
-progress: mode bmc
-progress: depth 24
+fair: mode prove
+fair: depth 4
+# k-induction closes at 12 with the invariants of the harness: the read is accepted
+# within 10 cycles of the allocation, so a window of 12 holds every step of a waiting
+# tracker. abc pdr did not close the completion bound in 9 minutes
+progress: mode prove
+progress: depth 12
 cover: mode cover
 cover: depth 16
+fair_cover: mode cover
+fair_cover: depth 16
 progress_cover: mode cover
-progress_cover: depth 20
+progress_cover: depth 24
 
 [engines]
 prove: abc pdr
-progress: abc bmc3
+fair: smtbmc yices
+progress: smtbmc yices
 cover: smtbmc yices
+fair_cover: smtbmc yices
 progress_cover: smtbmc yices
 
 [script]
 prove: read_slang -I . cpt_apb_regs.v cpt_axi.v cpt_tag_fill.v cpt_fill_formal.sv --top cpt_fill_formal
 cover: read_slang -I . cpt_apb_regs.v cpt_axi.v cpt_tag_fill.v cpt_fill_formal.sv --top cpt_fill_formal
+fair: read_slang -I . -DFILL_FAIR cpt_apb_regs.v cpt_axi.v cpt_tag_fill.v cpt_fill_formal.sv --top cpt_fill_formal
+fair_cover: read_slang -I . -DFILL_FAIR cpt_apb_regs.v cpt_axi.v cpt_tag_fill.v cpt_fill_formal.sv --top cpt_fill_formal
 progress: read_slang -I . -DFILL_PROGRESS cpt_apb_regs.v cpt_axi.v cpt_tag_fill.v cpt_fill_formal.sv --top cpt_fill_formal
 progress_cover: read_slang -I . -DFILL_PROGRESS cpt_apb_regs.v cpt_axi.v cpt_tag_fill.v cpt_fill_formal.sv --top cpt_fill_formal
 prep -top cpt_fill_formal

@@ -1,8 +1,18 @@
-// the progress task assumes the safety properties, which the prove task proves under a wider environment
+// the fairness and progress tasks assume the safety properties, which the prove task
+// proves under an environment at least as wide
 `ifdef FILL_PROGRESS
+`define FILL_INDUCTION
+`endif
+`ifdef FILL_FAIR
+`define FILL_INDUCTION
+`endif
+`ifdef FILL_INDUCTION
 `define FILL_SAFETY assume
 `else
 `define FILL_SAFETY assert
+`endif
+`ifndef FILL_BOUND
+`define FILL_BOUND 5'd20
 `endif
 
 module cpt_fill_formal #(
@@ -48,8 +58,9 @@ module cpt_fill_formal #(
   // arready is low for at most AR_STALL cycles in a row
   localparam [AGE_W-1:0] MEM_BOUND = 5'd8;
   localparam [AGE_W-1:0] AR_STALL = 5'd1;
-  // cycles from allocation to the read accepted, with the descriptor port idle
+  // cycles from allocation to the read accepted, and to completion
   localparam [AGE_W-1:0] REQUEST_BOUND = 5'd10;
+  localparam [AGE_W-1:0] FILL_BOUND = `FILL_BOUND;
 
   input clk;
   input rst_n;
@@ -490,21 +501,179 @@ module cpt_fill_formal #(
       end
 
 `ifdef FILL_PROGRESS
-      // every allocated tracker has its read accepted within REQUEST_BOUND cycles
+      // every allocated fill completes within FILL_BOUND cycles
       for (t = 0; t < TRACKERS; t = t + 1) begin
-        if (sh_busy_q[t] && !sh_issued_q[t]) begin
-          assert (sh_age_q[t*AGE_W+:AGE_W] < REQUEST_BOUND);
-        end
+        assert (!sh_busy_q[t] || (sh_age_q[t*AGE_W+:AGE_W] < FILL_BOUND));
       end
 
-      // the bounded environment still fills every tracker and lets a request wait
+      // the bounded environment still fills every tracker, lets a request wait and
+      // reaches the bound
       cover (done2 && (&sh_busy_q));
       cover (sh_busy_q[TRACKERS-1] && !sh_issued_q[TRACKERS-1] && (sh_age_q[(TRACKERS-1)*AGE_W+:AGE_W] == 5'd6));
+      cover (done2 && (sh_age_q[beat2_id_q*AGE_W+:AGE_W] == FILL_BOUND - 1'b1));
 `endif
 
       cover (done2 && cmp_err);
       cover (ar_handshake && (m_axi_arid < TRACKERS) && (free_count == 0));
     end
   end
+
+`ifdef FILL_INDUCTION
+  // a waiting tracker is requested after at most TRACKERS - 1 requests of other trackers,
+  // and within TRACKERS cycles in which cpt_axi could take a request
+  localparam PASSED_W = TRK_W + 1;
+  reg [TRACKERS*PASSED_W-1:0] passed_q;
+  reg [TRACKERS*PASSED_W-1:0] open_q;
+  reg [TRACKERS-1:0] requested_q;
+  wire fr_handshake = fr_valid && fr_ready;
+  wire fr_open = fr_ready || !fr_valid;
+
+  always @(posedge clk or negedge rst_n) begin : request_count
+    integer t;
+    integer k;
+    if (!rst_n) begin
+      passed_q <= {TRACKERS * PASSED_W{1'b0}};
+      open_q <= {TRACKERS * PASSED_W{1'b0}};
+      requested_q <= {TRACKERS{1'b0}};
+    end else begin
+      for (t = 0; t < TRACKERS; t = t + 1) begin
+        if (fr_handshake && (fr_id != t) && (passed_q[t*PASSED_W+:PASSED_W] != {PASSED_W{1'b1}})) begin
+          passed_q[t*PASSED_W+:PASSED_W] <= passed_q[t*PASSED_W+:PASSED_W] + 1'b1;
+        end
+        if (sh_busy_q[t] && !requested_q[t] && fr_open && (open_q[t*PASSED_W+:PASSED_W] != {PASSED_W{1'b1}})) begin
+          open_q[t*PASSED_W+:PASSED_W] <= open_q[t*PASSED_W+:PASSED_W] + 1'b1;
+        end
+        if (fr_handshake && (fr_id == t)) begin
+          requested_q[t] <= 1'b1;
+        end
+        for (k = 0; k < SLOTS; k = k + 1) begin
+          if (al_take[k*TRACKERS+t]) begin
+            passed_q[t*PASSED_W+:PASSED_W] <= {PASSED_W{1'b0}};
+            open_q[t*PASSED_W+:PASSED_W] <= {PASSED_W{1'b0}};
+            requested_q[t] <= 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+  // induction invariants of the request side: every tracker waiting for its read is
+  // at exactly one place, and the round-robin position bounds the requests ahead of it
+  wire [TRACKERS-1:0] in_wait = u_fill.tag_wait_q;
+  wire in_fr_any = u_fill.tag_fr_valid_q;
+  wire [TRK_W-1:0] in_fr_id = u_fill.tag_fr_id_q;
+  wire in_skid_any = u_axi.ar_skid_valid_q;
+  wire [ID_W-1:0] in_skid_id = u_axi.ar_skid_id_q;
+  wire in_out_any = u_axi.ar_valid_q;
+  wire [ID_W-1:0] in_out_id = u_axi.ar_id_q;
+  wire [IDS-1:0] axi_id_busy = u_axi.id_busy_q;
+  wire [TRACKERS-1:0] fill_busy = u_fill.tag_busy_q;
+  wire [TRACKERS-1:0] rr_mask = u_fill.tag_rr_mask_q;
+  wire [SLOTS*TRACKERS-1:0] cand = u_fill.tag_cand_q;
+  wire [TRACKERS-1:0] fr_oh = {{TRACKERS - 1{1'b0}}, 1'b1} << in_fr_id;
+
+  // the k-th lowest free tracker, one-hot
+  reg [SLOTS*TRACKERS-1:0] rank_oh;
+  always @(*) begin : rank_map
+    integer k;
+    integer t;
+    integer rank;
+    rank_oh = {SLOTS * TRACKERS{1'b0}};
+    rank = 0;
+    for (t = 0; t < TRACKERS; t = t + 1) begin
+      if (!sh_busy_q[t]) begin
+        for (k = 0; k < SLOTS; k = k + 1) begin
+          if (rank == k) begin
+            rank_oh[k*TRACKERS+t] = 1'b1;
+          end
+        end
+        rank = rank + 1;
+      end
+    end
+  end
+
+  // first tracker of the round-robin order
+  reg [TRK_W-1:0] rr_start;
+  always @(*) begin : rr_first
+    integer t;
+    rr_start = {TRK_W{1'b0}};
+    for (t = TRACKERS - 1; t >= 0; t = t - 1) begin
+      if (rr_mask[t]) begin
+        rr_start = t[TRK_W-1:0];
+      end
+    end
+  end
+
+  always @(*) begin : request_invariants
+    integer t;
+    integer k;
+    reg [2:0] places;
+    reg [TRK_W-1:0] ahead;
+    if (rst_n) begin
+      assert (((rr_mask << 1) & ~rr_mask) == {TRACKERS{1'b0}});
+      assert (!in_fr_any || (rr_mask == ~((fr_oh << 1) - 1'b1)));
+      assert (!in_skid_any || in_out_any);
+      for (k = 0; k < SLOTS; k = k + 1) begin
+        assert ((free_count <= k) || (cand[k*TRACKERS+:TRACKERS] == rank_oh[k*TRACKERS+:TRACKERS]));
+      end
+      for (t = 0; t < TRACKERS; t = t + 1) begin
+        places = in_wait[t] + (in_fr_any && (in_fr_id == t)) + (in_skid_any && (in_skid_id == t)) +
+            (in_out_any && (in_out_id == t));
+        ahead = t[TRK_W-1:0] - rr_start;
+        assert (fill_busy[t] == sh_busy_q[t]);
+        assert (places == ((sh_busy_q[t] && !sh_issued_q[t]) ? 3'd1 : 3'd0));
+        assert (!sh_busy_q[t] || (requested_q[t] == !(in_wait[t] || (in_fr_any && (in_fr_id == t)))));
+        if (in_wait[t]) begin
+          assert (passed_q[t*PASSED_W+:PASSED_W] + ahead + (in_fr_any && (in_fr_id != t)) < TRACKERS);
+          assert (open_q[t*PASSED_W+:PASSED_W] <= passed_q[t*PASSED_W+:PASSED_W] + in_fr_any);
+        end
+        if (in_fr_any && (in_fr_id == t)) begin
+          assert (passed_q[t*PASSED_W+:PASSED_W] < TRACKERS);
+          assert (open_q[t*PASSED_W+:PASSED_W] <= passed_q[t*PASSED_W+:PASSED_W] + 1'b1);
+        end
+      end
+    end
+  end
+
+`ifdef FILL_FAIR
+  always @(*) begin : fairness
+    if (rst_n) begin
+      if (fr_handshake) begin
+        assert (passed_q[fr_id*PASSED_W+:PASSED_W] < TRACKERS);
+        assert (open_q[fr_id*PASSED_W+:PASSED_W] <= TRACKERS);
+      end
+      cover (fr_handshake && (passed_q[fr_id*PASSED_W+:PASSED_W] == TRACKERS - 1));
+      cover (fr_handshake && (open_q[fr_id*PASSED_W+:PASSED_W] == TRACKERS));
+    end
+  end
+`endif
+
+`ifdef FILL_PROGRESS
+  // induction invariants of the read and beat side, and the ages at each place
+  always @(*) begin : progress_invariants
+    integer t;
+    integer i;
+    reg [2:0] after;
+    if (rst_n) begin
+      assert (u_axi.ar_open_q || (sh_busy_q == {TRACKERS{1'b0}}));
+      assert (!in_skid_any || (in_skid_id < TRACKERS));
+      assert (!in_out_any || (in_out_id < TRACKERS));
+      for (i = TRACKERS; i < IDS; i = i + 1) begin
+        assert (!mem_busy_q[i] && !axi_id_busy[i]);
+      end
+      for (t = 0; t < TRACKERS; t = t + 1) begin
+        after = mem_busy_q[t] + (beat1_q && beat1_last_q && (beat1_id_q == t)) +
+            (beat2_q && beat2_last_q && (beat2_id_q == t));
+        assert (after == ((sh_busy_q[t] && sh_issued_q[t]) ? 3'd1 : 3'd0));
+        assert (axi_id_busy[t] == (mem_busy_q[t] || (beat1_q && beat1_last_q && (beat1_id_q == t))));
+        assert (!(sh_busy_q[t] && !sh_issued_q[t]) || (sh_age_q[t*AGE_W+:AGE_W] < REQUEST_BOUND));
+        assert (!mem_busy_q[t] || (sh_age_q[t*AGE_W+:AGE_W] <= mem_age_q[t*AGE_W+:AGE_W] + REQUEST_BOUND));
+        assert (!(beat1_q && beat1_last_q && (beat1_id_q == t)) ||
+            (sh_age_q[t*AGE_W+:AGE_W] < REQUEST_BOUND + MEM_BOUND + 5'd1));
+      end
+    end
+  end
+`endif
+`endif
 
 endmodule

@@ -270,6 +270,44 @@ module cpt_tag_fill_formal_chk (
   a_complete_alloc_row :
   assert property (cmp_valid |-> cmp_row == trk_row[beat_id_q]);
 
+  // requests of other trackers, and cycles open to a request, since each allocation
+  logic [7:0] trk_passed[TRACKERS];
+  logic [7:0] trk_open[TRACKERS];
+  wire fr_open = fr_ready || !fr_valid;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int t = 0; t < TRACKERS; t++) begin
+        trk_passed[t] <= '0;
+        trk_open[t] <= '0;
+      end
+    end else begin
+      for (int t = 0; t < TRACKERS; t++) begin
+        if (fr_handshake && fr_id != CPT_TRK_W'(t) && trk_passed[t] != '1) begin
+          trk_passed[t] <= trk_passed[t] + 1'b1;
+        end
+        if (trk_busy[t] && !trk_issued[t] && fr_open && trk_open[t] != '1) begin
+          trk_open[t] <= trk_open[t] + 1'b1;
+        end
+      end
+      for (int k = 0; k < SLOTS; k++) begin
+        for (int t = 0; t < TRACKERS; t++) begin
+          if (al_take[k][t]) begin
+            trk_passed[t] <= '0;
+            trk_open[t] <= '0;
+          end
+        end
+      end
+    end
+  end
+
+  // a waiting tracker is requested after at most TRACKERS - 1 requests of others, and
+  // within TRACKERS cycles in which cpt_axi could take a request
+  a_request_fair :
+  assert property (fr_handshake |-> trk_passed[fr_id] < 8'(TRACKERS));
+  a_request_open :
+  assert property (fr_handshake |-> trk_open[fr_id] <= 8'(TRACKERS));
+
   // no fill stays open for FILL_BOUND cycles
   for (genvar t = 0; t < TRACKERS; t++) begin : g_progress
     a_fill_progress :
