@@ -20,7 +20,7 @@ cover: depth 16
 fair_cover: mode cover
 fair_cover: depth 16
 progress_cover: mode cover
-progress_cover: depth 24
+progress_cover: depth 22
 
 [engines]
 prove: abc pdr

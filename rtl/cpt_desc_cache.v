@@ -1,7 +1,4 @@
-module cpt_desc_cache #(
-    parameter DESC_W = 512,
-    parameter BEATS  = 2
-) (
+module cpt_desc_cache (
     clk,
     rst_n,
     // look-ahead
@@ -36,14 +33,17 @@ module cpt_desc_cache #(
 
   `include "cpt_defs.vh"
 
-  localparam INDEX_W = CPT_TEXIDX_W;
-  localparam ENTRIES = CPT_DESC_ENTRIES;
-  localparam ENTRY_W = CPT_DESC_ENTRY_W;
-  localparam SLOTS = CPT_DESC_SLOTS;
-  localparam SLOT_W = CPT_DESC_SLOT_W;
+  parameter DESC_W = 512;
+  parameter BEATS = 2;
+  parameter INDEX_W = CPT_TEXIDX_W;
+  parameter ENTRIES = CPT_DESC_ENTRIES;
+  parameter ENTRY_W = CPT_DESC_ENTRY_W;
+  parameter SLOTS = CPT_DESC_SLOTS;
+  parameter SLOT_W = CPT_DESC_SLOT_W;
+  parameter BEAT_W = CPT_AXI_DATA_W;
+
   localparam ROWS = ENTRIES + SLOTS;
   localparam ROW_W = $clog2(ROWS);
-  localparam BEAT_W = CPT_AXI_DATA_W;
   localparam COUNT_W = SLOT_W + 1;
 
   input clk;
