@@ -89,10 +89,12 @@ pnr:
 gl-reset:
 	bash syn/gl_reset.sh
 
-# test_gl_stream on the netlist of make synth, whole or one unit in place of its rtl (GL_UNIT=cpt_ret)
+# test_gl_stream on the netlist of make synth, whole or one unit in place of its rtl (GL_UNIT=cpt_ret).
+# GL_SYN_BUILD takes the unit from the unit runs of another synthesis build
 GL_UNIT ?= cpt_top
+GL_SYN_BUILD ?=
 gl-test:
-	GL_UNIT=$(GL_UNIT) bash syn/gl_test.sh
+	GL_UNIT=$(GL_UNIT) GL_SYN_BUILD=$(GL_SYN_BUILD) bash syn/gl_test.sh
 
 # MUTANT_ARGS takes --jobs and --update
 MUTANT_ARGS ?=

@@ -15,8 +15,19 @@ if [ ! -f "${models[0]}" ]; then
   echo "gl test: no asap7 cell models in $cells" >&2
   exit 1
 fi
-if [ ! -f "$linked/$target.v" ]; then
-  echo "gl test: no netlist $linked/$target.v, run make synth first" >&2
+# GL_SYN_BUILD takes one unit's netlist from the unit runs of another make synth build,
+# renamed as the link renames it, when the block has not been linked
+netlist=$linked/$target.v
+if [ -n "${GL_SYN_BUILD:-}" ]; then
+  if [ "$target" = cpt_top ]; then
+    echo "gl test: GL_SYN_BUILD takes one unit, the whole netlist is read from $linked" >&2
+    exit 1
+  fi
+  netlist=$build/gl/parts/$target.v
+  python3 "$root/syn/synth_block.py" --build "$GL_SYN_BUILD" --part "$target" --out "$netlist"
+fi
+if [ ! -f "$netlist" ]; then
+  echo "gl test: no netlist $netlist, run make synth first" >&2
   exit 1
 fi
 
@@ -36,7 +47,7 @@ else
       *.v) file=${line//\$\{CPT_ROOT\}/$root}; [ "$file" = "$own" ] || sources+=("$file") ;;
     esac
   done <"$root/rtl/cpt_top.f"
-  sources+=("$linked/$target.v")
+  sources+=("$netlist")
 fi
 
 rm -rf "$work"

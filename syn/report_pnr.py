@@ -46,6 +46,22 @@ def drc_count(logs):
     return int(counts[-1])
 
 
+def flow_cost(logs):
+    """Wall time summed over the flow's steps, and the largest peak memory of any step."""
+    seconds, peak = 0.0, 0
+    for log in sorted(logs.glob("[0-9]_*.log")):
+        text = log.read_text(errors="replace")
+        for stamp, memory in re.findall(r"Elapsed time: ([\d:.]+)\[h:\]min:sec\..*Peak memory: (\d+)KB", text):
+            value = 0.0
+            for part in stamp.split(":"):
+                value = value * 60 + float(part)
+            seconds += value
+            peak = max(peak, int(memory))
+    if not peak:
+        raise ReportError(f"no step time in the logs of {logs}")
+    return seconds, peak / 1048576
+
+
 def main():
     if len(sys.argv) != 4:
         sys.exit("usage: report_pnr.py RUN REPORTS_DIR LOG_DIR")
@@ -62,6 +78,7 @@ def main():
             for check in ("setup", "hold"):
                 slack[corner, check] = value(found, f"corner {corner}", check, path)
         drc = drc_count(logs)
+        seconds, peak = flow_cost(logs)
     except ReportError as error:
         print(f"pnr {run}: error: {error}")
         return 1
@@ -70,6 +87,7 @@ def main():
     print(f"  setup slack WC {slack['WC', 'setup']:.1f} ps, BC {slack['BC', 'setup']:.1f} ps")
     print(f"  hold slack WC {slack['WC', 'hold']:.1f} ps, BC {slack['BC', 'hold']:.1f} ps")
     print(f"  router DRC violations {drc}, unrouted nets {unrouted}")
+    print(f"  flow steps {seconds / 60:.1f} min, peak memory of a step {peak:.1f} GB")
     missed = [f"{check} slack {corner} {s:.1f} ps" for (corner, check), s in slack.items() if s < 0]
     if drc:
         missed.append(f"{drc} DRC violations")

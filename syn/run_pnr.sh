@@ -16,6 +16,12 @@ orfs=(make -f "$flow/Makefile" DESIGN_CONFIG="$root/syn/config.mk" WORK_HOME="$b
 if [ -n "$params" ]; then
   orfs+=(VERILOG_TOP_PARAMS="$params")
 fi
+# layout settings
+# hold is repaired to 20 ps above zero at clock tree synthesis and global routing,
+# because the routed wires take a few ps from paths that were repaired to exactly
+# zero (an input port to a macro write data pin with its 50 ps hold, in cpt_ret)
+orfs+=(HOLD_SLACK_MARGIN=20)
+
 # flow settings of one run, for example CORE_UTILIZATION=30
 read -r -a flow_args <<<"${CPT_FLOW_ARGS:-}"
 orfs+=("${flow_args[@]}")

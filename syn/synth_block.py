@@ -253,6 +253,21 @@ def unit_part(build, unit):
     return "\n".join(out_lines) + "\n"
 
 
+def write_part(build, unit, out):
+    """One unit's netlist from a finished run of make synth, as the link takes it, for syn/gl_test.sh."""
+    work = build / "units" / unit
+    done = work / "source.sha256"
+    if not done.is_file():
+        raise SystemExit(f"synth: {unit} has no finished run in {build}")
+    files, incdirs = source_files()
+    defined, uses = module_graph(files)
+    if done.read_text().strip() != unit_key(unit, defined, uses, incdirs):
+        raise SystemExit(f"synth: the netlist of {unit} in {build} is not of this tree's sources, "
+                         "configuration and constraints")
+    out.parent.mkdir(parents=True, exist_ok=True)
+    out.write_text(unit_part(build, unit))
+
+
 def link(build, units, out):
     top_netlist = build / "top" / "results" / "asap7" / TOP / "base" / "1_2_yosys.v"
     text = top_netlist.read_text()
@@ -316,6 +331,8 @@ def main():
                         help="another build whose unit netlists of the same key are copied")
     parser.add_argument("--relink", action="store_true", help="link, time and report the netlists of the last run")
     parser.add_argument("--one", help=argparse.SUPPRESS)
+    parser.add_argument("--part", metavar="UNIT", help="write one unit's netlist of the build to --out, as linked")
+    parser.add_argument("--out", help="output file of --part")
     args = parser.parse_args()
     if FLOW is None:
         sys.exit("synth: FLOW_HOME must name the OpenROAD flow directory")
@@ -323,6 +340,12 @@ def main():
     os.environ["CPT_ROOT"] = str(ROOT)
     os.environ["TMPDIR"] = "/tmp"
     os.environ.setdefault("NUM_CORES", "2")
+
+    if args.part:
+        if not args.out:
+            sys.exit("synth: --part needs --out")
+        write_part(build, args.part, Path(args.out))
+        return 0
 
     if args.one is not None:
         unit = args.one
