@@ -263,5 +263,30 @@ def reciprocal_square_table():
 TABLES.append(reciprocal_square_table)
 
 
+def fold_reciprocal_value(index):
+    """R[index] = 2^33 / (512 + index) rounded to nearest, 2^24 / (1 + index / 512); no entry is a tie."""
+    return (2 * (1 << 33) + 512 + index) // (2 * (512 + index))
+
+
+def fold_reciprocal_table():
+    """Cube fold reciprocal R[i] and its step R[i] - R[i + 1], 1025 entries of 25 + 15 bits, split by index[10:6].
+
+    The entry is {R[i], R[i] - R[i + 1]}; entry 1024 is read only at depth 2^32, where the step
+    is multiplied by zero, so its step is 0.
+    """
+    values = [fold_reciprocal_value(i) for i in range(1025)]
+    assert values[0] == 1 << 24 and values[1024] == 5592405
+    steps = [values[i] - values[i + 1] for i in range(1024)] + [0]
+    assert all(0 <= step < (1 << 15) for step in steps)
+    entries = [(value << 15) | step for value, step in zip(values, steps)]
+    rows = {row: [entries[high * 64 + row] for high in range(17) if high * 64 + row < 1025] for row in range(64)}
+    return "cpt_addr_recip", column_split_module(
+        "cpt_addr_recip", "index_low", 6, "index_high", 5, "entry", 40, rows
+    )
+
+
+TABLES.append(fold_reciprocal_table)
+
+
 if __name__ == "__main__":
     main()
