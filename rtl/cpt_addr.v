@@ -162,8 +162,8 @@ module cpt_addr (
 
   wire addr_block_s2 = addr_carry_s2[CA_BLOCK_BIT];
   wire [ELEM_W-1:0] addr_elem_s2 = addr_carry_s2[CA_ELEM_LSB+:ELEM_W];
-  wire addr_block_s3 = addr_carry_s3[CA_BLOCK_BIT];
-  wire [ELEM_W-1:0] addr_elem_s3 = addr_carry_s3[CA_ELEM_LSB+:ELEM_W];
+  wire addr_block_s4 = addr_carry_s4[CA_BLOCK_BIT];
+  wire [ELEM_W-1:0] addr_elem_s4 = addr_carry_s4[CA_ELEM_LSB+:ELEM_W];
   wire addr_block_s5 = addr_carry_s5[CA_BLOCK_BIT];
   wire [ELEM_W-1:0] addr_elem_s5 = addr_carry_s5[CA_ELEM_LSB+:ELEM_W];
   wire addr_err_s5 = addr_carry_s5[CA_ERR_BIT];
@@ -202,8 +202,8 @@ module cpt_addr (
           .base_s2(addr_base_s2),
           .block_s2(addr_block_s2),
           .elem_s2(addr_elem_s2),
-          .block_s3(addr_block_s3),
-          .elem_s3(addr_elem_s3),
+          .block_s4(addr_block_s4),
+          .elem_s4(addr_elem_s4),
           .face_offsets_s5(addr_face_offsets_s5),
           .elem_s5(addr_elem_s5),
           .block_s5(addr_block_s5),

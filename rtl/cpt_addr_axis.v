@@ -3,29 +3,29 @@ module cpt_addr_axis (
     coord_s1,
     wrap_s1,
     fixed_s1,
+    depth_s1,
+    above_s1,
     cube_s1,
-    other_s1,
-    swap_s1,
-    keep_top_s1,
-    keep_low_s1,
-    negate_s1,
-    centre_s1,
-    point_s2,
+    fold_s3,
+    fold_operand_s3,
+    fold_negate_s3,
     point_s3,
-    repeat_s3,
-    border_s3,
+    point_s4,
+    repeat_s4,
+    border_s4,
     size_s2,
-    low_s3,
-    high_s3,
-    low_out_s3,
-    high_out_s3,
-    low_rev_s3,
-    high_rev_s3,
-    low_below_s3,
-    low_above_s3,
-    high_above_s3,
-    size_m1_s3,
-    frac_s3
+    low_s4,
+    high_s4,
+    low_out_s4,
+    high_out_s4,
+    low_rev_s4,
+    high_rev_s4,
+    low_below_s4,
+    low_above_s4,
+    high_above_s4,
+    size_m1_s4,
+    level_size_s4,
+    frac_s4
 );
 
   // verilator lint_off UNUSEDPARAM
@@ -45,6 +45,7 @@ module cpt_addr_axis (
   localparam MAG_W = FIX_W + 1;
   localparam M_W = FIX_W + 2;
   localparam FOLD_W = FIX_W + 1;
+  localparam DEPTH_W = FIX_W + 1;
   localparam SHIFT_W = MAG_W + MANT_W;
   localparam PROD_W = M_W + SIZE_W - 1;
 
@@ -58,29 +59,29 @@ module cpt_addr_axis (
   input [FP_W-1:0] coord_s1;
   input [WRAP_W-1:0] wrap_s1;
   output [M_W-1:0] fixed_s1;
+  output [DEPTH_W-1:0] depth_s1;
+  output above_s1;
   input cube_s1;
-  input [M_W-1:0] other_s1;
-  input swap_s1;
-  input keep_top_s1;
-  input keep_low_s1;
-  input negate_s1;
-  input centre_s1;
-  input point_s2;
+  input fold_s3;
+  input [FOLD_W-1:0] fold_operand_s3;
+  input fold_negate_s3;
   input point_s3;
-  input repeat_s3;
-  input border_s3;
+  input point_s4;
+  input repeat_s4;
+  input border_s4;
   input [LEVELS*SIZE_W-1:0] size_s2;
-  output [LEVELS*COORD_W-1:0] low_s3;
-  output [LEVELS*COORD_W-1:0] high_s3;
-  output [LEVELS-1:0] low_out_s3;
-  output [LEVELS-1:0] high_out_s3;
-  output [LEVELS*COORD_W-1:0] low_rev_s3;
-  output [LEVELS*COORD_W-1:0] high_rev_s3;
-  output [LEVELS-1:0] low_below_s3;
-  output [LEVELS-1:0] low_above_s3;
-  output [LEVELS-1:0] high_above_s3;
-  output [LEVELS*COORD_W-1:0] size_m1_s3;
-  output [LEVELS*FRAC_W-1:0] frac_s3;
+  output [LEVELS*COORD_W-1:0] low_s4;
+  output [LEVELS*COORD_W-1:0] high_s4;
+  output [LEVELS-1:0] low_out_s4;
+  output [LEVELS-1:0] high_out_s4;
+  output [LEVELS*COORD_W-1:0] low_rev_s4;
+  output [LEVELS*COORD_W-1:0] high_rev_s4;
+  output [LEVELS-1:0] low_below_s4;
+  output [LEVELS-1:0] low_above_s4;
+  output [LEVELS-1:0] high_above_s4;
+  output [LEVELS*COORD_W-1:0] size_m1_s4;
+  output [LEVELS*SIZE_W-1:0] level_size_s4;
+  output [LEVELS*FRAC_W-1:0] frac_s4;
 
   // fp32 fields
   wire sign_s1 = coord_s1[FP_W-1];
@@ -165,101 +166,115 @@ module cpt_addr_axis (
 
   assign fixed_s1 = border_s1;
 
-  // folded cube coordinate in [0, 2^32]; a negated operand is complemented here and
-  // the missing 2^32 - x terms are added back through the product's correction row
-  localparam [FOLD_W-1:0] CENTRE = {2'b01, {(FIX_W - 1) {1'b0}}};
-  wire [M_W-1:0] source_s1 = swap_s1 ? other_s1 : border_s1;
-  wire [FOLD_W-1:0] kept_s1 = centre_s1 ? CENTRE : {
-    keep_top_s1 && source_s1[M_W-1], keep_low_s1 ? source_s1[FIX_W-1:0] : {FIX_W{1'b0}}
-  };
-  wire negate_used_s1 = cube_s1 && negate_s1;
-  wire [FOLD_W-1:0] folded_s1 = kept_s1 ^ {FOLD_W{negate_used_s1}};
-  wire [M_W-1:0] flat_s1 = (wrap_s1 == CPT_WRAP_BORDER) ? border_s1 : wrapped_s1;
+  // depth past the face of a cube coordinate: -U below it, U - 2^32 above it
+  localparam [DEPTH_W-1:0] DEPTH_FULL = {1'b1, {FIX_W{1'b0}}};
+  localparam [DEPTH_W-1:0] DEPTH_TOP = {1'b0, {FIX_W{1'b1}}};
+  wire below_s1 = sign_s1 && nonzero_s1 && !nan_s1;
+  assign above_s1 = !sign_s1 && !nan_s1 &&
+      (at_least_two_s1 || ((exponent_s1 == EXP_ONE) && (fraction_s1 != {(MANT_W - 1) {1'b0}})));
+  wire [DEPTH_W-1:0] ceiling_s1 = magnitude_s1 + {{(DEPTH_W - 1) {1'b0}}, sticky_s1};
+  assign depth_s1 = below_s1 ? (at_least_one_s1 ? DEPTH_FULL : ceiling_s1) :
+      above_s1 ? (at_least_two_s1 ? DEPTH_TOP : {1'b0, low_bits_s1}) : {DEPTH_W{1'b0}};
 
-  reg [M_W-1:0] operand_s2;
-  reg negate_s2;
+  // a cube coordinate inside its face is U itself, in [0, 2^32]
+  wire [M_W-1:0] flat_s1 = cube_s1 ? {1'b0, border_s1[M_W-1], border_s1[FIX_W-1:0]} :
+      (wrap_s1 == CPT_WRAP_BORDER) ? border_s1 : wrapped_s1;
+
+  reg [M_W-1:0] flat_s2;
+  reg [M_W-1:0] flat_s3;
   always @(posedge clk) begin
-    operand_s2 <= cube_s1 ? {1'b0, folded_s1} : flat_s1;
-    negate_s2  <= negate_used_s1;
+    flat_s2 <= flat_s1;
+    flat_s3 <= flat_s2;
   end
 
-  // texel position per level
+  // texel position per level; a folded cube operand may come complemented, and the
+  // missing 2^32 - x terms are added back through the product's correction row
   localparam [PROD_W-1:0] HALF_TEXEL = {{(PROD_W - FIX_W) {1'b0}}, 1'b1, {(FIX_W - 1) {1'b0}}};
-
-  wire [PROD_W-1:0] operand_wide_s2 = {{(PROD_W - M_W) {1'b0}}, operand_s2};
   localparam [PROD_W-1:0] CORRECTION_CARRY = {{(PROD_W - FIX_W - 1) {1'b0}}, 1'b1, {FIX_W{1'b0}}};
+
+  wire [M_W-1:0] operand_s3 = fold_s3 ? {1'b0, fold_operand_s3} : flat_s3;
+  wire negate_s3 = fold_s3 && fold_negate_s3;
+  wire [PROD_W-1:0] operand_wide_s3 = {{(PROD_W - M_W) {1'b0}}, operand_s3};
+
   reg [LEVELS*SIZE_W-1:0] size_s3;
-  reg [INDEX_W-1:0] index_s3[0:LEVELS-1];
-  reg [FRAC_W-1:0] fraction_s3[0:LEVELS-1];
+  reg [LEVELS*SIZE_W-1:0] size_s4;
+  reg [INDEX_W-1:0] index_s4[0:LEVELS-1];
+  reg [FRAC_W-1:0] fraction_s4[0:LEVELS-1];
+
+  always @(posedge clk) begin
+    size_s3 <= size_s2;
+    size_s4 <= size_s3;
+  end
+
+  assign level_size_s4 = size_s4;
 
   genvar j;
   generate
     for (j = 0; j < LEVELS; j = j + 1) begin : g_level
-      wire [SIZE_W-1:0] size = size_s2[j*SIZE_W+:SIZE_W];
+      wire [SIZE_W-1:0] size = size_s3[j*SIZE_W+:SIZE_W];
 
       // (2^32 - x) * size = ~x * size + size - 2^32 * size, modulo 2^PROD_W, where
       // -2^32 * size is ~size * 2^32 + 2^32, so the row needs no adder of its own
       wire [SIZE_W:0] size_inverted = ~{1'b0, size};
-      wire [PROD_W-1:0] correction = negate_s2 ?
+      wire [PROD_W-1:0] correction = negate_s3 ?
           {size_inverted, {(FIX_W - SIZE_W) {1'b0}}, size} : {PROD_W{1'b0}};
-      wire [PROD_W-1:0] rounding = (point_s2 ? {PROD_W{1'b0}} : HALF_TEXEL) |
-          (negate_s2 ? CORRECTION_CARRY : {PROD_W{1'b0}});
+      wire [PROD_W-1:0] rounding = (point_s3 ? {PROD_W{1'b0}} : HALF_TEXEL) |
+          (negate_s3 ? CORRECTION_CARRY : {PROD_W{1'b0}});
       // bits below the fraction are dropped
       // verilator lint_off UNUSEDSIGNAL
-      wire [PROD_W-1:0] position_s2 = operand_wide_s2 * {{(PROD_W - SIZE_W) {1'b0}}, size} +
+      wire [PROD_W-1:0] position_s3 = operand_wide_s3 * {{(PROD_W - SIZE_W) {1'b0}}, size} +
           correction + rounding;
       // verilator lint_on UNUSEDSIGNAL
 
       always @(posedge clk) begin
-        size_s3[j*SIZE_W+:SIZE_W] <= size;
-        index_s3[j] <= position_s2[PROD_W-1:FIX_W];
-        fraction_s3[j] <= point_s2 ? {FRAC_W{1'b0}} : position_s2[FIX_W-1-:FRAC_W];
+        index_s4[j] <= position_s3[PROD_W-1:FIX_W];
+        fraction_s4[j] <= point_s3 ? {FRAC_W{1'b0}} : position_s3[FIX_W-1-:FRAC_W];
       end
 
       // integer wrap of -1 and size
-      wire [INDEX_W-1:0] index = index_s3[j];
-      wire [INDEX_W-1:0] size_wide = {1'b0, size_s3[j*SIZE_W+:SIZE_W]};
+      wire [INDEX_W-1:0] index = index_s4[j];
+      wire [INDEX_W-1:0] size_wide = {1'b0, size_s4[j*SIZE_W+:SIZE_W]};
       wire [INDEX_W-1:0] size_m1 = size_wide - 1'b1;
       wire [INDEX_W-1:0] index_m1 = index - 1'b1;
       wire at_zero = (index == {INDEX_W{1'b0}});
       wire at_size = (index == size_wide);
       // a wrapped index is below the size, so the top bits are always clear
       // verilator lint_off UNUSEDSIGNAL
-      wire [INDEX_W-1:0] high = at_size ? (repeat_s3 ? {INDEX_W{1'b0}} : size_m1) : index;
-      wire [INDEX_W-1:0] low = at_zero ? (repeat_s3 ? size_m1 : {INDEX_W{1'b0}}) : index_m1;
+      wire [INDEX_W-1:0] high = at_size ? (repeat_s4 ? {INDEX_W{1'b0}} : size_m1) : index;
+      wire [INDEX_W-1:0] low = at_zero ? (repeat_s4 ? size_m1 : {INDEX_W{1'b0}}) : index_m1;
 
       // border indices are offset by the size, x1 = index - size and x0 = x1 - 1
-      wire [INDEX_W-1:0] size_twice = {size_s3[j*SIZE_W+:SIZE_W], 1'b0};
+      wire [INDEX_W-1:0] size_twice = {size_s4[j*SIZE_W+:SIZE_W], 1'b0};
       wire [INDEX_W-1:0] border_high = index - size_wide;
       wire [INDEX_W-1:0] border_low = border_high - 1'b1;
       // verilator lint_on UNUSEDSIGNAL
       wire high_inside = (index >= size_wide) && (index < size_twice);
       wire low_inside = (index > size_wide) && (index <= size_twice);
-      wire high_out = border_s3 && !high_inside;
-      wire low_out = border_s3 && !low_inside;
+      wire high_out = border_s4 && !high_inside;
+      wire low_out = border_s4 && !low_inside;
 
       // an outside texel takes index 0 so that its address stays inside the level
-      wire [COORD_W-1:0] high_coord = border_s3 ? (high_out ? {COORD_W{1'b0}} : border_high[COORD_W-1:0]) :
+      wire [COORD_W-1:0] high_coord = border_s4 ? (high_out ? {COORD_W{1'b0}} : border_high[COORD_W-1:0]) :
           high[COORD_W-1:0];
-      wire [COORD_W-1:0] low_coord = border_s3 ? (low_out ? {COORD_W{1'b0}} : border_low[COORD_W-1:0]) :
+      wire [COORD_W-1:0] low_coord = border_s4 ? (low_out ? {COORD_W{1'b0}} : border_low[COORD_W-1:0]) :
           low[COORD_W-1:0];
 
       // point sampling reads only x0, and x1 repeats it so every texel stays inside the level
-      wire [COORD_W-1:0] first_coord = point_s3 ? high_coord : low_coord;
-      assign high_s3[j*COORD_W+:COORD_W] = high_coord;
-      assign low_s3[j*COORD_W+:COORD_W] = first_coord;
-      assign high_out_s3[j] = high_out;
-      assign low_out_s3[j] = point_s3 ? high_out : low_out;
-      assign frac_s3[j*FRAC_W+:FRAC_W] = fraction_s3[j];
+      wire [COORD_W-1:0] first_coord = point_s4 ? high_coord : low_coord;
+      assign high_s4[j*COORD_W+:COORD_W] = high_coord;
+      assign low_s4[j*COORD_W+:COORD_W] = first_coord;
+      assign high_out_s4[j] = high_out;
+      assign low_out_s4[j] = point_s4 ? high_out : low_out;
+      assign frac_s4[j*FRAC_W+:FRAC_W] = fraction_s4[j];
 
       // cube faces: texels one past either edge, and the mirrored index w' = size - 1 - w
       // that the edge table asks for along a reversed edge
-      assign low_below_s3[j] = !point_s3 && at_zero;
-      assign low_above_s3[j] = point_s3 && at_size;
-      assign high_above_s3[j] = at_size;
-      assign low_rev_s3[j*COORD_W+:COORD_W] = size_m1[COORD_W-1:0] - first_coord;
-      assign high_rev_s3[j*COORD_W+:COORD_W] = size_m1[COORD_W-1:0] - high_coord;
-      assign size_m1_s3[j*COORD_W+:COORD_W] = size_m1[COORD_W-1:0];
+      assign low_below_s4[j] = !point_s4 && at_zero;
+      assign low_above_s4[j] = point_s4 && at_size;
+      assign high_above_s4[j] = at_size;
+      assign low_rev_s4[j*COORD_W+:COORD_W] = size_m1[COORD_W-1:0] - first_coord;
+      assign high_rev_s4[j*COORD_W+:COORD_W] = size_m1[COORD_W-1:0] - high_coord;
+      assign size_m1_s4[j*COORD_W+:COORD_W] = size_m1[COORD_W-1:0];
     end
   endgenerate
 

@@ -16,8 +16,8 @@ module cpt_addr_lane (
     base_s2,
     block_s2,
     elem_s2,
-    block_s3,
-    elem_s3,
+    block_s4,
+    elem_s4,
     face_offsets_s5,
     elem_s5,
     block_s5,
@@ -81,8 +81,8 @@ module cpt_addr_lane (
   input [TC_BASE_W-1:0] base_s2;
   input block_s2;
   input [CPT_ECLASS_W-1:0] elem_s2;
-  input block_s3;
-  input [CPT_ECLASS_W-1:0] elem_s3;
+  input block_s4;
+  input [CPT_ECLASS_W-1:0] elem_s4;
   input [FACES*BASE_W-1:0] face_offsets_s5;
   input [CPT_ECLASS_W-1:0] elem_s5;
   input block_s5;
@@ -164,8 +164,8 @@ module cpt_addr_lane (
       .point_s1(point_s1),
       .width_s2(width_s2),
       .height_s2(height_s2),
-      .block_s3(block_s3),
-      .elem_s3(elem_s3),
+      .block_s4(block_s4),
+      .elem_s4(elem_s4),
       .x_s4(x_s4),
       .row_s4(row_s4),
       .row_offset_s4(row_offset_s4),

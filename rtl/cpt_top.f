@@ -29,6 +29,7 @@ ${CPT_ROOT}/rtl/cpt_aniso.v
 ${CPT_ROOT}/rtl/cpt_probe_pos.v
 ${CPT_ROOT}/rtl/cpt_probe_weight.v
 ${CPT_ROOT}/rtl/cpt_probe.v
+${CPT_ROOT}/rtl/cpt_addr_recip.v
 ${CPT_ROOT}/rtl/cpt_addr_cube_edge.v
 ${CPT_ROOT}/rtl/cpt_addr_probe_fold.v
 ${CPT_ROOT}/rtl/cpt_addr_texel_fold.v

@@ -19,17 +19,21 @@ module cpt_addr_chk (
     bflag_s5,
     corner_s5,
     pass_s5,
+    fixed_s1,
+    depth_s1,
     valid_s3,
-    u_low_s3,
-    u_high_s3,
-    u_size_s3,
-    v_low_s3,
-    v_high_s3,
-    v_size_s3,
-    cube_s3,
-    probe_face_s3,
-    u_index_s3,
-    v_index_s3,
+    fold_s3,
+    recip_s3,
+    u_low_s4,
+    u_high_s4,
+    u_size_s4,
+    v_low_s4,
+    v_high_s4,
+    v_size_s4,
+    cube_s4,
+    probe_face_s4,
+    u_index_s4,
+    v_index_s4,
     valid_s4,
     texel_x_s4,
     texel_y_s4,
@@ -55,6 +59,10 @@ module cpt_addr_chk (
   localparam int INDEX_W = SIZE_W + 1;
   localparam int FACE_W = PC_FACE_W;
   localparam int FACES = 6;
+  localparam int FIXED_W = 34;
+  localparam int DEPTH_W = 33;
+  localparam int RECIP_W = 25;
+  localparam int RECIP_LAST = 5592405;
 
   input logic clk;
   input logic rst_n;
@@ -76,17 +84,21 @@ module cpt_addr_chk (
   input logic [TEXELS-1:0] bflag_s5;
   input logic [CPT_LANES*LEVELS-1:0] corner_s5;
   input logic [PS_W-1:0] pass_s5;
+  input logic [CPT_LANES*2*FIXED_W-1:0] fixed_s1;
+  input logic [CPT_LANES*2*DEPTH_W-1:0] depth_s1;
   input logic valid_s3;
-  input logic [AXES*COORD_W-1:0] u_low_s3;
-  input logic [AXES*COORD_W-1:0] u_high_s3;
-  input logic [AXES*SIZE_W-1:0] u_size_s3;
-  input logic [AXES*COORD_W-1:0] v_low_s3;
-  input logic [AXES*COORD_W-1:0] v_high_s3;
-  input logic [AXES*SIZE_W-1:0] v_size_s3;
-  input logic cube_s3;
-  input logic [CPT_LANES*FACE_W-1:0] probe_face_s3;
-  input logic [AXES*INDEX_W-1:0] u_index_s3;
-  input logic [AXES*INDEX_W-1:0] v_index_s3;
+  input logic [CPT_LANES-1:0] fold_s3;
+  input logic [CPT_LANES*RECIP_W-1:0] recip_s3;
+  input logic [AXES*COORD_W-1:0] u_low_s4;
+  input logic [AXES*COORD_W-1:0] u_high_s4;
+  input logic [AXES*SIZE_W-1:0] u_size_s4;
+  input logic [AXES*COORD_W-1:0] v_low_s4;
+  input logic [AXES*COORD_W-1:0] v_high_s4;
+  input logic [AXES*SIZE_W-1:0] v_size_s4;
+  input logic cube_s4;
+  input logic [CPT_LANES*FACE_W-1:0] probe_face_s4;
+  input logic [AXES*INDEX_W-1:0] u_index_s4;
+  input logic [AXES*INDEX_W-1:0] v_index_s4;
   input logic valid_s4;
   input logic [TEXELS*COORD_W-1:0] texel_x_s4;
   input logic [TEXELS*COORD_W-1:0] texel_y_s4;
@@ -384,24 +396,20 @@ module cpt_addr_chk (
   always_comb begin
     coord_outside = 1'b0;
     for (int a = 0; a < AXES; a++) begin
-      if ((SIZE_W'(u_low_s3[a*COORD_W+:COORD_W]) >= u_size_s3[a*SIZE_W+:SIZE_W]) ||
-          (SIZE_W'(u_high_s3[a*COORD_W+:COORD_W]) >= u_size_s3[a*SIZE_W+:SIZE_W]) ||
-          (SIZE_W'(v_low_s3[a*COORD_W+:COORD_W]) >= v_size_s3[a*SIZE_W+:SIZE_W]) ||
-          (SIZE_W'(v_high_s3[a*COORD_W+:COORD_W]) >= v_size_s3[a*SIZE_W+:SIZE_W])) begin
+      if ((SIZE_W'(u_low_s4[a*COORD_W+:COORD_W]) >= u_size_s4[a*SIZE_W+:SIZE_W]) ||
+          (SIZE_W'(u_high_s4[a*COORD_W+:COORD_W]) >= u_size_s4[a*SIZE_W+:SIZE_W]) ||
+          (SIZE_W'(v_low_s4[a*COORD_W+:COORD_W]) >= v_size_s4[a*SIZE_W+:SIZE_W]) ||
+          (SIZE_W'(v_high_s4[a*COORD_W+:COORD_W]) >= v_size_s4[a*SIZE_W+:SIZE_W])) begin
         coord_outside = 1'b1;
       end
     end
   end
 
   a_coord_inside_level :
-  assert property (valid_s3 |-> !coord_outside)
+  assert property (valid_s4 |-> !coord_outside)
   else $error("cpt_addr: texel coordinate outside its level");
 
   // every texel, folded or clamped, lies inside its level
-  logic [AXES*SIZE_W-1:0] u_size_s4;
-  logic [AXES*SIZE_W-1:0] v_size_s4;
-  logic [CPT_LANES*FACE_W-1:0] probe_face_s4;
-  logic cube_s4;
   logic cube_s5;
   logic [CPT_LANES-1:0] active_s2;
   logic [CPT_LANES-1:0] active_s3;
@@ -410,10 +418,6 @@ module cpt_addr_chk (
     active_s2 <= pc_data[PC_LMASK_LSB+:CPT_LANES] & {CPT_LANES{!pc_data[PC_ERR_BIT]}};
     active_s3 <= active_s2;
     active_s4 <= active_s3;
-    u_size_s4 <= u_size_s3;
-    v_size_s4 <= v_size_s3;
-    probe_face_s4 <= probe_face_s3;
-    cube_s4 <= cube_s3;
     cube_s5 <= cube_s4;
   end
 
@@ -439,8 +443,8 @@ module cpt_addr_chk (
   always_comb begin
     probe_outside = 1'b0;
     for (int a = 0; a < AXES; a++) begin
-      if ((u_index_s3[a*INDEX_W+:INDEX_W] > INDEX_W'(u_size_s3[a*SIZE_W+:SIZE_W])) ||
-          (v_index_s3[a*INDEX_W+:INDEX_W] > INDEX_W'(v_size_s3[a*SIZE_W+:SIZE_W]))) begin
+      if ((u_index_s4[a*INDEX_W+:INDEX_W] > INDEX_W'(u_size_s4[a*SIZE_W+:SIZE_W])) ||
+          (v_index_s4[a*INDEX_W+:INDEX_W] > INDEX_W'(v_size_s4[a*SIZE_W+:SIZE_W]))) begin
         probe_outside = 1'b1;
       end
     end
@@ -479,7 +483,7 @@ module cpt_addr_chk (
   else $error("cpt_addr: cube lane sent with a face number above 5");
 
   a_cube_probe_on_face :
-  assert property (valid_s3 && cube_s3 |-> !probe_outside)
+  assert property (valid_s4 && cube_s4 |-> !probe_outside)
   else $error("cpt_addr: folded cube probe outside its face");
 
   a_cube_texel_face :
@@ -490,7 +494,44 @@ module cpt_addr_chk (
   assert property (valid_s5 && cube_s5 |-> (bflag_s5 == '0))
   else $error("cpt_addr: border texel in a cube map");
 
+  // probe fold: the depth of each axis agrees with its fixed coordinate U + 2^32, and the
+  // reciprocal stays within the table's range
+  logic depth_wrong;
+  always_comb begin
+    depth_wrong = 1'b0;
+    for (int a = 0; a < 2 * CPT_LANES; a++) begin
+      automatic logic [FIXED_W-1:0] fixed = fixed_s1[a*FIXED_W+:FIXED_W];
+      automatic logic [FIXED_W-1:0] depth = FIXED_W'(depth_s1[a*DEPTH_W+:DEPTH_W]);
+      automatic logic [FIXED_W-1:0] want;
+      if (fixed < (FIXED_W'(1) << 32)) want = (FIXED_W'(1) << 32) - fixed;
+      else if (fixed > (FIXED_W'(1) << 33)) want = fixed - (FIXED_W'(1) << 33);
+      else want = '0;
+      if (depth != want) depth_wrong = 1'b1;
+    end
+  end
+
+  a_fold_depth :
+  assert property (pc_valid && cube_s1 |-> !depth_wrong)
+  else $error("cpt_addr: cube depth disagrees with the fixed-point coordinate");
+
+  logic recip_wrong;
+  always_comb begin
+    recip_wrong = 1'b0;
+    for (int lane = 0; lane < CPT_LANES; lane++) begin
+      automatic logic [RECIP_W-1:0] recip = recip_s3[lane*RECIP_W+:RECIP_W];
+      if (fold_s3[lane] && ((recip < RECIP_W'(RECIP_LAST)) || (recip > (RECIP_W'(1) << 24)))) begin
+        recip_wrong = 1'b1;
+      end
+    end
+  end
+
+  a_fold_recip_range :
+  assert property (valid_s3 |-> !recip_wrong)
+  else $error("cpt_addr: fold reciprocal outside [R[1024], 2^24]");
+
   // coverage
+  c_cube_fold_deep :
+  cover property (valid_s3 && (fold_s3 != '0) && (recip_s3[0+:RECIP_W] == RECIP_W'(RECIP_LAST)));
   c_corner :
   cover property (valid_s5 && (corner_s5 != '0));
   c_cube_fold :
@@ -564,69 +605,101 @@ bind cpt_addr cpt_addr_chk u_chk (
       g_lane[0].u_lane.corner_s5
     }),
     .pass_s5(addr_pass_s5),
+    .fixed_s1({
+      g_lane[3].u_lane.u_coord.v_fixed_s1,
+      g_lane[3].u_lane.u_coord.u_fixed_s1,
+      g_lane[2].u_lane.u_coord.v_fixed_s1,
+      g_lane[2].u_lane.u_coord.u_fixed_s1,
+      g_lane[1].u_lane.u_coord.v_fixed_s1,
+      g_lane[1].u_lane.u_coord.u_fixed_s1,
+      g_lane[0].u_lane.u_coord.v_fixed_s1,
+      g_lane[0].u_lane.u_coord.u_fixed_s1
+    }),
+    .depth_s1({
+      g_lane[3].u_lane.u_coord.v_depth_s1,
+      g_lane[3].u_lane.u_coord.u_depth_s1,
+      g_lane[2].u_lane.u_coord.v_depth_s1,
+      g_lane[2].u_lane.u_coord.u_depth_s1,
+      g_lane[1].u_lane.u_coord.v_depth_s1,
+      g_lane[1].u_lane.u_coord.u_depth_s1,
+      g_lane[0].u_lane.u_coord.v_depth_s1,
+      g_lane[0].u_lane.u_coord.u_depth_s1
+    }),
     .valid_s3(addr_valid_s3),
-    .u_low_s3({
-      g_lane[3].u_lane.u_coord.x0_s3,
-      g_lane[2].u_lane.u_coord.x0_s3,
-      g_lane[1].u_lane.u_coord.x0_s3,
-      g_lane[0].u_lane.u_coord.x0_s3
+    .fold_s3({
+      g_lane[3].u_lane.u_coord.fold_s3,
+      g_lane[2].u_lane.u_coord.fold_s3,
+      g_lane[1].u_lane.u_coord.fold_s3,
+      g_lane[0].u_lane.u_coord.fold_s3
     }),
-    .u_high_s3({
-      g_lane[3].u_lane.u_coord.x1_s3,
-      g_lane[2].u_lane.u_coord.x1_s3,
-      g_lane[1].u_lane.u_coord.x1_s3,
-      g_lane[0].u_lane.u_coord.x1_s3
+    .recip_s3({
+      g_lane[3].u_lane.u_coord.u_probe_fold.recip_s3,
+      g_lane[2].u_lane.u_coord.u_probe_fold.recip_s3,
+      g_lane[1].u_lane.u_coord.u_probe_fold.recip_s3,
+      g_lane[0].u_lane.u_coord.u_probe_fold.recip_s3
     }),
-    .u_size_s3({
-      g_lane[3].u_lane.u_coord.u_axis_u.size_s3,
-      g_lane[2].u_lane.u_coord.u_axis_u.size_s3,
-      g_lane[1].u_lane.u_coord.u_axis_u.size_s3,
-      g_lane[0].u_lane.u_coord.u_axis_u.size_s3
+    .u_low_s4({
+      g_lane[3].u_lane.u_coord.x0_s4,
+      g_lane[2].u_lane.u_coord.x0_s4,
+      g_lane[1].u_lane.u_coord.x0_s4,
+      g_lane[0].u_lane.u_coord.x0_s4
     }),
-    .v_low_s3({
-      g_lane[3].u_lane.u_coord.y0_s3,
-      g_lane[2].u_lane.u_coord.y0_s3,
-      g_lane[1].u_lane.u_coord.y0_s3,
-      g_lane[0].u_lane.u_coord.y0_s3
+    .u_high_s4({
+      g_lane[3].u_lane.u_coord.x1_s4,
+      g_lane[2].u_lane.u_coord.x1_s4,
+      g_lane[1].u_lane.u_coord.x1_s4,
+      g_lane[0].u_lane.u_coord.x1_s4
     }),
-    .v_high_s3({
-      g_lane[3].u_lane.u_coord.y1_s3,
-      g_lane[2].u_lane.u_coord.y1_s3,
-      g_lane[1].u_lane.u_coord.y1_s3,
-      g_lane[0].u_lane.u_coord.y1_s3
+    .u_size_s4({
+      g_lane[3].u_lane.u_coord.u_size_s4,
+      g_lane[2].u_lane.u_coord.u_size_s4,
+      g_lane[1].u_lane.u_coord.u_size_s4,
+      g_lane[0].u_lane.u_coord.u_size_s4
     }),
-    .v_size_s3({
-      g_lane[3].u_lane.u_coord.u_axis_v.size_s3,
-      g_lane[2].u_lane.u_coord.u_axis_v.size_s3,
-      g_lane[1].u_lane.u_coord.u_axis_v.size_s3,
-      g_lane[0].u_lane.u_coord.u_axis_v.size_s3
+    .v_low_s4({
+      g_lane[3].u_lane.u_coord.y0_s4,
+      g_lane[2].u_lane.u_coord.y0_s4,
+      g_lane[1].u_lane.u_coord.y0_s4,
+      g_lane[0].u_lane.u_coord.y0_s4
     }),
-    .cube_s3(g_lane[0].u_lane.u_coord.cube_s3),
-    .probe_face_s3({
-      g_lane[3].u_lane.u_coord.face_s3,
-      g_lane[2].u_lane.u_coord.face_s3,
-      g_lane[1].u_lane.u_coord.face_s3,
-      g_lane[0].u_lane.u_coord.face_s3
+    .v_high_s4({
+      g_lane[3].u_lane.u_coord.y1_s4,
+      g_lane[2].u_lane.u_coord.y1_s4,
+      g_lane[1].u_lane.u_coord.y1_s4,
+      g_lane[0].u_lane.u_coord.y1_s4
     }),
-    .u_index_s3({
-      g_lane[3].u_lane.u_coord.u_axis_u.index_s3[1],
-      g_lane[3].u_lane.u_coord.u_axis_u.index_s3[0],
-      g_lane[2].u_lane.u_coord.u_axis_u.index_s3[1],
-      g_lane[2].u_lane.u_coord.u_axis_u.index_s3[0],
-      g_lane[1].u_lane.u_coord.u_axis_u.index_s3[1],
-      g_lane[1].u_lane.u_coord.u_axis_u.index_s3[0],
-      g_lane[0].u_lane.u_coord.u_axis_u.index_s3[1],
-      g_lane[0].u_lane.u_coord.u_axis_u.index_s3[0]
+    .v_size_s4({
+      g_lane[3].u_lane.u_coord.v_size_s4,
+      g_lane[2].u_lane.u_coord.v_size_s4,
+      g_lane[1].u_lane.u_coord.v_size_s4,
+      g_lane[0].u_lane.u_coord.v_size_s4
     }),
-    .v_index_s3({
-      g_lane[3].u_lane.u_coord.u_axis_v.index_s3[1],
-      g_lane[3].u_lane.u_coord.u_axis_v.index_s3[0],
-      g_lane[2].u_lane.u_coord.u_axis_v.index_s3[1],
-      g_lane[2].u_lane.u_coord.u_axis_v.index_s3[0],
-      g_lane[1].u_lane.u_coord.u_axis_v.index_s3[1],
-      g_lane[1].u_lane.u_coord.u_axis_v.index_s3[0],
-      g_lane[0].u_lane.u_coord.u_axis_v.index_s3[1],
-      g_lane[0].u_lane.u_coord.u_axis_v.index_s3[0]
+    .cube_s4(g_lane[0].u_lane.u_coord.cube_s4),
+    .probe_face_s4({
+      g_lane[3].u_lane.u_coord.probe_face_s4,
+      g_lane[2].u_lane.u_coord.probe_face_s4,
+      g_lane[1].u_lane.u_coord.probe_face_s4,
+      g_lane[0].u_lane.u_coord.probe_face_s4
+    }),
+    .u_index_s4({
+      g_lane[3].u_lane.u_coord.u_axis_u.index_s4[1],
+      g_lane[3].u_lane.u_coord.u_axis_u.index_s4[0],
+      g_lane[2].u_lane.u_coord.u_axis_u.index_s4[1],
+      g_lane[2].u_lane.u_coord.u_axis_u.index_s4[0],
+      g_lane[1].u_lane.u_coord.u_axis_u.index_s4[1],
+      g_lane[1].u_lane.u_coord.u_axis_u.index_s4[0],
+      g_lane[0].u_lane.u_coord.u_axis_u.index_s4[1],
+      g_lane[0].u_lane.u_coord.u_axis_u.index_s4[0]
+    }),
+    .v_index_s4({
+      g_lane[3].u_lane.u_coord.u_axis_v.index_s4[1],
+      g_lane[3].u_lane.u_coord.u_axis_v.index_s4[0],
+      g_lane[2].u_lane.u_coord.u_axis_v.index_s4[1],
+      g_lane[2].u_lane.u_coord.u_axis_v.index_s4[0],
+      g_lane[1].u_lane.u_coord.u_axis_v.index_s4[1],
+      g_lane[1].u_lane.u_coord.u_axis_v.index_s4[0],
+      g_lane[0].u_lane.u_coord.u_axis_v.index_s4[1],
+      g_lane[0].u_lane.u_coord.u_axis_v.index_s4[0]
     }),
     .valid_s4(addr_valid_s4),
     .texel_x_s4({
