@@ -91,21 +91,37 @@ def cube_coordinate(bits):
     return clamp(math.floor(value * ONE), -ONE, 2 * ONE - 1)
 
 
+# reciprocal table of the fold, R[i] = round(2^33 / (512 + i)); no entry is a tie
+FOLD_RECIPROCAL = [(2 ** 34 + 512 + i) // (2 * (512 + i)) for i in range(1025)]
+
+
+def fold_reciprocal(depth):
+    """r of step 4 of Folding, about 2^24 / (1 + depth / 2^31)."""
+    assert 1 <= depth <= ONE
+    i = depth >> 22
+    j = (depth >> 10) & 4095
+    if i == 1024:
+        return FOLD_RECIPROCAL[1024]
+    step = FOLD_RECIPROCAL[i] - FOLD_RECIPROCAL[i + 1]
+    return FOLD_RECIPROCAL[i] - ((step * j) >> 12)
+
+
 def fold_probe(u, v, face):
-    """Steps 2 to 4 of Folding."""
-    u_in = 0 <= u <= ONE
-    v_in = 0 <= v <= ONE
-    if u_in and v_in:
+    """Steps 2 to 6 of Folding."""
+    if 0 <= u <= ONE and 0 <= v <= ONE:
         return u, v, face
-    if not u_in and not v_in:
-        return clamp(u, 0, ONE), clamp(v, 0, ONE), face
-    if not u_in:
-        edge, depth, along = (S0, -u, v) if u < 0 else (S1, u - ONE, v)
+    depth_u = -u if u < 0 else (u - ONE if u > ONE else 0)
+    depth_v = -v if v < 0 else (v - ONE if v > ONE else 0)
+    if depth_u >= depth_v:
+        edge, depth, along = (S0 if u < 0 else S1), depth_u, v
     else:
-        edge, depth, along = (T0, -v, u) if v < 0 else (T1, v - ONE, u)
-    depth = min(depth, ONE // 2)
+        edge, depth, along = (T0 if v < 0 else T1), depth_v, u
+    r = fold_reciprocal(depth)
+    across = (1 << 31) - 128 * r
+    along = clamp((1 << 31) + (((along - (1 << 31)) * r) >> 24), 0, ONE)
     adjacent, shared, reversed_along = EDGE_TABLE[(face, edge)]
-    across = depth if shared in (S0, T0) else ONE - depth
+    if shared in (S1, T1):
+        across = ONE - across
     if reversed_along:
         along = ONE - along
     assert 0 <= across <= ONE and 0 <= along <= ONE
@@ -201,3 +217,36 @@ def test_edge_table_matches_geometry():
         assert (alongs[1] < alongs[0]) == reversed_along, (face, edge, alongs)
 
 
+
+
+def test_fold_matches_projection():
+    """The fold lands within 2^12 of the projection of the same point of the face plane, corners too."""
+    import random
+
+    rng = random.Random("fold against projection")
+    worst = 0.0
+    for _ in range(20000):
+        face = rng.randrange(6)
+        edge = rng.choice([S0, S1, T0, T1])
+        depth = rng.choice([rng.randint(1, 1 << 24), rng.randint(1, ONE)])
+        if edge == S1:
+            depth = min(depth, ONE - 1)
+        along = rng.randint(0, ONE)
+        if rng.random() < 0.3:
+            # a corner: past the other edge too, by less
+            other = rng.randint(1, depth - 1) if depth > 1 else 0
+            along = -other if rng.random() < 0.5 else ONE + other
+        if edge == S0:
+            u, v = -depth, along
+        elif edge == S1:
+            u, v = ONE + depth, along
+        elif edge == T0:
+            u, v = along, -depth
+        else:
+            u, v = along, ONE + depth
+        fu, fv, fface = fold_probe(u, v, face)
+        seen_face, s, t = face_coordinates(face_point(face, u / ONE, v / ONE))
+        assert seen_face == fface, (face, edge, depth, along)
+        worst = max(worst, abs(fu - s * ONE), abs(fv - t * ONE))
+    assert worst < 1 << 12, worst
+    return worst

@@ -16,7 +16,10 @@ from fold_rules import (
     coordinate,
     fold_probe,
     fold_texel,
+    face_coordinates,
+    face_point,
     test_edge_table_matches_geometry,
+    test_fold_matches_projection,
     texel_axis,
     wrap_index,
 )
@@ -482,6 +485,69 @@ def sweep_quads(size, point, fmt, offsets):
     return quads
 
 
+def cube_quads(probes, size, point=False, fmt=None, level=0):
+    """Cube probe cycles of the given (face, u bits, v bits), four lanes to a cycle, both levels read."""
+    fmt = P["CPT_FMT_RGBA8_UNORM"] if fmt is None else fmt
+    lanes = [{
+        "active": True,
+        "u": u,
+        "v": v,
+        "face": face,
+        "layer": face,
+        "level": level,
+        "blend": 0 if point else 77,
+        "weight": 256,
+    } for face, u, v in probes]
+    quads = []
+    for start in range(0, len(lanes), LANES):
+        group = lanes[start:start + LANES]
+        while len(group) < LANES:
+            group.append(dict(group[0], active=False))
+        quads.append({
+            "slot": len(quads) & 0xFF,
+            "err": False,
+            "first": True,
+            "last": True,
+            "type": CUBE,
+            "fmt": fmt,
+            "width": size,
+            "height": size,
+            "levels": size.bit_length(),
+            "layers": 6,
+            "base": 0x2000,
+            "stride": 0x80 + size * size,
+            "offsets": [0x20 * (n + 1) * size * size for n in range(14)],
+            "filter": POINT if point else 2,
+            "gauss": False,
+            "wrap_u": MIRROR,
+            "wrap_v": REPEAT,
+            "compare": 0,
+            "function": 0,
+            "reference": 0,
+            "border_colour": 0,
+            "lanes": group,
+        })
+    return quads
+
+
+def edge_probe(edge, depth, along):
+    """(u, v) as fp32 bits of a probe past the given edge by depth, at along, both in faces."""
+    if edge == "s0":
+        return fp32_bits(-depth), fp32_bits(along)
+    if edge == "s1":
+        return fp32_bits(1.0 + depth), fp32_bits(along)
+    if edge == "t0":
+        return fp32_bits(along), fp32_bits(-depth)
+    return fp32_bits(along), fp32_bits(1.0 + depth)
+
+
+# depths past the edge in faces: one unit of U, a few texels of the largest face, half and
+# whole faces, and past the clamp of step 1
+FOLD_DEPTHS = [2.0 ** -32, 2.0 ** -24, 2.0 ** -14, 3 * 2.0 ** -14, 8 / 256, 0.1, 0.25, 0.5, 0.75,
+               0.999, 1.0, 1.5, 5.0]
+FOLD_ALONGS = [0.0, 1.0, 2.0 ** -20, 0.05, 0.3, 0.5, 0.95, 1 - 2.0 ** -20]
+
+
 # bench
 
 
@@ -579,3 +645,74 @@ async def test_flat_random(dut):
 async def test_edge_table_geometry(dut):
     """Checks the bench's own edge table against the face projection before it is used."""
     test_edge_table_matches_geometry()
+
+
+@cocotb.test()
+async def test_fold_projection_rule(dut):
+    """Checks the bench's own fold against the face projection before it is used."""
+    worst = test_fold_matches_projection()
+    dut._log.info(f"fold against the projection: worst difference {worst:.0f} of 2^32 per face")
+
+
+@cocotb.test()
+async def test_cube_fold_every_edge(dut):
+    """Every edge of every face, from one unit of U past it to past the clamp, along the whole edge."""
+    probes = []
+    for face in range(6):
+        for edge in ("s0", "s1", "t0", "t1"):
+            for depth in FOLD_DEPTHS:
+                for along in FOLD_ALONGS:
+                    u, v = edge_probe(edge, depth, along)
+                    probes.append((face, u, v))
+    quads = []
+    for size in (16384, 12345, 256):
+        quads += cube_quads(probes, size)
+    quads += cube_quads(probes, 16384, point=True)
+    await run_quads(dut, quads, stall=0.1)
+
+
+@cocotb.test()
+async def test_cube_fold_on_edge(dut):
+    """A probe exactly on an edge or a corner (U or V at 0 or 2^32) stays on its face."""
+    probes = []
+    for face in range(6):
+        for u in (0.0, 1.0, 0.5, -0.0):
+            for v in (0.0, 1.0, 0.25):
+                probes.append((face, fp32_bits(u), fp32_bits(v)))
+                fu, fv, fface = fold_probe(cube_coordinate(fp32_bits(u)), cube_coordinate(fp32_bits(v)), face)
+                assert fface == face
+    await run_quads(dut, cube_quads(probes, 16384) + cube_quads(probes, 5, point=True))
+
+
+@cocotb.test()
+async def test_cube_fold_corners(dut):
+    """Probes past both edges of every corner of every face, deeper on u, deeper on v and equal."""
+    pairs = [(0.1, 0.05), (0.05, 0.1), (0.1, 0.1), (2.0 ** -14, 2.0 ** -24), (0.75, 0.7499),
+             (1.0, 1.0), (5.0, 0.5), (0.5, 5.0), (2.0 ** -32, 2.0 ** -32), (0.3, 0.2999999)]
+    probes = []
+    for face in range(6):
+        for low_u in (True, False):
+            for low_v in (True, False):
+                for depth_u, depth_v in pairs:
+                    u = -depth_u if low_u else 1.0 + depth_u
+                    v = -depth_v if low_v else 1.0 + depth_v
+                    probes.append((face, fp32_bits(u), fp32_bits(v)))
+    quads = cube_quads(probes, 16384) + cube_quads(probes, 333) + cube_quads(probes, 16384, point=True)
+    await run_quads(dut, quads, stall=0.1)
+
+
+@cocotb.test()
+async def test_cube_fold_review_case(dut):
+    """Face +X of a 256-texel level, 8 texels past edge s0 at 0.9 of a half face from the centre."""
+    u, v = fp32_bits(-8 / 256), fp32_bits((0.9 + 1) / 2)
+    fu, fv, fface = fold_probe(cube_coordinate(u), cube_coordinate(v), 0)
+    depth_texels = 256 - fu * 256 / ONE
+    along = 2 * fv / ONE - 1
+    dut._log.info(f"folded onto face {fface}: depth {depth_texels:.3f} texels, along {along:.4f}")
+    assert fface == 4
+    assert abs(depth_texels - 7.53) < 0.01 and abs(abs(along) - 0.847) < 0.001
+    seen_face, s_exact, t_exact = face_coordinates(face_point(0, -8 / 256, 0.95))
+    assert seen_face == 4
+    assert abs(fu / ONE - s_exact) * 256 < 1 / 256 and abs(fv / ONE - t_exact) * 256 < 1 / 256
+    quads = cube_quads([(0, u, v)] * 4, 256) + cube_quads([(0, u, v)] * 4, 256, point=True)
+    await run_quads(dut, quads)
