@@ -26,13 +26,25 @@ def ewa_level(minor, levels):
     return min(max(level, 0), levels - 1)
 
 
-def ewa_sample(level_images, u, v, dudx, dvdx, dudy, dvdy, alpha=ALPHA, max_radius=256):
+def wrap_index(index, size, wrap):
+    """Texel index of a level of ``size`` texels under "repeat", "mirror" (mirrored repeat) or "clamp" (to edge)."""
+    if wrap == "repeat":
+        return np.mod(index, size)
+    if wrap == "mirror":
+        folded = np.mod(index, 2 * size)
+        return np.where(folded >= size, 2 * size - 1 - folded, folded)
+    if wrap == "clamp":
+        return np.clip(index, 0, size - 1)
+    raise ValueError(f"unknown wrap mode {wrap}")
+
+
+def ewa_sample(level_images, u, v, dudx, dvdx, dudy, dvdy, alpha=ALPHA, max_radius=256, wrap="repeat"):
     """Float reference of mip-mapped elliptical weighted average filtering with a Gaussian kernel.
 
     This is a comparison reference for anisotropic results (by error measures,
     never bit for bit), built from Sections 2.1, 3.1 and 4 of "Feline: Fast
     Elliptical Lines for Anisotropic Texture Mapping". ``level_images`` holds
-    float64 arrays [h, w, channels] from level 0 down, addressed with repeat.
+    float64 arrays [h, w, channels] from level 0 down, addressed with ``wrap``.
     The pixel filter is exp(-alpha d^2) truncated at d^2 = 1, both radii are
     clamped to at least one texel of level 0 as Section 3.1 does, and one level
     is sampled, the one in which the minor radius is between 1.5 and 3 texels
@@ -68,7 +80,7 @@ def ewa_sample(level_images, u, v, dudx, dvdx, dudy, dvdy, alpha=ALPHA, max_radi
     weights = np.where(distance_squared < 1.0, np.exp(-alpha * distance_squared), 0.0)
     if weights.sum() == 0.0:
         weights[np.unravel_index(np.argmin(distance_squared), distance_squared.shape)] = 1.0
-    texels = image[np.mod(grid_y, level_height), np.mod(grid_x, level_width)]
+    texels = image[wrap_index(grid_y, level_height, wrap), wrap_index(grid_x, level_width, wrap)]
     return (texels * weights[..., None]).sum(axis=(0, 1)) / weights.sum()
 
 

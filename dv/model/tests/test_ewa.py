@@ -5,7 +5,8 @@ import numpy as np
 import pytest
 
 from aniso_scenes import LEVELS, PATTERNS, PROBE_FILTERS, PARAMETER_SETS, SIZE, footprints, model_samples, scene_model, textures
-from model.ewa import ewa_level, ewa_sample, footprint
+from model.ewa import ewa_level, ewa_sample, footprint, wrap_index
+from model.texel import WRAP_CLAMP_EDGE, WRAP_MIRROR, WRAP_REPEAT
 
 
 def test_ewa_constant_texture():
@@ -38,49 +39,111 @@ def test_footprint_radii_match_the_conic_form():
         assert abs(got_major - major) < 1e-9 * major and abs(got_minor - minor) < 1e-9 * major
 
 
+def test_ewa_mirror_is_repeat_of_the_mirrored_tile():
+    """Mirror addressing of an image equals repeat addressing of the image tiled with its mirror images."""
+    rng = np.random.default_rng(7)
+    image = rng.random((8, 8, 1))
+    tile = np.concatenate([image, image[::-1]], axis=0)
+    tile = np.concatenate([tile, tile[:, ::-1]], axis=1)
+    for u, v, dudx, dvdx, dudy, dvdy in ((0.02, 0.97, 3 / 8, 1 / 8, -0.5 / 8, 1 / 8), (0.5, -0.1, 0.0, 2 / 8, 1 / 8, 0.0), (1.3, 0.4, 1 / 8, 1 / 8, 1 / 8, -1 / 8)):
+        mirrored = ewa_sample([image], u, v, dudx, dvdx, dudy, dvdy, wrap="mirror")
+        tiled = ewa_sample([tile], u / 2, v / 2, dudx / 2, dvdx / 2, dudy / 2, dvdy / 2, wrap="repeat")
+        assert np.allclose(mirrored, tiled)
+
+
+def test_ewa_clamp_reads_the_edge_texels():
+    """Clamp to edge replicates the first and last columns, so a footprint left of the image reads column 0 only."""
+    image = np.tile(np.arange(8, dtype=np.float64)[None, :, None], (8, 1, 1))
+    assert np.allclose(ewa_sample([image], -0.5, 0.5, 0.5 / 8, 0.0, 0.0, 3 / 8, wrap="clamp"), 0.0)
+    assert np.allclose(ewa_sample([image], 1.5, 0.5, 0.5 / 8, 0.0, 0.0, 3 / 8, wrap="clamp"), 7.0)
+    assert list(wrap_index(np.arange(-3, 11), 8, "mirror")) == [2, 1, 0, 0, 1, 2, 3, 4, 5, 6, 7, 7, 6, 5]
+
+
 def test_ewa_level_choice():
     assert ewa_level(1.0, 7) == 0 and ewa_level(2.9, 7) == 0
     assert ewa_level(3.0, 7) == 1 and ewa_level(5.9, 7) == 1 and ewa_level(6.0, 7) == 2
     assert ewa_level(1000.0, 7) == 6
 
+
 # mean error of the anisotropic modes against the float reference
 
 BOUNDS = {"high quality": 0.02, "high efficiency": 0.03, "custom nearest": 0.03, "custom ceiling": 0.03}
+MAX_PROBES = (16, 8, 4)
+# wrap mode of the sampler, and the same addressing in the float reference
+WRAPS = {"repeat": (WRAP_REPEAT, "repeat"), "mirror": (WRAP_MIRROR, "mirror"), "clamp to edge": (WRAP_CLAMP_EDGE, "clamp")}
 
 # modes that missed their bound, with the measured figure
 MISSES = {
-    ("high quality", "bilinear"): "mean absolute error 0.0177, 0.0189, 0.0201, 0.0011 (R, G, B, A), blue above the 0.02 bound",
+    ("high quality", "bilinear", 16, "repeat"):
+        "mean absolute error 0.0177, 0.0189, 0.0201, 0.0011 (R, G, B, A), blue above the 0.02 bound",
+    ("high quality", "bilinear", 16, "clamp to edge"):
+        "mean absolute error 0.0199, 0.0219, 0.0233, 0.0011 (R, G, B, A), green and blue above the 0.02 bound",
+    ("high quality", "gaussian", 16, "clamp to edge"):
+        "mean absolute error 0.0197, 0.0213, 0.0228, 0.0013 (R, G, B, A), green and blue above the 0.02 bound",
+    ("high quality", "bilinear", 8, "repeat"):
+        "mean absolute error 0.0198, 0.0214, 0.0225, 0.0011 (R, G, B, A), green and blue above the 0.02 bound",
+    ("high quality", "gaussian", 8, "repeat"):
+        "mean absolute error 0.0197, 0.0208, 0.0221, 0.0012 (R, G, B, A), green and blue above the 0.02 bound",
+    ("high quality", "bilinear", 8, "mirror"):
+        "mean absolute error 0.0198, 0.0214, 0.0226, 0.0011 (R, G, B, A), green and blue above the 0.02 bound",
+    ("high quality", "gaussian", 8, "mirror"):
+        "mean absolute error 0.0198, 0.0209, 0.0223, 0.0013 (R, G, B, A), green and blue above the 0.02 bound",
+    ("high quality", "bilinear", 8, "clamp to edge"):
+        "mean absolute error 0.0226, 0.0249, 0.0263, 0.0012 (R, G, B, A), red, green and blue above the 0.02 bound",
+    ("high quality", "gaussian", 8, "clamp to edge"):
+        "mean absolute error 0.0226, 0.0245, 0.0261, 0.0014 (R, G, B, A), red, green and blue above the 0.02 bound",
+    ("high quality", "bilinear", 4, "repeat"):
+        "mean absolute error 0.0237, 0.0249, 0.0264, 0.0015 (R, G, B, A), red, green and blue above the 0.02 bound",
+    ("high quality", "gaussian", 4, "repeat"):
+        "mean absolute error 0.0236, 0.0244, 0.0261, 0.0016 (R, G, B, A), red, green and blue above the 0.02 bound",
+    ("high quality", "bilinear", 4, "mirror"):
+        "mean absolute error 0.0234, 0.0248, 0.0264, 0.0015 (R, G, B, A), red, green and blue above the 0.02 bound",
+    ("high quality", "gaussian", 4, "mirror"):
+        "mean absolute error 0.0235, 0.0244, 0.0262, 0.0016 (R, G, B, A), red, green and blue above the 0.02 bound",
+    ("high quality", "bilinear", 4, "clamp to edge"):
+        "mean absolute error 0.0266, 0.0288, 0.0305, 0.0015 (R, G, B, A), red, green and blue above the 0.02 bound",
+    ("high quality", "gaussian", 4, "clamp to edge"):
+        "mean absolute error 0.0267, 0.0286, 0.0304, 0.0016 (R, G, B, A), red, green and blue above the 0.02 bound",
+    ("high efficiency", "gaussian", 4, "clamp to edge"):
+        "mean absolute error 0.0264, 0.0284, 0.0300, 0.0015 (R, G, B, A), blue above the 0.03 bound (rounded to 4 places)",
+    ("custom ceiling", "bilinear", 4, "clamp to edge"):
+        "mean absolute error 0.0270, 0.0293, 0.0310, 0.0016 (R, G, B, A), blue above the 0.03 bound",
+    ("custom ceiling", "gaussian", 4, "clamp to edge"):
+        "mean absolute error 0.0272, 0.0291, 0.0310, 0.0017 (R, G, B, A), blue above the 0.03 bound",
 }
 
 
 @functools.lru_cache(maxsize=None)
-def scene(pattern):
+def scene(pattern, wrap="repeat"):
     chain = textures.box_chain(PATTERNS[pattern], SIZE, SIZE, LEVELS)
     levels = [textures.rgba8_float(codes) for codes in chain]
     points = footprints(f"ewa_points_{pattern}")
-    reference = np.array([ewa_sample(levels, *point) for point in points])
+    reference = np.array([ewa_sample(levels, *point, wrap=WRAPS[wrap][1]) for point in points])
     return chain, points, reference
 
 
 def mode_cases():
-    for preset in BOUNDS:
-        for probe_filter in PROBE_FILTERS:
-            marks = []
-            if (preset, probe_filter) in MISSES:
-                marks.append(pytest.mark.xfail(strict=True, reason=MISSES[(preset, probe_filter)]))
-            yield pytest.param(preset, probe_filter, marks=marks, id=f"{preset.replace(' ', '_')}-{probe_filter}")
+    for max_probes in MAX_PROBES:
+        for wrap in WRAPS:
+            for preset in BOUNDS:
+                for probe_filter in PROBE_FILTERS:
+                    key = (preset, probe_filter, max_probes, wrap)
+                    marks = [pytest.mark.xfail(strict=True, reason=MISSES[key])] if key in MISSES else []
+                    name = f"{preset.replace(' ', '_')}-{probe_filter}-{max_probes}-{wrap.replace(' ', '_')}"
+                    yield pytest.param(*key, marks=marks, id=name)
 
 
-@pytest.mark.parametrize("preset,probe_filter", list(mode_cases()))
-def test_mean_error_against_ewa(preset, probe_filter, ewa_table):
+@pytest.mark.parametrize("preset,probe_filter,max_probes,wrap", list(mode_cases()))
+def test_mean_error_against_ewa(preset, probe_filter, max_probes, wrap, ewa_table):
     parameter_set = PARAMETER_SETS[preset][0]
     smp = 4 * PROBE_FILTERS[probe_filter] + parameter_set
     errors = []
     for pattern in PATTERNS:
-        chain, points, reference = scene(pattern)
-        results = model_samples(scene_model(chain), smp, points)
+        chain, points, reference = scene(pattern, wrap)
+        results = model_samples(scene_model(chain, max_probes=max_probes, wrap=WRAPS[wrap][0]), smp, points)
         errors.append(np.abs(results - reference))
     mean = np.concatenate(errors).mean(axis=0)
     bound = BOUNDS[preset]
-    ewa_table.append((preset, probe_filter, mean, bound))
-    assert mean.max() <= bound, f"{preset} {probe_filter}: mean absolute error {np.round(mean, 4)} above {bound}"
+    ewa_table.append(dict(preset=preset, probe_filter=probe_filter, max_probes=max_probes, wrap=wrap, region="2D", mean=mean, bound=bound))
+    assert mean.max() <= bound, (f"{preset} {probe_filter} maxProbes {max_probes} {wrap}: "
+                                 f"mean absolute error {np.round(mean, 4)} above {bound}")

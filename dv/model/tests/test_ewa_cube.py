@@ -245,5 +245,5 @@ def test_cube_mean_error_against_ewa(preset, probe_filter, place, ewa_table):
         errors.append(np.abs(results - reference))
     mean = np.concatenate(errors).mean(axis=0)
     bound = BOUNDS[preset]
-    ewa_table.append((f"{preset}, cube {place}", probe_filter, mean, bound))
+    ewa_table.append(dict(preset=preset, probe_filter=probe_filter, max_probes=16, wrap="none (cube)", region=f"cube {place}", mean=mean, bound=bound))
     assert mean.max() <= bound, f"{preset} {probe_filter} cube {place}: mean absolute error {np.round(mean, 4)} above {bound}"
