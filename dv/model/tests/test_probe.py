@@ -1,7 +1,9 @@
+import hashlib
+import random
 from decimal import Decimal, getcontext
 
 from model.fp import f32_bits
-from model.probe import GAUSSIAN_TABLE, axis_weights, probe_offsets, probe_position
+from model.probe import GAUSSIAN_TABLE, axis_weights, probe_offsets, probe_position, probe_position_exact
 
 
 def test_offsets():
@@ -28,6 +30,28 @@ def test_positions():
     assert probe_position(0x7F800000, 0xFF800000, 1) == 0x7FC00000
     assert probe_position(0x7FC00001, f32_bits(1.0), 1) == 0x7FC00000
     assert probe_position(f32_bits(1.0), 0x7F800000, -1) == 0xFF800000
+
+
+def test_positions_match_the_exact_rational_form():
+    """The integer form of probe_position against the exact-rational form, on random and boundary operands."""
+    rng = random.Random(int.from_bytes(hashlib.sha256(b"probe positions").digest()[:8], "little"))
+    specials = [0x00000000, 0x80000000, 0x00000001, 0x807FFFFF, 0x00800000, 0x80800000, 0x7F7FFFFF, 0xFF7FFFFF, 0x7F800000,
+                0xFF800000, 0x7FC00000, 0x3F800000, 0xBF800000, 0x3F000000, 0x4F800000, 0x2F800000]
+
+    def operand():
+        pick = rng.random()
+        if pick < 0.1:
+            return rng.choice(specials)
+        if pick < 0.6:
+            # face and texture coordinates and steps of ordinary size
+            return f32_bits(rng.choice((1, -1)) * rng.uniform(0, 2) * 2.0 ** rng.randint(-12, 0))
+        return rng.getrandbits(32)
+    for _ in range(20000):
+        centre, step = operand(), operand()
+        n = rng.randint(-15, 15)
+        if rng.random() < 0.05:
+            step, n = centre ^ 0x80000000, 2
+        assert probe_position(centre, step, n) == probe_position_exact(centre, step, n), (hex(centre), hex(step), n)
 
 
 def test_gaussian_table_against_high_precision():
