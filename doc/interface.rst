@@ -696,14 +696,22 @@ The four derivatives take the place of du/dx, dv/dx, du/dy and dv/dy in Level of
 Folding
 ^^^^^^^
 
-Each probe of a cube lane is folded onto a face before its texel coordinates are formed:
+Each probe of a cube lane is projected onto a face before its texel coordinates are formed. A point of the face plane that lies past an edge by a depth of D half faces is, as a direction, a point of the adjacent face at depth D / (1 + D) from the shared edge, with its offset from the face centre along the edge scaled by 1 / (1 + D). For example, the point (1, y, 1 + D) past edge s0 of +X has sc = 1 / (1 + D) and tc = -y / (1 + D) on +Z. The fold computes this with a reciprocal table:
 
 1. U = floor(s * 2^32), clamped to [-2^32, 2^33 - 1], and V from t likewise. NaN gives 0, and the infinities clamp like other values.
-2. The probe is inside its face when 0 <= U <= 2^32 and 0 <= V <= 2^32, and stays there.
-3. When exactly one of U and V is outside, the probe is folded once across that edge. The edge is s0 when U < 0, s1 when U > 2^32, t0 when V < 0 and t1 when V > 2^32. The depth past the edge is d = min(-U, 2^31), min(U - 2^32, 2^31), min(-V, 2^31) or min(V - 2^32, 2^31) respectively, and the coordinate along the edge is w = V for s0 and s1 and w = U for t0 and t1. The edge table below gives the adjacent face, the edge of it that is shared and whether the along coordinate is reversed. On the adjacent face the coordinate across the shared edge is d for a shared edge s0 or t0 and 2^32 - d for s1 or t1, and the coordinate along it is w, or 2^32 - w when reversed. For a shared edge s0 or s1 the new U is the across coordinate and the new V the along coordinate, and for t0 or t1 the other way round. Because d <= 2^31, the folded probe lies inside the near half of the adjacent face. A direction past an edge never projects beyond the centre line of the adjacent face, so a deeper probe is held there rather than carried towards the opposite face. The fold is linear, so a probe at depth d lands at d, where the projection of the same point of the face plane would land nearer the edge.
-4. When both U and V are outside, each is clamped to [0, 2^32] on the same face.
+2. The probe is inside its face when 0 <= U <= 2^32 and 0 <= V <= 2^32, and stays there. A probe on an edge or a corner is inside.
+3. Otherwise the depths past the face are d_U = -U when U < 0, U - 2^32 when U > 2^32 and 0 otherwise, and d_V from V likewise. The probe is folded once, across an edge of the u axis when d_U >= d_V and of the v axis otherwise. The edge is s0 when U < 0 and s1 when U > 2^32 on the u axis, t0 when V < 0 and t1 when V > 2^32 on the v axis. The depth is d = max(d_U, d_V), so 1 <= d <= 2^32, and the coordinate along the edge is w = V for s0 and s1 and w = U for t0 and t1, as step 1 gives it and not clamped to the face.
+4. The reciprocal r approximates 2^24 / (1 + d / 2^31). It is interpolated in the table R of 1025 entries, R[i] = round(2^33 / (512 + i)) for i = 0 to 1024, with i = d >> 22 and j = (d >> 10) & 4095:
 
-The probe's face is then its layer, and steps 3 and 4 of Texel coordinates turn m = U and m = V into texel indices and fractions for each level, with W_j = H_j the face size at level L_j. Step 5 does not apply. The indices lie in [-1, W_j], and a texel outside the face is taken as follows:
+   r = R[i] - (((R[i] - R[i + 1]) * j) >> 12)
+
+   The product is exact and the shift truncates. When i = 1024, d is 2^32 and j is 0, so r = R[1024] and no entry R[1025] is read. No entry lies on a rounding tie. R[0] = 2^24, R[1024] = 5,592,405, and R[i] - R[i + 1] lies between 3,644 and 32,704, so the product is at most 15 by 12 bits. r never increases with d and lies in [5,592,405, 2^24], a 25-bit value.
+5. The coordinate across the shared edge is a = 2^31 - 128 * r, which is d * r / 2^24 rewritten: for the exact reciprocal both equal 2^31 * d / (2^31 + d), and this form needs no product. a lies in [0, 1,431,655,808]. The coordinate along the shared edge is l = 2^31 + floor((w - 2^31) * r / 2^24), clamped to [0, 2^32]. The product of the 34-bit signed w - 2^31 and the 25-bit r is exact, and the floor rounds toward minus infinity.
+6. The edge table below gives the adjacent face, the edge of it that is shared and whether the along coordinate is reversed. On the adjacent face the coordinate across the shared edge is a for a shared edge s0 or t0 and 2^32 - a for s1 or t1, and the coordinate along it is l, or 2^32 - l when reversed. For a shared edge s0 or s1 the new U is the across coordinate and the new V the along coordinate, and for t0 or t1 the other way round.
+
+The folded coordinates differ from the projection of the same point by less than 2^12, which is 2^-20 of the face and under 1/64 texel at 16384 texels. Every depth up to 2^32 lands short of the centre line of the adjacent face, at most two thirds of the way from the edge, so no probe is held at the centre line and none reaches the opposite half. A probe past both edges of a corner is folded across the edge of its greater depth, because its direction points into that adjacent face. Its along coordinate, scaled by r, lands inside that face up to the rounding of r, and the clamp of l removes the rest. No probe is clamped on its own face.
+
+The probe's face is then its layer, and steps 3 and 4 of Texel coordinates turn m = U and m = V into texel indices and fractions for each level, with W_j = H_j the face size at level L_j. Step 5 does not apply. The indices lie in [-1, W_j]. The texels of the footprint are not projected, and a texel outside the face is taken as follows:
 
 * A texel with exactly one index outside [0, W_j - 1] is read from the adjacent face across that edge (s0 for x = -1, s1 for x = W_j, t0 for y = -1, t1 for y = W_j). With w = y for s0 and s1 and w = x for t0 and t1, its index along the shared edge is w, or W_j - 1 - w when reversed, and its index across it is 0 for a shared edge s0 or t0 and W_j - 1 for s1 or t1. For a shared edge s0 or s1 the across index is the new x and the along index the new y, and for t0 or t1 the other way round.
 * A texel with both indices outside takes the nearest texel inside the probe's face, (min(max(x, 0), W_j - 1), min(max(y, 0), W_j - 1)).
