@@ -81,6 +81,9 @@ def round_half_up(value):
 # 2^18 / (1 + i / 256)^2
 GQ = tuple(round_half_up(Fraction(1 << 34, (256 + i) ** 2)) for i in range(257))
 
+# 2^24 / (1 + i / 512), the table R of the fold
+FOLD_RECIPROCAL = tuple(round_half_up(Fraction(1 << 33, 512 + i)) for i in range(1025))
+
 
 # face selection
 
@@ -304,25 +307,38 @@ def face_coordinate(bits):
     return min(max(f32_floor_scaled(bits, 32), -ONE), 2 * ONE - 1)
 
 
+def fold_reciprocal(depth):
+    """r close to 2^24 / (1 + depth / 2^31), interpolated in the table R, for 1 <= depth <= 2^32."""
+    i = depth >> 22
+    j = (depth >> 10) & 4095
+    if i == 1024:
+        return FOLD_RECIPROCAL[1024]
+    return FOLD_RECIPROCAL[i] - (((FOLD_RECIPROCAL[i] - FOLD_RECIPROCAL[i + 1]) * j) >> 12)
+
+
 def fold_probe(face, s_bits, t_bits):
-    """(face, U, V) of a probe at face coordinates (s, t), with 0 <= U, V <= 2^32."""
+    """(face, U, V) of a probe at face coordinates (s, t), projected onto the face it lies on, with 0 <= U, V <= 2^32."""
     u = face_coordinate(s_bits)
     v = face_coordinate(t_bits)
-    u_outside = u < 0 or u > ONE
-    v_outside = v < 0 or v > ONE
-    if not u_outside and not v_outside:
+    if 0 <= u <= ONE and 0 <= v <= ONE:
         return face, u, v
-    if u_outside and v_outside:
-        return face, min(max(u, 0), ONE), min(max(v, 0), ONE)
-    if u_outside:
-        edge, depth, along = (EDGE_S0, -u, v) if u < 0 else (EDGE_S1, u - ONE, v)
-    else:
-        edge, depth, along = (EDGE_T0, -v, u) if v < 0 else (EDGE_T1, v - ONE, u)
 
-    # no direction past an edge projects beyond the centre line of the adjacent face
-    depth = min(depth, ONE // 2)
+    # across the edge of the greater depth, the u axis on a tie
+    depth_u = -u if u < 0 else u - ONE if u > ONE else 0
+    depth_v = -v if v < 0 else v - ONE if v > ONE else 0
+    if depth_u >= depth_v:
+        edge, depth, along = (EDGE_S0 if u < 0 else EDGE_S1), depth_u, v
+    else:
+        edge, depth, along = (EDGE_T0 if v < 0 else EDGE_T1), depth_v, u
+
+    reciprocal = fold_reciprocal(depth)
+    across = (ONE >> 1) - 128 * reciprocal
+    along = (ONE >> 1) + (((along - (ONE >> 1)) * reciprocal) >> 24)
+    along = min(max(along, 0), ONE)
+
     adjacent, shared, reversed_along = CUBE_EDGES[(face, edge)]
-    across = depth if shared in (EDGE_S0, EDGE_T0) else ONE - depth
+    if shared in (EDGE_S1, EDGE_T1):
+        across = ONE - across
     if reversed_along:
         along = ONE - along
     if shared in (EDGE_S0, EDGE_S1):

@@ -16,12 +16,14 @@ from model.cube import (
     EDGE_T0,
     EDGE_T1,
     FACE_NAMES,
+    FOLD_RECIPROCAL,
     GQ,
     centre,
     cube_lane,
     face_component,
     face_derivative,
     fold_probe,
+    fold_reciprocal,
     numerator,
     select_face,
 )
@@ -580,7 +582,7 @@ def test_parallel_derivative_gives_no_footprint():
         assert lane.lod_raw <= 0
 
 
-def test_probe_far_past_the_edge_folds_once_and_clamps():
+def test_probe_far_past_the_edge_folds_once_short_of_the_centre_line():
     """An anisotropic lane on +X next to its s0 edge with a probe 88 texels past that edge on a 64 face."""
     size = 64
     sampler = SamplerDescriptor(filter=FILTER_ANISOTROPIC, max_probes=16, parameter_set=UNIT_NEAREST_SET)
@@ -588,21 +590,27 @@ def test_probe_far_past_the_edge_folds_once_and_clamps():
     request = Request.from_floats(1.0, 0.0, 0.99, dudx=0.0, dvdx=0.0, drdx=-3.15, dudy=0.0, dvdy=-2.0 / size, drdy=0.0)
     model.sample(request)
     lane = model.last_trace.lanes[0]
-    assert FACE_NAMES[lane.cube.face] == "+X" and lane.probes == 16
+    assert FACE_NAMES[lane.cube.face] == "+X" and lane.probes == 16 and lane.cube.t == HALF
 
     positions = [probe_position(lane.cube.s, lane.feline.step_u, n) for n in range(-15, 16, 2)]
     farthest = min(f32_value(p) for p in positions)
     assert 87 <= -farthest * size <= 90, farthest * size
-    held = [index for index, p in enumerate(positions) if f32_value(p) < -0.5]
-    folded = [index for index, p in enumerate(positions) if -0.5 <= f32_value(p) < 0]
-    assert held and folded
+    beyond = [index for index, p in enumerate(positions) if f32_value(p) <= -1.0]
+    past = [index for index, p in enumerate(positions) if -1.0 < f32_value(p) < 0]
+    assert beyond and past
 
     for index, (face, u, v) in enumerate(lane.cube.folds):
-        if index in held:
-            # folded once across s0 of +X onto +Z (shared edge s1) and held at its centre line
-            assert (FACE_NAMES[face], u, v) == ("+Z", ONE // 2, ONE // 2)
-        elif index in folded:
-            assert (FACE_NAMES[face], u, v) == ("+Z", ONE + math.floor(f32_value(positions[index]) * 2 ** 32), ONE // 2)
+        if index in beyond:
+            # U is clamped to -2^32, so d = 2^32, r = R[1024] = 5,592,405 and a = 2^31 - 128 r
+            assert (FACE_NAMES[face], u, v) == ("+Z", ONE - 1_431_655_808, ONE // 2)
+        elif index in past:
+            # across s0 of +X onto +Z (shared edge s1), within 2^12 of the projection and short of the centre line
+            depth = -math.floor(f32_value(positions[index]) * 2 ** 32)
+            exact = Fraction(2 ** 31 * depth, 2 ** 31 + depth)
+            assert FACE_NAMES[face] == "+Z" and v == ONE // 2
+            assert abs(ONE - u - exact) < 2 ** 12 and ONE - u <= 1_431_655_808
+        elif 0 <= f32_value(positions[index]) <= 1.0:
+            assert face == lane.cube.face
         assert 0 <= u <= ONE and 0 <= v <= ONE
 
     for read in lane.texels:
@@ -610,9 +618,143 @@ def test_probe_far_past_the_edge_folds_once_and_clamps():
         assert 0 <= read.x < width and 0 <= read.y < width
         start = texture.level_start(read.level, read.layer)
         assert start <= read.address < start + texture.level_bytes(read.level)
-        if read.probe in held:
-            # a footprint at the centre line of +Z reads +Z alone, in its middle columns
-            assert FACE_NAMES[read.layer] == "+Z" and read.x in (width // 2 - 1, width // 2), (read.x, read.level)
+        if read.probe in beyond:
+            # a footprint two thirds of a half face into +Z reads +Z alone, around column 2/3 of its width
+            landing = (ONE - 1_431_655_808) * width / ONE - 0.5
+            assert FACE_NAMES[read.layer] == "+Z" and read.x in (math.floor(landing), math.floor(landing) + 1), (read.x, read.level)
+
+
+# worked cases of the fold, by hand from the Folding rules: R[i] = round(2^33 / (512 + i)), i = d >> 22,
+# j = (d >> 10) & 4095, r = R[i] - (((R[i] - R[i + 1]) * j) >> 12), a = 2^31 - 128 r,
+# l = 2^31 + floor((w - 2^31) r / 2^24) clamped to [0, 2^32]
+
+# the edge table of the specification: face, edge, adjacent face, shared edge, along reversed
+SPECIFIED_EDGES = (
+    ("+X", "s0", "+Z", "s1", False), ("+X", "s1", "-Z", "s0", False), ("+X", "t0", "+Y", "s1", True), ("+X", "t1", "-Y", "s1", False),
+    ("-X", "s0", "-Z", "s1", False), ("-X", "s1", "+Z", "s0", False), ("-X", "t0", "+Y", "s0", False), ("-X", "t1", "-Y", "s0", True),
+    ("+Y", "s0", "-X", "t0", False), ("+Y", "s1", "+X", "t0", True), ("+Y", "t0", "-Z", "t0", True), ("+Y", "t1", "+Z", "t0", False),
+    ("-Y", "s0", "-X", "t1", True), ("-Y", "s1", "+X", "t1", False), ("-Y", "t0", "+Z", "t1", False), ("-Y", "t1", "-Z", "t1", True),
+    ("+Z", "s0", "-X", "s1", False), ("+Z", "s1", "+X", "s0", False), ("+Z", "t0", "+Y", "t1", False), ("+Z", "t1", "-Y", "t0", False),
+    ("-Z", "s0", "+X", "s1", False), ("-Z", "s1", "-X", "s0", False), ("-Z", "t0", "+Y", "t0", True), ("-Z", "t1", "-Y", "t1", True),
+)
+
+# (s, t) half a face past each edge at 0.75 along it: d = 2^31, w = 3 * 2^30
+HALF_FACE_PAST = {"s0": (-0.5, 0.75), "s1": (1.5, 0.75), "t0": (0.75, -0.5), "t1": (0.75, 1.5)}
+
+
+def test_fold_half_a_face_past_every_edge():
+    """d = 2^31 gives i = 512, j = 0 and r = R[512] = 2^23, so a = 2^30 and l = 2^31 + 2^29 (2^31 - 2^29 reversed)."""
+    for face, edge, adjacent, shared, reversed_along in SPECIFIED_EDGES:
+        s, t = HALF_FACE_PAST[edge]
+        across = 2 ** 30 if shared in ("s0", "t0") else 3 * 2 ** 30
+        along = 2 ** 31 - 2 ** 29 if reversed_along else 2 ** 31 + 2 ** 29
+        expected = (adjacent, across, along) if shared in ("s0", "s1") else (adjacent, along, across)
+        folded_face, u, v = fold_probe(FACE_NAMES.index(face), f32_bits(s), f32_bits(t))
+        assert (FACE_NAMES[folded_face], u, v) == expected, (face, edge)
+
+
+def test_fold_at_depth_zero_and_one():
+    """On the edge a probe stays on its face. At d = 1 (and up to d = 1023, where j = 0) r = R[0] = 2^24, so a = 0 and
+    l = w: the probe lands on the shared edge of the adjacent face at the same along coordinate. Past s1 and t1 the
+    smallest depth in fp32 is 2^9, one unit in the last place of 1.0."""
+    for face, edge, adjacent, shared, reversed_along in SPECIFIED_EDGES:
+        index = FACE_NAMES.index(face)
+        on_edge = {"s0": (0.0, 0.375), "s1": (1.0, 0.375), "t0": (0.375, 0.0), "t1": (0.375, 1.0)}[edge]
+        assert fold_probe(index, *map(f32_bits, on_edge)) == (index, math.floor(on_edge[0] * ONE), math.floor(on_edge[1] * ONE))
+        for past in (2.0 ** -32, 2.0 ** -23):
+            if edge in ("s1", "t1") and past < 2.0 ** -23:
+                continue
+            s, t = {"s0": (-past, 0.375), "s1": (1 + past, 0.375), "t0": (0.375, -past), "t1": (0.375, 1 + past)}[edge]
+            across = 0 if shared in ("s0", "t0") else ONE
+            along = ONE - 3 * 2 ** 29 if reversed_along else 3 * 2 ** 29
+            expected = (adjacent, across, along) if shared in ("s0", "s1") else (adjacent, along, across)
+            folded_face, u, v = fold_probe(index, f32_bits(s), f32_bits(t))
+            assert (FACE_NAMES[folded_face], u, v) == expected, (face, edge, past)
+
+
+def test_fold_interpolated_depths():
+    """Depths between table entries and at the ends of the table, on +X past s0 (onto +Z, shared edge s1, so U = 2^32 - a)
+    and past s1 (onto -Z, shared edge s0, so U = a), at t = 0.5 (l = 2^31) and t = 0.25 (w - 2^31 = -2^30)."""
+    # d = 6,291,456 = 2^22 + 2^21: i = 1, j = 2048, R[1] = 16,744,512, R[2] = 16,711,935,
+    # r = 16,744,512 - ((32,577 * 2048) >> 12) = 16,728,224 and a = 2^31 - 2,141,212,672 = 6,270,976
+    assert fold_probe(0, f32_bits(-1.5 * 2.0 ** -10), HALF) == (4, ONE - 6_270_976, ONE // 2)
+    # l = 2^31 + floor(-2^30 * 16,728,224 / 2^24) = 2^31 - 1,070,606,336 = 1,076,877,312
+    assert fold_probe(0, f32_bits(-1.5 * 2.0 ** -10), f32_bits(0.25)) == (4, ONE - 6_270_976, 1_076_877_312)
+    # d = 2^30: i = 256, j = 0, r = R[256] = 11,184,811, a = 715,827,840 and l = 2^31 - 715,827,904
+    assert fold_probe(0, f32_bits(-0.25), f32_bits(0.25)) == (4, ONE - 715_827_840, 1_431_655_744)
+    # d = 2^27 (the depth of design review case D2 on a 256-texel face): i = 32, r = R[32] = 15,790,321, a = 126,322,560
+    assert fold_probe(0, f32_bits(1 + 2.0 ** -5), HALF) == (5, 126_322_560, ONE // 2)
+    # s = 2.0 gives U = 2^33, clamped to 2^33 - 1, so d = 2^32 - 1: i = 1023, j = 4095,
+    # r = 5,596,049 - ((3,644 * 4095) >> 12) = 5,592,406 and a = 1,431,655,680
+    assert fold_probe(0, f32_bits(2.0), HALF) == (5, 1_431_655_680, ONE // 2)
+    assert fold_probe(0, INFINITY, HALF) == (5, 1_431_655_680, ONE // 2)
+    # s = -1.0 gives d = 2^32 and i = 1024: r = R[1024] = 5,592,405 and a = 1,431,655,808, the deepest landing.
+    # l = 2^31 + floor(-2^30 * 5,592,405 / 2^24) = 2^31 - 357,913,920
+    assert fold_probe(0, f32_bits(-1.0), f32_bits(0.25)) == (4, ONE - 1_431_655_808, 1_789_569_728)
+    assert fold_probe(0, f32_bits(-3.0), f32_bits(0.25)) == (4, ONE - 1_431_655_808, 1_789_569_728)
+    assert fold_probe(0, NEGATIVE_INFINITY, f32_bits(0.25)) == (4, ONE - 1_431_655_808, 1_789_569_728)
+    # a NaN coordinate reads as 0 and keeps the probe on its face
+    assert fold_probe(0, NAN, HALF) == (0, 0, ONE // 2)
+    assert fold_probe(2, f32_bits(1.0), 0) == (2, ONE, 0)
+
+
+def test_fold_at_corners():
+    """A probe past two edges folds across the edge of the greater depth, the u axis on a tie, with the along
+    coordinate w taken unclamped from step 1."""
+    # +X, s = -0.5 and t = -0.25: d_U = 2^31 > d_V = 2^30, across s0 onto +Z (shared s1): a = 2^30 and
+    # l = 2^31 + floor((-2^30 - 2^31) * 2^23 / 2^24) = 2^29. The projection of (1, 1.5, 2) on +Z is (0.75, 0.125).
+    assert fold_probe(0, f32_bits(-0.5), f32_bits(-0.25)) == (4, 3 * 2 ** 30, 2 ** 29)
+    # +X, s = -0.25 and t = 1.5: d_V is the greater, across t1 onto -Y (shared s1): U = 2^32 - 2^30 and V = l = 2^29.
+    # The projection of (1, -2, 1.5) on -Y is (0.75, 0.125).
+    assert fold_probe(0, f32_bits(-0.25), f32_bits(1.5)) == (3, 3 * 2 ** 30, 2 ** 29)
+    # +X, s = -0.5 and t = 1.5: a tie, across s0 onto +Z: a = 2^30 and l = 2^31 + floor(2^32 * 2^23 / 2^24) = 2^32
+    assert fold_probe(0, f32_bits(-0.5), f32_bits(1.5)) == (4, 3 * 2 ** 30, ONE)
+    # +Y, s = 1.25 and t = -0.5: d_V is the greater, across t0 onto -Z (shared t0, reversed): V = a = 2^30 and
+    # l = 2^31 + floor(3 * 2^30 * 2^23 / 2^24) = 7 * 2^29, so U = 2^32 - l = 2^29.
+    # The projection of (1.5, 1, -2) on -Z is (0.125, 0.25).
+    assert fold_probe(2, f32_bits(1.25), f32_bits(-0.5)) == (5, 2 ** 29, 2 ** 30)
+    # the clamp of l: a tie at d = 6,291,456 (r = 16,728,224 from the interpolated case) gives
+    # l = 2^31 + floor((2^31 + 6,291,456) * 16,728,224 / 2^24) = 2^32 + 2,108, clamped to 2^32
+    assert fold_probe(0, f32_bits(-1.5 * 2.0 ** -10), f32_bits(1 + 1.5 * 2.0 ** -10)) == (4, ONE - 6_270_976, ONE)
+    # and on -Z past s1 and t0 at the same tie: across s1 onto -X (shared s0): U = a, l clamped to 0
+    assert fold_probe(5, f32_bits(1 + 1.5 * 2.0 ** -10), f32_bits(-1.5 * 2.0 ** -10)) == (1, 6_270_976, 0)
+
+
+def test_fold_reciprocal_table():
+    """The statements of the Folding rules on R and r: the end entries, no rounding tie, the spread of neighbours,
+    r never increasing with d and staying in [5,592,405, 2^24]."""
+    table = [Fraction(2 ** 33, 512 + i) for i in range(1025)]
+    assert FOLD_RECIPROCAL[0] == 2 ** 24 and FOLD_RECIPROCAL[1024] == 5_592_405
+    for exact, entry in zip(table, FOLD_RECIPROCAL):
+        assert abs(entry - exact) < Fraction(1, 2) or exact.denominator == 1
+    steps = [FOLD_RECIPROCAL[i] - FOLD_RECIPROCAL[i + 1] for i in range(1024)]
+    assert min(steps) == 3_644 and max(steps) == 32_704
+    previous = 2 ** 24
+    for i in range(1024):
+        for j in (0, 1, 2048, 4094, 4095):
+            r = fold_reciprocal((i << 22) | (j << 10) | 1023)
+            assert r <= previous and 5_592_405 <= r <= 2 ** 24
+            previous = r
+    assert fold_reciprocal(2 ** 32) == 5_592_405
+
+
+def test_fold_within_the_stated_distance_of_the_projection():
+    """The folded coordinates differ from the projection by less than 2^12 (a and, inside the face, l), and land at
+    most 1,431,655,808 (two thirds of a half face) from the shared edge."""
+    rng = seeded("cube fold against the projection")
+    depths = [1, 1023, 1024, 2 ** 22 - 1, 2 ** 22, 2 ** 31, 2 ** 32 - 1, 2 ** 32] + [rng.randrange(1, 2 ** 32 + 1) for _ in range(3000)]
+    depths += [rng.randrange(1, 2 ** 24) for _ in range(1000)]
+    worst_across = worst_along = 0
+    for depth in depths:
+        a = 2 ** 31 - 128 * fold_reciprocal(depth)
+        across = Fraction(2 ** 31 * depth, 2 ** 31 + depth)
+        worst_across = max(worst_across, abs(a - across))
+        assert 0 <= a <= 1_431_655_808
+        for w in (0, ONE, rng.randrange(0, ONE + 1)):
+            l = 2 ** 31 + (((w - 2 ** 31) * fold_reciprocal(depth)) >> 24)
+            along = 2 ** 31 + Fraction((w - 2 ** 31) * 2 ** 31, 2 ** 31 + depth)
+            worst_along = max(worst_along, abs(l - along))
+    assert worst_across < 2 ** 12 and worst_along < 2 ** 12, (float(worst_across), float(worst_along))
 
 
 def expected_footprint(name, s, t, size):
@@ -691,21 +833,6 @@ def test_probe_fold_matches_the_projection():
                         across, along_error = along_error, across
                     assert abs(across) <= 3 * depth * depth
                     assert abs(along_error) <= depth
-
-
-def test_probe_fold_limits():
-    # both coordinates outside clamp on the same face
-    assert fold_probe(0, f32_bits(-0.5), f32_bits(1.5)) == (0, 0, ONE)
-    # a depth beyond the face is held at the far edge of the adjacent face
-    # a depth past half a face is held at the centre line of the adjacent face
-    assert fold_probe(0, f32_bits(-3.0), HALF) == (4, ONE // 2, ONE // 2)
-    assert fold_probe(0, f32_bits(-0.5), HALF) == (4, ONE // 2, ONE // 2)
-    assert fold_probe(0, f32_bits(-0.25), HALF) == (4, 3 * ONE // 4, ONE // 2)
-    assert fold_probe(0, INFINITY, HALF) == (5, ONE // 2, ONE // 2)
-    assert fold_probe(0, NEGATIVE_INFINITY, f32_bits(0.25)) == (4, ONE // 2, ONE // 4)
-    assert fold_probe(0, NAN, HALF) == (0, 0, ONE // 2)
-    # the edge itself stays on the face
-    assert fold_probe(2, f32_bits(1.0), 0) == (2, ONE, 0)
 
 
 def test_point_sample_on_the_far_edge_reads_the_adjacent_face():

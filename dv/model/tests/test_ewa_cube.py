@@ -27,13 +27,7 @@ PLACES = ("inside", "edge", "edge far along", "corner")
 
 # modes and places that missed their bound, with the measured figure
 MISSES = {
-    ("high quality", "bilinear", "edge"): "mean absolute error 0.0187, 0.0197, 0.0208, 0.0010 (R, G, B, A), blue above the 0.02 bound",
-    ("high quality", "bilinear", "edge far along"):
-        "mean absolute error 0.0191, 0.0200, 0.0212, 0.0010 (R, G, B, A), blue above the 0.02 bound",
-    ("high quality", "bilinear", "corner"): "mean absolute error 0.0256, 0.0274, 0.0280, 0.0006 (R, G, B, A), R, G and B above the 0.02 bound",
-    ("high quality", "gaussian", "edge far along"):
-        "mean absolute error 0.0195, 0.0202, 0.0216, 0.0011 (R, G, B, A), green and blue above the 0.02 bound",
-    ("high quality", "gaussian", "corner"): "mean absolute error 0.0238, 0.0255, 0.0262, 0.0006 (R, G, B, A), R, G and B above the 0.02 bound",
+    ("high quality", "bilinear", "corner"): "mean absolute error 0.0183, 0.0204, 0.0207, 0.0003 (R, G, B, A), green and blue above the 0.02 bound",
 }
 
 
@@ -102,7 +96,7 @@ def place_point(rng, place):
     if place == "edge":
         along = rng.uniform(0.3, 0.7)
     elif place == "edge far along":
-        # along-edge position above 0.5 of the half face from the face centre, where a linear fold errs most
+        # along-edge position above 0.5 of the half face from the face centre, where a linear fold would err most
         along = 0.5 + rng.choice((-1, 1)) * rng.uniform(0.25, 0.47)
     else:
         return near(), near()
@@ -204,10 +198,10 @@ def test_d2_projection_figures():
     assert abs(s_new * size - 7.53) < 0.01 and abs((2 * t_new - 1) - 0.847) < 0.001
 
 
-@pytest.mark.xfail(strict=True, reason="the cube fold is linear: 8 texels past the edge at 0.9 along it lands 6.8 texels "
-                                       "along the edge from the projection (design review case D2)")
-def test_d2_linear_fold_against_projection():
-    """The model's fold of the D2 point, against the projection, within half a texel on both axes."""
+def test_d2_projective_fold_against_projection():
+    """The fold of the design review's D2 point (8 texels past edge s1 of +X on a 256-texel face, 0.9 of the half face
+    along the edge) lands on -Z within 1/64 texel of its projection on both axes, where the linear fold was 6.8 texels
+    off along the edge."""
     size = 256
     s, t = 1 + 8 / size, 0.5 + 0.9 / 2
     face, u, v = fold_probe(FACE_POSITIVE_X, f32_bits(s), f32_bits(t))
@@ -217,7 +211,7 @@ def test_d2_linear_fold_against_projection():
     assert face == projected_face
     across = abs(u / ONE - s_new) * size
     along = abs(v / ONE - t_new) * size
-    assert across < 0.5 and along < 0.5, f"fold {across:.2f} texels across and {along:.2f} along the edge from the projection"
+    assert across < 1 / 64 and along < 1 / 64, f"fold {across:.4f} texels across and {along:.4f} along the edge from the projection"
 
 
 # mean error of the anisotropic cube modes against the float reference
