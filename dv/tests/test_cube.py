@@ -26,7 +26,9 @@ from model.formats import (
     is_block_compressed,
 )
 from model.cache import EvictionError, Residency, footprints
+from model.cube import CUBE_EDGES, EDGE_S0, EDGE_S1, EDGE_T0, EDGE_T1, face_coordinate
 from model.fp import f32_bits, f32_value
+from model.probe import probe_position
 from model.memory import LINE_BYTES, RESP_DECERR, RESP_SLVERR
 from quads import cube_lanes, cube_quad, located_cube_quad, quad, random_cube_quad
 
@@ -40,7 +42,9 @@ PATTERNS = {
     FORMAT_BC3: cubes.face_bc3,
 }
 PARAMETER_SET_UNIT = 2
-HALF_FACE = 1 << 31
+ONE = 1 << 32
+# distance from the shared edge of a probe a whole face or more past an edge: d = 2^32 (or 2^32 - 1 past s1 and t1)
+DEEPEST_LANDING = (1_431_655_808, 1_431_655_680)
 UNIT_FACTORS = 0x10040100
 
 
@@ -247,8 +251,8 @@ def outer_probe(trace, offset, edge):
 
 @cocotb.test(timeout_time=20, timeout_unit="ms")
 async def test_cube_probe_88_texels_past_edge(dut):
-    """An anisotropic probe 88 texels past the edge of a 64-texel face folds once onto the adjacent face, where its
-    depth is held to half a face."""
+    """An anisotropic probe 88 texels past the edge of a 64-texel face folds once onto the adjacent face, where it
+    lands two thirds of a half face from the shared edge."""
     tb = CptTb(dut, "cube_probe_88_texels_past_edge", latency=60)
     await tb.start()
     add_cube(tb, 0, 64, FORMAT_RGBA8_UNORM, "cube_probe_past_edge")
@@ -258,18 +262,199 @@ async def test_cube_probe_88_texels_past_edge(dut):
     missed = []
     for face in range(6):
         for edge in ("s0", "s1", "t0", "t1"):
-            for along, smp in ((0.3, 0), (0.72, 1)):
+            for along, smp in ((0.3, 0), (0.85, 1)):
                 request, past, trace = probe_past_edge(tb, face, edge, along, smp, 0)
                 offset_s, offset_t, _ = outer_probe_offset(tb, request)
                 probe, fold, faces = outer_probe(trace, offset_s if edge in ("s0", "s1") else offset_t, edge)
                 adjacent = cubes.ADJACENT[(face, edge)]
-                if fold[0] != adjacent or HALF_FACE not in fold[1:] or adjacent not in faces:
+                landing = {min(c, ONE - c) for c in fold[1:]}
+                if fold[0] != adjacent or not landing & set(DEEPEST_LANDING) or adjacent not in faces:
                     missed.append(f"{cubes.FACE_NAMES[face]} {edge} along {along}: probe {probe} folds to {fold}, reads faces {sorted(faces)}")
                 tb.log.info("face %s edge %s along %.2f: probe %d of %d %.1f texels past the edge, folded to %s, reads faces %s",
                             cubes.FACE_NAMES[face], edge, along, probe, trace.lanes[0].probes, past, fold, sorted(faces))
                 tb.send(request)
     await tb.finish()
-    assert not missed, f"{len(missed)} outer probes are not held half a face into the adjacent face in the model, first: {missed[0]}"
+    assert not missed, f"{len(missed)} outer probes do not land at the deepest point of the adjacent face in the model, first: {missed[0]}"
+
+
+# probes deep past edges and near corners
+
+def linear_fold(face, u, v):
+    """(face, U, V) by the linear fold that the projective fold replaced: the depth past the edge kept up to half a
+    face, the along coordinate kept, and a probe past two edges clamped on its own face."""
+    if 0 <= u <= ONE and 0 <= v <= ONE:
+        return face, u, v
+    if not 0 <= u <= ONE and not 0 <= v <= ONE:
+        return face, min(max(u, 0), ONE), min(max(v, 0), ONE)
+    if not 0 <= u <= ONE:
+        edge, depth, along = (EDGE_S0, -u, v) if u < 0 else (EDGE_S1, u - ONE, v)
+    else:
+        edge, depth, along = (EDGE_T0, -v, u) if v < 0 else (EDGE_T1, v - ONE, u)
+    depth = min(depth, ONE // 2)
+    adjacent, shared, reversed_along = CUBE_EDGES[(face, edge)]
+    across = depth if shared in (EDGE_S0, EDGE_T0) else ONE - depth
+    if reversed_along:
+        along = ONE - along
+    return (adjacent, across, along) if shared in (EDGE_S0, EDGE_S1) else (adjacent, along, across)
+
+
+def probe_folds(trace, lane):
+    """(U, V, projective fold, linear fold, level size) of every probe of a lane in the model."""
+    info = trace.lanes[lane]
+    feline = info.feline
+    offsets = range(-(info.probes - 1), info.probes, 2)
+    size = trace.texture.level_size(info.level)[0]
+    result = []
+    for index, n in enumerate(offsets):
+        if info.probes > 1:
+            s, t = probe_position(info.cube.s, feline.step_u, n), probe_position(info.cube.t, feline.step_v, n)
+        else:
+            s, t = info.cube.s, info.cube.t
+        u, v = face_coordinate(s), face_coordinate(t)
+        result.append((u, v, info.cube.folds[index], linear_fold(info.layer, u, v), size))
+    return result
+
+
+def fold_distance(first, second, size):
+    """Distance in texels of a level of ``size`` between two folds (face, U, V), or None on different faces."""
+    if first[0] != second[0]:
+        return None
+    return max(abs(first[1] - second[1]), abs(first[2] - second[2])) * size / ONE
+
+
+DEEP_SIZE = 32
+DEEP_SAMPLERS = (("point", FILTER_POINT, 1), ("bilinear", FILTER_BILINEAR, 1), ("trilinear", FILTER_TRILINEAR, 1),
+                 ("anisotropic Nmax 1", FILTER_ANISOTROPIC, 1), ("anisotropic Nmax 8", FILTER_ANISOTROPIC, 8),
+                 ("anisotropic Nmax 16", FILTER_ANISOTROPIC, 16))
+
+
+def toward(face, edge):
+    """Unit tangent of ``face`` pointing across ``edge``, and the tangent along it."""
+    _, s_axis, t_axis = cubes.FACE_FRAMES[face]
+    across, along = (s_axis, t_axis) if edge in ("s0", "s1") else (t_axis, s_axis)
+    return cubes.scale(across, -1.0 if edge in ("s0", "t0") else 1.0), along
+
+
+def edge_lane(rng, face, edge, along_offset):
+    """Direction and explicit derivatives of a lane 0.3 to 3 texels inside ``edge`` at ``along_offset`` half faces from
+    the face centre along it, its major axis 5 to 14 texels long and within 25 degrees of the edge normal."""
+    inside = rng.uniform(0.3, 3.0) / DEEP_SIZE
+    across_position = inside if edge in ("s0", "t0") else 1.0 - inside
+    along_position = 0.5 + along_offset / 2
+    s, t = (across_position, along_position) if edge in ("s0", "s1") else (along_position, across_position)
+    out, along = toward(face, edge)
+    tilt = math.radians(rng.uniform(-25.0, 25.0))
+    major = cubes.add(cubes.scale(out, math.cos(tilt)), cubes.scale(along, math.sin(tilt)))
+    minor = cubes.add(cubes.scale(out, -math.sin(tilt)), cubes.scale(along, math.cos(tilt)))
+    texel = 2.0 / DEEP_SIZE
+    dx = cubes.scale(major, rng.uniform(5.0, 14.0) * texel)
+    dy = cubes.scale(minor, rng.uniform(0.8, 1.5) * texel)
+    return cubes.face_direction(face, s, t), dx, dy
+
+
+def corner_lane(rng, face, s_edge, t_edge):
+    """A lane 0.3 to 3 texels from both edges of a corner of ``face``, its major axis between the two edge normals."""
+    s_inside, t_inside = (rng.uniform(0.3, 3.0) / DEEP_SIZE for _ in range(2))
+    s = s_inside if s_edge == "s0" else 1.0 - s_inside
+    t = t_inside if t_edge == "t0" else 1.0 - t_inside
+    out_s, _ = toward(face, s_edge)
+    out_t, _ = toward(face, t_edge)
+    angle = math.radians(rng.uniform(0.0, 90.0))
+    major = cubes.add(cubes.scale(out_s, math.cos(angle)), cubes.scale(out_t, math.sin(angle)))
+    minor = cubes.add(cubes.scale(out_s, -math.sin(angle)), cubes.scale(out_t, math.cos(angle)))
+    texel = 2.0 / DEEP_SIZE
+    dx = cubes.scale(major, rng.uniform(5.0, 14.0) * texel)
+    dy = cubes.scale(minor, rng.uniform(0.8, 1.5) * texel)
+    return cubes.face_direction(face, s, t), dx, dy
+
+
+def lanes_request(lanes, smp, swap):
+    directions = [lane[0] for lane in lanes]
+    dx, dy = [lane[1] for lane in lanes], [lane[2] for lane in lanes]
+    if swap:
+        dx, dy = dy, dx
+    return cube_lanes(directions, dx=dx, dy=dy, smp=smp)
+
+
+def deep_places():
+    """(name, face, edge, second edge or None) for both sides of the twelve edges and the three faces of the eight corners."""
+    places = []
+    for name, faces, _ in cubes.cube_edges():
+        for face, other in (faces, faces[::-1]):
+            edge = next(e for e in ("s0", "s1", "t0", "t1") if cubes.ADJACENT[(face, e)] == other)
+            places.append((f"edge {name} from {cubes.FACE_NAMES[face]}", face, edge, None))
+    for name, faces, _ in cubes.cube_corners():
+        for face in faces:
+            s_edge = next(e for e in ("s0", "s1") if cubes.ADJACENT[(face, e)] in faces)
+            t_edge = next(e for e in ("t0", "t1") if cubes.ADJACENT[(face, e)] in faces)
+            places.append((f"corner {name} on {cubes.FACE_NAMES[face]}", face, s_edge, t_edge))
+    return places
+
+
+def deep_requests(tb):
+    """Requests at every place for every sampler of DEEP_SAMPLERS, with the cases that miss their purpose in the model
+    and the count of probes where the two folds differ, and past two edges, per sampler."""
+    rng = tb.rng
+    requests, unmet, counts = [], [], Counter()
+    for place, face, first, second in deep_places():
+        for index, (sampler_name, filter_mode, max_probes) in enumerate(DEEP_SAMPLERS):
+            if second is None:
+                offsets = [rng.uniform(0.55, 0.95) * sign for sign in (1, -1, rng.choice((1, -1)), rng.choice((1, -1)))]
+                lanes = [edge_lane(rng, face, first, offset) for offset in offsets]
+            else:
+                lanes = [corner_lane(rng, face, first, second) for _ in range(4)]
+            request = lanes_request(lanes, index, swap=rng.random() < 0.5)
+            trace = sample_now(tb, request)
+            differing = both_outside = far_along = 0
+            for lane in range(4):
+                if trace.lanes[lane].layer != face:
+                    unmet.append(f"{place}: lane {lane} selects face {trace.lanes[lane].layer}")
+                for u, v, projective, linear, size in probe_folds(trace, lane):
+                    distance = fold_distance(projective, linear, size)
+                    differing += distance is None or distance >= 1.0
+                    both_outside += not 0 <= u <= ONE and not 0 <= v <= ONE
+                    w = v if first in ("s0", "s1") else u
+                    outside = not 0 <= u <= ONE or not 0 <= v <= ONE
+                    far_along += outside and abs(w - ONE // 2) > ONE // 4
+            counts[("differing", sampler_name)] += differing
+            counts[("both outside", sampler_name)] += both_outside
+            if filter_mode == FILTER_ANISOTROPIC and max_probes > 1:
+                if not differing:
+                    unmet.append(f"{place}, {sampler_name}: no probe where the two folds differ by a texel")
+                if second is None and not far_along:
+                    unmet.append(f"{place}, {sampler_name}: no probe past the edge above 0.5 of the half face along it")
+                if second is not None and not both_outside:
+                    unmet.append(f"{place}, {sampler_name}: no probe past both edges")
+            requests.append(request)
+    return requests, unmet, counts
+
+
+def add_deep_cube(tb):
+    add_cube(tb, 0, DEEP_SIZE, FORMAT_RGBA8_UNORM, "cube_probes_deep")
+    for index, (_, filter_mode, max_probes) in enumerate(DEEP_SAMPLERS):
+        tb.add_sampler(index, filter=filter_mode, max_probes=max_probes, probe_filter=index % 2, parameter_set=0)
+
+
+@cocotb.test(timeout_time=40, timeout_unit="ms")
+async def test_cube_probes_deep_past_edges_and_corners(dut):
+    """Lanes next to both sides of all twelve edges, 0.55 to 0.95 of the half face along them from the face centre,
+    and next to all eight corners on each of their three faces, with anisotropic footprints across the edges. Every
+    filter mode, anisotropic with Nmax 1, 8 and 16, on 32-texel faces. With Nmax 8 and 16 the outer probes land
+    where the projective fold and the linear fold differ by a texel or more, and near corners past both edges."""
+    tb = CptTb(dut, "cube_probes_deep_past_edges_and_corners", latency=60)
+    await tb.start()
+    tb.driver.gap_probability = 0.1
+    tb.monitor.ready_probability = 0.8
+    add_deep_cube(tb)
+    requests, unmet, counts = deep_requests(tb)
+    for request in requests:
+        tb.send(request)
+    await tb.finish()
+    for sampler_name, _, _ in DEEP_SAMPLERS:
+        tb.log.info("%s: %d probes where the projective and linear folds differ by a texel or more, %d past two edges",
+                    sampler_name, counts[("differing", sampler_name)], counts[("both outside", sampler_name)])
+    assert len(requests) == 48 * len(DEEP_SAMPLERS), f"{len(requests)} quads, expected 24 edge sides and 24 corner faces per sampler"
+    assert not unmet, f"{len(unmet)} cases miss their purpose in the model, first: {unmet[0]}"
 
 
 # derivatives parallel to the direction
