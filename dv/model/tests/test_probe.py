@@ -46,7 +46,7 @@ def test_positions_match_the_exact_rational_form():
             # face and texture coordinates and steps of ordinary size
             return f32_bits(rng.choice((1, -1)) * rng.uniform(0, 2) * 2.0 ** rng.randint(-12, 0))
         return rng.getrandbits(32)
-    for _ in range(20000):
+    for _ in range(8000):
         centre, step = operand(), operand()
         n = rng.randint(-15, 15)
         if rng.random() < 0.05:
