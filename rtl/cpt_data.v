@@ -94,25 +94,51 @@ module cpt_data (
       .count(data_pend_count)
   );
 
-  // line state of the head pass
-  wire [LINES-1:0] data_line_pend_s0;
+  // line in the fill write stage, held for the issue rule
+  reg data_fill_valid_s1_q;
+  reg [CPT_TBANK_W-1:0] data_fill_tbank_s1_q;
+  reg [SETWAY_W-1:0] data_fill_setway_s1_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      data_fill_valid_s1_q <= 1'b0;
+    end else begin
+      data_fill_valid_s1_q <= fw_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (fw_valid) begin
+      data_fill_tbank_s1_q  <= fw_tbank;
+      data_fill_setway_s1_q <= fw_setway;
+    end
+  end
+
+  // line state of the head pass; a line whose beat is in the fill write stage waits one more
+  // cycle, because cpt_tag clears pend at the edge that loads the stage, one edge before the
+  // macros are written
+  wire [LINES-1:0] data_line_wait_s0;
   wire [LINES-1:0] data_line_err_s0;
   wire [LINES*SETWAY_W-1:0] data_line_setway_s0;
 
   genvar lane;
   genvar tbank;
   genvar parity;
+  genvar column;
   genvar texel;
   generate
     for (lane = 0; lane < CPT_LANES; lane = lane + 1) begin : g_line_lane
       for (tbank = 0; tbank < CPT_TBANKS; tbank = tbank + 1) begin : g_line
         localparam LINE = lane * CPT_TBANKS + tbank;
+        localparam [CPT_TBANK_W-1:0] TB = tbank;
         wire [PL_W-1:0] entry = data_head_s0[PD_LINE_LSB+LINE*PL_W+:PL_W];
         wire [SETWAY_W-1:0] setway = {entry[PL_SET_LSB+:CPT_SET_W], entry[PL_WAY_LSB+:CPT_WAY_W]};
         wire [LINES_PER_TBANK-1:0] pend_bank = line_pend[tbank*LINES_PER_TBANK+:LINES_PER_TBANK];
         wire [LINES_PER_TBANK-1:0] err_bank = line_err[tbank*LINES_PER_TBANK+:LINES_PER_TBANK];
+        wire written = data_fill_valid_s1_q & (data_fill_tbank_s1_q == TB) &
+            (data_fill_setway_s1_q == setway);
 
-        assign data_line_pend_s0[LINE] = entry[PL_VALID_BIT] & pend_bank[setway];
+        assign data_line_wait_s0[LINE] = entry[PL_VALID_BIT] & (pend_bank[setway] | written);
         assign data_line_err_s0[LINE] = entry[PL_VALID_BIT] & err_bank[setway];
         assign data_line_setway_s0[LINE*SETWAY_W+:SETWAY_W] = setway;
       end
@@ -122,7 +148,7 @@ module cpt_data (
   // issue
   reg [CREDIT_W-1:0] data_ret_credits_q;
   wire data_qfirst_s0 = data_head_s0[PD_QFIRST_BIT];
-  wire data_lines_ready_s0 = ~|data_line_pend_s0;
+  wire data_lines_ready_s0 = ~|data_line_wait_s0;
   wire data_credit_ok_s0 = ~data_qfirst_s0 | (data_ret_credits_q != {CREDIT_W{1'b0}});
   wire data_credit_take_s0 = data_issue_s0 & data_qfirst_s0;
   wire data_err_s0 = data_head_s0[PD_ERR_BIT] | (|data_line_err_s0);
@@ -214,7 +240,7 @@ module cpt_data (
     data_sb_s1_q <= data_head_s0[PD_SB_LSB+:SB_W];
   end
 
-  // fill write, by 64-bit column; a 4-byte beat carries one row of each parity
+  // fill write decode, by 64-bit column; a 4-byte beat carries one row of each parity
   wire data_fw_wide = (fw_eclass != CPT_ELEM_4B);
   wire [ROW_W-1:0] data_fw_even = data_fw_wide ? fw_data : {2{fw_data[HALF_W-1:0]}};
   wire [ROW_W-1:0] data_fw_odd = data_fw_wide ? fw_data : {2{fw_data[ROW_W-1:HALF_W]}};
@@ -224,20 +250,44 @@ module cpt_data (
   wire [COLUMNS-1:0] data_fw_even_cols = data_fw_wide ? {COLUMNS{~fw_beat}} : data_fw_narrow_cols;
   wire [COLUMNS-1:0] data_fw_odd_cols = data_fw_wide ? {COLUMNS{fw_beat}} : data_fw_narrow_cols;
 
-  // data banks: tag bank by row parity, one read copy per lane
   // read enables are collected for the bound checker
   /* verilator lint_off UNUSEDSIGNAL */
   wire [LINES*PARITIES-1:0] data_read_en_s0;
   /* verilator lint_on UNUSEDSIGNAL */
   wire [CPT_LANES*LANE_ROWS_W-1:0] data_row_s1;
 
+  // data banks: tag bank by row parity, one read copy per lane, one macro per column
   generate
-    for (lane = 0; lane < CPT_LANES; lane = lane + 1) begin : g_copy_lane
-      for (tbank = 0; tbank < CPT_TBANKS; tbank = tbank + 1) begin : g_copy_tbank
-        for (parity = 0; parity < PARITIES; parity = parity + 1) begin : g_copy
-          localparam BANK = tbank * PARITIES + parity;
+    for (tbank = 0; tbank < CPT_TBANKS; tbank = tbank + 1) begin : g_bank_tbank
+      for (parity = 0; parity < PARITIES; parity = parity + 1) begin : g_bank
+        localparam BANK = tbank * PARITIES + parity;
+        localparam [TE_TB_W-1:0] TB = tbank;
+
+        // fill write stage of this bank. each bank keeps its own copy, so that a flop drives
+        // the pins of one bank's macros only
+        wire fill_load = fw_valid & (fw_tbank == TB[CPT_TBANK_W-1:0]);
+        reg [COLUMNS-1:0] fill_cols_q;
+        reg [SETWAY_W-1:0] fill_setway_q;
+        reg [ROW_W-1:0] fill_row_q;
+
+        always @(posedge clk or negedge rst_n) begin
+          if (!rst_n) begin
+            fill_cols_q <= {COLUMNS{1'b0}};
+          end else begin
+            fill_cols_q <= fill_load ? ((parity == 0) ? data_fw_even_cols : data_fw_odd_cols) :
+                {COLUMNS{1'b0}};
+          end
+        end
+
+        always @(posedge clk) begin
+          if (fill_load) begin
+            fill_setway_q <= fw_setway;
+            fill_row_q <= (parity == 0) ? data_fw_even : data_fw_odd;
+          end
+        end
+
+        for (lane = 0; lane < CPT_LANES; lane = lane + 1) begin : g_copy
           localparam LINE = lane * CPT_TBANKS + tbank;
-          localparam [TE_TB_W-1:0] TB = tbank;
           wire [SETWAY_W-1:0] setway = data_line_setway_s0[LINE*SETWAY_W+:SETWAY_W];
           reg used;
           integer t;
@@ -253,22 +303,23 @@ module cpt_data (
           end
           wire read_en = data_issue_s0 & used;
           assign data_read_en_s0[LINE*PARITIES+parity] = read_en;
-          wire write_bank = fw_valid & (fw_tbank == TB);
-          wire [COLUMNS-1:0] write_cols = (parity == 0) ? data_fw_even_cols : data_fw_odd_cols;
 
-          cpt_ram_1r1w #(
-              .DEPTH(ROWS),
-              .WIDTH(ROW_W),
-              .COLUMN_W(COLUMN_W)
-          ) u_copy (
-              .clk(clk),
-              .rd_en(read_en),
-              .rd_addr(setway),
-              .rd_data(data_row_s1[lane*LANE_ROWS_W+BANK*ROW_W+:ROW_W]),
-              .wr_en(write_cols & {COLUMNS{write_bank}}),
-              .wr_addr(fw_setway),
-              .wr_data((parity == 0) ? data_fw_even : data_fw_odd)
-          );
+          // a wrapper per column drives the macro write enable and leaves its mask open, so no
+          // flop reaches the 64 mask pins of a macro
+          for (column = 0; column < COLUMNS; column = column + 1) begin : g_column
+            cpt_ram_1r1w #(
+                .DEPTH(ROWS),
+                .WIDTH(COLUMN_W)
+            ) u_column (
+                .clk(clk),
+                .rd_en(read_en),
+                .rd_addr(setway),
+                .rd_data(data_row_s1[lane*LANE_ROWS_W+BANK*ROW_W+column*COLUMN_W+:COLUMN_W]),
+                .wr_en(fill_cols_q[column]),
+                .wr_addr(fill_setway_q),
+                .wr_data(fill_row_q[column*COLUMN_W+:COLUMN_W])
+            );
+          end
         end
       end
     end

@@ -272,6 +272,38 @@ module cpt_data_chk (
 
   wire head_qfirst = head_data[PD_QFIRST_BIT];
 
+  // beat of the previous cycle, written into the macros in this cycle
+  logic fw_prev_valid;
+  logic [CPT_TBANK_W-1:0] fw_prev_tbank;
+  logic [CPT_SETWAY_W-1:0] fw_prev_setway;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fw_prev_valid <= 1'b0;
+    end else begin
+      fw_prev_valid <= fw_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    fw_prev_tbank  <= fw_tbank;
+    fw_prev_setway <= fw_setway;
+  end
+
+  // a line of the pass is named by a write
+  function automatic logic pass_written(input logic [PD_W-1:0] pass, input logic write,
+                                        input logic [CPT_TBANK_W-1:0] write_tbank,
+                                        input logic [CPT_SETWAY_W-1:0] write_setway);
+    logic any = 1'b0;
+    for (int line = 0; line < LINES; line++) begin
+      if (write && line_entry(pass, line) [PL_VALID_BIT] &&
+          (int'(write_tbank) == line % CPT_TBANKS) && (write_setway == line_setway(pass, line))) begin
+        any = 1'b1;
+      end
+    end
+    return any;
+  endfunction
+
   // bank reads and fill writes
   function automatic logic read_hazard(
       input logic [LINES*PARITIES-1:0] reads, input logic [PD_W-1:0] pass,
@@ -317,10 +349,14 @@ module cpt_data_chk (
   assert property (issue |-> !pass_pending(head_data, line_pend));
   a_issue_credit_held :
   assert property (issue && head_qfirst |-> ret_credits != '0);
+  a_issue_after_write :
+  assert property (issue |-> !pass_written(head_data, fw_valid, fw_tbank, fw_setway) &&
+                   !pass_written(head_data, fw_prev_valid, fw_prev_tbank, fw_prev_setway))
+  else $error("cpt_data: pass issued while a line it reads was written in this or the last cycle");
   a_issue_when_ready :
-  assert property (head_valid && !pass_pending(
-      head_data, line_pend
-  ) && (!head_qfirst || ret_credits != '0) |-> issue);
+  assert property (head_valid && !pass_pending(head_data, line_pend) &&
+                   !pass_written(head_data, fw_prev_valid, fw_prev_tbank, fw_prev_setway) &&
+                   (!head_qfirst || ret_credits != '0) |-> issue);
   a_pd_credit_per_pass :
   assert property (issue |=> pd_credit);
   a_pd_credit_only_pass :
@@ -330,7 +366,9 @@ module cpt_data_chk (
   a_read_only_on_issue :
   assert property (read_en != '0 |-> issue);
   a_read_present_row :
-  assert property (!read_hazard(read_en, head_data, line_pend, fw_valid, fw_tbank, fw_setway))
+  assert property (!read_hazard(
+      read_en, head_data, line_pend, fw_prev_valid, fw_prev_tbank, fw_prev_setway
+  ))
   else $error("cpt_data: bank read of a pending line or of a row written in the same cycle");
   a_fill_pending_line :
   assert property (fw_valid |-> line_pend[int'(fw_tbank)*ROWS+int'(fw_setway)])
