@@ -43,49 +43,190 @@ Built features
 Anisotropic error against the EWA reference
 -------------------------------------------
 
-The float EWA reference (``dv/model/ewa.py``) filters with the Gaussian exp(-2 d^2) over the footprint ellipse, with both radii at least one texel, from the single level in which the minor radius is 1.5 to 3 texels, as the mip-mapped EWA of "Feline: Fast Elliptical Lines for Anisotropic Texture Mapping" (Section 4) does. The model is compared with it on 64x64 RGBA8 checkerboard, curved-line, brick and text textures with box-filtered mip chains, at 128 footprints per texture (12 angles, anisotropy ratios 1 to 16, minor radii of 1 and 2.5 texels, and the (13,0) and (12,5) footprint), with maxProbes 16 and repeat wrapping. The bound on the mean absolute error of every channel is 0.02 of full scale for the high-quality preset and 0.03 for the high-efficiency preset and for custom sets. The figures below were measured by ``make test`` (``dv/model/tests/test_ewa.py``), which prints them with each run.
+The float EWA reference (``dv/model/ewa.py``) filters with the Gaussian exp(-2 d^2) over the footprint ellipse, with both radii at least one texel, from the single level in which the minor radius is 1.5 to 3 texels, as the mip-mapped EWA of "Feline: Fast Elliptical Lines for Anisotropic Texture Mapping" (Section 4) does. It addresses texels by the wrap mode of the sampler (repeat, mirrored repeat or clamp to edge). The model is compared with it on 64x64 RGBA8 checkerboard, curved-line, brick and text textures with box-filtered mip chains, at 128 footprints per texture (12 angles, anisotropy ratios 1 to 16, minor radii of 1 and 2.5 texels, and the (13,0) and (12,5) footprint), for every parameter set and probe filter at maxProbes 16, 8 and 4 and with repeat, mirror and clamp-to-edge wrapping. The bound on the mean absolute error of every channel is 0.02 of full scale for the high-quality preset and 0.03 for the high-efficiency preset and for custom sets. The table gives the mean error of the blue channel, which is the largest of the four in every case. The figures were measured by ``make test`` (``dv/model/tests/test_ewa.py``), which prints all four channels with each run. A missed bound is an expected failure of that test.
 
 .. list-table::
    :header-rows: 1
 
    * - Parameter set
      - Probe filter
-     - Mean error R, G, B, A
+     - maxProbes
+     - Repeat
+     - Mirror
+     - Clamp to edge
      - Bound
-   * - high quality (PARAM0 at reset)
+   * - high quality
      - bilinear
-     - 0.0177, 0.0189, 0.0201, 0.0011
-     - 0.02, missed on B (expected failure)
+     - 16
+     - 0.0201 (missed)
+     - 0.0200
+     - 0.0233 (missed)
+     - 0.02
+   * - high quality
+     - bilinear
+     - 8
+     - 0.0225 (missed)
+     - 0.0226 (missed)
+     - 0.0263 (missed)
+     - 0.02
+   * - high quality
+     - bilinear
+     - 4
+     - 0.0264 (missed)
+     - 0.0264 (missed)
+     - 0.0305 (missed)
+     - 0.02
    * - high quality
      - Gaussian
-     - 0.0173, 0.0180, 0.0195, 0.0012
+     - 16
+     - 0.0195
+     - 0.0194
+     - 0.0228 (missed)
      - 0.02
-   * - high efficiency (PARAM1 at reset)
+   * - high quality
+     - Gaussian
+     - 8
+     - 0.0221 (missed)
+     - 0.0223 (missed)
+     - 0.0261 (missed)
+     - 0.02
+   * - high quality
+     - Gaussian
+     - 4
+     - 0.0261 (missed)
+     - 0.0262 (missed)
+     - 0.0304 (missed)
+     - 0.02
+   * - high efficiency
      - bilinear
-     - 0.0167, 0.0178, 0.0189, 0.0010
+     - 16
+     - 0.0189
+     - 0.0188
+     - 0.0221
+     - 0.03
+   * - high efficiency
+     - bilinear
+     - 8
+     - 0.0212
+     - 0.0213
+     - 0.0250
+     - 0.03
+   * - high efficiency
+     - bilinear
+     - 4
+     - 0.0255
+     - 0.0258
+     - 0.0300
      - 0.03
    * - high efficiency
      - Gaussian
-     - 0.0172, 0.0180, 0.0192, 0.0011
+     - 16
+     - 0.0192
+     - 0.0192
+     - 0.0226
+     - 0.03
+   * - high efficiency
+     - Gaussian
+     - 8
+     - 0.0213
+     - 0.0216
+     - 0.0253
+     - 0.03
+   * - high efficiency
+     - Gaussian
+     - 4
+     - 0.0255
+     - 0.0258
+     - 0.0300 (missed)
      - 0.03
    * - custom, factors 1.0, nearest rule
      - bilinear
-     - 0.0132, 0.0146, 0.0153, 0.0006
+     - 16
+     - 0.0153
+     - 0.0155
+     - 0.0186
+     - 0.03
+   * - custom, factors 1.0, nearest rule
+     - bilinear
+     - 8
+     - 0.0193
+     - 0.0198
+     - 0.0234
+     - 0.03
+   * - custom, factors 1.0, nearest rule
+     - bilinear
+     - 4
+     - 0.0243
+     - 0.0245
+     - 0.0288
      - 0.03
    * - custom, factors 1.0, nearest rule
      - Gaussian
-     - 0.0129, 0.0140, 0.0149, 0.0007
+     - 16
+     - 0.0149
+     - 0.0152
+     - 0.0183
+     - 0.03
+   * - custom, factors 1.0, nearest rule
+     - Gaussian
+     - 8
+     - 0.0190
+     - 0.0194
+     - 0.0232
+     - 0.03
+   * - custom, factors 1.0, nearest rule
+     - Gaussian
+     - 4
+     - 0.0243
+     - 0.0245
+     - 0.0289
      - 0.03
    * - custom, 1.0, 1.25, 1.25, ceiling rule
      - bilinear
-     - 0.0173, 0.0182, 0.0194, 0.0011
+     - 16
+     - 0.0194
+     - 0.0193
+     - 0.0228
+     - 0.03
+   * - custom, 1.0, 1.25, 1.25, ceiling rule
+     - bilinear
+     - 8
+     - 0.0224
+     - 0.0224
+     - 0.0262
+     - 0.03
+   * - custom, 1.0, 1.25, 1.25, ceiling rule
+     - bilinear
+     - 4
+     - 0.0269
+     - 0.0269
+     - 0.0310 (missed)
      - 0.03
    * - custom, 1.0, 1.25, 1.25, ceiling rule
      - Gaussian
-     - 0.0177, 0.0183, 0.0197, 0.0013
+     - 16
+     - 0.0197
+     - 0.0197
+     - 0.0232
+     - 0.03
+   * - custom, 1.0, 1.25, 1.25, ceiling rule
+     - Gaussian
+     - 8
+     - 0.0224
+     - 0.0226
+     - 0.0265
+     - 0.03
+   * - custom, 1.0, 1.25, 1.25, ceiling rule
+     - Gaussian
+     - 4
+     - 0.0266
+     - 0.0268
+     - 0.0310 (missed)
      - 0.03
 
-Cube maps are compared with a float EWA reference of the cube (``ewa_cube_sample`` in ``dv/model/ewa.py``), built from the same equations. The pixel's ellipse lies in the plane of the face that its direction selects, with the face-space derivatives of the projection, and every texel of every face of the chosen level is weighted at its central projection onto that plane, by the Gaussian of its position in the ellipse times its projected area (its area on its own face over A^3, with A the major component of its direction on the pixel's face). Inside a face this is the 2D reference. The cube maps are made from the same four patterns, each face turned and shifted so that the seams differ, at 64 texels per face with box-filtered chains. Each place has 160 footprints (four angles, anisotropy ratios 1 to 16, minor radii of 1 and 2.5 texels, random faces): inside faces, within three texels of an edge at an along-edge position between 0.3 and 0.7, the same past 0.75 of the half face from the face centre (where a linear fold errs most, design review case D2), and within three texels of a corner. The custom sets are measured on 2D textures only, to keep the run short. The figures below were measured by ``make test`` (``dv/model/tests/test_ewa_cube.py``).
+The high-quality preset is within its bound only at maxProbes 16, with Gaussian probes under repeat and mirror and with bilinear probes under mirror. The 0.0201 of bilinear probes under repeat does not come from the precision of the arithmetic. In a scratch copy of the model, wider steps, probe weights, texel fractions and weight rows gave 0.0201 to 0.0202, and Feline evaluated in double precision gave 0.0202.
+
+Cube maps are compared with a float EWA reference of the cube (``ewa_cube_sample`` in ``dv/model/ewa.py``), built from the same equations. The pixel's ellipse lies in the plane of the face that its direction selects, with the face-space derivatives of the projection, and every texel of every face of the chosen level is weighted at its central projection onto that plane, by the Gaussian of its position in the ellipse times its projected area (its area on its own face over A^3, with A the major component of its direction on the pixel's face). Inside a face this is the 2D reference. The cube maps are made from the same four patterns, each face turned and shifted so that the seams differ, at 64 texels per face with box-filtered chains. Each place has 160 footprints (four angles, anisotropy ratios 1 to 16, minor radii of 1 and 2.5 texels, random faces): inside faces, within three texels of an edge at an along-edge position between 0.3 and 0.7, the same past 0.75 of the half face from the face centre (where the linear fold erred most, design review case D2), and within three texels of a corner. The custom sets are measured on 2D textures only, to keep the run short. Every footprint is folded by the projective fold of the specification. The figures below were measured by ``make test`` (``dv/model/tests/test_ewa_cube.py``).
 
 .. list-table::
    :header-rows: 1
@@ -98,85 +239,85 @@ Cube maps are compared with a float EWA reference of the cube (``ewa_cube_sample
    * - high quality
      - bilinear
      - inside
-     - 0.0172, 0.0187, 0.0193, 0.0007
+     - 0.0171, 0.0187, 0.0192, 0.0007
      - 0.02
    * - high quality
      - bilinear
      - edge
-     - 0.0187, 0.0197, 0.0208, 0.0010
-     - 0.02, missed on B (expected failure)
+     - 0.0170, 0.0185, 0.0194, 0.0009
+     - 0.02
    * - high quality
      - bilinear
      - edge, far along
-     - 0.0191, 0.0200, 0.0212, 0.0010
-     - 0.02, missed on B (expected failure)
+     - 0.0169, 0.0176, 0.0188, 0.0009
+     - 0.02
    * - high quality
      - bilinear
      - corner
-     - 0.0256, 0.0274, 0.0280, 0.0006
-     - 0.02, missed on R, G and B (expected failure)
-   * - high quality
-     - Gaussian
-     - inside
-     - 0.0159, 0.0174, 0.0180, 0.0007
-     - 0.02
-   * - high quality
-     - Gaussian
-     - edge
-     - 0.0169, 0.0177, 0.0185, 0.0009
-     - 0.02
-   * - high quality
-     - Gaussian
-     - edge, far along
-     - 0.0195, 0.0202, 0.0216, 0.0011
+     - 0.0183, 0.0204, 0.0207, 0.0003
      - 0.02, missed on G and B (expected failure)
    * - high quality
      - Gaussian
+     - inside
+     - 0.0158, 0.0174, 0.0180, 0.0007
+     - 0.02
+   * - high quality
+     - Gaussian
+     - edge
+     - 0.0152, 0.0165, 0.0171, 0.0008
+     - 0.02
+   * - high quality
+     - Gaussian
+     - edge, far along
+     - 0.0172, 0.0178, 0.0192, 0.0010
+     - 0.02
+   * - high quality
+     - Gaussian
      - corner
-     - 0.0238, 0.0255, 0.0262, 0.0006
-     - 0.02, missed on R, G and B (expected failure)
+     - 0.0170, 0.0190, 0.0194, 0.0003
+     - 0.02
    * - high efficiency
      - bilinear
      - inside
-     - 0.0169, 0.0182, 0.0187, 0.0007
+     - 0.0168, 0.0181, 0.0186, 0.0006
      - 0.03
    * - high efficiency
      - bilinear
      - edge
-     - 0.0180, 0.0193, 0.0201, 0.0009
+     - 0.0172, 0.0187, 0.0194, 0.0008
      - 0.03
    * - high efficiency
      - bilinear
      - edge, far along
-     - 0.0194, 0.0199, 0.0207, 0.0008
+     - 0.0160, 0.0169, 0.0177, 0.0007
      - 0.03
    * - high efficiency
      - bilinear
      - corner
-     - 0.0268, 0.0291, 0.0294, 0.0005
+     - 0.0207, 0.0235, 0.0237, 0.0003
      - 0.03
    * - high efficiency
      - Gaussian
      - inside
-     - 0.0164, 0.0176, 0.0184, 0.0007
+     - 0.0163, 0.0176, 0.0183, 0.0007
      - 0.03
    * - high efficiency
      - Gaussian
      - edge
-     - 0.0170, 0.0178, 0.0186, 0.0009
+     - 0.0159, 0.0171, 0.0177, 0.0008
      - 0.03
    * - high efficiency
      - Gaussian
      - edge, far along
-     - 0.0199, 0.0207, 0.0216, 0.0009
+     - 0.0170, 0.0180, 0.0189, 0.0008
      - 0.03
    * - high efficiency
      - Gaussian
      - corner
-     - 0.0261, 0.0284, 0.0287, 0.0005
+     - 0.0200, 0.0228, 0.0230, 0.0003
      - 0.03
 
-The high-quality preset misses its bound at corners and far along edges with both probe filters, and on one channel at edges with bilinear probes. The high-efficiency preset stays within its bound everywhere, with 0.0294 at corners. The model test ``test_d2_linear_fold_against_projection`` is an expected failure: the point of design review case D2 (8 texels past edge s1 of +X on a 256-texel level, 0.9 of the half face along the edge) is folded 6.8 texels along the edge from its projection, which the reference places at depth 7.53 and along-edge position 0.847 (``test_d2_projection_figures``).
+With the projective fold the high-quality preset misses its bound only at corners with bilinear probes, on G and B. With the linear fold it had missed on edges (0.0208), far along edges (0.0216) and at corners (0.0280 with bilinear and 0.0262 with Gaussian probes). The high-efficiency preset stays within its bound everywhere, with 0.0237 at corners. The point of design review case D2 (8 texels past edge s1 of +X on a 256-texel level, 0.9 of the half face along the edge), which the reference places at depth 7.53 and along-edge position 0.847 (``test_d2_projection_figures``), is folded within 1/64 texel of its projection on both axes (``test_d2_projective_fold_against_projection``), where the linear fold put it 6.8 texels along the edge from it.
 
 Random initial state
 --------------------
