@@ -25,7 +25,7 @@ from model.formats import (
     element_size,
     is_block_compressed,
 )
-from model.cache import EvictionError, Residency, footprints
+from model.cache import EvictionError, Residency, footprints, set_key
 from model.cube import CUBE_EDGES, EDGE_S0, EDGE_S1, EDGE_T0, EDGE_T1, face_coordinate
 from model.fp import f32_bits, f32_value
 from model.probe import probe_position
@@ -690,6 +690,13 @@ async def test_cube_face_selection_ties(dut):
 
 # placement and fill errors per copy
 
+def overfull(residency):
+    """True when a set would hold more lines than ways once the ways left by failed fills are counted. Which line
+    then leaves is the victim choice, which the specification leaves free, so the fetches cannot be predicted."""
+    held = Counter(set_key(copy) for copy in residency.copies)
+    return any(count + residency.dead[key] > residency.ways for key, count in held.items())
+
+
 @cocotb.test(timeout_time=40, timeout_unit="ms")
 async def test_cube_fill_error_per_copy(dut):
     """Bursts of edge and corner quads on cold RGBA8, RGBA16F and BC1 cubes, each burst with a failed fill of one copy
@@ -729,6 +736,8 @@ async def test_cube_fill_error_per_copy(dut):
             try:
                 trial.access(trace)
             except EvictionError:
+                continue
+            if overfull(trial):
                 continue
             plan = trial
             requests.append(request)
