@@ -224,7 +224,7 @@ The float EWA reference (``dv/model/ewa.py``) filters with the Gaussian exp(-2 d
      - 0.0310 (missed)
      - 0.03
 
-The high-quality preset is within its bound only at maxProbes 16, with Gaussian probes under repeat and mirror and with bilinear probes under mirror. The 0.0201 of bilinear probes under repeat does not come from the precision of the arithmetic. In a scratch copy of the model, wider steps, probe weights, texel fractions and weight rows gave 0.0201 to 0.0202, and Feline evaluated in double precision gave 0.0202.
+The high-quality preset is within its bound only at maxProbes 16, with Gaussian probes under repeat and mirror and with bilinear probes under mirror. The 0.0201 of bilinear probes under repeat does not come from the precision of the arithmetic. In a scratch copy of the model, wider steps, probe weights, texel fractions and weight rows gave 0.0201 to 0.0202. Feline evaluated in double precision (``float_setup`` with exact probe positions and weights and a float trilinear filter) gives 0.0202 with bilinear and 0.0195 with Gaussian probes, measured by ``make test`` (``test_ewa.test_double_precision_feline_against_ewa``, an expected failure with bilinear probes).
 
 Cube maps are compared with a float EWA reference of the cube (``ewa_cube_sample`` in ``dv/model/ewa.py``), built from the same equations. The pixel's ellipse lies in the plane of the face that its direction selects, with the face-space derivatives of the projection, and every texel of every face of the chosen level is weighted at its central projection onto that plane, by the Gaussian of its position in the ellipse times its projected area (its area on its own face over A^3, with A the major component of its direction on the pixel's face). Inside a face this is the 2D reference. The cube maps are made from the same four patterns, each face turned and shifted so that the seams differ, at 64 texels per face with box-filtered chains. Each place has 160 footprints (four angles, anisotropy ratios 1 to 16, minor radii of 1 and 2.5 texels, random faces): inside faces, within three texels of an edge at an along-edge position between 0.3 and 0.7, the same past 0.75 of the half face from the face centre (where the linear fold erred most, design review case D2), and within three texels of a corner. The custom sets are measured on 2D textures only, to keep the run short. Every footprint is folded by the projective fold of the specification. The figures below were measured by ``make test`` (``dv/model/tests/test_ewa_cube.py``).
 

@@ -5,7 +5,9 @@ import numpy as np
 import pytest
 
 from aniso_scenes import LEVELS, PATTERNS, PROBE_FILTERS, PARAMETER_SETS, SIZE, footprints, model_samples, scene_model, textures
+from model.cpt_model import PARAM_RESET
 from model.ewa import ewa_level, ewa_sample, footprint, wrap_index
+from model.feline import float_setup
 from model.texel import WRAP_CLAMP_EDGE, WRAP_MIRROR, WRAP_REPEAT
 
 
@@ -147,3 +149,69 @@ def test_mean_error_against_ewa(preset, probe_filter, max_probes, wrap, ewa_tabl
     ewa_table.append(dict(preset=preset, probe_filter=probe_filter, max_probes=max_probes, wrap=wrap, region="2D", mean=mean, bound=bound))
     assert mean.max() <= bound, (f"{preset} {probe_filter} maxProbes {max_probes} {wrap}: "
                                  f"mean absolute error {np.round(mean, 4)} above {bound}")
+
+
+# Feline in double precision against the same reference
+
+DOUBLE_PRESETS = ("high quality",)
+DOUBLE_MISSES = {
+    ("high quality", "bilinear"): "mean absolute error 0.0178, 0.0190, 0.0202, 0.0011 (R, G, B, A), blue above the 0.02 bound",
+}
+
+
+def float_bilinear(image, u, v, wrap, gaussian):
+    """2x2 filter of one level at (u, v) in float, with bilinear or two-texel Gaussian axis weights."""
+    height, width = image.shape[:2]
+    x, y = u * width - 0.5, v * height - 0.5
+    x0, y0 = math.floor(x), math.floor(y)
+    weights = []
+    for fraction in (x - x0, y - y0):
+        first = 1 / (1 + math.exp(-2 * (1 - 2 * fraction))) if gaussian else 1 - fraction
+        weights.append((first, 1 - first))
+    xs = wrap_index(np.array([x0, x0 + 1]), width, wrap)
+    ys = wrap_index(np.array([y0, y0 + 1]), height, wrap)
+    return sum(image[ys[j], xs[i]] * weights[0][i] * weights[1][j] for i in (0, 1) for j in (0, 1))
+
+
+def float_feline_sample(levels, point, parameters, max_probes, wrap, gaussian):
+    """One lane of Feline from ``float_setup``: exact probe positions and weights, trilinear between the two levels
+    around the log2 of the widened minor radius."""
+    u, v, dudx, dvdx, dudy, dvdy = point
+    probes, _, _, _, lod, single, step, weights = float_setup(dudx, dvdx, dudy, dvdy, SIZE, SIZE, max_probes, parameters)
+    if single:
+        probes, step, weights = 1, (0.0, 0.0), [1.0]
+    lod = min(max(lod, 0.0), len(levels) - 1)
+    level = int(math.floor(lod))
+    blend = lod - level
+    total = np.zeros(levels[0].shape[2])
+    for weight, n in zip(weights, range(-(probes - 1), probes, 2)):
+        position = (u + n / 2 * step[0] / SIZE, v + n / 2 * step[1] / SIZE)
+        value = (1 - blend) * float_bilinear(levels[level], *position, wrap, gaussian)
+        if blend > 0:
+            value = value + blend * float_bilinear(levels[level + 1], *position, wrap, gaussian)
+        total = total + weight * value
+    return total
+
+
+def double_cases():
+    for preset in DOUBLE_PRESETS:
+        for probe_filter in PROBE_FILTERS:
+            marks = [pytest.mark.xfail(strict=True, reason=DOUBLE_MISSES[(preset, probe_filter)])] if (preset, probe_filter) in DOUBLE_MISSES else []
+            yield pytest.param(preset, probe_filter, marks=marks, id=f"{preset.replace(' ', '_')}-{probe_filter}")
+
+
+@pytest.mark.parametrize("preset,probe_filter", list(double_cases()))
+def test_double_precision_feline_against_ewa(preset, probe_filter, ewa_table):
+    """Feline in double precision at maxProbes 16 with repeat wrapping, beside the fixed-point model of the same
+    case, to tell the error of the algorithm from that of the arithmetic."""
+    parameters = PARAM_RESET[PARAMETER_SETS[preset][0]]
+    errors = []
+    for pattern in PATTERNS:
+        chain, points, reference = scene(pattern)
+        levels = [textures.rgba8_float(codes) for codes in chain]
+        results = np.array([float_feline_sample(levels, point, parameters, 16, "repeat", probe_filter == "gaussian") for point in points])
+        errors.append(np.abs(results - reference))
+    mean = np.concatenate(errors).mean(axis=0)
+    bound = BOUNDS[preset]
+    ewa_table.append(dict(preset=preset, probe_filter=probe_filter, max_probes=16, wrap="repeat", region="2D, double", mean=mean, bound=bound))
+    assert mean.max() <= bound, f"{preset} {probe_filter} in double precision: mean absolute error {np.round(mean, 4)} above {bound}"
