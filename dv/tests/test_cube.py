@@ -391,40 +391,57 @@ def deep_places():
     return places
 
 
-def deep_requests(tb):
+def deep_candidate(rng, face, first, second, index):
+    """One request of four lanes at an edge (``second`` None) or a corner of ``face``."""
+    if second is None:
+        offsets = [rng.uniform(0.55, 0.95) * sign for sign in (1, -1, rng.choice((1, -1)), rng.choice((1, -1)))]
+        lanes = [edge_lane(rng, face, first, offset) for offset in offsets]
+    else:
+        lanes = [corner_lane(rng, face, first, second) for _ in range(4)]
+    return lanes_request(lanes, index, swap=rng.random() < 0.5)
+
+
+def deep_purpose(trace, place, face, first, second, sampler_name, filter_mode, max_probes):
+    """(problems, probes where the two folds differ, probes past two edges) of one request in the model."""
+    problems = []
+    differing = both_outside = far_along = 0
+    for lane in range(4):
+        if trace.lanes[lane].layer != face:
+            problems.append(f"{place}: lane {lane} selects face {trace.lanes[lane].layer}")
+        for u, v, projective, linear, size in probe_folds(trace, lane):
+            distance = fold_distance(projective, linear, size)
+            differing += distance is None or distance >= 1.0
+            both_outside += not 0 <= u <= ONE and not 0 <= v <= ONE
+            w = v if first in ("s0", "s1") else u
+            outside = not 0 <= u <= ONE or not 0 <= v <= ONE
+            far_along += outside and abs(w - ONE // 2) > ONE // 4
+    if filter_mode == FILTER_ANISOTROPIC and max_probes > 1:
+        if not differing:
+            problems.append(f"{place}, {sampler_name}: no probe where the two folds differ by a texel")
+        if second is None and not far_along:
+            problems.append(f"{place}, {sampler_name}: no probe past the edge above 0.5 of the half face along it")
+        if second is not None and not both_outside:
+            problems.append(f"{place}, {sampler_name}: no probe past both edges")
+    return problems, differing, both_outside
+
+
+def deep_requests(tb, tries=8):
     """Requests at every place for every sampler of DEEP_SAMPLERS, with the cases that miss their purpose in the model
-    and the count of probes where the two folds differ, and past two edges, per sampler."""
+    and the count of probes where the two folds differ, and past two edges, per sampler. Each case takes the first of
+    ``tries`` random candidates that meets its purpose, and is unmet only when none does."""
     rng = tb.rng
     requests, unmet, counts = [], [], Counter()
     for place, face, first, second in deep_places():
         for index, (sampler_name, filter_mode, max_probes) in enumerate(DEEP_SAMPLERS):
-            if second is None:
-                offsets = [rng.uniform(0.55, 0.95) * sign for sign in (1, -1, rng.choice((1, -1)), rng.choice((1, -1)))]
-                lanes = [edge_lane(rng, face, first, offset) for offset in offsets]
-            else:
-                lanes = [corner_lane(rng, face, first, second) for _ in range(4)]
-            request = lanes_request(lanes, index, swap=rng.random() < 0.5)
-            trace = sample_now(tb, request)
-            differing = both_outside = far_along = 0
-            for lane in range(4):
-                if trace.lanes[lane].layer != face:
-                    unmet.append(f"{place}: lane {lane} selects face {trace.lanes[lane].layer}")
-                for u, v, projective, linear, size in probe_folds(trace, lane):
-                    distance = fold_distance(projective, linear, size)
-                    differing += distance is None or distance >= 1.0
-                    both_outside += not 0 <= u <= ONE and not 0 <= v <= ONE
-                    w = v if first in ("s0", "s1") else u
-                    outside = not 0 <= u <= ONE or not 0 <= v <= ONE
-                    far_along += outside and abs(w - ONE // 2) > ONE // 4
+            for _ in range(tries):
+                request = deep_candidate(rng, face, first, second, index)
+                problems, differing, both_outside = deep_purpose(sample_now(tb, request), place, face, first, second,
+                                                                 sampler_name, filter_mode, max_probes)
+                if not problems:
+                    break
+            unmet += problems
             counts[("differing", sampler_name)] += differing
             counts[("both outside", sampler_name)] += both_outside
-            if filter_mode == FILTER_ANISOTROPIC and max_probes > 1:
-                if not differing:
-                    unmet.append(f"{place}, {sampler_name}: no probe where the two folds differ by a texel")
-                if second is None and not far_along:
-                    unmet.append(f"{place}, {sampler_name}: no probe past the edge above 0.5 of the half face along it")
-                if second is not None and not both_outside:
-                    unmet.append(f"{place}, {sampler_name}: no probe past both edges")
             requests.append(request)
     return requests, unmet, counts
 
