@@ -1142,6 +1142,8 @@ Performance
 
 A quad that hits in the descriptor and texel caches returns its response 32 + (Nmax - 1) cycles after its request, where Nmax is the largest probe count of its lanes. The count runs from the edge at which the request transfers to the edge at which ``resp_valid`` is first high. Quads issue back to back at one per Nmax cycles. This holds in every filter mode, format, wrap mode and texture type, at wrap seams and at cube edges and corners too, because the texel cache serves every probe cycle in one cycle. Every point, bilinear and trilinear quad has Nmax = 1. A quad hits in the texel cache when every line that it looks up is held, with its fill complete, in the tag bank where the placement rules below put it.
 
+A quad that misses, or that finds one of its lines held while the line's fill is still in flight (hit under miss), waits for that fill. Counting the edge at which the last R beat of the fill transfers as edge 0, the line is written into the texel cache at edge 3 and a quad that waits for it reads it at edge 4 at the earliest, never at the edge of the write. From that read the quad takes 9 more edges to its response, as a quad that hits does from its own read, so ``resp_valid`` is first high at edge 13 at the earliest. A single-probe quad whose last fill is this one, with no older quad in flight, responds exactly at edge 13, after a failed fill too. Quads that wait for fills return in request order like every other quad.
+
 A quad whose descriptors hit also waits for any older quad that waits for a descriptor read. Descriptor misses are looked up ahead of the oldest quad, with up to 16 texture and 16 sampler reads in flight, so a run of quads that use N new descriptors of one kind waits about N / 16 memory latencies rather than N.
 
 The block sustains at least 0.9 quads per cycle on the following streaming workload, with no output backpressure and a memory that answers every read after a fixed 160 cycles:

@@ -25,6 +25,8 @@ const
   -- fill errors are left to the message model, because with them the state space
   -- grows about fourfold and the run passes five minutes
   FILL_ERRORS: false;
+  -- false drops the fill write stage from the issue rule, which must give a read error
+  DATA_STAGE_WAIT: true;
 
 type
   Tb: 0..NTB-1;
@@ -97,7 +99,9 @@ type
     rel: array[Lane] of boolean;
   end;
 
-  -- registered fill beat, drives the bank write
+  -- registered fill beat of cpt_tag. the beat's address is checked against the line
+  -- at capture, and the line keeps its tag until the bank write, so neither the beat
+  -- register nor the write stage carries it
   Beat: record
     v: boolean;
     id: Trk;
@@ -105,7 +109,14 @@ type
     err: boolean;
     tb: Tb;
     row: Way;
-    addr: Addr;
+  end;
+
+  -- fill write stage of cpt_data, drives the bank write one cycle after the beat register
+  Write: record
+    v: boolean;
+    tb: Tb;
+    row: Way;
+    last: boolean;
   end;
 
 var
@@ -130,6 +141,7 @@ var
   q: array[QIdx] of Pending;
   qcount: 0..QDEPTH;
   bank: array[Tb] of array[Way] of Row;
+  dw: Write;
   -- memory and invalidate
   mem: array[Trk] of Read;
   epoch: Epoch;
@@ -191,6 +203,10 @@ begin
     undefine fb1;
     fb1.v := false;
   end;
+  if !dw.v then
+    undefine dw;
+    dw.v := false;
+  end;
   for x: BufIdx do
     if (x + NBUF - rd) % NBUF >= bcount then undefine buf[x]; end;
   end;
@@ -224,6 +240,7 @@ begin
   fr_v := false;
   rr := NTRK - 1;
   fb1.v := false;
+  dw.v := false;
   rd := 0;
   wr := 0;
   bcount := 0;
@@ -392,11 +409,15 @@ begin
   done := head & all_held & credit > 0;
   accept := kind != 0 & bcount < NBUF;
 
-  -- cpt_data reads the head pass once no line shows pend, and releases it
+  -- cpt_data reads the head pass once no line shows pend or sits in its fill write stage,
+  -- and releases it
   read := qcount > 0;
   if read & !q[0].err then
     for l: Lane do
       if q[0].v[l] & line[q[0].tb[l]][q[0].way[l]].pend then read := false; end;
+      if q[0].v[l] & DATA_STAGE_WAIT & dw.v & dw.tb = q[0].tb[l] & dw.row = q[0].way[l] then
+        read := false;
+      end;
     end;
   end;
   if read then
@@ -463,15 +484,27 @@ begin
     credit := credit + 1;
   end;
 
-  -- fill beat write; pend clears at the edge of the last bank write
+  -- bank write from the fill write stage of cpt_data
+  if dw.v then
+    assert !isundefined(line[dw.tb][dw.row].tag) "bank write to a free line";
+    if !dw.last then
+      bank[dw.tb][dw.row].a0 := line[dw.tb][dw.row].tag;
+    else
+      bank[dw.tb][dw.row].a1 := line[dw.tb][dw.row].tag;
+    end;
+  end;
+
+  -- fill beat into the write stage; pend clears as the last beat enters it
   if fb1.v then
     b := fb1.tb;
     w := fb1.row;
+    dw.v := true;
+    dw.tb := b;
+    dw.row := w;
+    dw.last := fb1.last;
     if !fb1.last then
-      bank[b][w].a0 := fb1.addr;
       if fb1.err then trk[fb1.id].err := true; end;
     else
-      bank[b][w].a1 := fb1.addr;
       assert line[b][w].pend "last beat for a line without pend";
       line[b][w].pend := false;
       if fb1.err | trk[fb1.id].err then
@@ -480,6 +513,8 @@ begin
       end;
       trk[fb1.id].busy := false;
     end;
+  else
+    dw.v := false;
   end;
 
   -- texel invalidate spares the ways allocated in this cycle
@@ -540,7 +575,8 @@ begin
     fb1.err := berr;
     fb1.tb := trk[bid].tb;
     fb1.row := trk[bid].way;
-    fb1.addr := mem[bid].addr;
+    assert line[trk[bid].tb][trk[bid].way].pend &
+      line[trk[bid].tb][trk[bid].way].tag = mem[bid].addr "beat of another line's read";
     if beat_last then
       mem[bid].out := false;
     else
@@ -629,7 +665,7 @@ begin
   end;
 
   if drain then
-    if allocs > 0 | done | read | (fr_v & fr_ready) | bid < NTRK | fb1.v |
+    if allocs > 0 | done | read | (fr_v & fr_ready) | bid < NTRK | fb1.v | dw.v |
        exists c: Tb do exists x: Way do inc[c][x] end end then
       stall := 0;
     elsif stall < MAXSTALL then
