@@ -273,6 +273,8 @@ module cpt_addr (
   localparam PQ_TEX_LSB = PQ_LINE_LSB + CPT_PASS_LINES * LINE_KEEP_W;
   localparam PQ_SB_LSB = PQ_TEX_LSB + TEXELS * TEX_KEEP_W;
   localparam PQ_W = PQ_SB_LSB + SB_LOW_W + SB_HIGH_W;
+  // 15 macros per slice of the pass queue
+  localparam QUEUE_SLICES = 3;
 
   wire [PQ_W-1:0] addr_entry_s5;
 
@@ -312,9 +314,10 @@ module cpt_addr (
   wire [$clog2(CPT_PQ_DEPTH+3)-1:0] addr_queue_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  cpt_fifo_ram #(
-      .DEPTH(CPT_PQ_DEPTH),
-      .WIDTH(PQ_W)
+  cpt_fifo_sliced #(
+      .DEPTH (CPT_PQ_DEPTH),
+      .WIDTH (PQ_W),
+      .SLICES(QUEUE_SLICES)
   ) u_queue (
       .clk(clk),
       .rst_n(rst_n),

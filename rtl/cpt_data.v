@@ -68,6 +68,8 @@ module cpt_data (
   localparam LINES_PER_TBANK = CPT_SETS * CPT_WAYS;
   localparam COUNT_W = $clog2(CPT_PEND_DEPTH + 3);
   localparam CREDIT_W = $clog2(CPT_RETQ_DEPTH + 1);
+  // 12 macros per slice of the pending queue
+  localparam PEND_SLICES = 3;
 
   // pending queue
   wire data_issue_s0;
@@ -79,9 +81,10 @@ module cpt_data (
   wire [COUNT_W-1:0] data_pend_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  cpt_fifo_ram #(
-      .DEPTH(CPT_PEND_DEPTH),
-      .WIDTH(PD_W)
+  cpt_fifo_sliced #(
+      .DEPTH (CPT_PEND_DEPTH),
+      .WIDTH (PD_W),
+      .SLICES(PEND_SLICES)
   ) u_pend (
       .clk(clk),
       .rst_n(rst_n),
@@ -264,8 +267,10 @@ module cpt_data (
         localparam [TE_TB_W-1:0] TB = tbank;
 
         // fill write stage of this bank. each bank keeps its own copy, so that a flop drives
-        // the pins of one bank's macros only
-        wire fill_load = fw_valid & (fw_tbank == TB[CPT_TBANK_W-1:0]);
+        // the pins of one bank's macros only. the stage loads only for a beat that writes the
+        // bank, which also keeps synthesis from merging the row registers of the two parities
+        wire [COLUMNS-1:0] fill_cols = (parity == 0) ? data_fw_even_cols : data_fw_odd_cols;
+        wire fill_load = fw_valid & (fw_tbank == TB[CPT_TBANK_W-1:0]) & (|fill_cols);
         reg [COLUMNS-1:0] fill_cols_q;
         reg [SETWAY_W-1:0] fill_setway_q;
         reg [ROW_W-1:0] fill_row_q;
@@ -274,8 +279,7 @@ module cpt_data (
           if (!rst_n) begin
             fill_cols_q <= {COLUMNS{1'b0}};
           end else begin
-            fill_cols_q <= fill_load ? ((parity == 0) ? data_fw_even_cols : data_fw_odd_cols) :
-                {COLUMNS{1'b0}};
+            fill_cols_q <= fill_load ? fill_cols : {COLUMNS{1'b0}};
           end
         end
 

@@ -3,6 +3,7 @@ ${CPT_ROOT}/rtl/common/cpt_rst_sync.v
 ${CPT_ROOT}/rtl/common/cpt_ram_1r1w.v
 ${CPT_ROOT}/rtl/common/cpt_ram_sp.v
 ${CPT_ROOT}/rtl/common/cpt_fifo_ram.v
+${CPT_ROOT}/rtl/common/cpt_fifo_sliced.v
 ${CPT_ROOT}/rtl/cpt_fp32_sub.v
 ${CPT_ROOT}/rtl/cpt_req.v
 ${CPT_ROOT}/rtl/cpt_cube_gq.v
