@@ -25,10 +25,14 @@ done
 run_proof() {
   local name=$1 task=$2
   local dir=$out/${name}_$task
-  rm -f "$dir.rc"
+  local start=$SECONDS
+  rm -f "$dir.rc" "$dir.time"
   (cd "$root/formal" && timeout "$limit" sby -f -d "$dir" "$name.sby" "$task" > "$dir.log" 2>&1)
   echo $? > "$dir.rc"
+  echo $((SECONDS - start)) > "$dir.time"
 }
+
+begin=$SECONDS
 
 for proof in "${proofs[@]}"; do
   while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do
@@ -46,7 +50,7 @@ option() {
 }
 
 status=0
-printf '%-24s %-8s %-16s %s\n' proof result engine depth
+printf '%-24s %-8s %6s  %-16s %s\n' proof result time engine depth
 for proof in "${proofs[@]}"; do
   name=${proof%%:*}
   task=${proof#*:}
@@ -75,10 +79,12 @@ for proof in "${proofs[@]}"; do
     *) bound="unknown mode $mode" ;;
   esac
 
-  printf '%-24s %-8s %-16s %s\n' "$name:$task" "${result:-ERROR}" "$engine" "$bound"
+  seconds=$(cat "$dir.time" 2> /dev/null || echo '?')
+  printf '%-24s %-8s %5ss  %-16s %s\n' "$name:$task" "${result:-ERROR}" "$seconds" "$engine" "$bound"
   if [ "$result" != PASS ]; then
     status=1
     echo "  log: $dir.log"
   fi
 done
+echo "formal: ${#proofs[@]} proofs in $((SECONDS - begin)) s of wall-clock time, $jobs at a time"
 exit $status
