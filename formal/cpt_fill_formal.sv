@@ -1,5 +1,8 @@
 // the fairness and progress tasks assume the safety properties, which the prove task
 // proves under an environment at least as wide
+`ifdef FILL_DESC
+`define FILL_PROGRESS
+`endif
 `ifdef FILL_PROGRESS
 `define FILL_INDUCTION
 `endif
@@ -12,7 +15,13 @@
 `define FILL_SAFETY assert
 `endif
 `ifndef FILL_BOUND
-`define FILL_BOUND 5'd20
+`define FILL_BOUND 20
+`endif
+`ifndef FILL_AGE_W
+`define FILL_AGE_W 5
+`endif
+`ifndef FILL_AR_STALL
+`define FILL_AR_STALL 1
 `endif
 
 module cpt_fill_formal #(
@@ -53,14 +62,20 @@ module cpt_fill_formal #(
   localparam IDS = 1 << ID_W;
   localparam BEATS_W = 2;
   localparam LINE_OFFSET_W = ADDR_W - LINE_ADDR_W;
-  localparam AGE_W = 5;
+  localparam AGE_W = `FILL_AGE_W;
   // memory returns the last beat of a read within MEM_BOUND cycles of its ar, and
   // arready is low for at most AR_STALL cycles in a row
   localparam [AGE_W-1:0] MEM_BOUND = 5'd8;
-  localparam [AGE_W-1:0] AR_STALL = 5'd1;
+  localparam [AGE_W-1:0] AR_STALL = `FILL_AR_STALL;
   // cycles from allocation to the read accepted, and to completion
   localparam [AGE_W-1:0] REQUEST_BOUND = 5'd10;
   localparam [AGE_W-1:0] FILL_BOUND = `FILL_BOUND;
+`ifdef FILL_DESC
+  // the memory bound holds for descriptor reads as well
+  localparam MEM_IDS = IDS;
+`else
+  localparam MEM_IDS = TRACKERS;
+`endif
 
   input clk;
   input rst_n;
@@ -264,16 +279,16 @@ module cpt_fill_formal #(
   end
 
 `ifdef FILL_PROGRESS
-  // bounded memory, and the descriptor port idle
-  reg [TRACKERS*AGE_W-1:0] mem_age_q;
+  // bounded memory, and the descriptor port idle or one read of each kind in flight
+  reg [MEM_IDS*AGE_W-1:0] mem_age_q;
   reg [AGE_W-1:0] ar_stall_q;
   always @(posedge clk or negedge rst_n) begin : memory_age
     integer i;
     if (!rst_n) begin
-      mem_age_q  <= {TRACKERS * AGE_W{1'b0}};
+      mem_age_q  <= {MEM_IDS * AGE_W{1'b0}};
       ar_stall_q <= {AGE_W{1'b0}};
     end else begin
-      for (i = 0; i < TRACKERS; i = i + 1) begin
+      for (i = 0; i < MEM_IDS; i = i + 1) begin
         if (ar_handshake && (m_axi_arid == i)) begin
           mem_age_q[i*AGE_W+:AGE_W] <= {AGE_W{1'b0}};
         end else if (mem_busy_q[i]) begin
@@ -284,12 +299,31 @@ module cpt_fill_formal #(
     end
   end
 
+`ifdef FILL_DESC
+  // the descriptor fetcher has one read slot of each kind, so it requests a kind again only
+  // after the last beat of its read of that kind
+  reg [1:0] desc_out_q;
+  wire [1:0] desc_last = {r_handshake && m_axi_rlast && (m_axi_rid == DESC_ID_SMP),
+                          r_handshake && m_axi_rlast && (m_axi_rid == DESC_ID_TEX)};
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      desc_out_q <= 2'b00;
+    end else begin
+      desc_out_q <= (desc_out_q & ~desc_last) | ((dr_valid && dr_ready) ? (2'b01 << dr_kind) : 2'b00);
+    end
+  end
+`endif
+
   always @(*) begin : memory_bound
     integer i;
     if (rst_n) begin
+`ifdef FILL_DESC
+      assume (!dr_valid || !desc_out_q[dr_kind]);
+`else
       assume (!dr_valid);
+`endif
       assume (ar_stall_q < AR_STALL || m_axi_arready);
-      for (i = 0; i < TRACKERS; i = i + 1) begin
+      for (i = 0; i < MEM_IDS; i = i + 1) begin
         assume (!mem_busy_q[i] || (mem_age_q[i*AGE_W+:AGE_W] < MEM_BOUND));
       end
     end
@@ -510,7 +544,13 @@ module cpt_fill_formal #(
       // reaches the bound
       cover (done2 && (&sh_busy_q));
       cover (sh_busy_q[TRACKERS-1] && !sh_issued_q[TRACKERS-1] && (sh_age_q[(TRACKERS-1)*AGE_W+:AGE_W] == 5'd6));
+`ifndef FILL_DESC
       cover (done2 && (sh_age_q[beat2_id_q*AGE_W+:AGE_W] == FILL_BOUND - 1'b1));
+`else
+      // descriptor reads of both kinds in flight beside fills, and a fill request held back by one
+      cover (done2 && (desc_out_q == 2'b11));
+      cover (fr_valid && !fr_ready && dr_valid && dr_ready && (&sh_busy_q));
+`endif
 `endif
 
       cover (done2 && cmp_err);
@@ -649,6 +689,7 @@ module cpt_fill_formal #(
 `endif
 
 `ifdef FILL_PROGRESS
+`ifndef FILL_DESC
   // induction invariants of the read and beat side, and the ages at each place
   always @(*) begin : progress_invariants
     integer t;
@@ -673,6 +714,7 @@ module cpt_fill_formal #(
       end
     end
   end
+`endif
 `endif
 `endif
 
