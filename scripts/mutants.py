@@ -210,9 +210,29 @@ def locate(row, root=ROOT):
     return hits[0] if len(hits) == 1 else None
 
 
+def changed_units():
+    """(revision, units) where a unit's hand-written files differ between the last commit of the table and the
+    worktree, or None when git cannot say."""
+    try:
+        base = subprocess.run(["git", "log", "-1", "--format=%H", "--", TABLE], cwd=ROOT, capture_output=True,
+                              text=True, check=True).stdout.strip()
+        names = subprocess.run(["git", "diff", "--name-only", base, "--", "rtl"], cwd=ROOT, capture_output=True,
+                               text=True, check=True).stdout.split()
+    except (OSError, subprocess.CalledProcessError):
+        return None
+    if not base:
+        return None
+    return base, [unit for unit in UNITS if any(os.path.join("rtl", name) in names for name in unit_files(unit))]
+
+
 def refresh(args):
-    """Follow moved lines, remove rows whose line is gone, and draw one replacement of the same unit and kind for
-    every removed row that has none yet."""
+    """Follow moved lines, remove rows whose line is gone, draw one replacement of the same unit and kind for
+    every removed row that has none yet, and draw one control and one data row for every unit whose files changed
+    since the table was last committed."""
+    changed = changed_units()
+    if changed is None:
+        print("git cannot tell which units changed since the table was last committed")
+        return 1
     rows = read_table()
     for row in rows:
         if is_removed(row):
@@ -235,6 +255,18 @@ def refresh(args):
         row["status"] += ", replaced by %s" % new[0]["id"]
         print("%s: drawn for %s, %s:%s" % (new[0]["id"], row["id"], new[0]["file"], new[0]["line"]))
         added += new
+    base, units = changed
+    for unit in units:
+        # the seed names the first row it draws, so every draw is repeatable and its own
+        first = max(int(row["id"][1:]) for row in rows + added) + 1
+        for kind in ("control", "data"):
+            new = pick(rows + added, [unit], kind, 1, "capraia mutants refresh %s %s m%02d" % (unit, kind, first))
+            if not new:
+                print("%s: no %s line left to draw from" % (unit, kind))
+                continue
+            print("%s: drawn for %s, changed since %s, %s:%s" % (new[0]["id"], unit, base[:10], new[0]["file"],
+                                                                new[0]["line"]))
+            added += new
     write_table(rows + added)
     return 0
 
