@@ -331,11 +331,12 @@ def top_build(tree, jobs):
         + ["BUILD_JOBS=%d" % jobs] + objcache()
 
 
-def execute(cmd, tree, log, timeout):
+def execute(cmd, tree, log, timeout, cwd=None):
     env = dict(os.environ, CPT_ROOT=tree)
     start = time.time()
     with open(log, "w") as handle:
-        process = subprocess.Popen(cmd, env=env, stdout=handle, stderr=subprocess.STDOUT, start_new_session=True)
+        process = subprocess.Popen(cmd, env=env, stdout=handle, stderr=subprocess.STDOUT, start_new_session=True,
+                                   cwd=cwd)
         try:
             process.wait(timeout=timeout)
             timed_out = False
@@ -395,7 +396,7 @@ def is_equivalent(row):
 
 
 def is_proof(row):
-    return is_equivalent(row) or row["test"].startswith("eqy:")
+    return is_equivalent(row) or row["test"].startswith(("eqy:", "sby:"))
 
 
 PROOF_TOPS = os.path.join(ROOT, "dv", "mutant_proofs")
@@ -419,11 +420,52 @@ def proof_setup(row):
     return top, wrapper, None, "eqy on %s" % top
 
 
+def gate_module(match):
+    return "gate_" + match.group(0)
+
+
+def prove_sby(row, tree, timeout):
+    """Run the row's miter of dv/mutant_proofs with SymbiYosys. The proof directory holds the original sources
+    under their own names and the mutated copy's sources with every module renamed gate_cpt_*, so that the miter
+    instantiates both side by side."""
+    name = row["test"][len("sby:"):]
+    work = os.path.join(tree, "proof")
+    shutil.rmtree(work, ignore_errors=True)
+    os.makedirs(work)
+    for folder in ("rtl", os.path.join("rtl", "include")):
+        for entry in sorted(os.listdir(os.path.join(ROOT, folder))):
+            if entry.endswith((".v", ".vh")):
+                shutil.copy(os.path.join(ROOT, folder, entry), work)
+    for entry in sorted(os.listdir(os.path.join(tree, "rtl"))):
+        if entry.endswith(".v"):
+            with open(os.path.join(tree, "rtl", entry)) as handle:
+                text = re.sub(r"\bcpt_\w+\b(?!\.vh)", gate_module, handle.read())
+            with open(os.path.join(work, "gate_" + entry), "w") as handle:
+                handle.write(text)
+    for suffix in (".sby", ".sv"):
+        shutil.copy(os.path.join(PROOF_TOPS, name + suffix), work)
+    log = os.path.join(tree, "sby.log")
+    timed_out, elapsed = execute(["sby", "-f", name + ".sby"], tree, log, timeout, work)
+    with open(log) as handle:
+        text = handle.read()
+    description = "sby miter %s of dv/mutant_proofs" % name
+    if timed_out:
+        return row, "timed out", "sby reached the hang guard of %.0f s" % timeout, elapsed
+    if "DONE (PASS" in text:
+        return row, "equivalent", "proved by %s" % description, elapsed
+    if "DONE (FAIL" in text:
+        return row, "not proved", "%s fails, see %s" % (description, os.path.relpath(log, ROOT)), elapsed
+    return row, "no result", "%s gave no result, see %s" % (description, os.path.relpath(log, ROOT)), elapsed
+
+
 def prove_one(row, timeout):
-    """Prove the mutated copy equivalent to the original with eqy, both read from the same file list."""
+    """Prove the mutated copy equivalent to the original with eqy, both read from the same file list, or with the
+    row's own SymbiYosys miter."""
     tree = make_tree(row["id"], row)
     if tree is None:
         return row, "line gone", "old text not at line %s, run make mutants-refresh" % row["line"], 0.0
+    if row["test"].startswith("sby:"):
+        return prove_sby(row, tree, timeout)
     top, wrapper, outputs, description = proof_setup(row)
 
     def read(root):

@@ -1,0 +1,32 @@
+[options]
+mode prove
+depth 1
+
+[engines]
+smtbmc yices
+
+[script]
+read_slang -I . --top filt_single_window cpt_filt.v cpt_filt_chan.v cpt_filt_single.v cpt_filt_term.v cpt_filt_tree.v cpt_filt_csa.v cpt_filt_lzc.v gate_cpt_filt_single.v gate_cpt_filt_term.v gate_cpt_filt_tree.v gate_cpt_filt_csa.v gate_cpt_filt_lzc.v filt_single_window.sv
+prep -top filt_single_window
+flatten
+opt_merge -share_all
+opt_clean
+# the products of both copies are one cell after the merge, so one free value stands for both
+cutpoint t:$mul
+
+[files]
+cpt_defs.vh
+cpt_rec.vh
+cpt_filt.v
+cpt_filt_chan.v
+cpt_filt_single.v
+cpt_filt_term.v
+cpt_filt_tree.v
+cpt_filt_csa.v
+cpt_filt_lzc.v
+gate_cpt_filt_single.v
+gate_cpt_filt_term.v
+gate_cpt_filt_tree.v
+gate_cpt_filt_csa.v
+gate_cpt_filt_lzc.v
+filt_single_window.sv
