@@ -444,18 +444,25 @@ def prove_sby(row, tree, timeout):
                 handle.write(text)
     for suffix in (".sby", ".sv"):
         shutil.copy(os.path.join(PROOF_TOPS, name + suffix), work)
+    with open(os.path.join(work, name + ".sby")) as handle:
+        config = handle.read()
+    # every task of the file must pass, and the first comment line says what is compared
+    tasks = re.search(r"^\[tasks\]\n((?:\w+\n)+)", config, re.M)
+    expected = len(tasks.group(1).split()) if tasks else 1
+    comment = re.search(r"^# (.*)", config, re.M)
+    description = "sby miter %s of dv/mutant_proofs%s" % (name, " (%s)" % comment.group(1) if comment else "")
     log = os.path.join(tree, "sby.log")
-    timed_out, elapsed = execute(["sby", "-f", name + ".sby"], tree, log, timeout, work)
+    timed_out, elapsed = execute(["sby", "-j", "2", "-f", name + ".sby"], tree, log, timeout, work)
     with open(log) as handle:
-        text = handle.read()
-    description = "sby miter %s of dv/mutant_proofs" % name
+        results = re.findall(r"DONE \((\w+)", handle.read())
     if timed_out:
         return row, "timed out", "sby reached the hang guard of %.0f s" % timeout, elapsed
-    if "DONE (PASS" in text:
+    if len(results) == expected and all(result == "PASS" for result in results):
         return row, "equivalent", "proved by %s" % description, elapsed
-    if "DONE (FAIL" in text:
+    if "FAIL" in results:
         return row, "not proved", "%s fails, see %s" % (description, os.path.relpath(log, ROOT)), elapsed
-    return row, "no result", "%s gave no result, see %s" % (description, os.path.relpath(log, ROOT)), elapsed
+    return row, "no result", "%s gave %s of %d results, see %s" % (
+        description, " ".join(results) or "none", expected, os.path.relpath(log, ROOT)), elapsed
 
 
 def prove_one(row, timeout):

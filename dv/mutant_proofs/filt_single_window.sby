@@ -1,3 +1,10 @@
+# the R32F result of each lane of cpt_filt with a mutated cpt_filt_single beside the original, from any common state, with any inputs, in every cycle
+[tasks]
+lane0
+lane1
+lane2
+lane3
+
 [options]
 mode prove
 depth 1
@@ -6,7 +13,10 @@ depth 1
 smtbmc yices
 
 [script]
-read_slang -I . --top filt_single_window cpt_filt.v cpt_filt_chan.v cpt_filt_single.v cpt_filt_term.v cpt_filt_tree.v cpt_filt_csa.v cpt_filt_lzc.v gate_cpt_filt_single.v gate_cpt_filt_term.v gate_cpt_filt_tree.v gate_cpt_filt_csa.v gate_cpt_filt_lzc.v filt_single_window.sv
+lane0: read_slang -G LANE=0 -I . --top filt_single_window cpt_filt.v cpt_filt_chan.v cpt_filt_single.v cpt_filt_term.v cpt_filt_tree.v cpt_filt_csa.v cpt_filt_lzc.v gate_cpt_filt_single.v gate_cpt_filt_term.v gate_cpt_filt_tree.v gate_cpt_filt_csa.v gate_cpt_filt_lzc.v filt_single_window.sv
+lane1: read_slang -G LANE=1 -I . --top filt_single_window cpt_filt.v cpt_filt_chan.v cpt_filt_single.v cpt_filt_term.v cpt_filt_tree.v cpt_filt_csa.v cpt_filt_lzc.v gate_cpt_filt_single.v gate_cpt_filt_term.v gate_cpt_filt_tree.v gate_cpt_filt_csa.v gate_cpt_filt_lzc.v filt_single_window.sv
+lane2: read_slang -G LANE=2 -I . --top filt_single_window cpt_filt.v cpt_filt_chan.v cpt_filt_single.v cpt_filt_term.v cpt_filt_tree.v cpt_filt_csa.v cpt_filt_lzc.v gate_cpt_filt_single.v gate_cpt_filt_term.v gate_cpt_filt_tree.v gate_cpt_filt_csa.v gate_cpt_filt_lzc.v filt_single_window.sv
+lane3: read_slang -G LANE=3 -I . --top filt_single_window cpt_filt.v cpt_filt_chan.v cpt_filt_single.v cpt_filt_term.v cpt_filt_tree.v cpt_filt_csa.v cpt_filt_lzc.v gate_cpt_filt_single.v gate_cpt_filt_term.v gate_cpt_filt_tree.v gate_cpt_filt_csa.v gate_cpt_filt_lzc.v filt_single_window.sv
 prep -top filt_single_window
 flatten
 opt_merge -share_all

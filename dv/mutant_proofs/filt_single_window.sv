@@ -8,6 +8,9 @@ module filt_single_window (
   `include "cpt_defs.vh"
   `include "cpt_rec.vh"
 
+  // one lane per proof, because the lanes are independent and the solver time grows faster than the lane count
+  parameter LANE = 0;
+
   input clk;
   input rst_n;
   input fi_valid;
@@ -34,7 +37,7 @@ module filt_single_window (
   genvar lane;
   genvar term;
   generate
-    for (lane = 0; lane < CPT_LANES; lane = lane + 1) begin : g_lane
+    for (lane = LANE; lane == LANE; lane = lane + 1) begin : g_lane
       wire [31:0] single_gate;
 
       // the mutated lane sees exactly the inputs of the original lane
