@@ -168,8 +168,8 @@ Three parts of the plan changed after every feature was built: descriptor misses
      - ``test_perf.test_d1_alternating_indices`` (5, 69, 133 and 197 after warm-up), ``test_perf.test_d1_sixty_four_then_another``, ``cpt_desc`` unit tests ``test_desc.test_alternating_indices`` and ``test_desc.test_first_use_count``, model tests ``test_descriptor_cache.test_indices_sharing_low_bits_are_held_together`` and ``test_descriptor_cache.test_sixty_four_held_then_a_sixty_fifth_replaces_one_not_the_previous``
    * - On face +X of a 256-texel level a probe lands 8 texels past the edge at 0.9 of the half face from the centre along the edge. The projection puts it at depth 7.53 and 0.847 along the edge, the linear fold at 8 and 0.9, about 6.8 texels off along the edge. A fallback that corrects only the depth leaves the larger error.
      - moderate
-     - The projective fold scales both the depth past the edge and the offset along the edge by 1/(1+d), d in half-face units. It is not built: the fold is still linear, and the float EWA comparison of cube maps shows the high-quality preset outside its bound at edges and corners, so the miss is listed as a known issue.
-     - model tests ``test_ewa_cube.test_d2_projection_figures`` and ``test_ewa_cube.test_d2_linear_fold_against_projection`` (an expected failure while the fold is linear), ``test_ewa_cube.test_cube_mean_error_against_ewa`` (edges, far along edges, corners and face interiors)
+     - The projective fold scales both the depth past the edge and the offset along the edge by 1/(1+d), d in half-face units, through the interpolated reciprocal table of the Folding steps of the specification. A probe past both edges of a corner is folded across the edge of its greater depth. The fold lands within 2^12 of the projection (1/64 texel at 16384 texels). The float EWA comparison of cube maps still shows the high-quality preset with bilinear probes outside its bound on corners, which is listed as a known issue.
+     - model tests ``test_ewa_cube.test_d2_projection_figures``, ``test_ewa_cube.test_d2_projective_fold_against_projection`` and ``test_ewa_cube.test_cube_mean_error_against_ewa`` (edges, far along edges, corners and face interiors); ``cpt_addr`` unit tests ``test_cubefold.test_cube_fold_review_case`` (the case above on +X), ``test_cubefold.test_cube_fold_every_edge``, ``test_cubefold.test_cube_fold_corners``, ``test_cubefold.test_cube_fold_on_edge`` and ``test_cubefold.test_fold_projection_rule``; top-level tests ``test_cube.test_cube_probes_deep_past_edges_and_corners`` (probes where the projective and linear folds differ by a texel or more, and past both edges of every corner), ``test_cube.test_cube_probe_88_texels_past_edge`` and ``test_cube.test_cube_edges_corners_rgba8``, ``test_cube.test_cube_edges_corners_rgba16f`` and ``test_cube.test_cube_edges_corners_bc3``, each checked against the model
    * - An R32F buffer cleared to FLT_MAX beside a texel of 5.0, sampled at the texel centre (weights 1, 0, 0, 0) or trilinearly at a whole LOD. A zero-weight FLT_MAX texel sets the window exponent, the 5.0 product falls into the sticky bit and the lane returns 0. The model would follow the same rule, so bit-exact checks would pass.
      - moderate
      - The window aligns only to texels with a non-zero weight, and a texel with a zero weight takes no part, in the exponent or in any flag.
