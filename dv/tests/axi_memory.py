@@ -30,6 +30,9 @@ class Burst:
     data: list
     next_beat: int = 0
     first_sampled: int = None
+    last_sampled: int = None
+    # another ID's beat came between this burst's first and last beat
+    interleaved: bool = False
 
 
 @dataclass
@@ -79,6 +82,8 @@ class AxiReadMemory:
         self.beats_sent = 0
         self.first_beat_latencies = []
         self.in_flight = {}
+        self.bursts = []
+        self.open_bursts = []
         cocotb.start_soon(self._accept())
         cocotb.start_soon(self._respond())
         cocotb.start_soon(self._watch_reset())
@@ -122,6 +127,7 @@ class AxiReadMemory:
         self.pending.clear()
         self.current = None
         self.outstanding_ids.clear()
+        self.open_bursts.clear()
         self.r.clear()
         self.ar.clear()
 
@@ -207,6 +213,7 @@ class AxiReadMemory:
             self.outstanding_ids[arid] = burst
             self.in_flight[arid] = burst
             self.pending.append(burst)
+            self.bursts.append(burst)
             self.log.append((cycle, arid, address, beats))
             self.tb.progress()
             self.wake.set()
@@ -231,6 +238,7 @@ class AxiReadMemory:
             burst.first_sampled = cycle
             self.first_beat_latencies.append(burst.first_sampled - burst.accept_cycle)
         if last:
+            burst.last_sampled = cycle
             del self.in_flight[arid]
 
     def _choose(self, cycle):
@@ -275,8 +283,16 @@ class AxiReadMemory:
             transaction.rlast = int(beat == burst.beats - 1)
             self.r.send_nowait(transaction)
             self.beats_sent += 1
+            others = [other for other in self.open_bursts if other is not burst]
+            if others:
+                burst.interleaved = True
+                for other in others:
+                    other.interleaved = True
+            if burst.next_beat == 0:
+                self.open_bursts.append(burst)
             burst.next_beat += 1
             if burst.next_beat == burst.beats:
+                self.open_bursts.remove(burst)
                 self.pending.remove(burst)
                 self.outstanding_ids.pop(burst.arid, None)
                 self.current = None

@@ -1,5 +1,9 @@
+import copy
+import dataclasses
+
 import cocotb
 
+from cache_replay import CacheReplay, observed_stream, save_stream
 from descriptor_reads import reads_of
 from cases import textures
 from cpt_tb import CptTb
@@ -13,8 +17,11 @@ from model import (
     REG_ERROR,
     TextureDescriptor,
 )
-from model.memory import RESP_DECERR, RESP_SLVERR
-from quads import point_quad, quad
+from model.descriptors import FILTER_ANISOTROPIC, FILTER_TRILINEAR
+from model.formats import FORMAT_RGBA16F, FORMAT_RGBA8_UNORM
+from model.memory import LINE_BYTES, RESP_DECERR, RESP_SLVERR
+from model.texel import WRAP_MIRROR, WRAP_REPEAT
+from quads import point_quad, quad, random_quad
 
 RESPONSES = (("slverr", RESP_SLVERR), ("decerr", RESP_DECERR))
 
@@ -195,3 +202,105 @@ async def test_fill_errors(dut):
             await tb.apb_read(REG_ERROR, 0)
             round_index += 1
     await tb.finish()
+
+
+def rejects(quads, fills):
+    """True when the replay finds no allowed outcome for the given observations."""
+    return bool(CacheReplay(quads, fills).run())
+
+
+@cocotb.test(timeout_time=200, timeout_unit="ms")
+async def test_random_fill_errors(dut):
+    """Random trilinear and anisotropic quads over four 2D textures without corner placement, with SLVERR and DECERR injected on either beat of
+    lines met for the first time, some twice so that the refetch after the failed fill fails again, and R beats of
+    different IDs interleaved. Data is compared with the model, and the error flags and the fills against every outcome
+    that the placement and fill rules allow (cache_replay)."""
+    tb = CptTb(dut, "random_fill_errors", latency=160)
+    await tb.start()
+    tb.axi.interleave = True
+    tb.axi.jitter = 24
+    tb.driver.gap_probability = 0.1
+    tb.monitor.ready_probability = 0.8
+    # sizes whose levels are whole numbers of lines of even count, so no footprint is corner-placed and every line
+    # has one copy (the replay joins the sets that copies of one line share, and that join grows as their product)
+    shapes = [(64, 64, FORMAT_RGBA8_UNORM), (32, 32, FORMAT_RGBA16F), (32, 16, FORMAT_RGBA8_UNORM), (16, 64, FORMAT_RGBA8_UNORM)]
+    for index, (width, height, fmt) in enumerate(shapes):
+        codes = textures.noise64 if fmt == FORMAT_RGBA16F else textures.noise
+        tb.add_texture(index, width, height, codes(f"random_fill_errors_{index}"), fmt=fmt)
+    tb.add_sampler(0, filter=FILTER_TRILINEAR, wrap_u=WRAP_REPEAT, wrap_v=WRAP_REPEAT)
+    tb.add_sampler(1, filter=FILTER_TRILINEAR, wrap_u=WRAP_MIRROR, wrap_v=WRAP_REPEAT)
+    tb.add_sampler(2, filter=FILTER_ANISOTROPIC, wrap_u=WRAP_REPEAT, wrap_v=WRAP_REPEAT, max_probes=4)
+    tb.add_sampler(3, filter=FILTER_ANISOTROPIC, wrap_u=WRAP_REPEAT, wrap_v=WRAP_MIRROR, max_probes=8, probe_filter=1)
+    completed_from = len(tb.scoreboard.completed)
+    bursts_from = len(tb.axi.bursts)
+    seen_lines = set()
+    injections = []
+    again = []
+    for segment in range(8):
+        requests = [copy.deepcopy(request) for request in again]
+        again = []
+        for _ in range(36):
+            tex = tb.rng.randrange(len(shapes))
+            width, height, _ = shapes[tex]
+            requests.append(random_quad(tb.rng, width, height, tex=tex, smp=tb.rng.randrange(4), span=(-0.2, 1.2),
+                                        scale_log2=(-1.0, 2.5), levels=max(width, height).bit_length()))
+        first_reader = {}
+        for request in requests:
+            twin = tb.model.clone()
+            twin.sample(request)
+            for line in twin.last_trace.lines:
+                if line not in seen_lines:
+                    first_reader.setdefault(line, request)
+        seen_lines.update(first_reader)
+        # lines met for the first time are fetched by their first reader, so every injection is used
+        for line in tb.rng.sample(sorted(first_reader), min(4, len(first_reader))):
+            count = 2 if tb.rng.random() < 0.4 else 1
+            injection = tb.axi.inject(line * LINE_BYTES, beat=tb.rng.randrange(2), response=tb.rng.choice([RESP_SLVERR, RESP_DECERR]),
+                                      count=count)
+            injections.append(injection)
+            if count == 2:
+                # the first reader again, after the failed fill has ended, looks the failed copy up and refetches it
+                again.append(first_reader[line])
+        for request in requests:
+            tb.send(request, expect="either")
+        await tb.drain()
+    for request in again:
+        tb.send(copy.deepcopy(request), expect="either")
+    await tb.drain()
+    error_bits = await tb.apb_read(REG_ERROR)
+    assert error_bits & ERROR_FILL, "ERROR does not show the texel fill errors"
+    await tb.finish()
+
+    unused = [injection for injection in injections if injection.count > 0]
+    assert not tb.axi.injections and not unused, f"{len(unused)} injections were not used up"
+    bursts = {(burst.accept_cycle, burst.arid): burst for burst in tb.axi.bursts}
+    failed = [(bursts[(cycle, arid)], beat) for injection in injections for cycle, arid, _, beat in injection.hits]
+    interleaved = {beat: sum(1 for burst, at in failed if at == beat and burst.interleaved) for beat in (0, 1)}
+    repeated = sum(1 for injection in injections if len(injection.hits) == 2)
+
+    quads, fills = observed_stream(tb, completed_from, bursts_from)
+    save_stream("random_fill_errors", quads, fills)
+    replay = CacheReplay(quads, fills)
+    problems = replay.run()
+    errors = sum(1 for quad_seen in quads if quad_seen.error)
+    tb.log.info("%d quads, %d with an error, %d fills, %d failed (%d lines failed twice), failed bursts interleaved with other "
+                "ids on beat 0: %d, beat 1: %d, at most %d outcomes of one set", len(quads), errors, len(fills),
+                sum(1 for fill in fills if fill.failed), repeated, interleaved[0], interleaved[1], replay.peak_branches)
+    for problem in problems[:10]:
+        tb.log.error(problem)
+    assert not problems, f"{len(problems)} disagreements with the allowed outcomes, first: {problems[0]}"
+    assert errors > 0 and repeated >= 3, "too few quads saw a failed fill or too few lines failed twice"
+    assert interleaved[0] > 0 and interleaved[1] > 0, f"failed bursts interleaved with other ids: {interleaved}"
+
+    # the replay must reject a flipped error flag and a missing fill
+    flipped = next(index for index, quad_seen in enumerate(quads) if quad_seen.error)
+    changed = list(quads)
+    changed[flipped] = dataclasses.replace(quads[flipped], error=False)
+    assert rejects(changed, fills), "the replay accepts an error quad turned into a good one"
+    failed_lines = {fill.line for fill in fills if fill.failed}
+    good = next(index for index, quad_seen in enumerate(quads)
+                if quad_seen.trace.lines and not failed_lines & set(quad_seen.trace.lines))
+    changed = list(quads)
+    changed[good] = dataclasses.replace(quads[good], error=True)
+    assert rejects(changed, fills), "the replay accepts a good quad turned into an error quad"
+    assert rejects(quads, fills[1:]), "the replay accepts the stream without its first fill"
