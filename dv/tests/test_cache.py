@@ -1,14 +1,18 @@
+import dataclasses
+
 import cocotb
 
+from cache_replay import CacheReplay, observed_stream, save_stream
 from cases import textures
 from cpt_tb import CptTb, signal_int
 from model import INVALIDATE_SAMPLERS, INVALIDATE_TEXELS, INVALIDATE_TEXTURES, REG_STATUS
 from descriptor_reads import assert_id_table, descriptor_reads
 from collections import Counter
 
-from model.cache import ResidencyChoices, footprints, passes, set_key
+from model.cache import footprints, passes, set_key
 from model.descriptors import FILTER_ANISOTROPIC, FILTER_BILINEAR, FILTER_POINT, FILTER_TRILINEAR
 from model.formats import FORMAT_RGBA16F, FORMAT_RGBA8_UNORM
+from model.memory import RESP_DECERR, RESP_SLVERR
 from model.texel import WRAP_MIRROR, WRAP_REPEAT
 from quads import point_quad, quad, random_quad
 
@@ -314,18 +318,19 @@ async def test_random_odd_sizes(dut):
     assert corner_placed > 50, f"only {corner_placed} quads reached a corner-placed footprint"
 
 
-@cocotb.test(timeout_time=120, timeout_unit="ms")
+@cocotb.test(timeout_time=400, timeout_unit="ms")
 async def test_long_random_stream_with_evictions(dut):
-    """Random quads over textures that overfill their sets, in short phases that drain but never invalidate: the lines
-    fetched in each phase are an outcome of some victim choice that the placement rules allow, and every response is
-    checked against the model."""
+    """A long random stream over textures that overfill their sets, sent without draining or invalidating, with failed
+    fills on lines met for the first time. Data is compared with the model, and the fills and the error flags with every
+    outcome that the placement rules, four ways per set (from the architecture) and the fill rules allow."""
     tb = CptTb(dut, "long_random_stream_with_evictions", latency=120)
     await tb.start()
     tb.driver.gap_probability = 0.1
     tb.monitor.ready_probability = 0.8
     tb.axi.interleave = True
     tb.axi.jitter = 40
-    shapes = [(64, 64, FORMAT_RGBA8_UNORM), (48, 40, FORMAT_RGBA16F), (13, 9, FORMAT_RGBA8_UNORM), (32, 64, FORMAT_RGBA8_UNORM)]
+    # levels of whole even numbers of lines, so that no footprint is corner-placed (see cache_replay)
+    shapes = [(64, 64, FORMAT_RGBA8_UNORM), (32, 32, FORMAT_RGBA16F), (64, 16, FORMAT_RGBA8_UNORM), (32, 64, FORMAT_RGBA8_UNORM)]
     for index, (width, height, fmt) in enumerate(shapes):
         codes = textures.noise64 if fmt == FORMAT_RGBA16F else textures.noise
         tb.add_texture(index, width, height, codes(f"long_random_stream_{index}"), fmt=fmt)
@@ -335,33 +340,55 @@ async def test_long_random_stream_with_evictions(dut):
         tb.add_sampler(len(samplers), filter=filter_mode, wrap_u=wrap_u, wrap_v=wrap_v, max_probes=4)
         samplers.append(len(samplers))
     await tb.invalidate(INVALIDATE_TEXELS)
-    choices = ResidencyChoices()
-    problems = []
+    completed_from = len(tb.scoreboard.completed)
+    bursts_from = len(tb.axi.bursts)
+
+    requests = []
+    first_use = {}
     looked_up = {}
-    phases = 120
-    for phase in range(phases):
-        fills_before = len(tb.axi.fills())
-        for _ in range(8):
-            tex = tb.rng.randrange(len(shapes))
-            width, height, _ = shapes[tex]
-            request = random_quad(tb.rng, width, height, tex=tex, smp=tb.rng.choice(samplers), span=(-0.2, 1.2),
-                                  scale_log2=(-2.0, 2.5), levels=max(width, height).bit_length())
-            tb.send(request)
-            twin = tb.model.clone()
-            twin.sample(request)
-            choices.add(twin.last_trace)
-            for lookups in passes(twin.last_trace):
-                for copy in lookups:
-                    looked_up.setdefault(set_key(copy), set()).add(copy)
-        await tb.drain()
-        fetched = Counter(entry[2] // 64 for entry in tb.axi.fills()[fills_before:])
-        for problem in choices.close(fetched):
-            problems.append(f"phase {phase}: {problem}")
+    for _ in range(1000):
+        tex = tb.rng.randrange(len(shapes))
+        width, height, _ = shapes[tex]
+        request = random_quad(tb.rng, width, height, tex=tex, smp=tb.rng.choice(samplers), span=(-0.2, 1.2),
+                              scale_log2=(-2.0, 2.5), levels=max(width, height).bit_length())
+        twin = tb.model.clone()
+        twin.sample(request)
+        for line in twin.last_trace.lines:
+            first_use.setdefault(line, len(requests))
+        for lookups in passes(twin.last_trace):
+            for copy in lookups:
+                looked_up.setdefault(set_key(copy), set()).add(copy)
+        requests.append(request)
+    # the first fill of a line is fetched at its first use, so every injection is used
+    injections = []
+    for line in tb.rng.sample(sorted(first_use), 16):
+        injections.append(tb.axi.inject(line * 64, beat=tb.rng.randrange(2), response=tb.rng.choice([RESP_SLVERR, RESP_DECERR])))
+    # a quad may return the error flag; which ones must, and which may, is decided by the replay below
+    for request in requests:
+        tb.send(request, expect="either")
+    await tb.finish()
+    assert not tb.axi.injections, "an injected fill error was never used"
+
+    quads, fills = observed_stream(tb, completed_from, bursts_from)
+    save_stream("long_random_stream_with_evictions", quads, fills)
+    replay = CacheReplay(quads, fills)
+    problems = replay.run()
+    fetched = Counter(fill.line for fill in fills)
+    refetches = sum(count - 1 for count in fetched.values())
     overfilled = sum(1 for copies in looked_up.values() if len(copies) > 4)
-    tb.log.info("%d phases, %d fills, %d sets named more than four copies, %d lines fetched again in a later phase",
-                phases, len(tb.axi.fills()), overfilled, choices.refetches)
+    errors = sum(1 for quad_seen in quads if quad_seen.error)
+    tb.log.info("%d quads, %d fills, %d lines fetched again, %d sets named more than four copies, %d failed fills, %d error "
+                "quads, at most %d outcomes of one set", len(quads), len(fills), refetches, overfilled,
+                sum(1 for fill in fills if fill.failed), errors, replay.peak_branches)
     for problem in problems[:10]:
         tb.log.error(problem)
-    await tb.finish()
-    assert not problems, f"{len(problems)} phases fetched lines that no allowed victim choice explains, first: {problems[0]}"
-    assert overfilled > 20 and choices.refetches > 50, "the stream did not evict enough to test the victim rules"
+    assert not problems, f"{len(problems)} disagreements with the allowed outcomes, first: {problems[0]}"
+    assert overfilled > 20 and refetches > 50, "the stream did not evict enough to test the victim rules"
+    assert errors > 0, "no quad saw a failed fill"
+
+    # the replay must reject a missing first fill and an error quad turned into a good one
+    assert CacheReplay(quads, fills[1:]).run(), "the replay accepts the stream without its first fill"
+    flipped = next(index for index, quad_seen in enumerate(quads) if quad_seen.error)
+    changed = list(quads)
+    changed[flipped] = dataclasses.replace(quads[flipped], error=False)
+    assert CacheReplay(changed, fills).run(), "the replay accepts an error quad turned into a good one"
