@@ -1,6 +1,6 @@
 import bisect
 import pickle
-from dataclasses import dataclass, field
+from dataclasses import dataclass, field, replace
 
 from axi_memory import FILL_IDS
 from cpt_tb import results_dir
@@ -32,20 +32,22 @@ class ObservedFill:
 
 
 @dataclass(frozen=True)
-class Branch:
-    """One allowed state of a component (the tag bank sets that copies of one line tie together).
+class SetState:
+    """One allowed state of one tag bank set.
 
-    ``banks`` holds per tag bank set the named copies as (copy, kind, end) and the
-    ends of the unnamed ways. kind is "v" for a good fill and "f" for a failed
-    one, end is the edge of the fill's last beat (0 once no later lookup can
-    come before it). A way is unnamed once no later pass looks up its copy.
-    ``matched`` holds the fills given to fetches of this branch and not yet
-    retired. ``explained`` holds the error quads that saw a failed fill here.
-    ``before`` and ``past`` record, per failed-fill end u, the last pass that
-    looked up before u and the first pass known to look up after u.
+    ``named`` holds the copies that a later pass looks up, as (copy, kind,
+    end, free): kind "v" for a good fill and "f" for a failed one, end the
+    edge of the fill's last beat, free the edge from which the way may be
+    given to another copy. ``unnamed`` holds the free edges of the other
+    ways. Edges before the current request edge become 0. ``matched`` holds
+    the fills taken by fetches into this set and not yet retired,
+    ``explained`` the error quads that saw a failed fill here, and ``before``
+    and ``past``, per failed-fill end u, the last pass that looked up before
+    u and the first pass after it that could have.
     """
 
-    banks: tuple
+    named: frozenset = frozenset()
+    unnamed: tuple = ()
     matched: frozenset = frozenset()
     explained: frozenset = frozenset()
     before: tuple = ()
@@ -53,10 +55,20 @@ class Branch:
 
 
 @dataclass
+class Factor:
+    """Sets whose states are replayed together, and every allowed tuple of their states."""
+
+    keys: tuple
+    states: set
+
+
+@dataclass
 class Component:
-    key: tuple
+    """Sets that copies of one line tie together, kept as independent factors and joined only while a fill is shared."""
+
+    keys: tuple
     lines: set = field(default_factory=set)
-    branches: set = None
+    factors: list = field(default_factory=list)
     retired: set = field(default_factory=set)
     failure: str = None
 
@@ -67,23 +79,26 @@ class CacheReplay:
     Each pass looks up the copies that the Cache placement section names, in
     pass order. A copy is found until its way is given to another copy. A
     miss in a full set may give any way that the same pass does not look up
-    and whose fill has ended, because which passes still hold a line depends
-    on timing. A failed fill is found, and its quads see the error, by
-    lookups before its last beat, and a lookup after it fetches the line
-    again. Lookup times are not seen at the ports, so they are bounded by the
-    quad's request and response edges and kept monotone over passes. Each
-    fetch takes a fill of its line whose AR lies between those edges, and
-    every fill must be taken once.
+    and that is free by the miss's AR: its fill has ended, and so have the
+    fills found by the passes that looked it up, because those passes read
+    their data first. A failed fill is found, and its quads see the error,
+    by lookups before its last beat, and a lookup after it fetches the line
+    again. Lookup times are not seen at the ports, so they are bounded by
+    the quad's request and response edges and kept monotone over passes.
+    Each fetch takes a fill of its line whose AR lies between those edges,
+    and every fill must be taken once.
 
     The rules allow more than the block can do in two places, so the check
-    may accept an outcome that no timing gives: a way is taken as free of
-    holders once no copy of the same pass uses it, and the end of a victim's
-    fill bounds only the response edge of the quad that replaced it, not the
-    order of lookups against failed-fill ends.
+    may accept an outcome that no timing gives: a way is taken as free once
+    the fills of its holders have ended, although a holder may read its data
+    later, and the free edge of a replaced way bounds only the miss's AR, not
+    the order of lookups against failed-fill ends.
 
-    Tag bank sets are replayed per component (the sets that copies of one
-    line tie together, replayed jointly), and the components are then joined
-    on the error flags and on the order of lookups against failed-fill ends.
+    Each set is replayed on its own. Sets that two fetches may share a fill
+    between are replayed together until the fill is given to one of them,
+    and split again when their states are independent. At the end the sets
+    are joined on the error flags and on one monotone order of lookups
+    against the failed-fill ends.
     """
 
     def __init__(self, quads, fills, ways=WAYS, branch_limit=20000, join_limit=200000):
@@ -94,6 +109,7 @@ class CacheReplay:
         self.join_limit = join_limit
         self.problems = []
         self.peak_branches = 0
+        self.joined_sets = 0
 
         # passes in order, with the last pass that looks up each copy
         self.passes = []
@@ -123,16 +139,17 @@ class CacheReplay:
         for key in parent:
             members.setdefault(find(key), []).append(key)
         self.components = {}
-        self.place = {}
+        self.component_of_set = {}
         for root, keys in members.items():
             keys.sort()
             component = Component(tuple(keys))
+            component.factors = [Factor((key,), {(SetState(),)}) for key in keys]
             self.components[root] = component
-            for position, key in enumerate(keys):
-                self.place[key] = (root, position)
-        self.component_of_line = {line: self.place[key][0] for line, key in first_set.items()}
-        for line, root in self.component_of_line.items():
-            self.components[root].lines.add(line)
+            for key in keys:
+                self.component_of_set[key] = component
+        self.component_of_line = {line: self.component_of_set[key] for line, key in first_set.items()}
+        for line, component in self.component_of_line.items():
+            component.lines.add(line)
         self.fills_of_line = {}
         for number, fill in enumerate(self.fills):
             self.fills_of_line.setdefault(fill.line, []).append(number)
@@ -146,34 +163,26 @@ class CacheReplay:
         for fill in self.fills:
             if fill.failed:
                 self.before_candidates[fill.end] = [number for accept, number in readers.get(fill.line, ()) if accept <= fill.end]
-        for component in self.components.values():
-            component.branches = {Branch(tuple((frozenset(), ()) for _ in component.key))}
 
-    # constraints
+    # constraints on the lookup order
 
-    @staticmethod
-    def _get(pairs, u):
-        for key, value in pairs:
-            if key == u:
-                return value
-        return None
-
-    def _looked_before(self, branch, number, end):
+    def _looked_before(self, state, number, end):
         """The lookup of pass ``number`` came no later than ``end``."""
-        past = self._get(branch.past, end)
-        if past is not None and past <= number:
+        past = dict(state.past)
+        if past.get(end, number + 1) <= number:
             return None
-        before = tuple(sorted((key, value) for key, value in branch.before if key != end)) + ((end, number),)
-        return Branch(branch.banks, branch.matched, branch.explained, tuple(sorted(before)), branch.past)
+        before = dict(state.before)
+        before[end] = number
+        return replace(state, before=tuple(sorted(before.items())))
 
-    def _looked_after(self, branch, number, end, accept):
+    def _looked_after(self, state, number, end, accept):
         """The lookup of pass ``number`` came no earlier than ``end``.
 
         The bound is kept, for each failed-fill end u below ``end``, as the first pass at or after this one that could
         have looked that fill up before u, because only those passes can contradict it.
         """
-        past = dict(branch.past)
-        before = dict(branch.before)
+        past = dict(state.past)
+        before = dict(state.before)
         for u in self.failure_ends:
             if u >= end:
                 break
@@ -186,117 +195,143 @@ class CacheReplay:
             if before.get(u, -1) >= candidates[position]:
                 return None
             past[u] = candidates[position]
-        return Branch(branch.banks, branch.matched, branch.explained, branch.before, tuple(sorted(past.items())))
+        return replace(state, past=tuple(sorted(past.items())))
 
-    # one pass
+    # one lookup
 
-    def _retire(self, component, accept):
-        """Fills of the component's lines with an AR before ``accept`` belong to earlier quads, so each must be taken."""
-        due = set()
-        for line in component.lines:
-            for number in self.fills_of_line.get(line, ()):
-                if self.fills[number].ar < accept and number not in component.retired:
-                    due.add(number)
-        if not due:
-            return
-        component.retired |= due
-        kept = set()
-        for branch in component.branches:
-            if due <= branch.matched:
-                kept.add(Branch(branch.banks, branch.matched - due, branch.explained, branch.before, branch.past))
-        if not kept and component.failure is None:
-            lines = sorted({self.fills[number].line for number in due})
-            component.failure = (f"set {component.key}: fills of lines {[hex(line) for line in lines]} at AR edges "
-                                 f"{sorted(self.fills[number].ar for number in due)} were taken by no allowed lookup before edge {accept}")
-        component.branches = kept
-
-    def _fetch(self, branch, bank, copy, held, number, quad):
-        """Every branch in which ``copy`` is fetched into its set (position ``bank`` of the component) by pass ``number``.
+    def _fetch(self, state, copy, held, quad, retired):
+        """Every (state, fill failed) in which ``copy`` is fetched into its set.
 
         The miss is looked up before its fill's AR, so a victim must be free by that edge.
         """
-        named, unnamed = branch.banks[bank]
-        retired = self.components[self.place[set_key(copy)][0]].retired
         results = []
         for fill_number in self.fills_of_line.get(copy.line, ()):
             fill = self.fills[fill_number]
-            if fill_number in branch.matched or fill_number in retired or not quad.accept <= fill.ar <= quad.first_valid:
+            if fill_number in state.matched or fill_number in retired or not quad.accept <= fill.ar <= quad.first_valid:
                 continue
             victims = [None]
-            if len(named) + len(unnamed) >= self.ways:
-                victims = [("named", entry) for entry in named if entry[0] not in held and entry[3] <= fill.ar]
-                victims += [("unnamed", free) for free in sorted(set(unnamed)) if free <= fill.ar]
+            if len(state.named) + len(state.unnamed) >= self.ways:
+                victims = [("named", entry) for entry in state.named if entry[0] not in held and entry[3] <= fill.ar]
+                victims += [("unnamed", free) for free in sorted(set(state.unnamed)) if free <= fill.ar]
             entry = (copy, "f" if fill.failed else "v", fill.end, fill.end)
             for victim in victims:
-                new_named, new_unnamed = named, unnamed
+                named, unnamed = state.named, state.unnamed
                 if victim is not None:
                     kind, old = victim
                     if kind == "named":
-                        new_named = named - {old}
+                        named = named - {old}
                     else:
                         position = unnamed.index(old)
-                        new_unnamed = unnamed[:position] + unnamed[position + 1:]
-                banks = list(branch.banks)
-                banks[bank] = (new_named | {entry}, new_unnamed)
-                results.append((Branch(tuple(banks), branch.matched | {fill_number}, branch.explained, branch.before, branch.past),
+                        unnamed = unnamed[:position] + unnamed[position + 1:]
+                results.append((replace(state, named=named | {entry}, unnamed=unnamed, matched=state.matched | {fill_number}),
                                 fill.failed))
         return results
 
-    def _lookup(self, branch, copy, held, number, quad):
-        """Every (branch, saw a failed fill) that one lookup can give."""
-        bank = self.place[set_key(copy)][1]
-        named, _ = branch.banks[bank]
-        entry = next((entry for entry in named if entry[0] == copy), None)
+    def _lookup(self, state, copy, held, number, quad, retired):
+        """Every (state, saw a failed fill) that one lookup can give."""
+        entry = next((entry for entry in state.named if entry[0] == copy), None)
         if entry is None:
-            return self._fetch(branch, bank, copy, held, number, quad)
+            return self._fetch(state, copy, held, quad, retired)
         _, kind, end, free = entry
         if kind == "v":
-            return [(branch, False)]
+            return [(state, False)]
         results = []
         if end >= quad.accept:
-            seen = self._looked_before(branch, number, end)
+            seen = self._looked_before(state, number, end)
             if seen is not None:
                 results.append((seen, True))
         if end <= quad.first_valid:
-            after = self._looked_after(branch, number, end, quad.accept)
+            after = self._looked_after(state, number, end, quad.accept)
             if after is not None:
-                banks = list(after.banks)
-                banks[bank] = (named - {entry}, tuple(sorted(banks[bank][1] + (free,))))
-                after = Branch(tuple(banks), after.matched, after.explained, after.before, after.past)
-                results.extend(self._fetch(after, bank, copy, held, number, quad))
+                after = replace(after, named=after.named - {entry}, unnamed=tuple(sorted(after.unnamed + (free,))))
+                results.extend(self._fetch(after, copy, held, quad, retired))
         return results
 
-    def _hold(self, branch, copies):
-        """A pass reads the data of the fills it found, so its ways stay taken at least until the last of them ends.
-        Only the fills of this component are known here, which gives a lower bound."""
-        ends = []
-        for copy in copies:
-            bank = self.place[set_key(copy)][1]
-            ends.extend(entry[2] for entry in branch.banks[bank][0] if entry[0] == copy)
-        floor = max([0] + ends)
-        banks = list(branch.banks)
-        for copy in copies:
-            bank = self.place[set_key(copy)][1]
-            named, unnamed = banks[bank]
-            banks[bank] = (frozenset((c, kind, end, max(free, floor)) if c == copy else (c, kind, end, free)
-                                     for c, kind, end, free in named), unnamed)
-        return Branch(tuple(banks), branch.matched, branch.explained, branch.before, branch.past)
+    def _hold(self, states, copies_at, floor):
+        """A pass reads the data of the fills it found, so its ways stay taken at least until the last of them ends."""
+        result = []
+        for state, copies in zip(states, copies_at):
+            if copies:
+                state = replace(state, named=frozenset((c, kind, end, max(free, floor)) if c in copies else (c, kind, end, free)
+                                                       for c, kind, end, free in state.named))
+            result.append(state)
+        return result
 
-    def _settle(self, branch, number, accept):
+    def _settle(self, state, number, accept):
         """Copies that no later pass looks up become unnamed ways, and edges before ``accept`` become 0."""
-        banks = []
-        for named, unnamed in branch.banks:
-            keep = set()
-            frees = [0 if free < accept else free for free in unnamed]
-            for copy, kind, end, free in named:
-                end = 0 if end < accept else end
-                free = 0 if free < accept else free
-                if self.last_use.get(copy, -1) <= number or (kind == "f" and end == 0):
-                    frees.append(free)
-                else:
-                    keep.add((copy, kind, end, free))
-            banks.append((frozenset(keep), tuple(sorted(frees))))
-        return Branch(tuple(banks), branch.matched, branch.explained, branch.before, branch.past)
+        keep = set()
+        frees = [0 if free < accept else free for free in state.unnamed]
+        for copy, kind, end, free in state.named:
+            end = 0 if end < accept else end
+            free = 0 if free < accept else free
+            if self.last_use.get(copy, -1) <= number or (kind == "f" and end == 0):
+                frees.append(free)
+            else:
+                keep.add((copy, kind, end, free))
+        return replace(state, named=frozenset(keep), unnamed=tuple(sorted(frees)))
+
+    # factors
+
+    def _merge(self, component, factors):
+        keys = tuple(key for factor in factors for key in factor.keys)
+        states = {()}
+        for factor in factors:
+            states = {left + right for left in states for right in factor.states}
+            if len(states) > self.branch_limit:
+                raise UndecidedError(f"{len(states)} outcomes of sets {keys} joined on a shared fill")
+        merged = Factor(keys, states)
+        component.factors = [factor for factor in component.factors if all(factor is not other for other in factors)] + [merged]
+        self.joined_sets = max(self.joined_sets, len(keys))
+        return merged
+
+    def _split(self, component, factor):
+        """Split off every set whose states do not depend on the others."""
+        keys, states = list(factor.keys), set(factor.states)
+        parts = []
+        position = 0
+        while len(keys) > 1 and position < len(keys):
+            own = {state[position] for state in states}
+            rest = {state[:position] + state[position + 1:] for state in states}
+            if len(own) * len(rest) == len(states):
+                parts.append(Factor((keys[position],), {(state,) for state in own}))
+                keys.pop(position)
+                states = rest
+            else:
+                position += 1
+        if not parts:
+            return
+        component.factors = [other for other in component.factors if other is not factor] + parts + [Factor(tuple(keys), states)]
+
+    def _retire(self, component, accept):
+        """Fills of the component's lines with an AR before ``accept`` belong to earlier quads, so each must be taken once."""
+        due = sorted(number for line in component.lines for number in self.fills_of_line.get(line, ())
+                     if self.fills[number].ar < accept and number not in component.retired)
+        for number in due:
+            component.retired.add(number)
+            takers = [factor for factor in component.factors if any(number in state.matched for states in factor.states for state in states)]
+            if not takers:
+                fill = self.fills[number]
+                component.failure = (f"sets {component.keys}: the fill of line {fill.line:#x} at AR edge {fill.ar} was taken by no "
+                                     f"allowed lookup before edge {accept}")
+                return
+            factor = takers[0] if len(takers) == 1 else self._merge(component, takers)
+            kept = set()
+            for states in factor.states:
+                holders = [position for position, state in enumerate(states) if number in state.matched]
+                if len(holders) == 1:
+                    states = list(states)
+                    states[holders[0]] = replace(states[holders[0]], matched=states[holders[0]].matched - {number})
+                    kept.add(tuple(states))
+            factor.states = kept
+            if not kept:
+                fill = self.fills[number]
+                component.failure = (f"sets {component.keys}: the fill of line {fill.line:#x} at AR edge {fill.ar} cannot be "
+                                     f"taken exactly once")
+                return
+            if len(takers) > 1:
+                self._split(component, factor)
+
+    # the stream
 
     def run(self):
         for number, (index, lookups) in enumerate(self.passes):
@@ -304,32 +339,21 @@ class CacheReplay:
             held = set(lookups)
             by_component = {}
             for copy in lookups:
-                by_component.setdefault(self.place[set_key(copy)][0], []).append(copy)
-            for key, copies in by_component.items():
-                component = self.components[key]
+                by_component.setdefault(id(self.component_of_set[set_key(copy)]), []).append(copy)
+            for copies in by_component.values():
+                component = self.component_of_set[set_key(copies[0])]
                 if component.failure is not None:
                     continue
                 self._retire(component, quad.accept)
                 if component.failure is not None:
                     continue
-                following = set()
-                for branch in component.branches:
-                    steps = [(branch, False)]
-                    for copy in copies:
-                        steps = [(result, saw or seen) for current, saw in steps
-                                 for result, seen in self._lookup(current, copy, held, number, quad)]
-                    for result, saw in steps:
-                        if saw and not quad.error:
-                            continue
-                        if saw:
-                            result = Branch(result.banks, result.matched, result.explained | {index}, result.before, result.past)
-                        following.add(self._settle(self._hold(result, copies), number, quad.accept))
-                if len(following) > self.branch_limit:
-                    raise UndecidedError(f"{len(following)} outcomes of set {key} at quad {index}")
-                self.peak_branches = max(self.peak_branches, len(following))
-                if not following:
-                    component.failure = self._describe(key, index, quad, copies)
-                component.branches = following
+                for factor in list(component.factors):
+                    copies_at = [[copy for copy in copies if set_key(copy) == key] for key in factor.keys]
+                    if not any(copies_at):
+                        continue
+                    self._pass(component, factor, copies_at, held, number, index, quad)
+                    if component.failure is not None:
+                        break
 
         # every fill must have been taken
         for component in self.components.values():
@@ -345,32 +369,69 @@ class CacheReplay:
             self._join()
         return self.problems
 
-    def _describe(self, key, index, quad, copies):
+    def _pass(self, component, factor, copies_at, held, number, index, quad):
+        following = set()
+        for states in factor.states:
+            steps = [(list(states), False)]
+            for position, copies in enumerate(copies_at):
+                for copy in copies:
+                    grown = []
+                    for current, saw in steps:
+                        for state, seen in self._lookup(current[position], copy, held, number, quad, component.retired):
+                            if seen:
+                                if not quad.error:
+                                    continue
+                                state = replace(state, explained=state.explained | {index})
+                            updated = list(current)
+                            updated[position] = state
+                            grown.append((updated, saw or seen))
+                    steps = grown
+            for current, _ in steps:
+                ends = [entry[2] for state, copies in zip(current, copies_at) for entry in state.named if entry[0] in copies]
+                current = self._hold(current, [set(copies) for copies in copies_at], max([0] + ends))
+                following.add(tuple(self._settle(state, number, quad.accept) for state in current))
+        if len(following) > self.branch_limit:
+            raise UndecidedError(f"{len(following)} outcomes of sets {factor.keys} at quad {index}")
+        self.peak_branches = max(self.peak_branches, len(following))
+        factor.states = following
+        if not following:
+            component.failure = self._describe(factor.keys, index, quad, [copy for copies in copies_at for copy in copies])
+
+    def _describe(self, keys, index, quad, copies):
         lines = sorted({copy.line for copy in copies})
         fills = [(hex(self.fills[number].line), self.fills[number].ar, self.fills[number].end, self.fills[number].failed)
                  for line in lines for number in self.fills_of_line.get(line, ())]
-        return (f"set {key}: quad {index} (request edge {quad.accept}, response edge {quad.first_valid}, error {int(quad.error)}) "
+        return (f"sets {keys}: quad {index} (request edge {quad.accept}, response edge {quad.first_valid}, error {int(quad.error)}) "
                 f"looks up {[(copy.tag_bank, hex(copy.line)) for copy in copies]}, and no allowed outcome fits the fills "
                 f"of those lines (line, AR edge, last-beat edge, failed): {fills}")
 
     def _join(self):
-        """One branch per component that together explain every error quad with one monotone lookup order."""
+        """One state tuple per factor that together explain every error quad with one monotone lookup order."""
         required = frozenset(index for index, quad in enumerate(self.quads) if quad.error)
         summaries = []
         for component in self.components.values():
-            distinct = {(branch.explained, branch.before, branch.past) for branch in component.branches}
-            if distinct != {(frozenset(), (), ())}:
-                summaries.append(sorted(distinct, key=repr))
+            for factor in component.factors:
+                distinct = set()
+                for states in factor.states:
+                    explained = frozenset().union(*(state.explained for state in states))
+                    before, past = {}, {}
+                    for state in states:
+                        for u, number in state.before:
+                            before[u] = max(before.get(u, -1), number)
+                        for u, number in state.past:
+                            past[u] = min(past.get(u, number), number)
+                    distinct.add((explained, tuple(sorted(before.items())), tuple(sorted(past.items()))))
+                if distinct != {(frozenset(), (), ())}:
+                    summaries.append(sorted(distinct, key=repr))
         summaries.sort(key=len)
         visited = [0]
-
-        def consistent(before, past):
-            return all(before[u] < past[u] for u in before if u in past)
 
         def search(position, explained, before, past):
             visited[0] += 1
             if visited[0] > self.join_limit:
                 raise UndecidedError(f"joining {len(summaries)} sets took more than {self.join_limit} steps")
+            if any(before[u] >= past[u] for u in before if u in past):
+                return False
             if position == len(summaries):
                 return explained == required
             for branch_explained, branch_before, branch_past in summaries[position]:
@@ -380,8 +441,7 @@ class CacheReplay:
                 merged_past = dict(past)
                 for u, number in branch_past:
                     merged_past[u] = min(merged_past.get(u, number), number)
-                if consistent(merged_before, merged_past) and search(position + 1, explained | branch_explained,
-                                                                     merged_before, merged_past):
+                if search(position + 1, explained | branch_explained, merged_before, merged_past):
                     return True
             return False
 
