@@ -56,10 +56,11 @@ class SetState:
 
 @dataclass
 class Factor:
-    """Sets whose states are replayed together, and every allowed tuple of their states."""
+    """Sets replayed together. Their allowed state tuples are the union of ``terms``, each a product of one state
+    set per set key."""
 
     keys: tuple
-    states: set
+    terms: set
 
 
 @dataclass
@@ -80,8 +81,8 @@ class CacheReplay:
     pass order. A copy is found until its way is given to another copy. A
     miss in a full set may give any way that the same pass does not look up
     and that is free by the miss's AR: its fill has ended, and so have the
-    fills found by the passes that looked it up, because those passes read
-    their data first. A failed fill is found, and its quads see the error,
+    fills that the passes which looked it up found in the same set, because
+    those passes read their data first. A failed fill is found, and its quads see the error,
     by lookups before its last beat, and a lookup after it fetches the line
     again. Lookup times are not seen at the ports, so they are bounded by
     the quad's request and response edges and kept monotone over passes.
@@ -95,10 +96,10 @@ class CacheReplay:
     the order of lookups against failed-fill ends.
 
     Each set is replayed on its own. Sets that two fetches may share a fill
-    between are replayed together until the fill is given to one of them,
-    and split again when their states are independent. At the end the sets
-    are joined on the error flags and on one monotone order of lookups
-    against the failed-fill ends.
+    between are replayed together, as a union of products of their state
+    sets, and split again when a set's states no longer depend on the
+    others. At the end the sets are joined on the error flags and on one
+    monotone order of lookups against the failed-fill ends.
     """
 
     def __init__(self, quads, fills, ways=WAYS, branch_limit=20000, join_limit=200000):
@@ -143,7 +144,7 @@ class CacheReplay:
         for root, keys in members.items():
             keys.sort()
             component = Component(tuple(keys))
-            component.factors = [Factor((key,), {(SetState(),)}) for key in keys]
+            component.factors = [Factor((key,), {(frozenset({SetState()}),)}) for key in keys]
             self.components[root] = component
             for key in keys:
                 self.component_of_set[key] = component
@@ -247,16 +248,6 @@ class CacheReplay:
                 results.extend(self._fetch(after, copy, held, quad, retired))
         return results
 
-    def _hold(self, states, copies_at, floor):
-        """A pass reads the data of the fills it found, so its ways stay taken at least until the last of them ends."""
-        result = []
-        for state, copies in zip(states, copies_at):
-            if copies:
-                state = replace(state, named=frozenset((c, kind, end, max(free, floor)) if c in copies else (c, kind, end, free)
-                                                       for c, kind, end, free in state.named))
-            result.append(state)
-        return result
-
     def _settle(self, state, number, accept):
         """Copies that no later pass looks up become unnamed ways, and edges before ``accept`` become 0."""
         keep = set()
@@ -272,35 +263,53 @@ class CacheReplay:
 
     # factors
 
+    def _simplify(self, terms):
+        """Terms that differ in one set only become one term."""
+        terms = {term for term in terms if all(term)}
+        changed = True
+        while changed and len(terms) > 1:
+            changed = False
+            for position in range(len(next(iter(terms)))):
+                groups = {}
+                for term in terms:
+                    groups.setdefault(term[:position] + term[position + 1:], []).append(term)
+                if any(len(group) > 1 for group in groups.values()):
+                    terms = {rest[:position] + (frozenset().union(*(term[position] for term in group)),) + rest[position:]
+                             for rest, group in groups.items()}
+                    changed = True
+        return terms
+
+    def _check_size(self, factor, where):
+        size = sum(len(states) for term in factor.terms for states in term)
+        self.peak_branches = max(self.peak_branches, size)
+        if size > self.branch_limit or len(factor.terms) > self.branch_limit:
+            raise UndecidedError(f"{size} states in {len(factor.terms)} terms of sets {factor.keys} {where}")
+
     def _merge(self, component, factors):
         keys = tuple(key for factor in factors for key in factor.keys)
-        states = {()}
+        terms = {()}
         for factor in factors:
-            states = {left + right for left in states for right in factor.states}
-            if len(states) > self.branch_limit:
-                raise UndecidedError(f"{len(states)} outcomes of sets {keys} joined on a shared fill")
-        merged = Factor(keys, states)
+            terms = {left + right for left in terms for right in factor.terms}
+        merged = Factor(keys, terms)
+        self._check_size(merged, "joined on a shared fill")
         component.factors = [factor for factor in component.factors if all(factor is not other for other in factors)] + [merged]
         self.joined_sets = max(self.joined_sets, len(keys))
         return merged
 
     def _split(self, component, factor):
-        """Split off every set whose states do not depend on the others."""
-        keys, states = list(factor.keys), set(factor.states)
+        """Split off every set whose states are the same in every term."""
+        keys, terms = list(factor.keys), set(factor.terms)
         parts = []
         position = 0
         while len(keys) > 1 and position < len(keys):
-            own = {state[position] for state in states}
-            rest = {state[:position] + state[position + 1:] for state in states}
-            if len(own) * len(rest) == len(states):
-                parts.append(Factor((keys[position],), {(state,) for state in own}))
+            if len({term[position] for term in terms}) == 1:
+                parts.append(Factor((keys[position],), {(next(iter(terms))[position],)}))
                 keys.pop(position)
-                states = rest
+                terms = {term[:position] + term[position + 1:] for term in terms}
             else:
                 position += 1
-        if not parts:
-            return
-        component.factors = [other for other in component.factors if other is not factor] + parts + [Factor(tuple(keys), states)]
+        if parts:
+            component.factors = [other for other in component.factors if other is not factor] + parts + [Factor(tuple(keys), terms)]
 
     def _retire(self, component, accept):
         """Fills of the component's lines with an AR before ``accept`` belong to earlier quads, so each must be taken once."""
@@ -308,28 +317,26 @@ class CacheReplay:
                      if self.fills[number].ar < accept and number not in component.retired)
         for number in due:
             component.retired.add(number)
-            takers = [factor for factor in component.factors if any(number in state.matched for states in factor.states for state in states)]
+            takers = [factor for factor in component.factors
+                      if any(number in state.matched for term in factor.terms for states in term for state in states)]
+            fill = self.fills[number]
             if not takers:
-                fill = self.fills[number]
                 component.failure = (f"sets {component.keys}: the fill of line {fill.line:#x} at AR edge {fill.ar} was taken by no "
                                      f"allowed lookup before edge {accept}")
                 return
             factor = takers[0] if len(takers) == 1 else self._merge(component, takers)
             kept = set()
-            for states in factor.states:
-                holders = [position for position, state in enumerate(states) if number in state.matched]
-                if len(holders) == 1:
-                    states = list(states)
-                    states[holders[0]] = replace(states[holders[0]], matched=states[holders[0]].matched - {number})
-                    kept.add(tuple(states))
-            factor.states = kept
-            if not kept:
-                fill = self.fills[number]
-                component.failure = (f"sets {component.keys}: the fill of line {fill.line:#x} at AR edge {fill.ar} cannot be "
-                                     f"taken exactly once")
+            for term in factor.terms:
+                taking = [frozenset(replace(state, matched=state.matched - {number}) for state in states if number in state.matched)
+                          for states in term]
+                leaving = [frozenset(state for state in states if number not in state.matched) for states in term]
+                for position in range(len(term)):
+                    kept.add(tuple(taking[position] if other == position else leaving[other] for other in range(len(term))))
+            factor.terms = self._simplify(kept)
+            if not factor.terms:
+                component.failure = f"sets {component.keys}: the fill of line {fill.line:#x} at AR edge {fill.ar} cannot be taken exactly once"
                 return
-            if len(takers) > 1:
-                self._split(component, factor)
+            self._split(component, factor)
 
     # the stream
 
@@ -370,31 +377,43 @@ class CacheReplay:
         return self.problems
 
     def _pass(self, component, factor, copies_at, held, number, index, quad):
-        following = set()
-        for states in factor.states:
-            steps = [(list(states), False)]
-            for position, copies in enumerate(copies_at):
-                for copy in copies:
-                    grown = []
-                    for current, saw in steps:
-                        for state, seen in self._lookup(current[position], copy, held, number, quad, component.retired):
-                            if seen:
-                                if not quad.error:
-                                    continue
-                                state = replace(state, explained=state.explained | {index})
-                            updated = list(current)
-                            updated[position] = state
-                            grown.append((updated, saw or seen))
-                    steps = grown
-            for current, _ in steps:
-                ends = [entry[2] for state, copies in zip(current, copies_at) for entry in state.named if entry[0] in copies]
-                current = self._hold(current, [set(copies) for copies in copies_at], max([0] + ends))
-                following.add(tuple(self._settle(state, number, quad.accept) for state in current))
-        if len(following) > self.branch_limit:
-            raise UndecidedError(f"{len(following)} outcomes of sets {factor.keys} at quad {index}")
-        self.peak_branches = max(self.peak_branches, len(following))
-        factor.states = following
-        if not following:
+        outcomes = {}
+
+        def step(state, copies):
+            """Every settled state of one set after this pass's lookups in it."""
+            results = [state]
+            for copy in copies:
+                grown = []
+                for current in results:
+                    for following, seen in self._lookup(current, copy, held, number, quad, component.retired):
+                        if seen:
+                            if not quad.error:
+                                continue
+                            following = replace(following, explained=following.explained | {index})
+                        grown.append(following)
+                results = grown
+            settled = set()
+            for current in results:
+                # the pass reads the data of the fills it found, so its ways stay taken at least until they end
+                found = [entry for entry in current.named if entry[0] in copies]
+                floor = max([0] + [entry[2] for entry in found])
+                named = frozenset((c, kind, end, max(free, floor)) if c in copies else (c, kind, end, free)
+                                  for c, kind, end, free in current.named)
+                settled.add(self._settle(replace(current, named=named), number, quad.accept))
+            return frozenset(settled)
+
+        terms = set()
+        for term in factor.terms:
+            updated = []
+            for position, states in enumerate(term):
+                copies = copies_at[position]
+                if copies:
+                    states = frozenset().union(*(outcomes.setdefault((position, state), step(state, copies)) for state in states))
+                updated.append(states)
+            terms.add(tuple(updated))
+        factor.terms = self._simplify(terms)
+        self._check_size(factor, f"at quad {index}")
+        if not factor.terms:
             component.failure = self._describe(factor.keys, index, quad, [copy for copies in copies_at for copy in copies])
 
     def _describe(self, keys, index, quad, copies):
@@ -405,6 +424,16 @@ class CacheReplay:
                 f"looks up {[(copy.tag_bank, hex(copy.line)) for copy in copies]}, and no allowed outcome fits the fills "
                 f"of those lines (line, AR edge, last-beat edge, failed): {fills}")
 
+    @staticmethod
+    def _combine(left, right):
+        before = dict(left[1])
+        for u, number in right[1]:
+            before[u] = max(before.get(u, -1), number)
+        past = dict(left[2])
+        for u, number in right[2]:
+            past[u] = min(past.get(u, number), number)
+        return left[0] | right[0], tuple(sorted(before.items())), tuple(sorted(past.items()))
+
     def _join(self):
         """One state tuple per factor that together explain every error quad with one monotone lookup order."""
         required = frozenset(index for index, quad in enumerate(self.quads) if quad.error)
@@ -412,15 +441,14 @@ class CacheReplay:
         for component in self.components.values():
             for factor in component.factors:
                 distinct = set()
-                for states in factor.states:
-                    explained = frozenset().union(*(state.explained for state in states))
-                    before, past = {}, {}
-                    for state in states:
-                        for u, number in state.before:
-                            before[u] = max(before.get(u, -1), number)
-                        for u, number in state.past:
-                            past[u] = min(past.get(u, number), number)
-                    distinct.add((explained, tuple(sorted(before.items())), tuple(sorted(past.items()))))
+                for term in factor.terms:
+                    combined = {(frozenset(), (), ())}
+                    for states in term:
+                        own = {(state.explained, state.before, state.past) for state in states}
+                        combined = {self._combine(left, right) for left in combined for right in own}
+                        if len(combined) > self.join_limit:
+                            raise UndecidedError(f"{len(combined)} error and order outcomes of sets {factor.keys}")
+                    distinct |= combined
                 if distinct != {(frozenset(), (), ())}:
                     summaries.append(sorted(distinct, key=repr))
         summaries.sort(key=len)

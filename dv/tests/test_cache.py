@@ -329,8 +329,7 @@ async def test_long_random_stream_with_evictions(dut):
     tb.monitor.ready_probability = 0.8
     tb.axi.interleave = True
     tb.axi.jitter = 40
-    # levels of whole even numbers of lines, so that no footprint is corner-placed (see cache_replay)
-    shapes = [(64, 64, FORMAT_RGBA8_UNORM), (32, 32, FORMAT_RGBA16F), (64, 16, FORMAT_RGBA8_UNORM), (32, 64, FORMAT_RGBA8_UNORM)]
+    shapes = [(64, 64, FORMAT_RGBA8_UNORM), (48, 40, FORMAT_RGBA16F), (13, 9, FORMAT_RGBA8_UNORM), (32, 64, FORMAT_RGBA8_UNORM)]
     for index, (width, height, fmt) in enumerate(shapes):
         codes = textures.noise64 if fmt == FORMAT_RGBA16F else textures.noise
         tb.add_texture(index, width, height, codes(f"long_random_stream_{index}"), fmt=fmt)
@@ -346,6 +345,7 @@ async def test_long_random_stream_with_evictions(dut):
     requests = []
     first_use = {}
     looked_up = {}
+    corner_placed = 0
     for _ in range(1000):
         tex = tb.rng.randrange(len(shapes))
         width, height, _ = shapes[tex]
@@ -355,6 +355,7 @@ async def test_long_random_stream_with_evictions(dut):
         twin.sample(request)
         for line in twin.last_trace.lines:
             first_use.setdefault(line, len(requests))
+        corner_placed += any(footprint.corner_placed for footprint in footprints(twin.last_trace))
         for lookups in passes(twin.last_trace):
             for copy in lookups:
                 looked_up.setdefault(set_key(copy), set()).add(copy)
@@ -378,13 +379,14 @@ async def test_long_random_stream_with_evictions(dut):
     overfilled = sum(1 for copies in looked_up.values() if len(copies) > 4)
     errors = sum(1 for quad_seen in quads if quad_seen.error)
     tb.log.info("%d quads, %d fills, %d lines fetched again, %d sets named more than four copies, %d failed fills, %d error "
-                "quads, at most %d outcomes of one set", len(quads), len(fills), refetches, overfilled,
-                sum(1 for fill in fills if fill.failed), errors, replay.peak_branches)
+                "quads, %d quads with a corner-placed footprint, at most %d outcomes of one set and %d sets replayed together", len(quads),
+                len(fills), refetches, overfilled, sum(1 for fill in fills if fill.failed), errors, corner_placed, replay.peak_branches,
+                replay.joined_sets)
     for problem in problems[:10]:
         tb.log.error(problem)
     assert not problems, f"{len(problems)} disagreements with the allowed outcomes, first: {problems[0]}"
     assert overfilled > 20 and refetches > 50, "the stream did not evict enough to test the victim rules"
-    assert errors > 0, "no quad saw a failed fill"
+    assert errors > 0 and corner_placed > 0, "no quad saw a failed fill or no footprint was corner-placed"
 
     # the replay must reject a missing first fill and an error quad turned into a good one
     assert CacheReplay(quads, fills[1:]).run(), "the replay accepts the stream without its first fill"

@@ -18,6 +18,7 @@ from model import (
     TextureDescriptor,
 )
 from model.descriptors import FILTER_ANISOTROPIC, FILTER_TRILINEAR
+from model.cache import footprints
 from model.formats import FORMAT_RGBA16F, FORMAT_RGBA8_UNORM
 from model.memory import LINE_BYTES, RESP_DECERR, RESP_SLVERR
 from model.texel import WRAP_MIRROR, WRAP_REPEAT
@@ -211,7 +212,7 @@ def rejects(quads, fills):
 
 @cocotb.test(timeout_time=200, timeout_unit="ms")
 async def test_random_fill_errors(dut):
-    """Random trilinear and anisotropic quads over four 2D textures without corner placement, with SLVERR and DECERR injected on either beat of
+    """Random trilinear and anisotropic quads over four 2D textures, some with corner-placed seams, with SLVERR and DECERR injected on either beat of
     lines met for the first time, some twice so that the refetch after the failed fill fails again, and R beats of
     different IDs interleaved. Data is compared with the model, and the error flags and the fills against every outcome
     that the placement and fill rules allow (cache_replay)."""
@@ -221,9 +222,8 @@ async def test_random_fill_errors(dut):
     tb.axi.jitter = 24
     tb.driver.gap_probability = 0.1
     tb.monitor.ready_probability = 0.8
-    # sizes whose levels are whole numbers of lines of even count, so no footprint is corner-placed and every line
-    # has one copy (the replay joins the sets that copies of one line share, and that join grows as their product)
-    shapes = [(64, 64, FORMAT_RGBA8_UNORM), (32, 32, FORMAT_RGBA16F), (32, 16, FORMAT_RGBA8_UNORM), (16, 64, FORMAT_RGBA8_UNORM)]
+    # 48x40 and 13x9 have levels an odd number of lines across, so seam footprints are corner-placed
+    shapes = [(64, 64, FORMAT_RGBA8_UNORM), (48, 40, FORMAT_RGBA16F), (13, 9, FORMAT_RGBA8_UNORM), (32, 16, FORMAT_RGBA8_UNORM)]
     for index, (width, height, fmt) in enumerate(shapes):
         codes = textures.noise64 if fmt == FORMAT_RGBA16F else textures.noise
         tb.add_texture(index, width, height, codes(f"random_fill_errors_{index}"), fmt=fmt)
@@ -234,6 +234,7 @@ async def test_random_fill_errors(dut):
     completed_from = len(tb.scoreboard.completed)
     bursts_from = len(tb.axi.bursts)
     seen_lines = set()
+    corner_placed = 0
     injections = []
     again = []
     for segment in range(8):
@@ -248,6 +249,7 @@ async def test_random_fill_errors(dut):
         for request in requests:
             twin = tb.model.clone()
             twin.sample(request)
+            corner_placed += any(footprint.corner_placed for footprint in footprints(twin.last_trace))
             for line in twin.last_trace.lines:
                 if line not in seen_lines:
                     first_reader.setdefault(line, request)
@@ -284,12 +286,14 @@ async def test_random_fill_errors(dut):
     problems = replay.run()
     errors = sum(1 for quad_seen in quads if quad_seen.error)
     tb.log.info("%d quads, %d with an error, %d fills, %d failed (%d lines failed twice), failed bursts interleaved with other "
-                "ids on beat 0: %d, beat 1: %d, at most %d outcomes of one set", len(quads), errors, len(fills),
-                sum(1 for fill in fills if fill.failed), repeated, interleaved[0], interleaved[1], replay.peak_branches)
+                "ids on beat 0: %d, beat 1: %d, %d quads with a corner-placed footprint, at most %d outcomes of one set and %d sets "
+                "replayed together", len(quads), errors, len(fills), sum(1 for fill in fills if fill.failed), repeated, interleaved[0],
+                interleaved[1], corner_placed, replay.peak_branches, replay.joined_sets)
     for problem in problems[:10]:
         tb.log.error(problem)
     assert not problems, f"{len(problems)} disagreements with the allowed outcomes, first: {problems[0]}"
     assert errors > 0 and repeated >= 3, "too few quads saw a failed fill or too few lines failed twice"
+    assert corner_placed > 0, "no footprint was corner-placed"
     assert interleaved[0] > 0 and interleaved[1] > 0, f"failed bursts interleaved with other ids: {interleaved}"
 
     # the replay must reject a flipped error flag and a missing fill
