@@ -147,7 +147,7 @@ Each line is a failing or missing check, with its reason.
 - The CI run on 2 cores has not been timed to its end. A clean-clone run of an earlier revision of this session (before the descriptor, R32F and cache test changes were merged), on two cores that no other process used (`taskset -c 0,1 .ci/run`), took 9 minutes for lint, elab and formal (every proof passed), 31 s for the model tests, 14 minutes for the unit testbenches and 26 minutes to build the top-level model with coverage, and was stopped 50 minutes in, at the start of the top-level tests, when the session ended. Whether the whole run fits in 120 minutes on 2 cores is therefore not known.
 - No mutant row's test has been narrowed to its shortest killing test case.
 - The aliasing test (`test_cache.test_aliased_element_sizes`) fails on a copy whose tag leaves out the element class (`dv/planted_bugs.tsv`, `scripts/planted_bugs.py`) through the bound checker of `cpt_data`. Whether its scoreboard alone sees the fault is not known.
-- The eviction-aware placement model of the cache tests (`ResidencyChoices`) does not track how sets were correlated between phases, so it can accept an outcome that no single victim sequence gives. It does not model failed fills, and the block is drained between phases. The older exact placement model, used by `test_placement`, `test_perf` and the cube fill-error test, ignores ways left by failed fills. The Cache placement section of the specification gives neither the number of ways nor a victim rule, so the fetch checks take four ways from the architecture.
+- The replay of the texel cache (`dv/tests/cache_replay.py`), which checks the fills and error flags of `test_cache.test_long_random_stream_with_evictions` and `test_errors.test_random_fill_errors`, can accept an outcome that the block cannot give in two places: a way is taken as free once the fills that its holders found in the same set have ended, although a holder may read its data later, and the free edge of a replaced way bounds only the AR of the fill that replaces it, not the order of lookups against failed-fill ends, because joining that bound multiplied the outcomes past the branch limit. The victim is free, so a refetch that another victim choice would avoid is not an error. The Cache placement section of the specification gives neither the number of ways nor a victim rule, so the replay takes four ways from the architecture. The older exact placement model (`Residency.access`), used by `test_perf`, `test_masked_lanes`, the cube fill-error test and the first test of `test_placement`, ignores ways left by failed fills.
 - The descriptor model replaces the least recently used entry once 64 indices are held, one of the outcomes that the specification allows, so read counts are checked exactly only up to 64 distinct indices. Which quads are merged onto a failed read depends on timing and is not modelled; the tests accept any leading run of error responses, as the specification allows.
 - A run of 32 quads that each use a texture and a sampler not cached, after an invalidate, takes 446 cycles (`test_perf.test_descriptor_miss_run`), about two memory latencies, where one memory latency plus issue would be 304 cycles. The request queue holds 16 quads and each kind has 16 read slots, so the look-ahead reaches only 16 new descriptors of a kind per memory latency, as the specification states. Sixteen such quads take 244 cycles, within one latency plus issue.
 - The victim of `cpt_desc` is a not-recently-used approximation, not the least recently used entry, so after its used bits are cleared an entry used two quads earlier can be replaced (the specification only forbids the previous quad's). Texture descriptor reads go ahead of sampler reads on AR, and a sampler read's wait is bounded only because every read slot belongs to a quad in the request queue.
