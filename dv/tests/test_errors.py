@@ -212,10 +212,10 @@ def rejects(quads, fills):
 
 @cocotb.test(timeout_time=200, timeout_unit="ms")
 async def test_random_fill_errors(dut):
-    """Random trilinear and anisotropic quads over four 2D textures, some with corner-placed seams, with SLVERR and DECERR injected on either beat of
-    lines met for the first time, some twice so that the refetch after the failed fill fails again, and R beats of
-    different IDs interleaved. Data is compared with the model, and the error flags and the fills against every outcome
-    that the placement and fill rules allow (cache_replay)."""
+    """Random trilinear and anisotropic quads over four 2D textures, two with corner-placed seams, with SLVERR and DECERR
+    on either beat of lines met for the first time, some twice so that the refetch after the failed fill fails again, and
+    R beats of different IDs interleaved. Data is compared with the model, and the error flags and the fills with every
+    outcome that the placement and fill rules allow (cache_replay)."""
     tb = CptTb(dut, "random_fill_errors", latency=160)
     await tb.start()
     tb.axi.interleave = True
