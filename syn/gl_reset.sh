@@ -3,7 +3,9 @@ set -euo pipefail
 
 root=${CPT_ROOT:?CPT_ROOT must name the repository root}
 flow=${FLOW_HOME:?FLOW_HOME must name the OpenROAD flow directory}
-netlist=${GL_NETLIST:-${BUILD:-$root/build}/syn/cpt_top_linked.v}
+# GL_SYN_BUILD takes the linked netlist of another make synth build
+syn_build=${GL_SYN_BUILD:-${BUILD:-$root/build}/syn}
+netlist=${GL_NETLIST:-$syn_build/cpt_top_linked.v}
 work=${BUILD:-$root/build}/gl
 cells=$flow/platforms/asap7/verilog/stdcell
 
