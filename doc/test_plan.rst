@@ -364,9 +364,9 @@ Deliberate test bugs
 Formal
 ------
 
-``make formal`` runs the SymbiYosys proofs in ``formal/``, two at a time, and prints one line per proof with its result, engine and depth. Any result other than a pass fails the target: a counterexample, an error, an induction that does not close, a cover statement that is not reached, or a proof stopped after ``FORMAL_TIMEOUT`` seconds (600 by default). Every harness starts in reset and constrains only the protocol of the unit's neighbours. Each property is written again as a concurrent assertion in a bound checker (``rtl/checkers/cpt_fifo_ram_formal_chk.sv``, ``cpt_ret_formal_chk.sv``, ``cpt_axi_formal_chk.sv`` and ``cpt_tag_fill_formal_chk.sv``), so that Verilator checks it at full size in every top-level test. The checkers keep a full reference queue or per-tracker state.
+``make formal`` runs the SymbiYosys proofs in ``formal/``, two at a time, and prints one line per proof with its result, wall-clock time, engine and depth, then the total time. Any result other than a pass fails the target: a counterexample, an error, an induction that does not close, a cover statement that is not reached, or a proof stopped after ``FORMAL_TIMEOUT`` seconds (2,400 by default, a guard against a hung solver rather than a time budget). Every harness starts in reset and constrains only the protocol of the unit's neighbours. Each property is written again as a concurrent assertion in a bound checker (``rtl/checkers/cpt_fifo_ram_formal_chk.sv``, ``cpt_ret_formal_chk.sv``, ``cpt_req_formal_chk.sv``, ``cpt_axi_formal_chk.sv``, ``cpt_tag_fill_formal_chk.sv`` and ``cpt_desc_cache_formal_chk.sv``), so that Verilator checks it at full size in every top-level test, and ``cpt_top_formal_chk.sv`` checks the order of responses at the ports of ``cpt_top``. The checkers keep a full reference queue or per-tracker and per-slot state.
 
-The fill proofs take ``cpt_axi`` and ``cpt_tag_fill`` at a small size, set through their module parameters: four trackers, eight AXI ids (fill ids 0 to 3, descriptor ids 6 and 7), one tag bank bit and two set and way bits (eight rows), and 2-bit line addresses and data. The parameters default to the values of ``cpt_defs.vh``, so the full-size design is unchanged. The harness shadows every tracker and every row, and it names the tracker that an allocation takes by the rule at the port of ``cpt_tag_fill`` (the k-th allocation of a cycle takes the k-th lowest free tracker), so the row, line and element class allocated to each tracker are known to the properties.
+The fill proofs take ``cpt_axi`` and ``cpt_tag_fill`` at a small size, set through their module parameters: four trackers, eight AXI ids (fill ids 0 to 3, descriptor ids 6 and 7), one tag bank bit and two set and way bits (eight rows), and 2-bit line addresses and data. The descriptor proofs take ``cpt_desc_cache`` with four read slots, four look-ahead entries, 2-bit descriptor indices and 2-bit beats. The parameters default to the values of ``cpt_defs.vh``, so the full-size design is unchanged. The fill harness shadows every tracker and every row, and it names the tracker that an allocation takes by the rule at the port of ``cpt_tag_fill`` (the k-th allocation of a cycle takes the k-th lowest free tracker), so the row, line and element class allocated to each tracker are known to the properties. The descriptor harness shadows every read slot.
 
 .. list-table::
    :header-rows: 1
@@ -379,6 +379,10 @@ The fill proofs take ``cpt_axi`` and ``cpt_tag_fill`` at a small size, set throu
      - ``cpt_fifo_ram`` at depths 4 and 6 (a power of two and a wrap at a non-power of two), 3-bit entries
      - ``abc pdr``, unbounded
      - ``count``, ``full`` and ``out_valid`` follow a shadow count, so no entry is lost or duplicated. An entry picked at any push leaves after exactly the entries that were ahead of it, with its own data.
+   * - ``cpt_req:prove``
+     - ``cpt_req`` at full size (192 slots, 16 request queue credits), the request fields other than ``req_tag`` tied to zero
+     - ``smtbmc`` with yices, k-induction with k = 2, unbounded
+     - A request is accepted only while a slot is free and the request queue has room for it (the quads accepted and not yet pushed, and those held by the request queue, are fewer than 16). Every accepted request is pushed once into the request queue, in request order, on the slot after the one before it (ring order over the 192 slots), within two cycles of its handshake. ``slot_head`` is the oldest slot held. For a request picked at any handshake, ``tag_rd_data`` returns its tag whenever ``tag_rd_slot`` names its slot, until that slot is freed.
    * - ``cpt_ret:prove``
      - ``cpt_ret`` at full size (16-entry return queue, 192 slots)
      - ``smtbmc`` with yices, k-induction with k = 4, unbounded
@@ -387,33 +391,109 @@ The fill proofs take ``cpt_axi`` and ``cpt_tag_fill`` at a small size, set throu
      - ``cpt_axi`` and ``cpt_tag_fill`` joined as in ``cpt_top``, small size
      - ``abc pdr``, unbounded
      - ``trk_free`` offers exactly the free trackers. Every allocated tracker issues exactly one AR, on its own id, for the line allocated to it, and never while that id is outstanding. Every fill beat reaches the fill side once, in the next cycle, with its data, error and last flag, and never the descriptor side. No beat reaches a tracker that is not waiting for its read. Every beat is written once, in the cycle after, to the row and with the element class allocated to its tracker, and the last beat completes the fill once, on that row, failed when either beat failed. A tracker is free again only after its completion, so exactly one fill completes for each allocation.
+   * - ``cpt_fill:fair``
+     - as above, with the environment of ``cpt_fill:prove`` (any memory latency, descriptor reads)
+     - ``smtbmc`` with yices, k-induction with k = 4, unbounded
+     - A waiting tracker has its fill request accepted on ``fr_*`` after at most three requests of other trackers (``TRACKERS`` - 1) and within four cycles (``TRACKERS``) in which ``fr_ready`` is high or ``fr_valid`` is low, both counted from its allocation. Both bounds are reached.
    * - ``cpt_fill:progress``
-     - as above, with the descriptor port idle
-     - ``abc bmc3``, bounded, 24 cycles from reset
-     - Every allocated tracker has its read accepted within 10 cycles of its allocation (a counter per tracker), checked for allocations in the first 14 cycles. Its last beat then returns within 8 cycles by the assumption below, and the fill completes 2 cycles after that by ``cpt_fill:prove``, so such a fill completes within 20 cycles of its allocation. A bound of 8 fails at cycle 10, and 9 was not tried. ``abc pdr`` did not close this property in 20 minutes, because its invariant must relate the round-robin position and the age counters, so it is bounded.
+     - as above, with the descriptor port idle and a memory that answers within a bound
+     - ``smtbmc`` with yices, k-induction with k = 12, unbounded
+     - Every allocated fill completes (its tracker is free again) within 20 cycles of its allocation, checked by a counter per tracker. The bound is reached, so it is exact for this environment.
+   * - ``cpt_fill:desc``
+     - ``cpt_axi`` and ``cpt_tag_fill`` at the small size, with descriptor reads of both kinds beside the fills, ``ARREADY`` always high and a memory that answers within a bound
+     - ``abc bmc3``, bounded, 50 cycles from reset
+     - Every allocated fill completes within 22 cycles of its allocation, checked by the same counter. A fill allocated in the first 28 cycles is therefore checked up to its bound, and later ones only up to cycle 50. A bound of 20 fails at step 22, and 21 was not tried.
+   * - ``cpt_desc_cache:texture``, ``sampler``
+     - ``cpt_desc_cache`` at the small size above, two beats per read (texture) and one (sampler), the look-ahead tags included and the descriptor RAMs as black boxes
+     - ``smtbmc`` with yices, k-induction with k = 2, unbounded
+     - A miss at the look-ahead takes a read slot that holds neither a descriptor waiting for the head nor a read in flight. ``rd_valid`` is high exactly while an allocated slot has not been read. Each allocated slot is offered for reading exactly once, in allocation order, with the descriptor index of its own look-up, and never while a read of it is in flight. The head issues a missed descriptor only after the last beat of its read.
 
-Each proof file also has a ``cover`` task, which must reach a full queue, a tracked entry leaving at full occupancy, a failed fill completing, and a read issued while every tracker is busy.
+The induction of ``cpt_fill:progress`` closes with invariants in the harness that name flops inside ``cpt_tag_fill`` and ``cpt_axi``: every busy tracker sits at exactly one place on its way (wait list, request register, AR skid entry, AR register, memory, beat register, bank write), the candidate list holds the lowest free trackers, the round-robin mask has its reset or post-grant form, and the age of each tracker is bounded at each place (its read is accepted within 10 cycles of its allocation, and its age exceeds its memory age by at most 10). The requests ahead of a waiting tracker are bounded by the round-robin position: the requests of others already counted, the trackers from the round-robin start up to it, and a request of another tracker held in the request register add up to at most three. ``cpt_fill:fair`` uses the same request-side invariants. The invariants of ``cpt_desc_cache`` say that the read queue holds exactly the allocated, unread slots in allocation order, with their indices. ``abc pdr`` did not close the completion bound of ``cpt_fill:progress`` in 9 minutes. On the descriptor properties at full size (16 slots, with the look-ahead hit left free) it did not close in 23 minutes, and k-induction with the invariants did not finish in 10 minutes, so the descriptor proofs run at the small size.
+
+Each proof file also has a ``cover`` task, which must reach a full queue, a tracked entry leaving at full occupancy, a failed fill completing, a read issued while every tracker is busy, a request accepted after three requests of others and after four open cycles, a fill completing in the 20th cycle after its allocation, every read slot in flight, a read taken with every slot waiting, a slot used a second time, a look-ahead hit, a missed descriptor issued at the head, a request accepted with 15 quads in the request queue, a tracked request whose slot is freed after others, reads of both descriptor kinds in flight while a fill completes, and a fill request held back by a descriptor read.
 
 The harnesses assume the following of the environment:
 
 - Users push into ``cpt_fifo_ram`` only when it is not full, as each holds a credit per entry.
 - Quads reach ``cpt_ret`` in slot order, only for allocated slots, and only with one of the 16 return credits. The tag table is modelled as holding each slot's own number, so ``resp_tag`` names the slot.
+- ``cpt_desc`` returns a request queue credit only for a quad that its queue holds, and ``cpt_ret`` frees the oldest slot only after its quad has been pushed. ``tag_rd_slot`` is free. The request fields other than ``req_tag`` are tied to zero, because no property of ``cpt_req:prove`` reads them.
 - Memory returns R beats only for outstanding ids, ``ARLEN`` + 1 of them with ``RLAST`` on the last, in any order across ids, and only while ``RREADY`` is high. ``ARREADY`` is free.
 - The descriptor fetcher holds a request until it is taken. The APB port is idle.
 - ``cpt_tag`` allocates only when ``trk_free`` is high for the slot, allocates a prefix of the slots in a cycle (slot k only with slot k - 1), because its offers are ranked from 0 up, and allocates only rows with no fill pending, each once in a cycle. ``cpt_tag_fill`` keeps its next four free trackers in a list a cycle ahead and relies on the prefix. The simulation checker asserts these (``a_alloc_free``, ``a_alloc_prefix`` and ``a_alloc_way_idle``) in every top-level test.
-- For ``cpt_fill:progress`` only (and its cover task ``progress_cover``, which reaches a completion with every tracker busy and a request waiting 6 cycles): the descriptor port is idle, ``ARREADY`` is low for at most one cycle in a row, and memory returns the last beat of every read within 8 cycles of its AR. Four reads of two beats can always meet that bound, so the assumption prunes no behaviour of the design. The safety properties of ``cpt_fill:prove`` are assumed in this task, which is sound because that proof holds for every environment this task allows.
+- For ``cpt_fill:progress`` only: the descriptor port is idle, ``ARREADY`` is low for at most one cycle in a row, and memory returns the last beat of every read within 8 cycles of its AR. Four reads of two beats can always meet that bound, so the assumption prunes no behaviour of the design.
+- For ``cpt_fill:desc`` only: ``ARREADY`` stays high, memory returns the last beat of every read, fill or descriptor, within 8 cycles of its AR, and the descriptor fetcher asks for a kind again only after the last beat of its read of that kind has been taken, because it has one read slot of each kind at this size. It may ask again in the next cycle, so descriptor reads take every AR cycle they can.
+- ``cpt_fill:fair``, ``cpt_fill:progress`` and ``cpt_fill:desc`` assume the safety properties of ``cpt_fill:prove``, which is sound because that proof holds for every environment these tasks allow.
+- ``cpt_desc`` commits only a quad loaded into stage b and only while ``b_can`` is high, takes only an offered read, issues the head only while ``h_ready`` is high, and issues a missed descriptor only on the slot allocated to it. Memory answers each taken read with its beats (two for textures, one for samplers), only for reads in flight. ``a_index``, ``inv`` and the hit entry at the head are free. The checker asserts these (``a_commit_can``, ``a_take_offered``, ``a_issue_ready``, ``a_issue_own_slot``, ``a_beat_in_flight`` and ``a_beat_count``) at full size.
 
-The simulation checkers add, at full size: ``a_offer_free_tracker``, ``a_request_once``, ``a_beat_waiting``, ``a_write_alloc_row`` and ``a_complete_alloc_row`` in ``cpt_tag_fill_formal_chk.sv`` for the properties of ``cpt_fill:prove``, ``a_fill_progress`` (no fill stays open for 4,096 cycles, a limit chosen above the slowest memory of the testbench rather than the bound of the proof, whose memory is faster) and ``a_leave_within_ready`` in ``cpt_ret_formal_chk.sv``.
+The simulation checkers add, at full size: ``a_offer_free_tracker``, ``a_request_once``, ``a_beat_waiting``, ``a_write_alloc_row`` and ``a_complete_alloc_row`` in ``cpt_tag_fill_formal_chk.sv`` for the properties of ``cpt_fill:prove``, ``a_request_fair`` and ``a_request_open`` for those of ``cpt_fill:fair`` (at most 95 requests of others and 96 open cycles), ``a_fill_progress`` (no fill stays open for 4,096 cycles), ``a_alloc_slot_free``, ``a_read_offered``, ``a_read_once``, ``a_read_order``, ``a_read_index`` and ``a_head_after_read`` in ``cpt_desc_cache_formal_chk.sv`` for the descriptor proofs, ``a_leave_within_ready`` in ``cpt_ret_formal_chk.sv``, ``a_accept_slot``, ``a_accept_queue_room``, ``a_push_accepted``, ``a_push_order``, ``a_push_latency``, ``a_head_oldest`` and ``a_tag_held`` in ``cpt_req_formal_chk.sv`` for ``cpt_req:prove``, and ``a_accept_slot_free``, ``a_response_open``, ``a_response_order`` and ``a_response_progress`` in ``cpt_top_formal_chk.sv``, which keep the tags of accepted requests in a queue and check every response against the oldest. ``a_response_progress`` (no accepted request waits for 16,384 cycles with ``resp_ready`` high) guards against a hang like ``a_fill_progress`` and is not a proved bound, because the testbench memory has no latency bound that a proof could use. The 20-cycle bound of ``cpt_fill:progress`` holds only for the memory and descriptor traffic of that proof, and the testbench memory is slower, so at full size the completion of a fill is checked only against the 4,096-cycle limit.
 
-These checkers held in ``test_cache`` (9 tests), ``test_errors`` (3 tests) and ``test_masked_lanes``, and, with ``cpt_tag_fill_formal_chk.sv`` added to its sources on the command line, in the ``cpt_tag`` unit testbench (27 tests). The other top-level modules have not been run with them.
+``make formal`` passed all 18 proofs in 329 s of wall-clock time, two at a time, on a shared 8-core machine under a load of about 25:
 
-Progress of a whole quad is not proved. The pass record of ``cpt_tag`` and the pending record of ``cpt_data`` are laid out by ``cpt_rec.vh`` at full size (32 line entries and the texel records of four lanes), so these units cannot be instantiated at a small size without parameterising the records. Progress is proved at the two ends instead, for fills (``cpt_fill:progress``) and for the return path (``cpt_ret:prove``). A pass waiting at ``cpt_tag`` for a victim way or a tracker, and the pending queue head waiting for lines with ``pend`` set, are covered only by the top-level tests and their cycle watchdog. ``cpt_tag_fill`` also needs at least four trackers, because its candidate list resets to four free entries, so the fill proofs cannot go below four.
+.. list-table::
+   :header-rows: 1
 
-The induction invariants of ``cpt_ret:prove`` name flops inside ``cpt_ret``, ``cpt_fifo_ram`` and the RAM model, so a change to those internals needs the invariants updated. The fill proofs use only the ports of ``cpt_axi`` and ``cpt_tag_fill``.
+   * - Proof
+     - Result
+     - Wall-clock time (s)
+   * - ``cpt_desc_cache:texture``, ``sampler``, ``cover``
+     - pass
+     - 13, 12, 3
+   * - ``cpt_fifo_ram:depth4``, ``depth6``, ``cover``
+     - pass
+     - 8, 16, 3
+   * - ``cpt_fill:prove``
+     - pass
+     - 207
+   * - ``cpt_fill:fair``, ``progress``, ``desc``
+     - pass
+     - 5, 49, 167
+   * - ``cpt_fill:cover``, ``fair_cover``, ``progress_cover``, ``desc_cover``
+     - pass
+     - 6, 8, 61, 9
+   * - ``cpt_req:prove``, ``cover``
+     - pass
+     - 31, 5
+   * - ``cpt_ret:prove``, ``cover``
+     - pass
+     - 23, 4
 
-``cpt_fill:prove`` passed alone in 141 s of wall-clock time (108 s of processor time) on a shared machine under a load of about 16. In two runs of ``make formal`` on the same machine under a load of about 30 on 8 cores, every proof passed except ``cpt_fill:prove``, which ran past the limit of the run (300 s in the first, 600 s in the second, which took 760 s in all), so the target failed there. The time of ``make formal`` on an idle two-core machine has not been measured. ``cpt_fifo_ram`` at depth 16 also closed under ``abc pdr``, in 271 s, which is too long for the target. ``abc pdr`` on ``cpt_ret`` without the induction invariants did not close in 10 minutes.
+An earlier run of the 14 proofs that came before ``cpt_req`` and ``cpt_fill:desc``, under a load of about 35, also passed, in 1,926 s, of which ``cpt_fill:prove`` took 1,892 s (384 s of processor time), so the time of the target depends mostly on that one ``abc pdr`` run and on the load. The time of ``make formal`` on an idle two-core machine has not been measured.
 
-Each proof was run once on a copy of the RTL with a deliberate test bug, which is never applied to the design:
+Every file in ``rtl/checkers`` is compiled into the top-level testbench. With ``cpt_req_formal_chk.sv`` and ``cpt_top_formal_chk.sv`` added, 23 top-level tests passed with every checker on: ``test_reset`` (2), ``test_errors`` (3), ``test_full_queues`` (1), ``test_cache`` (10), ``test_mix`` (1) and ``test_descriptors`` (6), built without line and branch counting (``make -C dv/tests MODULES=... RTL_COVERAGE=0``). The other top-level modules and the unit testbenches have not been run with the two new checkers.
+
+Progress of a whole quad is not proved. The pass record of ``cpt_tag`` and the pending record of ``cpt_data`` are laid out by ``cpt_rec.vh`` at full size (32 line entries and the texel records of four lanes), so these units cannot be instantiated at a small size without parameterising the records, and the pending queue and its read belong to the body of ``cpt_data``, which no proof reads. The proved pieces compose as follows, and the steps marked unproved are covered only by the top-level tests, their cycle watchdog and the latency and throughput measurements.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step of a quad
+     - Bound and its source
+   * - request intake in ``cpt_req``
+     - pushed into the request queue within two cycles of its handshake, in request order (``cpt_req:prove``).
+   * - descriptor look-up and read in ``cpt_desc``
+     - each missed descriptor is read once, in order, and reaches the head only after its read (``cpt_desc_cache:texture``, ``sampler``, safety only). The time from a miss to the last beat of its read is not proved.
+   * - ``cpt_aniso``, ``cpt_probe`` and ``cpt_addr``
+     - pipelines with fixed latency that stall only while ``cpt_tag`` holds its input. Not proved.
+   * - lookup at ``cpt_tag``, waiting for a tracker
+     - a tracker is freed by every fill completion, and every fill completes within 20 cycles of its allocation at the small size with the descriptor port idle and a memory that answers within 8 cycles (``cpt_fill:progress``). With descriptor reads, a fill request still waits for at most ``TRACKERS`` - 1 others and ``TRACKERS`` open cycles (``cpt_fill:fair``), and with ``ARREADY`` high every fill completes within 22 cycles, checked only to a depth of 50 cycles (``cpt_fill:desc``). With ``ARREADY`` stalls and descriptor reads together no bound is checked (see below).
+   * - lookup at ``cpt_tag``, waiting for a victim way or a pending-queue credit
+     - the lines it waits for are held by older passes, which ``cpt_data`` releases after reading them. Not proved.
+   * - pending-queue head in ``cpt_data``
+     - read once the ``pend`` bits of its lines are clear. A fill completes on ``cmp_*`` in the cycle after its last beat reaches ``fb_*`` (``cpt_fill:prove``). The clearing of ``pend`` in ``cpt_tag`` and the read of the head are not proved.
+   * - ``cpt_fmt``, ``cpt_filt``
+     - pipelines. Not proved.
+   * - return in ``cpt_ret``
+     - a finished quad leaves within 16 cycles with ``resp_ready`` high (``cpt_ret:prove``).
+
+Descriptor reads take priority over fills on the AR channel, so in ``cpt_fill:desc`` the cycles that they take while a fill request waits are bounded only by the memory bound and by each kind having one read in flight. An induction for this task would need invariants that place every descriptor read and bound those cycles, and they have not been written, so it is a BMC. With ``ARREADY`` low for single cycles (the environment of ``cpt_fill:progress``) and descriptor reads beside the fills, the same BMC with ``abc bmc3`` fails a bound of 36 at step 47 and passes a bound of 56 to a depth of 62, which checks only fills allocated in the first 6 cycles. A bound of 40 had no failure up to step 55 after 14 minutes, and a bound of 44 none up to step 54 (stopped after 13 minutes). No bound was found for that environment, and it is not in ``make formal``. In the failing trace fill requests are accepted about once every six cycles, between descriptor reads and ``ARREADY`` stalls. At full size the look-ahead of ``cpt_desc`` stops issuing reads once its 32 read slots are used, and a slot is freed only when its quad leaves the descriptor stage. By the flow control of the architecture, quads stop leaving that stage once the queues behind a waiting fill are full, so descriptor reads then stop and the fill is taken. No proof covers that limit.
+
+``cpt_tag_fill`` needs at least four trackers, because its candidate list resets to four free entries, so the fill proofs cannot go below four. The 20-cycle fill bound is for four trackers. At full size the same argument gives a bound that grows with the 96 trackers, and it is not proved.
+
+Responses leave in request order by two proofs that meet at the slot table. ``cpt_req:prove`` shows that accepted requests take the ring slots in request order, that ``slot_head`` is the oldest slot held and that a held slot reads the tag of its own request. ``cpt_ret:prove`` shows that every response carries what the tag table holds for ``slot_head``, because its harness gives each slot a different value. Both rest on the units between them finishing quads in slot order, which no proof covers. ``cpt_top_formal_chk.sv`` checks the whole chain at the ports in every top-level test. A proof of ``cpt_req`` and ``cpt_ret`` joined in one harness at full size, under ``abc pdr`` and without invariants, had not closed after 12 minutes on a machine under a load of about 30 and was stopped.
+
+The induction invariants of ``cpt_req:prove``, ``cpt_ret:prove``, ``cpt_fill:fair``, ``cpt_fill:progress`` and the descriptor proofs name flops inside the units, so a change to those internals needs the invariants updated. ``cpt_fill:prove`` uses only the ports of ``cpt_axi`` and ``cpt_tag_fill``.
+
+Each proof was run once on a copy of the RTL with a deliberate test bug, which is never applied to the design. The new proofs were run as a BMC of the copy, with the induction invariants taken out of the copied harness so that the failing assertion is the property itself:
 
 .. list-table::
    :header-rows: 1
@@ -433,8 +513,23 @@ Each proof was run once on a copy of the RTL with a deliberate test bug, which i
    * - ``cpt_fill:prove``
      - the last beat is written to the row of the beat before it
      - fails at step 13, where the last beat of tracker 0 writes the row allocated to tracker 2
+   * - ``cpt_fill:fair``
+     - the round-robin mask stays at its reset value, so the lowest waiting tracker always wins
+     - fails at step 12, a request accepted after more than three requests of others
    * - ``cpt_fill:progress``
-     - the last tracker is requested only while another tracker is also waiting
-     - fails at step 12, a read not accepted 10 cycles after its allocation (``cpt_fill:prove`` passes on the same copy, because the fault only delays)
+     - the last tracker is requested only while a lower tracker is also waiting
+     - fails at step 22, a fill still open 20 cycles after its allocation
+   * - ``cpt_desc_cache:texture``
+     - the read queue head advances only when the queue count is odd
+     - fails at step 5, where a slot already read is offered again, out of allocation order
+   * - ``cpt_req:prove``
+     - an accepted tag is written into the slot at the head of the ring instead of the new slot
+     - fails at step 4, where a held slot reads a tag other than that of its request
+   * - ``cpt_req:prove``
+     - ``req_ready`` ignores the request queue credits
+     - fails at step 18, where a request is accepted while 16 quads hold the request queue
+   * - ``cpt_fill:desc``
+     - ``cpt_axi`` refuses fill requests whenever ``dr_kind`` is high, also while ``dr_valid`` is low
+     - fails at step 24, a fill still open 22 cycles after its allocation
 
 The bypass fault was also run in simulation on a copy. ``test_cache.test_output_backpressure`` stops on ``a_bypass_only_empty`` of ``cpt_ret_chk.sv``, and with that checker removed from the copy it stops on ``a_oldest_first`` of ``cpt_ret_formal_chk.sv``. The other formal checkers were not run against a deliberate fault in simulation.
