@@ -459,7 +459,7 @@ The simulation checkers add, at full size: ``a_offer_free_tracker``, ``a_request
 
 An earlier run of the 14 proofs that came before ``cpt_req`` and ``cpt_fill:desc``, under a load of about 35, also passed, in 1,926 s, of which ``cpt_fill:prove`` took 1,892 s (384 s of processor time), so the time of the target depends mostly on that one ``abc pdr`` run and on the load. The time of ``make formal`` on an idle two-core machine has not been measured.
 
-Every file in ``rtl/checkers`` is compiled into the top-level testbench. With ``cpt_req_formal_chk.sv`` and ``cpt_top_formal_chk.sv`` added, 23 top-level tests passed with every checker on: ``test_reset`` (2), ``test_errors`` (3), ``test_full_queues`` (1), ``test_cache`` (10), ``test_mix`` (1) and ``test_descriptors`` (6), built without line and branch counting (``make -C dv/tests MODULES=... RTL_COVERAGE=0``). The other top-level modules and the unit testbenches have not been run with the two new checkers.
+Every file in ``rtl/checkers`` is compiled into the top-level testbench. With ``cpt_req_formal_chk.sv`` and ``cpt_top_formal_chk.sv`` added, 66 top-level tests passed with every checker on: ``test_reset`` (2), ``test_errors`` (3), ``test_full_queues`` (1), ``test_cache`` (10), ``test_mix`` (1), ``test_descriptors`` (6), ``test_perf`` (17), ``test_invalidate`` (9) and ``test_aniso`` (17), built without line and branch counting (``make -C dv/tests MODULES=... RTL_COVERAGE=0``). The other top-level modules and the unit testbenches have not been run with the two new checkers.
 
 Progress of a whole quad is not proved. The pass record of ``cpt_tag`` and the pending record of ``cpt_data`` are laid out by ``cpt_rec.vh`` at full size (32 line entries and the texel records of four lanes), so these units cannot be instantiated at a small size without parameterising the records, and the pending queue and its read belong to the body of ``cpt_data``, which no proof reads. The proved pieces compose as follows, and the steps marked unproved are covered only by the top-level tests, their cycle watchdog and the latency and throughput measurements.
 
@@ -475,7 +475,7 @@ Progress of a whole quad is not proved. The pass record of ``cpt_tag`` and the p
    * - ``cpt_aniso``, ``cpt_probe`` and ``cpt_addr``
      - pipelines with fixed latency that stall only while ``cpt_tag`` holds its input. Not proved.
    * - lookup at ``cpt_tag``, waiting for a tracker
-     - a tracker is freed by every fill completion, and every fill completes within 20 cycles of its allocation at the small size with the descriptor port idle and a memory that answers within 8 cycles (``cpt_fill:progress``). With descriptor reads, a fill request still waits for at most ``TRACKERS`` - 1 others and ``TRACKERS`` open cycles (``cpt_fill:fair``), and with ``ARREADY`` high every fill completes within 22 cycles, checked only to a depth of 50 cycles (``cpt_fill:desc``). With ``ARREADY`` stalls and descriptor reads together no bound is checked (see below).
+     - a tracker is freed by every fill completion, and every fill completes within 20 cycles of its allocation at the small size with the descriptor port idle and a memory that answers within 8 cycles (``cpt_fill:progress``). With descriptor reads, a fill request still waits for at most ``TRACKERS`` - 1 others and ``TRACKERS`` open cycles (``cpt_fill:fair``), and with ``ARREADY`` high every fill completes within 22 cycles, checked only to a depth of 50 cycles (``cpt_fill:desc``). With ``ARREADY`` stalls and descriptor reads together a bound of 40 was checked once, outside ``make formal`` (see below).
    * - lookup at ``cpt_tag``, waiting for a victim way or a pending-queue credit
      - the lines it waits for are held by older passes, which ``cpt_data`` releases after reading them. Not proved.
    * - pending-queue head in ``cpt_data``
@@ -485,7 +485,7 @@ Progress of a whole quad is not proved. The pass record of ``cpt_tag`` and the p
    * - return in ``cpt_ret``
      - a finished quad leaves within 16 cycles with ``resp_ready`` high (``cpt_ret:prove``).
 
-Descriptor reads take priority over fills on the AR channel, so in ``cpt_fill:desc`` the cycles that they take while a fill request waits are bounded only by the memory bound and by each kind having one read in flight. An induction for this task would need invariants that place every descriptor read and bound those cycles, and they have not been written, so it is a BMC. With ``ARREADY`` low for single cycles (the environment of ``cpt_fill:progress``) and descriptor reads beside the fills, the same BMC with ``abc bmc3`` fails a bound of 36 at step 47 and passes a bound of 56 to a depth of 62, which checks only fills allocated in the first 6 cycles. A bound of 40 had no failure up to step 55 after 14 minutes, and a bound of 44 none up to step 54 (stopped after 13 minutes). No bound was found for that environment, and it is not in ``make formal``. In the failing trace fill requests are accepted about once every six cycles, between descriptor reads and ``ARREADY`` stalls. At full size the look-ahead of ``cpt_desc`` stops issuing reads once its 32 read slots are used, and a slot is freed only when its quad leaves the descriptor stage. By the flow control of the architecture, quads stop leaving that stage once the queues behind a waiting fill are full, so descriptor reads then stop and the fill is taken. No proof covers that limit.
+Descriptor reads take priority over fills on the AR channel, so in ``cpt_fill:desc`` the cycles that they take while a fill request waits are bounded only by the memory bound and by each kind having one read in flight. An induction for this task would need invariants that place every descriptor read and bound those cycles, and they have not been written, so it is a BMC. With ``ARREADY`` low for single cycles (the environment of ``cpt_fill:progress``) and descriptor reads beside the fills, the same BMC with ``abc bmc3`` fails a bound of 36 at step 47 and passes a bound of 40 to a depth of 64, which checks fills allocated in the first 24 cycles. That run took 26 minutes on the shared machine, too long for ``make formal``, so that environment is not in the target. In the failing trace fill requests are accepted about once every six cycles, between descriptor reads and ``ARREADY`` stalls. At full size the look-ahead of ``cpt_desc`` stops issuing reads once its 32 read slots are used, and a slot is freed only when its quad leaves the descriptor stage. By the flow control of the architecture, quads stop leaving that stage once the queues behind a waiting fill are full, so descriptor reads then stop and the fill is taken. No proof covers that limit.
 
 ``cpt_tag_fill`` needs at least four trackers, because its candidate list resets to four free entries, so the fill proofs cannot go below four. The 20-cycle fill bound is for four trackers. At full size the same argument gives a bound that grows with the 96 trackers, and it is not proved.
 
@@ -532,4 +532,4 @@ Each proof was run once on a copy of the RTL with a deliberate test bug, which i
      - ``cpt_axi`` refuses fill requests whenever ``dr_kind`` is high, also while ``dr_valid`` is low
      - fails at step 24, a fill still open 22 cycles after its allocation
 
-The bypass fault was also run in simulation on a copy. ``test_cache.test_output_backpressure`` stops on ``a_bypass_only_empty`` of ``cpt_ret_chk.sv``, and with that checker removed from the copy it stops on ``a_oldest_first`` of ``cpt_ret_formal_chk.sv``. The other formal checkers were not run against a deliberate fault in simulation.
+The bypass fault was also run in simulation on a copy. ``test_cache.test_output_backpressure`` stops on ``a_bypass_only_empty`` of ``cpt_ret_chk.sv``, and with that checker removed from the copy it stops on ``a_oldest_first`` of ``cpt_ret_formal_chk.sv``. The tag fault of ``cpt_req:prove`` was also run in simulation on a copy. ``test_cache.test_hit_under_miss`` stops on ``a_tag_held`` of ``cpt_req_formal_chk.sv`` at 956 ns, and with that checker and ``cpt_req_chk.sv`` removed from the copy it stops on ``a_response_order`` of ``cpt_top_formal_chk.sv`` at 959 ns. The other formal checkers were not run against a deliberate fault in simulation.

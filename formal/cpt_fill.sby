@@ -19,8 +19,8 @@ progress: mode prove
 progress: depth 12
 # with descriptor reads beside the fills the completion bound is checked to a depth only,
 # because the induction would need an invariant on the cycles that descriptor reads take.
-# arready stays high here: with one-cycle arready stalls the bound grows past 36 and the
-# check no longer finishes in minutes
+# arready stays high here: with one-cycle arready stalls a bound of 36 fails, and a bound
+# of 40 took 26 minutes to check to 64 cycles
 desc: mode bmc
 desc: depth 50
 cover: mode cover
