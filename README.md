@@ -44,8 +44,8 @@ Features that work:
 | 16-probe vertical footprint on the u seam of a 12-wide repeat texture | 47 cycles, 1 quad per 16 cycles | 47 cycles, 0.0625 quads per cycle | `make test` (`test_perf.test_seam_sixteen_probes`) |
 | Cube hit latency and throughput, quads on an edge and on a corner, bilinear, trilinear and anisotropic with Nmax 1, 8 and 16 | 32 + (Nmax - 1) cycles, 1 quad per Nmax cycles | 32, 39 and 47 cycles, 1.0000, 0.1250 and 0.0625 quads per cycle, at edges and corners alike | `make test` (`test_perf.test_cube_hit_latency`, `test_cube_hit_throughput`) |
 | Cube hit latency and throughput at edges and corners, RGBA16F, R32F, BC1, BC3 | 32 cycles, 1 quad per cycle | 32 cycles, 1.000 quads per cycle | `make test` (`test_perf.test_cube_format_hits`) |
-| Streaming 1:1 trilinear RGBA8, 160-cycle memory, 8x8-quad tiles, 2048 quads | at least 0.9 quads per cycle | 0.963 in steady state, 0.875 including the cold start | `make test` (`test_perf.test_streaming_trilinear_throughput`) |
-| The same stream in scanline order, 512 texels wide | at least 0.9 quads per cycle | 0.971 in steady state, 0.802 including the cold start | `make test` (`test_perf.test_streaming_trilinear_scanline_throughput`) |
+| Streaming 1:1 trilinear RGBA8, 160-cycle memory, 8x8-quad tiles, 2048 quads | at least 0.9 quads per cycle | 0.959 in steady state, 0.871 including the cold start | `make test` (`test_perf.test_streaming_trilinear_throughput`) |
+| The same stream in scanline order, 512 texels wide | at least 0.9 quads per cycle | 0.967 in steady state, 0.799 including the cold start | `make test` (`test_perf.test_streaming_trilinear_scanline_throughput`) |
 | The same stream in scanline order, 2048 texels wide | none (outside the stated workload) | 0.600 in steady state, 56.1 bytes per quad, because a level's group holds 256 lines, fewer than one line row of level 0 | `make test` (`test_perf.test_streaming_trilinear_scanline_wide`) |
 | Descriptor misses: 32 quads after an invalidate, each with a texture and a sampler not cached | one memory latency plus issue | 16 quads with new descriptors: 244 cycles, within one memory latency plus issue (256 in this test). 32 quads: 446 cycles, about two memory latencies, against 304 for one latency plus issue, because the request queue holds 16 quads and each kind has 16 read slots | `make test` (`test_perf.test_descriptor_miss_run`) |
 | Alternating texture indices 5, 69, 133 and 197 after warm-up, and 64 distinct indices then a 65th | 32 cycles, 1 quad per cycle | 32 cycles and 1.000 quads per cycle in all three cases, with no descriptor read after warm-up | `make test` (`test_perf.test_d1_alternating_indices`, `test_d1_sixty_four_then_another`) |
