@@ -148,7 +148,7 @@ Ports and copies
 
 A lane reads at most one line per tag bank and at most one row per data bank in a pass, and four lanes with disjoint footprints need up to 32 elements in one cycle. Each data bank is therefore kept as four identical copies, one read port per lane, each copy a 64 x 256-bit one-read one-write memory of four ``fakeregfile_64x64`` columns behind ``cpt_ram_1r1w``. Each tag bank has one lookup port per lane. With these ports a pass never meets a bank conflict, so there is no conflict replay on the hit path and a probe cycle whose lines are all present leaves ``cpt_data`` in one cycle.
 
-A fill beat of 256 bits is written to all four copies through their write ports, by 64-bit column with the macro write mask, so fills never block reads and no fill needs a read-modify-write. A 4-byte beat b carries element rows 2b and 2b + 1, which are written to columns 2b and 2b + 1 of the even and the odd data bank. An 8- or 16-byte beat b carries element row b, the whole row of data bank b. ``cpt_data`` reads a row only after its line's ``pend`` bit has cleared, which ``cpt_tag`` does at the edge after the last beat is written, so a read never meets a write of its own row.
+A fill beat of 256 bits is written to all four copies through their write ports, by 64-bit column, so fills never block reads and no fill needs a read-modify-write. A 4-byte beat b carries element rows 2b and 2b + 1, which are written to columns 2b and 2b + 1 of the even and the odd data bank. An 8- or 16-byte beat b carries element row b, the whole row of data bank b. Each copy is built from four column wrappers of one ``fakeregfile_64x64`` each, and a column's enable drives its macro's write enable with the mask pins tied open. The beat arrives from ``cpt_tag`` on ``fw_*`` and is first loaded into a fill write stage, one per data bank (row, column enables and data), which writes the macros at the next edge. The stage of a bank loads only for a beat that writes that bank. ``cpt_tag`` clears ``pend`` at the edge that loads the last beat into the stage, so the macros are written one edge after ``pend`` clears. ``cpt_data`` therefore counts a line as pending while its ``pend`` bit is set or while one of its beats is in the fill write stage, and issues a pass only when none of its lines is pending, so a read never meets a write of its own row.
 
 In the read stage each lane reads, for every tag bank that one of its texels names, the row {set, way} of its line in the parity banks that its texels name. In the next cycle each lane's sixteen rows are first split by level: a lane's fine level is in one group and its coarse level in the other, so the eight rows of the fine level's group go to texels 0 to 3 and the other eight to texels 4 to 7. Every texel then picks its 256-bit row among the eight of its level by bank in the group and parity, and its element from its column, and 4- and 8-byte elements are zero-extended to 128 bits. The group of the fine level is taken from the enabled texel entries of the pass, which the checkers of ``cpt_addr`` and ``cpt_data`` hold to one group per level and opposite groups for the two levels.
 
@@ -264,11 +264,11 @@ Storage
      - 16 x 64 x 256, four read copies
      - 256 ``fakeregfile_64x64`` behind ``cpt_ram_1r1w``
    * - Pending queue
-     - 192 passes
-     - ``fakeregfile_128x64`` behind ``cpt_ram_1r1w``
+     - 192 passes of 1,149 bits
+     - 36 ``fakeregfile_128x64`` in three slices of ``cpt_fifo_sliced``, each slice a ``cpt_fifo_ram`` with its own flop head
    * - Pass queue
      - 8 entries of 2,049 bits
-     - 45 ``fakeregfile_32x46`` behind ``cpt_ram_1r1w`` with a flop head
+     - 45 ``fakeregfile_32x46`` in three slices of ``cpt_fifo_sliced``, each slice a ``cpt_fifo_ram`` with its own flop head
    * - Request, cube, quad and return queues
      - 16 to 32 entries (the cube queue 32 x 916 bits)
      - ``fakeregfile`` macros behind ``cpt_ram_1r1w`` with a flop head
@@ -281,5 +281,56 @@ Storage
    * - Tags, line state, trackers, slots
      - under 4,096 bits each
      - flops
+
+Macro pin fanout
+~~~~~~~~~~~~~~~~
+
+The technology mapper of the synthesis flow treats a macro input pin as an unloaded output of its logic, so it neither sizes nor buffers a flop or gate that drives macro pins directly. Each such pin adds about 5 fF. In the unit netlist of ``cpt_data`` from ``make synth`` (before the changes below), the NOR2x1 that drives the write enables of 18 pending-queue macros sees 90 fF and takes 583 ps with a 1,249 ps slew. Before the fill write stage existed, one inverter drove 520 write-enable pins of the data banks and the unit missed setup at the slow corner by 20,539 ps. A net that reaches many macro pins is therefore driven from registers or gates that are replicated per bank or per small group of macros, at the same latency and rate.
+
+The table counts the macro pins that one flop or gate drives directly, before and after, at every place of this shape that has more than a few macros on one control net.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 18 22 22 20
+
+   * - Place
+     - Macros
+     - Pins per net before
+     - Pins per net after
+     - Outcome
+   * - ``cpt_data`` fill write
+     - 256 ``fakeregfile_64x64`` (16 banks, 4 read copies, 4 columns)
+     - 520 write enables from ``fw_beat`` through one inverter
+     - 4 write enables per column enable, 16 write-address pins per row register bit, 4 data pins per data bit
+     - fixed by the fill write stage, one per data bank. Synthesis had merged the row registers of the two banks of a tag bank (32 address pins each) until each stage was made to load only for a beat that writes its bank
+   * - ``cpt_data`` read copies
+     - the same 256
+     - 8 read-address pins per head register bit, 4 read-enable pins per copy enable. The issue decision reaches the 64 copy enables through gates, which the mapper buffers
+     - unchanged
+     - not changed. In the same netlist the read enables meet setup by 1,139 ps and the read addresses by 2,280 ps
+   * - ``cpt_data`` pending queue
+     - 36 ``fakeregfile_128x64`` (18 columns, 2 rows)
+     - 36 per read and write pointer bit, 18 per row read or write enable. The write enable is the worst path of the unit (+384 ps)
+     - 12 per pointer bit, 6 per row enable
+     - fixed: three queue slices of 12 macros (``cpt_fifo_sliced``)
+   * - ``cpt_addr`` pass queue
+     - 45 ``fakeregfile_32x46``
+     - 45 per read enable, write enable and pointer bit
+     - 15
+     - fixed: three queue slices of 15 macros
+   * - ``cpt_desc`` descriptor rows
+     - 8 ``fakeregfile_128x64`` for textures (two beat arrays of 4), 4 for samplers
+     - 8 per read enable, read row bit and write row bit, 4 per write enable (textures), 4 for samplers
+     - unchanged
+     - not changed, few pins
+   * - ``cpt_aniso`` delay RAM
+     - 23 ``fakeregfile_32x46`` (32 x 1,024)
+     - 23 per read enable (a stage 8 valid flop), write enable (``qd_valid``, a flop of ``cpt_desc``), read and write pointer bit
+     - unchanged
+     - not changed. At the 32 ps per pin seen on the NOR2x1 above, 23 pins cost about 0.75 ns from a flop, which fits the cycle
+
+A queue slice of ``cpt_fifo_sliced`` is a whole ``cpt_fifo_ram`` over part of the entry width, with its own pointers, counts, enables and flop head. Every slice sees the same push and pop, so the slices hold the same entries, and slice 0 drives the valid, full and count outputs. The slices cannot be merged by synthesis, because each slice's control flops are fed from its own flops. A bound checker asserts that the slices agree on valid, full and count in every cycle, and the order checker of ``cpt_fifo_ram`` checks each slice.
+
+Three other queues have the same shape and were not changed, because they belong to other units: the quad queue of ``cpt_probe`` (16 x 1,429 bits, 32 ``fakeregfile_32x46``, 32 pins per net), the request queue of ``cpt_desc`` (16 x 1,321 bits, 29 macros) and the cube queue of ``cpt_cube`` (32 x 916 bits, 20 macros). Each can use ``cpt_fifo_sliced`` in the same way.
 
 .. include:: cache_protocol.rst

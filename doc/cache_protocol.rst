@@ -208,6 +208,8 @@ The cycle model was cut down to stay within five minutes. It leaves out the foll
 - The second way of tag bank 1, which is never a victim. Tag bank 0 keeps two ways, so the victim pointer and a pass waiting for a way are covered there.
 - Fill errors (``FILL_ERRORS`` is false). Before the fill write stage was added, errors on either beat grew the run from 269,914 to 1,004,290 states and 458 s. The message model covers errors on either beat for every line, but it writes the bank and clears ``pend`` in one event, so a failed fill that meets the fill write stage of ``cpt_data`` is checked by neither model. It is covered only in simulation, by ``test_fill_timing.test_pass_waits_for_fill_write`` (a pass waiting at the head while the last beat of a fill with SLVERR on beat 0 or beat 1 arrives), ``test_errors.test_fill_errors`` and the ``cpt_data`` bound checker. ``test_line_in_two_tag_banks`` covers an error on one copy.
 - A second input buffer entry, a pending queue deeper than one pass and a third line address. A run with two buffer entries, two ways in both tag banks and fill errors had not finished after five minutes, and the second buffer entry was not tried again with the cuts above. The unit testbench checks ``ps_ready`` in every cycle against its model.
+- The first beat in the fill write stage. Only the last beat of a fill passes through the stage in the model, and the first beat is written at the edge that ends its cycle on ``fw_*``, one edge earlier than in the RTL. The line is still pending then, so no read can see the difference, and the last beat, which clears ``pend``, is staged as in the RTL. With both beats staged the run took 535,824 states and 1,263 s on the loaded machine.
+- The address in the beat register and the stage. Each beat's read address is checked against the line's tag when the beat is captured, and the bank half is written with the line's tag, which cannot change while the line is pending or held.
 - The pending-queue write register of ``cpt_tag`` and the release delay of ``cpt_data``. In the model ``cpt_data`` may read a pass in the cycle after its lookup completes and releases at the edge of its read, one cycle earlier than the RTL in each case, which makes the data and ownership checks stricter.
 - The element class, which is part of the line address to both models.
 - More than one invalidate, errors during the drain check, and reset.

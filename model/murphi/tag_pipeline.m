@@ -111,12 +111,13 @@ type
     row: Way;
   end;
 
-  -- fill write stage of cpt_data, drives the bank write one cycle after the beat register
+  -- fill write stage of cpt_data, drives the bank write one cycle after the beat register.
+  -- only the last beat is staged here: the first beat lands while pend is still set, so
+  -- no read can see it either way, and staging it too doubled the state space
   Write: record
     v: boolean;
     tb: Tb;
     row: Way;
-    last: boolean;
   end;
 
 var
@@ -484,27 +485,25 @@ begin
     credit := credit + 1;
   end;
 
-  -- bank write from the fill write stage of cpt_data
+  -- bank write of the last beat from the fill write stage of cpt_data
   if dw.v then
     assert !isundefined(line[dw.tb][dw.row].tag) "bank write to a free line";
-    if !dw.last then
-      bank[dw.tb][dw.row].a0 := line[dw.tb][dw.row].tag;
-    else
-      bank[dw.tb][dw.row].a1 := line[dw.tb][dw.row].tag;
-    end;
+    bank[dw.tb][dw.row].a1 := line[dw.tb][dw.row].tag;
   end;
 
-  -- fill beat into the write stage; pend clears as the last beat enters it
+  -- first beat to the bank, last beat into the write stage; pend clears as the last beat
+  -- enters it
+  dw.v := false;
   if fb1.v then
     b := fb1.tb;
     w := fb1.row;
-    dw.v := true;
-    dw.tb := b;
-    dw.row := w;
-    dw.last := fb1.last;
     if !fb1.last then
+      bank[b][w].a0 := line[b][w].tag;
       if fb1.err then trk[fb1.id].err := true; end;
     else
+      dw.v := true;
+      dw.tb := b;
+      dw.row := w;
       assert line[b][w].pend "last beat for a line without pend";
       line[b][w].pend := false;
       if fb1.err | trk[fb1.id].err then
@@ -513,8 +512,6 @@ begin
       end;
       trk[fb1.id].busy := false;
     end;
-  else
-    dw.v := false;
   end;
 
   -- texel invalidate spares the ways allocated in this cycle
