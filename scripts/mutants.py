@@ -210,9 +210,29 @@ def locate(row, root=ROOT):
     return hits[0] if len(hits) == 1 else None
 
 
+def changed_units():
+    """(revision, units) where a unit's hand-written files differ between the last commit of the table and the
+    worktree, or None when git cannot say."""
+    try:
+        base = subprocess.run(["git", "log", "-1", "--format=%H", "--", TABLE], cwd=ROOT, capture_output=True,
+                              text=True, check=True).stdout.strip()
+        names = subprocess.run(["git", "diff", "--name-only", base, "--", "rtl"], cwd=ROOT, capture_output=True,
+                               text=True, check=True).stdout.split()
+    except (OSError, subprocess.CalledProcessError):
+        return None
+    if not base:
+        return None
+    return base, [unit for unit in UNITS if any(os.path.join("rtl", name) in names for name in unit_files(unit))]
+
+
 def refresh(args):
-    """Follow moved lines, remove rows whose line is gone, and draw one replacement of the same unit and kind for
-    every removed row that has none yet."""
+    """Follow moved lines, remove rows whose line is gone, draw one replacement of the same unit and kind for
+    every removed row that has none yet, and draw one control and one data row for every unit whose files changed
+    since the table was last committed."""
+    changed = changed_units()
+    if changed is None:
+        print("git cannot tell which units changed since the table was last committed")
+        return 1
     rows = read_table()
     for row in rows:
         if is_removed(row):
@@ -235,6 +255,18 @@ def refresh(args):
         row["status"] += ", replaced by %s" % new[0]["id"]
         print("%s: drawn for %s, %s:%s" % (new[0]["id"], row["id"], new[0]["file"], new[0]["line"]))
         added += new
+    base, units = changed
+    for unit in units:
+        # the seed names the first row it draws, so every draw is repeatable and its own
+        first = max(int(row["id"][1:]) for row in rows + added) + 1
+        for kind in ("control", "data"):
+            new = pick(rows + added, [unit], kind, 1, "capraia mutants refresh %s %s m%02d" % (unit, kind, first))
+            if not new:
+                print("%s: no %s line left to draw from" % (unit, kind))
+                continue
+            print("%s: drawn for %s, changed since %s, %s:%s" % (new[0]["id"], unit, base[:10], new[0]["file"],
+                                                                new[0]["line"]))
+            added += new
     write_table(rows + added)
     return 0
 
@@ -299,11 +331,12 @@ def top_build(tree, jobs):
         + ["BUILD_JOBS=%d" % jobs] + objcache()
 
 
-def execute(cmd, tree, log, timeout):
+def execute(cmd, tree, log, timeout, cwd=None):
     env = dict(os.environ, CPT_ROOT=tree)
     start = time.time()
     with open(log, "w") as handle:
-        process = subprocess.Popen(cmd, env=env, stdout=handle, stderr=subprocess.STDOUT, start_new_session=True)
+        process = subprocess.Popen(cmd, env=env, stdout=handle, stderr=subprocess.STDOUT, start_new_session=True,
+                                   cwd=cwd)
         try:
             process.wait(timeout=timeout)
             timed_out = False
@@ -363,7 +396,7 @@ def is_equivalent(row):
 
 
 def is_proof(row):
-    return is_equivalent(row) or row["test"].startswith("eqy:")
+    return is_equivalent(row) or row["test"].startswith(("eqy:", "sby:"))
 
 
 PROOF_TOPS = os.path.join(ROOT, "dv", "mutant_proofs")
@@ -387,11 +420,59 @@ def proof_setup(row):
     return top, wrapper, None, "eqy on %s" % top
 
 
+def gate_module(match):
+    return "gate_" + match.group(0)
+
+
+def prove_sby(row, tree, timeout):
+    """Run the row's miter of dv/mutant_proofs with SymbiYosys. The proof directory holds the original sources
+    under their own names and the mutated copy's sources with every module renamed gate_cpt_*, so that the miter
+    instantiates both side by side."""
+    name = row["test"][len("sby:"):]
+    work = os.path.join(tree, "proof")
+    shutil.rmtree(work, ignore_errors=True)
+    os.makedirs(work)
+    for folder in ("rtl", os.path.join("rtl", "include")):
+        for entry in sorted(os.listdir(os.path.join(ROOT, folder))):
+            if entry.endswith((".v", ".vh")):
+                shutil.copy(os.path.join(ROOT, folder, entry), work)
+    for entry in sorted(os.listdir(os.path.join(tree, "rtl"))):
+        if entry.endswith(".v"):
+            with open(os.path.join(tree, "rtl", entry)) as handle:
+                text = re.sub(r"\bcpt_\w+\b(?!\.vh)", gate_module, handle.read())
+            with open(os.path.join(work, "gate_" + entry), "w") as handle:
+                handle.write(text)
+    for suffix in (".sby", ".sv"):
+        shutil.copy(os.path.join(PROOF_TOPS, name + suffix), work)
+    with open(os.path.join(work, name + ".sby")) as handle:
+        config = handle.read()
+    # every task of the file must pass, and the first comment line says what is compared
+    tasks = re.search(r"^\[tasks\]\n((?:\w+\n)+)", config, re.M)
+    expected = len(tasks.group(1).split()) if tasks else 1
+    comment = re.search(r"^# (.*)", config, re.M)
+    description = "sby miter %s of dv/mutant_proofs%s" % (name, " (%s)" % comment.group(1) if comment else "")
+    log = os.path.join(tree, "sby.log")
+    timed_out, elapsed = execute(["sby", "-j", "2", "-f", name + ".sby"], tree, log, timeout, work)
+    with open(log) as handle:
+        results = re.findall(r"DONE \((\w+)", handle.read())
+    if timed_out:
+        return row, "timed out", "sby reached the hang guard of %.0f s" % timeout, elapsed
+    if len(results) == expected and all(result == "PASS" for result in results):
+        return row, "equivalent", "proved by %s" % description, elapsed
+    if "FAIL" in results:
+        return row, "not proved", "%s fails, see %s" % (description, os.path.relpath(log, ROOT)), elapsed
+    return row, "no result", "%s gave %s of %d results, see %s" % (
+        description, " ".join(results) or "none", expected, os.path.relpath(log, ROOT)), elapsed
+
+
 def prove_one(row, timeout):
-    """Prove the mutated copy equivalent to the original with eqy, both read from the same file list."""
+    """Prove the mutated copy equivalent to the original with eqy, both read from the same file list, or with the
+    row's own SymbiYosys miter."""
     tree = make_tree(row["id"], row)
     if tree is None:
         return row, "line gone", "old text not at line %s, run make mutants-refresh" % row["line"], 0.0
+    if row["test"].startswith("sby:"):
+        return prove_sby(row, tree, timeout)
     top, wrapper, outputs, description = proof_setup(row)
 
     def read(root):
