@@ -94,35 +94,42 @@ These are the figures of the first full-size run, and they were made on the RTL 
 
 ### Layout
 
-`make pnr` runs the OpenROAD flow on ASAP7 from synthesis to the final report, with the RAM macros and the same configuration and constraints as `make synth`, one run at a time. The block is far past 40,000 cells, so it is laid out unit by unit, each unit with its own ports constrained as in synthesis. A run is named in `PNR_RUNS` (the small units by default), and `CPT_FLOW_ARGS` passes a flow setting to one run. After routing, the script times the routed design with its extracted parasitics at both corners and counts unrouted signal nets, and `syn/report_pnr.py` reads that report and the detailed router's violation count. It fails on a missing report or section, a line that it cannot parse, an unrouted net, a DRC violation or a negative slack.
+`make pnr` runs the OpenROAD flow on ASAP7 from synthesis to the final report, with the RAM macros and the same configuration and constraints as `make synth`, one run at a time. The block is far past 40,000 cells, so it is laid out unit by unit, each unit with its own ports constrained as in synthesis. A run is named in `PNR_RUNS` (the small units by default), and `CPT_FLOW_ARGS` passes a flow setting to one run. Hold is repaired to a margin of 20 ps at clock tree synthesis and again after global routing, because the routed wires take a few picoseconds from paths that were repaired to exactly zero. After routing, the script times the routed design with its extracted parasitics at both corners and counts unrouted signal nets, and `syn/report_pnr.py` reads that report and the detailed router's violation count. It fails on a missing report or section, a line that it cannot parse, an unrouted net, a DRC violation or a negative slack. Recovery and removal at the asynchronous reset pins are not checked, because the constraints leave `rst_n` untimed (see the synthesis section).
 
-The default runs are the small units, whole: `cpt_ret`, `cpt_axi`, `cpt_desc` and `cpt_req` (4,143 to 57,184 cells in synthesis). The other units (from 54,535 cells for `cpt_probe` to over a million for `cpt_filt`) are past what one layout run can take on this machine, and no reduced-size run of them is set up, because the sizes that would shrink them are project-wide constants of `rtl/include/cpt_defs.vh`, not unit parameters.
+`cpt_axi` and `cpt_ret` are laid out whole. `cpt_desc` (48,467 cells in synthesis) and `cpt_req` (57,068) are default runs too, but they are past the roughly 45,000 cells that one run can take on this machine beside other jobs (about 18 GB of memory at 60,000 cells, and about 30,000 cells routed per hour), and they have not been laid out. The other units (from 54,535 cells for `cpt_probe` to over a million for `cpt_filt`) are larger still, and no reduced-size run of them is set up, because the sizes that would shrink them are project-wide constants of `rtl/include/cpt_defs.vh`, not unit parameters.
 
-| Run | Size | Cells | Macros | Core area | Setup slack WC, BC | Hold slack WC, BC | DRC violations | Make target |
-|---|---|---|---|---|---|---|---|---|
-| `cpt_ret` | whole | 5,145 | 6 | 3,139 um2 | +843 ps, +926 ps | +33.5 ps, -2.4 ps | 0 (every net routed) | `make pnr` |
-| `cpt_axi` | whole | not done (stopped in detailed routing, 997 violations after the first router iteration) | | | | | | `make pnr` |
-| `cpt_desc` | whole | not done | | | | | | `make pnr` |
-| `cpt_req` | whole | not done | | | | | | `make pnr` |
+| Run | Size | Cells | Macros | Core area | Setup slack WC, BC | Hold slack WC, BC | DRC violations | Flow time, peak memory | Make target |
+|---|---|---|---|---|---|---|---|---|---|
+| `cpt_axi` | whole | 5,284 | 0 | 1,431 um2 | +667.1 ps, +828.7 ps | +43.0 ps, +27.9 ps | 0 (every net routed) | 92 min, 2.2 GB | `make pnr PNR_RUNS=cpt_axi` |
+| `cpt_ret` | whole | 6,823 | 6 | 3,379 um2 | +743.3 ps, +903.7 ps | +41.2 ps, +14.0 ps | 0 (every net routed) | 38 min, 2.7 GB | `make pnr PNR_RUNS=cpt_ret` |
+| `cpt_desc` | whole | not run | | | | | | | `make pnr PNR_RUNS=cpt_desc` |
+| `cpt_req` | whole | not run | | | | | | | `make pnr PNR_RUNS=cpt_req` |
 
-`cpt_ret` misses hold at the fast corner by 2.4 ps, from the input port `rs_data` through two buffers to the write data of a return queue RAM macro, whose hold requirement is 50 ps against the 20 ps minimum input delay. The clock tree step had repaired 248 such endpoints with 405 buffers, and the remaining margin was lost after routing. This run was synthesized with the flow's timing mapping script, before the configuration moved to the area script. With port delays taken from the ideal clock, the same step had found 1,081 hold endpoints at up to -167 ps and stopped at the flow's buffer limit, which is why the constraints take port delays from the clock at a register.
+Cells are the placed standard cells less fillers, tap cells and decaps, so they include the buffers of layout. The flow time is the sum of the steps' wall-clock times on a machine shared with other jobs (load average between about 15 and 38), so it says little about the flow itself. The detailed router's violations fell from 1,005 after its first iteration to none after its fourth in `cpt_axi`, and from 1,200 to none after its sixth in `cpt_ret`. The worst setup path of `cpt_axi` is the combinational path from the input `dr_valid` to the output `fr_ready`, which spends 60% of the cycle in the two port budgets.
+
+An earlier `cpt_ret` run, on a netlist of the flow's timing mapping script, missed hold at the fast corner by 2.4 ps, from the input port `rs_data` to the write data of a return queue RAM macro, whose hold requirement is 50 ps against the 20 ps minimum input delay. Hold had been repaired to exactly zero at clock tree synthesis, and the routed wires took the rest. With the 20 ps margin, clock tree synthesis repaired 262 such endpoints with 504 buffers and global routing 9 more, and the worst hold slack of the routed design is +14.0 ps on the same kind of path (`rs_data[196]` to a return queue macro). With port delays taken from the ideal clock, clock tree synthesis had found 1,081 hold endpoints at up to -167 ps and stopped at the flow's buffer limit, which is why the constraints take port delays from the clock at a register.
 
 ### Gate-level checks
 
-`make gl-test GL_UNIT=...` runs `test_gl_stream` (trilinear and anisotropic quads that miss and then hit, with one fill that returns SLVERR on its first beat, every response compared with the reference model) in Icarus Verilog, with one unit's synthesized netlist and the asap7 cell models in place of that unit's RTL. The whole netlist of 3.5 million cells has not been simulated. The same test passes on the RTL in Icarus and in Verilator. The netlists in the table below are those of the full-size run above, on the RTL before this revision's changes, so the results for `cpt_desc`, `cpt_axi` and `cpt_req` (whose request credit widened) are for their earlier RTL and have not been repeated on this revision.
+`make gl-test GL_UNIT=...` runs `test_gl_stream` (trilinear and anisotropic quads that miss and then hit, with one fill that returns SLVERR on its first beat, every response compared with the reference model) in Icarus Verilog, with one unit's synthesized netlist and the asap7 cell models in place of that unit's RTL. `GL_SYN_BUILD` takes the unit's netlist from the unit runs of another `make synth` build, and the script refuses a netlist whose sources, configuration or constraints differ from the tree's. The same test passes on the RTL in Icarus and in Verilator. Every run below took its netlist, through `GL_SYN_BUILD`, from one full-size `make synth` run of the RTL of this revision before the queue slicing of `cpt_addr` and `cpt_data`, so those two results are of their earlier RTL. The test simulates 651.25 ns with every netlist.
 
-| Netlist in place of the RTL | Result | Make target |
-|---|---|---|
-| `cpt_ret` | pass | `make gl-test GL_UNIT=cpt_ret` |
-| `cpt_desc` | pass | `make gl-test GL_UNIT=cpt_desc` |
-| `cpt_req` | pass | `make gl-test GL_UNIT=cpt_req` |
-| `cpt_probe` | pass | `make gl-test GL_UNIT=cpt_probe` |
-| `cpt_axi` | pass | `make gl-test GL_UNIT=cpt_axi` |
-| `cpt_rst_sync` | pass | `make gl-test GL_UNIT=cpt_rst_sync` |
-| `cpt_cube`, `cpt_aniso`, `cpt_addr`, `cpt_tag`, `cpt_data`, `cpt_fmt`, `cpt_filt` | not run | `make gl-test` |
+| Netlist in place of the RTL | Result | Simulated time | Wall time, peak memory | Make target |
+|---|---|---|---|---|
+| `cpt_data` (before the queue slicing) | pass | 651.25 ns | 2.6 min, 2.4 GB | `make gl-test GL_UNIT=cpt_data` |
+| `cpt_addr` (before the queue slicing) | pass | 651.25 ns | 20 min, 4.2 GB | `make gl-test GL_UNIT=cpt_addr` |
+| `cpt_tag` | pass | 651.25 ns | 35 min, 4.7 GB | `make gl-test GL_UNIT=cpt_tag` |
+| `cpt_desc` | pass | 651.25 ns | 4.6 min, 0.9 GB | `make gl-test GL_UNIT=cpt_desc` |
+| `cpt_req` | pass | 651.25 ns | 2.0 min, 0.9 GB | `make gl-test GL_UNIT=cpt_req` |
+| `cpt_axi` | pass | 651.25 ns | 0.7 min, 0.4 GB | `make gl-test GL_UNIT=cpt_axi` |
+| `cpt_ret` | pass | 651.25 ns | 2.0 min, 0.4 GB | `make gl-test GL_UNIT=cpt_ret` |
+| `cpt_probe` | pass | 651.25 ns | 2.2 min, 0.9 GB | `make gl-test GL_UNIT=cpt_probe` |
+| `cpt_rst_sync` | pass | 651.25 ns | 1.5 min, 0.4 GB | `make gl-test GL_UNIT=cpt_rst_sync` |
+| `cpt_aniso` | pass | 651.25 ns | 11.5 min, 3.9 GB | `make gl-test GL_UNIT=cpt_aniso` |
+| `cpt_cube` | pass | 651.25 ns | 7.2 min, 5.8 GB | `make gl-test GL_UNIT=cpt_cube` |
+| `cpt_filt` | not run, because its netlist is 2.3 times the size of that of `cpt_cube`, whose run peaked at 5.8 GB, and the memory was not free beside the layout and the other jobs | | | `make gl-test GL_UNIT=cpt_filt` |
+| `cpt_fmt` | not run, its synthesis stopped twice with "ABC failed with status B" in the eighth texel decoder, so no netlist exists | | | `make gl-test GL_UNIT=cpt_fmt` |
 
-`make gl-reset` builds the whole linked netlist of `make synth` with `syn/gl_reset_tb.v`, which starts from unknown state, asserts `rst_n` with every other input idle and checks `req_ready`, `resp_valid`, `m_axi_arvalid`, `m_axi_rready` and `s_apb_pready` at every edge against the reset section of the specification (low in reset, and `req_ready`, `m_axi_rready` and `s_apb_pready` high from edge 3). It passed on the RTL in Icarus, built by hand with the same testbench. It has not been run on the netlist.
-
+`make gl-reset` builds the whole linked netlist of `make synth` (or of `GL_SYN_BUILD`) with `syn/gl_reset_tb.v`, which starts from unknown state, asserts `rst_n` with every other input idle and checks `req_ready`, `resp_valid`, `m_axi_arvalid`, `m_axi_rready` and `s_apb_pready` at every edge against the reset section of the specification (low in reset, and `req_ready`, `m_axi_rready` and `s_apb_pready` high from edge 3). It passed on the RTL in Icarus, built by hand with the same testbench. It has not been run on the netlist, because the synthesis run that these netlists come from has no `cpt_fmt` netlist and so no linked netlist. The whole netlist has not been simulated by `make gl-test` either.
 
 ### Known issues
 
@@ -139,8 +146,8 @@ Each line is a failing or missing check, with its reason.
 - The pass queue keeps 8 entries of 2,049 bits (the pass record less the fields rebuilt at its head) in 45 `fakeregfile_32x46` macros, still with three quarters of their rows unused. A one-read one-write macro takes one row per cycle, so the macro count follows the entry width, and the line addresses (1,088 of the bits) cannot share a base, because the lines of one footprint can be a level apart at a repeat seam and a layer stride apart at a cube edge.
 - The R32F lanes of `cpt_filt` compute on every quad and their results are discarded for the fp16 formats, with no gating. The window cannot overflow only because each lane's weights sum to at most 2^32, which a checker asserts and no proof covers.
 - The Filter section says the sticky half unit is never taken for an exact tie, but after cancellation W + s/2 can itself be a tie, so an R32F result can differ from the correctly rounded exact sum in its last bit (`test_r32f.test_r32f_sticky_after_cancellation`). The specification's formula decides the result, and model and RTL follow it. Only that test and the -0 constants tell the extended float from the exact sum, because random R32F stimulus rarely does.
-- `make pnr` has one finished run. `cpt_ret` (synthesized with the timing mapping script) is routed with no DRC violation but misses hold at the fast corner by 2.4 ps, from the input port `rs_data` to a RAM macro's write data (50 ps macro hold against the 20 ps minimum input delay). `cpt_axi` was stopped in detailed routing with 997 violations after the router's first iteration, and `cpt_desc` and `cpt_req` were not laid out. The larger units have neither a whole nor a reduced-size run, because their sizes are project-wide constants in `rtl/include/cpt_defs.vh`, not unit parameters.
-- The whole netlist has not been simulated: `make gl-reset` has not been run on it, and `make gl-test` has passed with six unit netlists in place of their RTL, all from the earlier RTL.
+- `make pnr` has laid out only `cpt_axi` and `cpt_ret`, both whole. Both are routed with no DRC violation and meet setup and hold at both corners. `cpt_desc` (48,467 cells in synthesis) and `cpt_req` (57,068) are past what one run can take on this machine beside other jobs and have not been laid out. The larger units have neither a whole nor a reduced-size run, because their sizes are project-wide constants in `rtl/include/cpt_defs.vh`, not unit parameters. Recovery and removal at the asynchronous reset pins are not checked in any layout run.
+- The whole netlist has not been simulated. `make gl-reset` has not been run on it, because the last full-size synthesis has no `cpt_fmt` netlist (its mapping stopped twice with "ABC failed with status B"), so the block was not linked. `make gl-test` has passed with eleven unit netlists in place of their RTL, those of `cpt_addr` and `cpt_data` from their RTL before the queue slicing. `cpt_fmt` and `cpt_filt` have no gate-level run.
 - Formal (`make formal`): the fill proofs run `cpt_axi` and `cpt_tag_fill` at a small size (four trackers, eight AXI ids, eight rows); the full-size design is checked against the same properties only by the simulation checkers. Fill progress is bounded (24 cycles from reset, allocations in the first 14 cycles), because `abc pdr` did not close it in 20 minutes. Progress of a whole quad is not proved, because `cpt_tag` and `cpt_data` cannot be built at a small size while their records are laid out at full size in `cpt_rec.vh`, and `cpt_tag_fill` cannot be proved below four trackers. The descriptor look-ahead (`cpt_desc_cache`, including the correction of a stale look-up hit) has no proof, only its unit testbench and bound checker. The per-proof limit of `make formal` is a hang guard of 2,400 s.
 - Coverage (`make coverage`): two cover points were not hit in the last clean-clone run and are listed in `dv/coverage_misses.tsv`. `c_backpressure_every_queue_full` (response backpressure while the slot table and every queue are full) needs a probe mix that fills the pending queue before the slot table, which no test makes: with single-probe quads the 192 slots fill first. `c_request_queue_full` was counted with a 4-bit counter that could not reach the 16 entries of the request queue after it was deepened; the counter was widened after that run, and the point and the new `c_descriptor_reads_all_open` have not been run since. The line and branch figures come from the statement and branch points that Verilator places, and the cover points read only ports and nets between the units.
 - The clean-clone CI run took 3,358 s on 8 cores, nearly twice the half-hour aim: the top-level model is now built with line, branch and cover-point counting, the tests alone took 2,135 s, and the 37 mutant rows 1,184 s. Part of the run shared the machine with a synthesis job. No mutant row has been narrowed to its shortest killing test, and no step has been split further.
