@@ -10,7 +10,7 @@ mode prove
 depth 1
 
 [engines]
-smtbmc yices
+smtbmc bitwuzla
 
 [script]
 lane0: read_slang -G LANE=0 -I . --top filt_single_window cpt_filt.v cpt_filt_chan.v cpt_filt_single.v cpt_filt_term.v cpt_filt_tree.v cpt_filt_csa.v cpt_filt_lzc.v gate_cpt_filt_single.v gate_cpt_filt_term.v gate_cpt_filt_tree.v gate_cpt_filt_csa.v gate_cpt_filt_lzc.v filt_single_window.sv
