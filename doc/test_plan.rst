@@ -395,8 +395,10 @@ The test column names the check that must catch the row's fault, in one of the f
      - an ``eqy`` proof of the unit with every flip-flop and every RAM instance cut into an input and an output, of the named outputs only, each as a function of the unit's inputs and of the register and RAM outputs
    * - ``eqy:cpt_probe_addr``
      - an ``eqy`` proof of a whole unit, or of a proof top in ``dv/mutant_proofs/`` that joins the mutated unit to the units that read its value, at the outputs of that top
+   * - ``sby:filt_single_window``
+     - a SymbiYosys miter in ``dv/mutant_proofs/`` (a ``.sby`` file and its proof top). The proof top places the mutated module beside the original inside the unit that reads it and asserts that the values named in the row's status agree, and every task of the file must pass
 
-``make mutants`` builds the unmutated copy first, runs every row's test on it and checks that it passes, which also times each step for the hang guards below. Each unit testbench runs there once, with every test case that a row names. It then takes every row on its own copy, side by side on all cores (``MUTANT_ARGS="--jobs N"`` limits them). The synthesis front end (``read_slang`` in Yosys) first elaborates the mutated unit of the copy as its own top (every unit is instantiated in ``cpt_top`` without parameters), and a mutant it refuses does not build. The simulator is then built and the row's test is run. A row is killed when its test fails through the scoreboard, a bound assertion or the testbench's cycle watchdog. A build error, a missing results file or the wall-clock limit is no kill. A row marked equivalent whose test is a simulation test is checked by an ``eqy`` proof of the module of its file against the original, and an ``eqy`` row by its own proof. The gold and gate designs are read from the same file list, and the RAM macro models are black boxes. Each partition is proved by ``sat`` induction to depth 5, or by ``sby`` with ``smtbmc`` when it holds a memory (a constant table), which ``sat`` does not take. The cut form proves the whole mutated unit equivalent only when the mutated net reaches nothing but the named outputs, because every register input is an output that is not kept. The row's status says what was proved.
+``make mutants`` builds the unmutated copy first, runs every row's test on it and checks that it passes, which also times each step for the hang guards below. Each unit testbench runs there once, with every test case that a row names. It then takes every row on its own copy, side by side on all cores (``MUTANT_ARGS="--jobs N"`` limits them). The synthesis front end (``read_slang`` in Yosys) first elaborates the mutated unit of the copy as its own top (every unit is instantiated in ``cpt_top`` without parameters), and a mutant it refuses does not build. The simulator is then built and the row's test is run. A row is killed when its test fails through the scoreboard, a bound assertion or the testbench's cycle watchdog. A build error, a missing results file or the wall-clock limit is no kill. A row marked equivalent whose test is a simulation test is checked by an ``eqy`` proof of the module of its file against the original, and an ``eqy`` or ``sby`` row by its own proof. For an ``sby`` row the proof directory holds the original sources and the sources of the mutated copy with every module renamed ``gate_cpt_*``, so that one proof top can instantiate both. The gold and gate designs are read from the same file list, and the RAM macro models are black boxes. Each partition is proved by ``sat`` induction to depth 5, or by ``sby`` with ``smtbmc`` when it holds a memory (a constant table), which ``sat`` does not take. The cut form proves the whole mutated unit equivalent only when the mutated net reaches nothing but the named outputs, because every register input is an output that is not kept. The row's status says what was proved.
 
 The run fails when a row's result differs from its status in the table, when a row does not build or has no result, when more than two rows are waived and when fewer than 30 rows are in force. A row that survives and is recorded as a survivor is reported and listed with the known issues in ``README.md``, like an expected test failure, and fails the run only when its result changes. Every row runs to its result on every run, with no time budget. Each step of a row has a hang guard of four times the same step on the unmutated copy in the same run (the synthesis read, and the top-level build plus the row's test, or the unit testbench with its build), and at least 600 s. An ``eqy`` proof has no unmutated run to time, so its guard is 1,800 s. A row that reaches its guard fails the run as a check that could not run, never as a kill or a survivor. ``MUTANT_ARGS=--update`` writes the results into the status column, and ``scripts/mutants.py prove --ids m22`` runs the ``eqy`` proof of a row and marks it equivalent when it holds.
 
@@ -404,25 +406,65 @@ Mutant builds are kept cheap without losing the assertions. Verilator keeps the 
 
 After the texel cache, Feline and format work was merged, ``make mutants-refresh`` followed eight rows whose lines had moved, four rows were drawn for ``cpt_addr`` and ``cpt_data`` (m37 to m40), and the rows in ``cpt_probe`` and ``cpt_fmt_half`` that had survived were given the tests that reach their lines (``test_aniso.test_random_aniso_traffic``, ``test_aniso.test_odd_and_even_counts``, ``test_aniso.test_lane_counts_differ`` and ``test_border.test_border_colour_conversion``). The full ``make mutants`` that followed took 513 s with five workers on a shared machine, of which the unmutated build with its tests took 127 s. m37 survived it against ``test_textures.test_wrap_seams_non_tile_multiple``, which uses no clamp-to-edge sampler, and was killed when run alone against ``test_textures.test_checkerboard_random``, which its row now names. When cube maps were merged, ``make mutants-refresh`` followed six rows whose lines had moved, m22 was proved equivalent again on the changed ``cpt_req``, and two rows were drawn for the new unit ``cpt_cube`` (m41 and m42), which run against its own testbench.
 
+After the projective cube fold, the registered fill write and the shared normalizers of ``cpt_fmt`` were merged, ``make mutants-refresh`` followed m37, m39 and m40 to their new lines, removed m35 (its line in ``cpt_fmt_texel`` is gone) and drew m51 in its place, and drew one control and one data row for each of ``cpt_desc``, ``cpt_addr``, ``cpt_data`` and ``cpt_fmt`` (m52 to m59). ``cpt_addr_recip`` is a generated table and is not drawn from. The new and moved rows, and the older rows of the changed files (m38, m43, m45, m46, m49), were run with ``--ids`` and two workers on a machine shared with synthesis and other test runs. That run took 3,157 s, of which the unmutated copy took 905 s. Eleven rows were killed, m59 does not build (the synthesis read refuses its range) and m60 was drawn in its place, and five rows survived the default test of their unit. Each survivor was then given a check that reaches its line.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Row
+     - Survived
+     - Now runs
+     - Result
+   * - m53 (``cpt_desc``, level count check)
+     - ``test_cache.test_descriptor_miss_back_to_back``
+     - ``test_errors.test_descriptor_checks``, whose non-square textures take their level count from the longer side
+     - killed
+   * - m54 (``cpt_addr_axis``, mirrored index along a reversed cube edge)
+     - ``test_textures.test_wrap_seams_non_tile_multiple``
+     - ``unit:cubefold.test_cube_every_edge_and_corner``
+     - killed
+   * - m55 (``cpt_addr_axis``, NaN coordinate)
+     - ``test_textures.test_wrap_seams_non_tile_multiple``
+     - ``test_textures.test_special_coordinates``
+     - killed
+   * - m56 (``cpt_data``, reset value of the registered fill write)
+     - ``test_cache.test_cold_footprints_across_tile_corners``
+     - ``test_reset.test_reset_mid_traffic``
+     - survived, listed with the known issues
+   * - m57 (``cpt_data``, width of the zeros above an 8-byte element)
+     - ``test_cache.test_cold_footprints_across_tile_corners``
+     - ``eqy`` on the whole of ``cpt_data``
+     - survived, listed with the known issues
+   * - m60 (``cpt_fmt_norm``, two extra steps of the leading-zero loop)
+     - ``test_constant.test_constant_colour_every_mode``
+     - ``test_mutant_kills.test_rg16_small_codes``, new
+     - killed
+
+m60 changes a unorm channel only when its value is below 2^-13 of full scale, where the fp16 result is subnormal, so no constant colour of the earlier tests reached it. ``test_mutant_kills.test_rg16_small_codes`` point samples an RG16 texture whose channels hold the codes 0 to 63 and compares each response with the model. It first checks in the model that codes 2 and 3 decode to fp16 subnormals. m56 sets the reset value of the register that holds a fill beat for one cycle before the data banks. The banks then take a write of an unknown row and unknown data while the reset is active and in the first cycle after it. Every line is invalid after a reset, and a fill writes every column of both rows of its line before the line can be read, so no port shows the write. No proof of m56 was tried.
+
+m57 widens the zeros above an 8-byte element, which elaboration cuts to the element width either way. An ``eqy`` proof of the whole of ``cpt_data`` spent 10 minutes on the first of its 1,036 partitions and was stopped. The cut form with ``tx_data`` as the only output (the element reaches no register) ended after 542 s, when the ``sat`` strategy failed on its first partition, which holds the texel select with every bank row as an input. The row stays a survivor.
+
+When the pass and pending queues became sliced queues, ``make mutants-refresh`` followed m39, m40, m56 and m57 in ``cpt_data`` and drew m61 to m64 for ``cpt_addr`` and ``cpt_data``. These rows and the moved ones were run with ``--ids`` and two workers (1,761 s, of which the unmutated copy took 730 s). m39, m40, m61 and m63 were killed, m56 survived again, and m64 does not build, so m65 was drawn in its place. m62 (whether the first texel of a footprint lies outside the border) survived ``test_textures.test_wrap_seams_non_tile_multiple``, which has no clamp-to-border sampler, and was killed by ``test_border.test_border_footprints_every_format``. m65 does not build either, and m66 was drawn in its place. m66 sets the reset value of the fill columns that each bank registers, so the bank takes a write of every column at an unknown row while the reset is active and in the first cycle after it. It survives ``test_cache.test_cold_footprints_across_tile_corners`` for the same reason as m56, and no proof was tried.
+
 .. list-table::
    :header-rows: 1
 
    * - Result
      - Rows
    * - killed by the row's test
-     - 30
-   * - proved equivalent by ``eqy`` (m22 on ``cpt_req``, m50 on the cone of ``qd_data`` in ``cpt_desc``)
-     - 2
+     - 39
+   * - proved equivalent (m22 by ``eqy`` on ``cpt_req``, m50 by ``eqy`` on the cone of ``qd_data`` in ``cpt_desc``, m48 by the miter ``sby:filt_single_window``)
+     - 3
    * - waived (m02, m16)
      - 2
-   * - survived, listed with the known issues (m21, m28, m48)
-     - 3
-   * - removed because the synthesis read refuses them (m05, m19, m20, m30)
-     - 4
-   * - removed because their line is gone (m03, m08, m11, m12, m24, m25, m31, m32)
-     - 8
+   * - survived, listed with the known issues (m21, m28, m56, m57, m66)
+     - 5
+   * - removed because the synthesis read refuses them (m05, m19, m20, m30, m59, m64, m65)
+     - 7
+   * - removed because their line is gone (m03, m08, m11, m12, m24, m25, m31, m32, m35)
+     - 9
 
-Of the 37 rows in force, 18 are on control lines and 19 on data lines.
+Of the 49 rows in force, 24 are on control lines and 25 on data lines.
 
 Each row runs the shortest test case that kills it. The rows of ``cpt_tag`` and ``cpt_cube`` ran their whole unit testbench, and each now runs the test case of that testbench that failed soonest on its mutated copy. m16 is waived and runs ``test_hit_miss_fill``, whose first fill follows the reset. Every top-level row already ran a single test case, and none was changed. The changed rows were timed with ``--ids`` and two workers, first with the old tests and then with the new ones, on the same machine under the same shared load. A row's time covers the synthesis read, the build of its copy and the test. The unmutated copy of these eight rows took 319 s before and 180 s after, and the eight rows together 845 s before and 405 s after.
 
@@ -479,9 +521,13 @@ A mutated copy stops at its first failed assertion, so m01 and m47 gained little
 
 m50 changes the default of ``tex_ctx_r`` in ``cpt_desc``, which the field assignments after it overwrite bit for bit. The only reader of ``tex_ctx_r`` is ``qd_data``, so the row is proved on ``cpt_desc`` cut at its flip-flops and RAM instances with ``qd_data`` as the only output (835 cells of the Yosys netlist after the cut). The proof took 589 s on the shared machine. The same proof on a copy that inverts one bit of the levels field of ``tex_ctx_r`` fails, so the cut form can tell a fault from an equivalent change.
 
-Three rows survive, and each changes a value that the specification keeps from every port. m21 sets the probe offset of a lane that has finished, and a finished lane contributes nothing and reads no memory, so ``test_masked_lanes.test_finished_lanes_fetch_nothing`` (quads whose lanes have different probe counts, each on a cold cache, with the lines fetched compared to the placement model) passes on the mutated copy as on the design, and the row runs both tests. The proof top ``cpt_probe_addr`` joins ``cpt_probe`` to ``cpt_addr``, but the finished lane's position reaches the texel fractions that ``cpt_addr`` writes into the pass record without its lane mask, so the outputs of that top differ, and the value is dropped only in ``cpt_tag``, ``cpt_data`` and ``cpt_filt``. m28 sets the sign of an exact zero fine difference, which the Feline setup drops (a zero part carries no sign, and a zero step component is +0). The proof top ``cpt_req_aniso`` joins ``cpt_req`` to ``cpt_aniso`` and passes the request record straight across, because ``cpt_desc`` carries it unchanged beside the contexts, which are free inputs of the top. Neither top was proved. The first ``eqy`` run of each stopped at once, because ``sat`` takes no memory and both tops hold constant tables (the weight table of ``cpt_probe``, a log table of ``cpt_aniso``), which is why ``sby`` now takes such partitions. A second run of ``cpt_probe_addr`` proved 1 of its 78 partitions (the texel entries of the pass record) in 20 minutes and was stopped, and ``cpt_req_aniso`` was not run again. A run that finished would not prove either row, because ``eqy`` matches registers of the gold and gate designs by name and proves each partition between them, and the registers that hold the changed offset or sign differ between the two designs. m48 decodes an R32F texel with exponent 255 as a normal term. ``test_r32f.test_r32f_infinite_and_nan_texels`` samples infinite and NaN texels beside large finite ones, with a non-zero and with a zero weight, in every filter mode, and passes on the mutated copy. A texel with exponent 255 and a non-zero weight also sets its NaN or infinity flag, which decides the lane's result whatever the window holds, and a texel with a zero weight is left out either way. Its window registers differ from those of the design, so ``eqy`` cannot prove it either. A proof of these rows needs an invariant that relates the registers of the two designs, which neither ``eqy`` nor ``mcy`` provides here.
+m21, m28 and m48 survive the simulation tests, and each changes a value that the specification keeps from every port. m21 sets the probe offset of a lane that has finished, and a finished lane contributes nothing and reads no memory, so ``test_masked_lanes.test_finished_lanes_fetch_nothing`` (quads whose lanes have different probe counts, each on a cold cache, with the lines fetched compared to the placement model) passes on the mutated copy as on the design, and the row runs both tests. The proof top ``cpt_probe_addr`` joins ``cpt_probe`` to ``cpt_addr``, but the finished lane's position reaches the texel fractions that ``cpt_addr`` writes into the pass record without its lane mask, so the outputs of that top differ, and the value is dropped only in ``cpt_tag``, ``cpt_data`` and ``cpt_filt``. m28 sets the sign of an exact zero fine difference, which the Feline setup drops (a zero part carries no sign, and a zero step component is +0). The proof top ``cpt_req_aniso`` joins ``cpt_req`` to ``cpt_aniso`` and passes the request record straight across, because ``cpt_desc`` carries it unchanged beside the contexts, which are free inputs of the top. Neither top was proved by ``eqy``. The first run of each stopped at once, because ``sat`` takes no memory and both tops hold constant tables, and a second run of ``cpt_probe_addr`` proved 1 of its 78 partitions in 20 minutes and was stopped. A run that finished would not prove either row, because ``eqy`` matches registers of the gold and gate designs by name and proves each partition between them, and the registers that hold the changed offset or sign differ between the two designs.
 
-A row leaves the table only when its line is gone or it does not build, and new draws only add rows. After RTL changes, ``make mutants-refresh`` follows a line that moved when its old text occurs once in the file, marks rows whose line is gone as removed (kept in the table with the reason, so that ids are never reused) and draws one replacement of the same unit and kind for each. ``make mutants-draw MUTANT_UNITS=tag MUTANT_COUNT=2`` adds rows for changed units. A survivor gets a test that kills it, added to the test module of its unit, or an equivalence argument by ``eqy`` or ``mcy``. At most two rows are waived, each with its reason in the status column.
+Such a row needs a miter that relates the registers of the two designs, and m48 has one. m48 decodes an R32F texel with exponent 255 as a normal term. ``test_r32f.test_r32f_infinite_and_nan_texels`` samples infinite and NaN texels beside large finite ones, with a non-zero and with a zero weight, in every filter mode, and passes on the mutated copy, because a texel with exponent 255 and a non-zero weight also sets its NaN or infinity flag, which decides the lane's result whatever the window holds. The miter ``sby:filt_single_window`` places the mutated ``cpt_filt_single`` (renamed ``gate_cpt_filt_single``) beside the instance of one lane inside ``cpt_filt``, driven by the same nets of ``cpt_filt`` (clock, reset, ``acc_en``, ``acc_start``, the lane's texels and weights), and asserts that its result equals the lane's R32F result in ``single_s4`` in every cycle. Both copies start from any common state, and every input of ``cpt_filt`` is free, reset included. The multipliers of the two copies are merged into one cell each and then cut to a free value, which can only widen what the proof covers. Further assertions make the property inductive: every register that an exponent-255 texel cannot reach is equal in both copies, and every register that it can reach differs only while a NaN or infinity flag of its own stage or accumulation is set, or, for the window exponent and the alignment shift, while the next accumulation is bound to start afresh. Each of the four lanes is one task, proved by k-induction at depth 1 with ``smtbmc`` and ``yices``. All four tasks pass, in 141 s for the four lanes run two at a time on the shared machine, so the row is equivalent and ``make mutants`` runs the miter as its check. With ``yices`` the induction step of one lane ran for more than 25 minutes without an answer, and ``bitwuzla`` closes it in about 40 s, so the file names ``bitwuzla``. The same miter was also run by hand as a bounded check of depth 8 on lane 0, with only the result assertion kept, on a copy whose line reads exponent 254 instead of 255 as special. It fails at step 4, so the miter can tell that fault from the equivalent one.
+
+The same miter was written for neither m21 nor m28. For m21 the reader is ``cpt_addr``, whose registers are loaded in every cycle, but the finished lane's position is first held in the position registers of ``cpt_probe``, which load only on issue, so the mutated copy is a whole ``cpt_probe`` with its quad queue, and every field of a finished lane in the pass record would have to be masked by its lane bit. For m28 the sign of a zero part is held in the sign registers of ``cpt_aniso_lane`` (the captured sign and step components up to stage 8, and the setup sign that ``cpt_aniso_diag`` reads), and ``cpt_desc`` carries the request record between ``cpt_req`` and ``cpt_aniso``, so a proof needs the subtract, the carriage through ``cpt_desc`` and the lane together. Both rows stay survivors and are listed with the known issues.
+
+A row leaves the table only when its line is gone or it does not build, and new draws only add rows. After RTL changes, ``make mutants-refresh`` follows a line that moved when its old text occurs once in the file, marks rows whose line is gone as removed (kept in the table with the reason, so that ids are never reused) and draws one replacement of the same unit and kind for each. It also draws one control row and one data row for every unit whose files differ (by ``git diff``) from the revision in which the table was last committed, each with a seed named after the unit, the kind and the first new row. ``make mutants-draw MUTANT_UNITS=tag MUTANT_COUNT=2`` adds rows by hand. A survivor gets a test that kills it, added to the test module of its unit or to ``test_mutant_kills``, or a proof by ``eqy`` or by a SymbiYosys miter. At most two rows are waived, each with its reason in the status column.
 
 Deliberate test bugs
 --------------------
