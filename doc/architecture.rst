@@ -285,7 +285,7 @@ Storage
 Macro pin fanout
 ~~~~~~~~~~~~~~~~
 
-The technology mapper of the synthesis flow treats a macro input pin as an unloaded output of its logic, so it neither sizes nor buffers a flop or gate that drives macro pins directly. Each such pin adds about 5 fF. In the unit netlist of ``cpt_data`` from ``make synth`` (before the changes below), the NOR2x1 that drives the write enables of 18 pending-queue macros sees 90 fF and takes 583 ps with a 1,249 ps slew. Before the fill write stage existed, one inverter drove 520 write-enable pins of the data banks and the unit missed setup at the slow corner by 20,539 ps. A net that reaches many macro pins is therefore driven from registers or gates that are replicated per bank or per small group of macros, at the same latency and rate.
+The technology mapper of the synthesis flow treats a macro input pin as an unloaded output of its logic, so it neither sizes nor buffers a flop or gate that drives macro pins directly. Each such pin adds about 5 fF. In the unit netlist of ``cpt_data`` from ``make synth`` before the changes below, timed alone with the unit's own port delays, the NOR2x1 that drives the write enables of 18 pending-queue macros sees 90 fF and takes 583 ps with a 1,249 ps slew. Before the fill write stage existed, one inverter drove 520 write-enable pins of the data banks and the unit missed setup at the slow corner by 20,539 ps. A net that reaches many macro pins is therefore driven from registers or gates that are replicated per bank or per small group of macros, at the same latency and rate.
 
 The table counts the macro pins that one flop or gate drives directly, before and after, at every place of this shape that has more than a few macros on one control net.
 
@@ -312,12 +312,12 @@ The table counts the macro pins that one flop or gate drives directly, before an
      - 36 ``fakeregfile_128x64`` (18 columns, 2 rows)
      - 36 per read and write pointer bit, 18 per row read or write enable. The write enable is the worst path of the unit (+384 ps)
      - 12 per pointer bit, 6 per row enable
-     - fixed: three queue slices of 12 macros (``cpt_fifo_sliced``)
+     - fixed: three queue slices of 12 macros (``cpt_fifo_sliced``). ``make synth-unit UNIT=cpt_data`` then meets setup by 788 ps (384 ps before). The worst path still ends at a row write enable of the queue, now a NOR2x1 that drives 6 pins (30 fF, 204 ps)
    * - ``cpt_addr`` pass queue
      - 45 ``fakeregfile_32x46``
      - 45 per read enable, write enable and pointer bit
      - 15
-     - fixed: three queue slices of 15 macros
+     - fixed: three queue slices of 15 macros. ``cpt_addr`` has not been synthesized with the change
    * - ``cpt_desc`` descriptor rows
      - 8 ``fakeregfile_128x64`` for textures (two beat arrays of 4), 4 for samplers
      - 8 per read enable, read row bit and write row bit, 4 per write enable (textures), 4 for samplers

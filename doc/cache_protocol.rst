@@ -192,14 +192,14 @@ Both models check the following.
      - Outcome
    * - ``fill_protocol.m``
      - 1,595,801
-     - 146 s
+     - 188 s
      - no violation, liveness proved
    * - ``tag_pipeline.m``
-     - 269,914
-     - 137 s
+     - 367,132
+     - 242 s
      - no violation
 
-Times are for ``make model`` with two threads on the shared development machine while other jobs kept its load average between 8 and 15, so they are longer than on an idle machine.
+Times are for ``make model`` with two threads on the shared development machine while other jobs kept its load average between 15 and 20, so they are longer than on an idle machine. Before the fill write stage the cycle model had 269,914 states. With the stage left out of the issue rule (``DATA_STAGE_WAIT`` false) it fails as the findings below state.
 
 The cycle model was cut down to stay within five minutes. It leaves out the following.
 
