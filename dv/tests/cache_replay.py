@@ -9,6 +9,8 @@ from model.memory import LINE_BYTES, RESP_SLVERR
 
 # ways of a tag bank set, from the architecture (the specification does not state them)
 WAYS = 4
+# edges from the last R beat of a fill to the earliest response of a quad that waits for it (Performance section)
+FILL_TO_RESPONSE = 13
 
 
 class UndecidedError(Exception):
@@ -86,8 +88,10 @@ class CacheReplay:
     by lookups before its last beat, and a lookup after it fetches the line
     again. Lookup times are not seen at the ports, so they are bounded by
     the quad's request and response edges and kept monotone over passes.
-    Each fetch takes a fill of its line whose AR lies between those edges,
-    and every fill must be taken once.
+    Each fetch takes a fill of its line whose AR follows the quad's request
+    and whose last beat comes at least FILL_TO_RESPONSE edges before the
+    quad's response, as does a failed fill that a quad sees, and every fill
+    must be taken once.
 
     The rules allow more than the block can do in two places, so the check
     may accept an outcome that no timing gives: a way is taken as free once
@@ -208,7 +212,9 @@ class CacheReplay:
         results = []
         for fill_number in self.fills_of_line.get(copy.line, ()):
             fill = self.fills[fill_number]
-            if fill_number in state.matched or fill_number in retired or not quad.accept <= fill.ar <= quad.first_valid:
+            if fill_number in state.matched or fill_number in retired or not quad.accept <= fill.ar:
+                continue
+            if fill.end + FILL_TO_RESPONSE > quad.first_valid:
                 continue
             victims = [None]
             if len(state.named) + len(state.unnamed) >= self.ways:
@@ -237,7 +243,7 @@ class CacheReplay:
         if kind == "v":
             return [(state, False)]
         results = []
-        if end >= quad.accept:
+        if end >= quad.accept and end + FILL_TO_RESPONSE <= quad.first_valid:
             seen = self._looked_before(state, number, end)
             if seen is not None:
                 results.append((seen, True))
