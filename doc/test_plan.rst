@@ -22,7 +22,7 @@ Built features
    * - Depth compare
      - ``test_depth`` (every function at texel centres with references equal to, one ulp below and one ulp above the texel, signed zeros, NaN and infinite references and texels; fractional visibility under bilinear, trilinear and anisotropic filtering; border texels compared through the converted border colour), in all eleven formats, each of which must both pass and fail a compare at texel centres
    * - Texel cache
-     - ``test_cache`` (cold footprints across tile corners, hit under miss, four ways of a set, slot table and pending queue full, descriptor miss then back-to-back requests, output backpressure, AXI backpressure and interleave, RGBA8 and RGBA16F descriptors aliasing one buffer, random traffic over odd and non-tile-multiple sizes with repeat and mirror wrapping, a long random stream of 1,000 quads over textures that overfill their sets, sent without draining or invalidating, with failed fills on sixteen lines at their first use), ``test_placement`` (a fill error on one copy of a line after an interior warm-up and on a natural copy while seam copies are held, random bursts with interleaved fills each with a failed fill on either beat of a line fetched once, of a line fetched as two copies (either copy may take the error), or of a line whose fill failed in an earlier burst (the failed way stays taken, and a refetch may replace it or any line its quad does not read), and the lines fetched by seam quads of every size pair, all checked per quad and per fetched line against the placement model), ``dv/units/tag``, and the placement model's own tests in ``dv/model/tests``. The long stream is checked by a replay of the whole stream (``dv/tests/cache_replay.py``) that keeps every state of the texel cache that the rules allow, with four ways per set from the architecture, because the Cache placement section states neither the ways nor a victim rule. Each pass looks up the copies that the placement rules name, in order. A miss in a full set may replace any way that the same pass does not look up and that is free by the AR of its fill, which means that the way's own fill and the fills that the passes which looked it up found in the same set have ended. A failed fill is seen by the lookups before its last beat and refetched by those after it. Each fetch must take a fill of its line whose AR lies between the quad's request and response edges, every fill must be taken once, and the error flag of every quad must follow from the outcome. Each set is replayed on its own, sets that may share a fill of one line (copies at corner-placed seams) are replayed together until the fill is given, and all sets are joined on the error flags and on one monotone order of lookups against the failed-fill ends, so correlations between sets are kept over the whole stream. The test also shows that the replay rejects the stream with one error flag flipped and with its first fill removed. The replay can accept outcomes that the block cannot give in two places: a way is taken as free once the fills of its holders have ended, although a holder may read its data later, and the free edge of a replaced way bounds only the AR of the fill that replaces it, not the order of lookups against the failed-fill ends. Because the victim is free, a refetch that another victim choice would avoid is not an error.
+     - ``test_cache`` (cold footprints across tile corners, hit under miss, four ways of a set, slot table and pending queue full, descriptor miss then back-to-back requests, output backpressure, AXI backpressure and interleave, RGBA8 and RGBA16F descriptors aliasing one buffer, random traffic over odd and non-tile-multiple sizes with repeat and mirror wrapping, a long random stream of 1,000 quads over textures that overfill their sets, sent without draining or invalidating, with failed fills on sixteen lines at their first use), ``test_placement`` (a fill error on one copy of a line after an interior warm-up and on a natural copy while seam copies are held, random bursts with interleaved fills each with a failed fill on either beat of a line fetched once, of a line fetched as two copies (either copy may take the error), or of a line whose fill failed in an earlier burst (the failed way stays taken, and a refetch may replace it or any line its quad does not read), and the lines fetched by seam quads of every size pair, all checked per quad and per fetched line against the placement model), ``dv/units/tag``, and the placement model's own tests in ``dv/model/tests``. The long stream is checked by a replay of the whole stream (``dv/tests/cache_replay.py``) that keeps every state of the texel cache that the rules allow, with four ways per set from the architecture, because the Cache placement section states neither the ways nor a victim rule. Each pass looks up the copies that the placement rules name, in order. A miss in a full set may replace any way that the same pass does not look up and that is free by the AR of its fill, which means that the way's own fill and the fills that the passes which looked it up found in the same set have ended. A failed fill is seen by the lookups before its last beat and refetched by those after it. Each fetch must take a fill of its line whose AR follows the quad's request and whose last beat comes at least 13 edges before the quad's response (the Performance section gives the 13 edges), a quad that sees a failed fill must respond at least 13 edges after its last beat, every fill must be taken once, and the error flag of every quad must follow from the outcome. Each set is replayed on its own, sets that may share a fill of one line (copies at corner-placed seams) are replayed together until the fill is given, and all sets are joined on the error flags and on one monotone order of lookups against the failed-fill ends, so correlations between sets are kept over the whole stream. The test also shows that the replay rejects the stream with one error flag flipped and with its first fill removed. The replay can accept outcomes that the block cannot give in two places: a way is taken as free once the fills of its holders have ended, although a holder may read its data later, and the free edge of a replaced way bounds only the AR of the fill that replaces it, not the order of lookups against the failed-fill ends. Because the victim is free, a refetch that another victim choice would avoid is not an error.
    * - Errors
      - ``test_errors`` (descriptor checks, descriptor read errors, fill errors on either beat, and random trilinear and anisotropic traffic over four 2D textures, two with corner-placed seams, with SLVERR and DECERR on either beat of 32 lines at their first use, 16 of them injected twice so that the refetch after the failed fill fails again, and R beats of different IDs interleaved, failed bursts among them on both beats). The random test compares data with the model and checks the error flag of every quad and every fill with the replay of the texel cache described under Texel cache, and every injection must be used. Which quads see a failed fill is fixed by the specification except for quads that look the line up while the fill's last beat may or may not have passed. The replay accepts either flag only for those, with one order of lookups for all failed fills.
    * - Ordering
@@ -598,9 +598,9 @@ The simulation checkers add, at full size: ``a_offer_free_tracker``, ``a_request
      - pass
      - 23, 4
 
-An earlier run of the 14 proofs that came before ``cpt_req`` and ``cpt_fill:desc``, under a load of about 35, also passed, in 1,926 s, of which ``cpt_fill:prove`` took 1,892 s (384 s of processor time), so the time of the target depends mostly on that one ``abc pdr`` run and on the load. The time of ``make formal`` on an idle two-core machine has not been measured.
+An earlier run of the 14 proofs that came before ``cpt_req`` and ``cpt_fill:desc``, under a load of about 35, also passed, in 1,926 s, of which ``cpt_fill:prove`` took 1,892 s (384 s of processor time), so the time of the target depends mostly on that one ``abc pdr`` run and on the load. Both runs came before the queue slices of ``cpt_data`` and ``cpt_addr`` were merged, which no proof reads. After that merge all 18 proofs passed again in 161 s under a load of about 20, with ``cpt_fill:desc`` (92 s) and ``cpt_fill:prove`` (67 s) the longest. The time of ``make formal`` on an idle two-core machine has not been measured.
 
-Every file in ``rtl/checkers`` is compiled into the top-level testbench. With ``cpt_req_formal_chk.sv`` and ``cpt_top_formal_chk.sv`` added, 66 top-level tests passed with every checker on: ``test_reset`` (2), ``test_errors`` (3), ``test_full_queues`` (1), ``test_cache`` (10), ``test_mix`` (1), ``test_descriptors`` (6), ``test_perf`` (17), ``test_invalidate`` (9) and ``test_aniso`` (17), built without line and branch counting (``make -C dv/tests MODULES=... RTL_COVERAGE=0``). The other top-level modules and the unit testbenches have not been run with the two new checkers.
+Every file in ``rtl/checkers`` is compiled into the top-level testbench. With ``cpt_req_formal_chk.sv`` and ``cpt_top_formal_chk.sv`` added, 66 top-level tests passed with every checker on: ``test_reset`` (2), ``test_errors`` (3), ``test_full_queues`` (1), ``test_cache`` (10), ``test_mix`` (1), ``test_descriptors`` (6), ``test_perf`` (17), ``test_invalidate`` (9) and ``test_aniso`` (17), built without line and branch counting (``make -C dv/tests MODULES=... RTL_COVERAGE=0``). After the queue slices of ``cpt_data`` and ``cpt_addr`` were merged, ``test_fill_timing`` (1), ``test_cache``, ``test_errors`` and ``test_full_queues`` (15 tests in all) passed again in the same way. The other top-level modules and the unit testbenches have not been run with the two new checkers.
 
 Progress of a whole quad is not proved. The pass record of ``cpt_tag`` and the pending record of ``cpt_data`` are laid out by ``cpt_rec.vh`` at full size (32 line entries and the texel records of four lanes), so these units cannot be instantiated at a small size without parameterising the records, and the pending queue and its read belong to the body of ``cpt_data``, which no proof reads. The proved pieces compose as follows, and the steps marked unproved are covered only by the top-level tests, their cycle watchdog and the latency and throughput measurements.
 
