@@ -197,8 +197,8 @@ The first full-size synthesis found a fault that the reviews had not shown, in t
    * - A fill beat from ``cpt_tag`` drove the write pins of the data macros in the cycle it arrived. ``fw_beat`` reached 520 macro write-enable pins through one inverter, which the mapper does not buffer, and ``cpt_data`` missed setup at the slow corner by 20,539 ps (18,176 endpoints) in ``make synth``.
      - serious
      - ``cpt_data`` registers the beat once per data bank (row, column enables and data) and writes the macros from that stage at the next edge. Each 64-bit column has its own wrapper, whose enable drives the macro write enable with the mask open, and a bank's stage loads only for a beat that writes it. A line whose beat is in the stage is held back from issue for that cycle, so a waiting pass reads one edge after the write. The specification and the cache protocol chapter give the new timing.
-     - ``test_fill_timing.test_pass_waits_for_fill_write`` (good beats, SLVERR on beat 0, SLVERR on beat 1, response 13 edges after the last R beat); the Murphi cycle model (``make model``), which stops at a read of an unwritten line when the stage is left out of the issue rule; ``a_issue_after_write``, ``a_read_present_row`` and ``a_tx_texels`` of the ``cpt_data`` checker in every top-level test; ``make synth-unit UNIT=cpt_data`` (setup met by 788 ps at the slow corner, unplaced)
+     - ``test_fill_timing.test_pass_waits_for_fill_write`` (good beats, SLVERR on beat 0, SLVERR on beat 1, response 13 edges after the last R beat); the Murphi cycle model (``make model``), which stops at a read of an unwritten line when the stage is left out of the issue rule; ``a_issue_after_write``, ``a_read_present_row`` and ``a_tx_texels`` of the ``cpt_data`` checker, bound in every top-level test and run here with ``test_cache``, ``test_errors``, ``test_invalidate``, ``test_placement``, ``test_perf`` and ``test_fill_timing``; ``make synth-unit UNIT=cpt_data`` (setup met by 788 ps at the slow corner, unplaced)
    * - The pending queue of ``cpt_data`` drove 36 macro pins from each pointer bit and 18 from each row enable, and the gate on the row write enable (18 pins, 583 ps) was the worst path of the unit once the fill write was registered. The pass queue of ``cpt_addr`` drove 45 macro pins from each pointer bit and from its read and write enables.
      - moderate
      - Both queues are built as three slices of ``cpt_fifo_sliced``, each a whole queue over a third of the entry width with its own pointers, counts, enables and flop head, so one control flop or gate drives 12 (pending queue) or 15 (pass queue) macro pins. Depth, latency and rate are unchanged.
-     - the slice checker (``a_slices_in_step``) and the order checker of every slice in every top-level test; ``test_perf.test_hit_latency``, ``test_perf.test_hit_throughput`` and the streaming tests of ``test_perf``; ``make synth-unit UNIT=cpt_data`` (the worst path moved from 384 ps to 788 ps of slack). ``cpt_addr`` has not been synthesized with the change
+     - the slice checker (``a_slices_in_step``) and the order checker of every slice, bound in every top-level test and run with the same modules; ``test_perf.test_hit_latency``, ``test_perf.test_hit_throughput`` and the streaming tests of ``test_perf``; ``make synth-unit UNIT=cpt_data`` (the worst path moved from 384 ps to 788 ps of slack). ``cpt_addr`` has not been synthesized with the change
