@@ -23,6 +23,10 @@ Built features
      - ``test_depth`` (every function at texel centres with references equal to, one ulp below and one ulp above the texel, signed zeros, NaN and infinite references and texels; fractional visibility under bilinear, trilinear and anisotropic filtering; border texels compared through the converted border colour), in all eleven formats, each of which must both pass and fail a compare at texel centres
    * - Texel cache
      - ``test_cache`` (cold footprints across tile corners, hit under miss, four ways of a set, slot table and pending queue full, descriptor miss then back-to-back requests, output backpressure, AXI backpressure and interleave, RGBA8 and RGBA16F descriptors aliasing one buffer, random traffic over odd and non-tile-multiple sizes with repeat and mirror wrapping, a long random stream of 1,000 quads over textures that overfill their sets, sent without draining or invalidating, with failed fills on sixteen lines at their first use), ``test_placement`` (a fill error on one copy of a line after an interior warm-up and on a natural copy while seam copies are held, random bursts with interleaved fills each with a failed fill on either beat of a line fetched once, of a line fetched as two copies (either copy may take the error), or of a line whose fill failed in an earlier burst (the failed way stays taken, and a refetch may replace it or any line its quad does not read), and the lines fetched by seam quads of every size pair, all checked per quad and per fetched line against the placement model), ``dv/units/tag``, and the placement model's own tests in ``dv/model/tests``. The long stream is checked by a replay of the whole stream (``dv/tests/cache_replay.py``) that keeps every state of the texel cache that the rules allow, with four ways per set from the architecture, because the Cache placement section states neither the ways nor a victim rule. Each pass looks up the copies that the placement rules name, in order. A miss in a full set may replace any way that the same pass does not look up and that is free by the AR of its fill, which means that the way's own fill and the fills that the passes which looked it up found in the same set have ended. A failed fill is seen by the lookups before its last beat and refetched by those after it. Each fetch must take a fill of its line whose AR follows the quad's request and whose last beat comes at least 13 edges before the quad's response (the Performance section gives the 13 edges), a quad that sees a failed fill must respond at least 13 edges after its last beat, every fill must be taken once, and the error flag of every quad must follow from the outcome. Each set is replayed on its own, sets that may share a fill of one line (copies at corner-placed seams) are replayed together until the fill is given, and all sets are joined on the error flags and on one monotone order of lookups against the failed-fill ends, so correlations between sets are kept over the whole stream. The test also shows that the replay rejects the stream with one error flag flipped and with its first fill removed. The replay can accept outcomes that the block cannot give in two places: a way is taken as free once the fills of its holders have ended, although a holder may read its data later, and the free edge of a replaced way bounds only the AR of the fill that replaces it, not the order of lookups against the failed-fill ends. Because the victim is free, a refetch that another victim choice would avoid is not an error.
+   * - Fill write timing
+     - ``test_fill_timing`` (a pass that waits at the head of the pending queue for the fill of its line, with good beats and with SLVERR on beat 0 and on beat 1: the response follows the last R beat by the distance that the Performance section of the specification gives, with the data or the error flag and zero data)
+   * - Full queues
+     - ``test_full_queues`` (responses held while one- and two-probe quads fill the slot table, the request queue and every queue below it together, checked against the model)
    * - Errors
      - ``test_errors`` (descriptor checks, descriptor read errors, fill errors on either beat, and random trilinear and anisotropic traffic over four 2D textures, two with corner-placed seams, with SLVERR and DECERR on either beat of 32 lines at their first use, 16 of them injected twice so that the refetch after the failed fill fails again, and R beats of different IDs interleaved, failed bursts among them on both beats). The random test compares data with the model and checks the error flag of every quad and every fill with the replay of the texel cache described under Texel cache, and every injection must be used. Which quads see a failed fill is fixed by the specification except for quads that look the line up while the fill's last beat may or may not have passed. The replay accepts either flag only for those, with one order of lookups for all failed fills.
    * - Ordering
