@@ -57,10 +57,11 @@ init-seed-%:
 model:
 	bash model/murphi/run.sh
 
-# FORMAL_JOBS proofs side by side. FORMAL_TIMEOUT only guards against a hung solver: it is
-# about 17 times the longest proof alone (cpt_fill:prove, 141 s), and a proof that reaches it fails
+# FORMAL_JOBS proofs side by side. FORMAL_TIMEOUT only guards against a hung solver, and a proof
+# that reaches it fails. cpt_fill:prove (abc pdr) took 67 to 141 s alone but 1,892 s once on a
+# machine loaded about four times over, so the guard is nearly three times that
 FORMAL_JOBS ?= 2
-FORMAL_TIMEOUT ?= 2400
+FORMAL_TIMEOUT ?= 5400
 formal:
 	FORMAL_BUILD=$(BUILD)/formal FORMAL_JOBS=$(FORMAL_JOBS) FORMAL_TIMEOUT=$(FORMAL_TIMEOUT) bash formal/run.sh
 

@@ -4,7 +4,7 @@ set -u
 root=$(cd "$(dirname "$0")/.." && pwd)
 out=${FORMAL_BUILD:-$root/build/formal}
 jobs=${FORMAL_JOBS:-2}
-limit=${FORMAL_TIMEOUT:-2400}
+limit=${FORMAL_TIMEOUT:-5400}
 
 for tool in sby yosys yosys-smtbmc yices-smt2 bitwuzla yosys-abc timeout; do
   command -v "$tool" > /dev/null || { echo "formal: missing tool $tool"; exit 1; }
