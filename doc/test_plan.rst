@@ -446,7 +446,7 @@ After the projective cube fold, the registered fill write and the shared normali
 
 m60 changes a unorm channel only when its value is below 2^-13 of full scale, where the fp16 result is subnormal, so no constant colour of the earlier tests reached it. ``test_mutant_kills.test_rg16_small_codes`` point samples an RG16 texture whose channels hold the codes 0 to 63 and compares each response with the model. It first checks in the model that codes 2 and 3 decode to fp16 subnormals. m56 sets the reset value of the register that holds a fill beat for one cycle before the data banks. The banks then take a write of an unknown row and unknown data while the reset is active and in the first cycle after it. Every line is invalid after a reset, and a fill writes every column of both rows of its line before the line can be read, so no port shows the write. No proof of m56 was tried.
 
-m57 widens the zeros above an 8-byte element, which elaboration cuts to the element width either way. An ``eqy`` proof of the whole of ``cpt_data`` spent 10 minutes on the first of its 1,036 partitions and was stopped. The cut form with ``tx_data`` as the only output (the element reaches no register) ended after 542 s, when the ``sat`` strategy failed on its first partition, which holds the texel select with every bank row as an input. The row stays a survivor.
+m57 widens the zeros above an 8-byte element, which elaboration cuts to the element width either way. An ``eqy`` proof of the whole of ``cpt_data`` spent 10 minutes on the first of its 1,036 partitions and was stopped. The cut form with ``tx_data`` as the only output (the element reaches no register) ended after 542 s, when the ``sat`` strategy failed on its first partition, which holds the texel select with every bank row as an input. The same cut was run once more by hand with only the ``sby`` strategy (``bitwuzla``, depth 2) and did not finish that partition in 15 minutes. The row stays a survivor.
 
 When the pass and pending queues became sliced queues, ``make mutants-refresh`` followed m39, m40, m56 and m57 in ``cpt_data`` and drew m61 to m64 for ``cpt_addr`` and ``cpt_data``. These rows and the moved ones were run with ``--ids`` and two workers (1,761 s, of which the unmutated copy took 730 s). m39, m40, m61 and m63 were killed, m56 survived again, and m64 does not build, so m65 was drawn in its place. m62 (whether the first texel of a footprint lies outside the border) survived ``test_textures.test_wrap_seams_non_tile_multiple``, which has no clamp-to-border sampler, and was killed by ``test_border.test_border_footprints_every_format``. m65 does not build either, and m66 was drawn in its place. m66 sets the reset value of the fill columns that each bank registers, so the bank takes a write of every column at an unknown row while the reset is active and in the first cycle after it. It survives ``test_cache.test_cold_footprints_across_tile_corners`` for the same reason as m56, and no proof was tried.
 
