@@ -1,7 +1,7 @@
 Design review
 =============
 
-The plan was reviewed twice before and during design, its texel cache once more when it changed, the cube change before its RTL, and the descriptor, R32F and cube-fold changes before theirs. Reviewers who had no part in it worked concrete cases through it (operations meeting on one state, full queues, errors and resets in mid-operation) and recomputed its budgets. Every fault that could be shown with a failing case is listed here with the fix and the test or run that covers it. Tests are named as ``module.test`` under ``dv/tests``.
+The plan was reviewed twice before and during design, its texel cache once more when it changed, the cube change before its RTL, the descriptor, R32F and cube-fold changes before theirs, and the registered fill write and the cube face at the handshake before they landed. Reviewers who had no part in it worked concrete cases through it (operations meeting on one state, full queues, errors and resets in mid-operation) and recomputed its budgets. Every fault that could be shown with a failing case is listed here with the fix and the test or run that covers it. Tests are named as ``module.test`` under ``dv/tests``.
 
 First review
 ------------
@@ -202,3 +202,43 @@ The first full-size synthesis found a fault that the reviews had not shown, in t
      - moderate
      - Both queues are built as three slices of ``cpt_fifo_sliced``, each a whole queue over a third of the entry width with its own pointers, counts, enables and flop head, so one control flop or gate drives 12 (pending queue) or 15 (pass queue) macro pins. Depth, latency and rate are unchanged.
      - the slice checker (``a_slices_in_step``) and the order checker of every slice, bound in every top-level test and run with the same modules; ``test_perf.test_hit_latency``, ``test_perf.test_hit_throughput`` and the streaming tests of ``test_perf``; ``make synth-unit UNIT=cpt_data`` (the worst path moved from 384 ps to 788 ps of slack). ``cpt_addr`` has not been synthesized with the change
+
+Review of the registered fill write and the cube face at the handshake
+----------------------------------------------------------------------
+
+Two changes were reviewed before they landed: ``cpt_data`` registers each fill beat once per data bank before its macros and holds back a pass whose line is in that stage, so that the fill write no longer drives every macro pin of the array from one net, and each lane of ``cpt_cube`` chooses its face from the request port in the handshake cycle, so that its first stage forms only the four products per derivative pair that the face needs. One reviewer who had no part in either change read the requirements, the plan and the two changes, worked cases through them on a scratch copy, ran lint, the ``cpt_cube`` unit testbench and the Murphi cycle model, and synthesised the handshake-cycle face logic alone. No fault of the RTL was found.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 10 30 20
+
+   * - Failing case
+     - Severity
+     - Fix or reason
+     - Covered by
+   * - The ``cpt_cube`` unit testbench drives only the request registers of ``cpt_req``. With the new request-port inputs undriven, the face register never loads, ``a_request_registered`` fires at the first cycle, and with assertions off every record carries the face of another direction.
+     - moderate (testbench)
+     - The testbench registers the request as ``cpt_req`` does and presents the handshake one cycle ahead of the request registers, and its latency count starts at the handshake.
+     - ``dv/units/cube`` (every case, ``test_reset_in_traffic`` included); ``a_request_registered`` and ``a_request_source`` of the ``cpt_cube`` checker
+   * - ``cpt_top`` rebuilt the handshake from ``req_valid`` and ``req_ready``, so the face register and the request registers of ``cpt_req`` would drift apart if the accept rule of ``cpt_req`` changed.
+     - minor
+     - Not changed. The ``cpt_cube`` checker asserts that the face register loads exactly when the request registers of ``cpt_req`` do, and from the same port values, so a drift fails every test.
+     - ``a_request_registered`` and ``a_request_source``, bound in every top-level test
+   * - The architecture said that ``cpt_data`` reads a row only after ``pend`` clears, which no longer keeps a read away from the write of its own row: ``pend`` clears one edge before the stage writes the macros, and a pass issued on ``pend`` alone reads the row at the edge of its write, the counterexample of the cycle model.
+     - serious if built from the text
+     - The architecture states the rule: a line counts as pending while ``pend`` is set or while one of its beats is in the fill write stage, and the macros are written one edge after ``pend`` clears.
+     - ``a_issue_after_write`` of the ``cpt_data`` checker; the Murphi cycle model (``make model``), which reaches a read of an unwritten line when the stage is left out of the issue rule; ``test_fill_timing.test_pass_waits_for_fill_write``
+   * - The cache protocol chapter still tied the clearing of ``pend``, the freeing of a tracker and ``err_fill`` to the last bank write, which now falls a cycle later, so a testbench written from it would check ``err_fill`` one cycle late.
+     - moderate (documentation)
+     - The chapter gives these events by the cycle in which the last beat is on ``fw_*``, and describes ``fw_*`` as the write request to the fill write stage.
+     - ``dv/units/tag`` (its cycle model follows the chapter); ``test_fill_timing.test_pass_waits_for_fill_write``
+   * - A fill error that meets the fill write stage is checked by neither Murphi model, and the stage's counterexample had no directed test.
+     - moderate (verification gap)
+     - A directed test of the counterexample, with good beats and with SLVERR on either beat. The cycle model was cut again (only the last beat of a fill passes through the stage, with no address) and still runs without fill errors; a fill error meeting the stage is covered in simulation only, as the cache protocol chapter says.
+     - ``test_fill_timing.test_pass_waits_for_fill_write``, ``test_errors.test_random_fill_errors``, ``make model`` (367,132 states of the cycle model)
+   * - The two changes move four rows of the mutant table (m39 and m40 in ``cpt_data``, m41 and m42 in ``cpt_cube``), so ``make mutants`` stops on them until the rows follow their lines.
+     - minor
+     - ``make mutants-refresh`` in the same landing.
+     - ``make mutants``
+
+Also checked and found sound: the face register and the request registers load on the same signal, through back-to-back handshakes, backpressure, reset in mid-traffic and the first cycle after it, error quads and 2D quads; the pairing of explicit and implicit derivatives with the lane's own face; the new operand selection against the old cross products; the face logic from the port (+815 ps at the slow corner with 750 ps of input delay, the reviewer's own synthesis of that logic alone). For the fill register: hit under miss with the lookup one, two or three cycles after the last beat; reads of other rows of a bank in the write cycle; reference counts and release (a way cannot be reallocated while its old beat is in the stage); fill errors on either beat; an invalidate in either cycle of the stage; a held head changes no state; nothing is written in reset or in the first cycle after it; streaming about 0.958 quads per cycle by the reviewer's estimate.
