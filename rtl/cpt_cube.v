@@ -1,6 +1,11 @@
 module cpt_cube (
     clk,
     rst_n,
+    // request port, for the face
+    req_accept,
+    req_u,
+    req_v,
+    req_r,
     // request registers of cpt_req
     cr_valid,
     cr_slot,
@@ -30,6 +35,10 @@ module cpt_cube (
 
   input clk;
   input rst_n;
+  input req_accept;
+  input [QUAD_W-1:0] req_u;
+  input [QUAD_W-1:0] req_v;
+  input [QUAD_W-1:0] req_r;
   input cr_valid;
   input [CPT_SLOT_W-1:0] cr_slot;
   input cr_deriv_explicit;
@@ -81,6 +90,7 @@ module cpt_cube (
   end
 
   // directions as {z, y, x}
+  wire [VEC_W-1:0] dir_s0[0:CPT_LANES-1];
   wire [VEC_W-1:0] dir_s1[0:CPT_LANES-1];
   wire [QC_W-1:0] record_s4;
   wire implicit_s1 = !cr_deriv_explicit;
@@ -90,6 +100,9 @@ module cpt_cube (
   genvar lane;
   generate
     for (lane = 0; lane < CPT_LANES; lane = lane + 1) begin : g_dir
+      assign dir_s0[lane] = {
+        req_r[lane*FP32_W+:FP32_W], req_v[lane*FP32_W+:FP32_W], req_u[lane*FP32_W+:FP32_W]
+      };
       assign dir_s1[lane] = {
         cr_r[lane*FP32_W+:FP32_W], cr_v[lane*FP32_W+:FP32_W], cr_u[lane*FP32_W+:FP32_W]
       };
@@ -110,9 +123,11 @@ module cpt_cube (
 
       cpt_cube_lane u_lane (
           .clk(clk),
+          .load_s0(req_accept),
           .load_s1(cr_valid),
           .load_s2(valid_s1_q),
           .load_s3(valid_s2_q),
+          .direction_s0(dir_s0[lane]),
           .direction(dir_s1[lane]),
           .x_first(x_first_s1),
           .x_second(x_second_s1),

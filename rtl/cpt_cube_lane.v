@@ -1,8 +1,10 @@
 module cpt_cube_lane (
     clk,
+    load_s0,
     load_s1,
     load_s2,
     load_s3,
+    direction_s0,
     direction,
     x_first,
     x_second,
@@ -21,7 +23,6 @@ module cpt_cube_lane (
   localparam FRAC_W = 23;
   localparam VEC_W = 3 * FP32_W;
   localparam PAIRS = 2;
-  localparam CROSSES = 3;
   localparam AXIS_W = 2;
   localparam PROD_W = 48;
   localparam EXP_SUM_W = EXP_W + 1;
@@ -44,11 +45,6 @@ module cpt_cube_lane (
   localparam [QC_FACE_W-1:0] FACE_NEG_Y = 3'd3;
   localparam [QC_FACE_W-1:0] FACE_POS_Z = 3'd4;
 
-  // cross components P[a] * Q[b] - P[b] * Q[a]
-  localparam CROSS_XY = 0;
-  localparam CROSS_XZ = 1;
-  localparam CROSS_YZ = 2;
-
   // packed cross component fields
   localparam CB_INF_SIGN_BIT = 0;
   localparam CB_INF_BIT = 1;
@@ -69,9 +65,11 @@ module cpt_cube_lane (
   localparam [GQ_FRAC_W-1:0] INTERP_ROUND = {GQ_FRAC_W{1'b1}};
 
   input clk;
+  input load_s0;
   input load_s1;
   input load_s2;
   input load_s3;
+  input [VEC_W-1:0] direction_s0;
   input [VEC_W-1:0] direction;
   input [VEC_W-1:0] x_first;
   input [VEC_W-1:0] x_second;
@@ -122,25 +120,45 @@ module cpt_cube_lane (
     end
   endfunction
 
-  // s1: face selection
+  // s0: face selection from the request port, so that stage 1 starts its products with the
+  // face already known. the request registers load the same direction at the same edge.
+  wire [FP32_W-1:0] port_x = direction_s0[0*FP32_W+:FP32_W];
+  wire [FP32_W-1:0] port_y = direction_s0[1*FP32_W+:FP32_W];
+  wire [FP32_W-1:0] port_z = direction_s0[2*FP32_W+:FP32_W];
+  wire [MAG_W-1:0] port_mag_x = magnitude(port_x[MAG_W-1:0]);
+  wire [MAG_W-1:0] port_mag_y = magnitude(port_y[MAG_W-1:0]);
+  wire [MAG_W-1:0] port_mag_z = magnitude(port_z[MAG_W-1:0]);
+  wire z_major_s0 = (port_mag_z >= port_mag_x) && (port_mag_z >= port_mag_y);
+  wire y_major_s0 = !z_major_s0 && (port_mag_y >= port_mag_x);
+  wire [FP32_W-1:0] major_s0 = z_major_s0 ? port_z : (y_major_s0 ? port_y : port_x);
+  wire [AXIS_W-1:0] axis_s0 = z_major_s0 ? AXIS_Z : (y_major_s0 ? AXIS_Y : AXIS_X);
+  wire major_nan_s0 = (major_s0[MAG_W-1:FRAC_W] == EXP_MAX) &&
+      (major_s0[FRAC_W-1:0] != {FRAC_W{1'b0}});
+  wire major_negative_s0 = major_s0[FP32_W-1] && !major_nan_s0;
+  wire special_s0 = (port_x[MAG_W-1:FRAC_W] == EXP_MAX) || (port_y[MAG_W-1:FRAC_W] == EXP_MAX) ||
+      (port_z[MAG_W-1:FRAC_W] == EXP_MAX);
+
+  reg [QC_FACE_W-1:0] face_s0_q;
+  reg degenerate_s0_q;
+
+  always @(posedge clk) begin
+    if (load_s0) begin
+      face_s0_q <= {axis_s0, major_negative_s0};
+      degenerate_s0_q <= ((port_mag_x | port_mag_y | port_mag_z) == {MAG_W{1'b0}}) || special_s0;
+    end
+  end
+
+  // s1: the major component of the registered direction
   wire [FP32_W-1:0] dir_x = direction[0*FP32_W+:FP32_W];
   wire [FP32_W-1:0] dir_y = direction[1*FP32_W+:FP32_W];
   wire [FP32_W-1:0] dir_z = direction[2*FP32_W+:FP32_W];
-  wire [MAG_W-1:0] mag_x = magnitude(dir_x[MAG_W-1:0]);
-  wire [MAG_W-1:0] mag_y = magnitude(dir_y[MAG_W-1:0]);
-  wire [MAG_W-1:0] mag_z = magnitude(dir_z[MAG_W-1:0]);
-  wire z_major = (mag_z >= mag_x) && (mag_z >= mag_y);
-  wire y_major = !z_major && (mag_y >= mag_x);
-  wire [FP32_W-1:0] major = z_major ? dir_z : (y_major ? dir_y : dir_x);
-  wire [MAG_W-1:0] major_mag = z_major ? mag_z : (y_major ? mag_y : mag_x);
-  wire [AXIS_W-1:0] axis = z_major ? AXIS_Z : (y_major ? AXIS_Y : AXIS_X);
-  wire major_nan = (major[MAG_W-1:FRAC_W] == EXP_MAX) && (major[FRAC_W-1:0] != {FRAC_W{1'b0}});
-  wire major_negative = major[FP32_W-1] && !major_nan;
-  wire [QC_FACE_W-1:0] face_s1 = {axis, major_negative};
-  wire special_x = (dir_x[MAG_W-1:FRAC_W] == EXP_MAX);
-  wire special_y = (dir_y[MAG_W-1:FRAC_W] == EXP_MAX);
-  wire special_z = (dir_z[MAG_W-1:FRAC_W] == EXP_MAX);
-  wire degenerate_s1 = (major_mag == {MAG_W{1'b0}}) || special_x || special_y || special_z;
+  wire [QC_FACE_W-1:0] face_s1 = face_s0_q;
+  wire [AXIS_W-1:0] axis = face_s1[QC_FACE_W-1:1];
+  wire major_negative = face_s1[0];
+  wire degenerate_s1 = degenerate_s0_q;
+  wire [MAG_W-1:0] major_field = (axis == AXIS_Z) ? dir_z[MAG_W-1:0] :
+      ((axis == AXIS_Y) ? dir_y[MAG_W-1:0] : dir_x[MAG_W-1:0]);
+  wire [MAG_W-1:0] major_mag = magnitude(major_field);
 
   // s1: implicit pairs more than a quarter turn apart on this face
   wire [FP32_W-1:0] x_first_major = x_first[axis*FP32_W+:FP32_W];
@@ -193,9 +211,7 @@ module cpt_cube_lane (
   wire [FP32_W-1:0] ma_s1 = {1'b0, major_mag};
   wire [SEXP_W-1:0] exp_offset_s1 = SCALE_BIAS - {{(SEXP_W - EXP_W - 1) {1'b0}}, major_mag[MAG_W-1:FRAC_W], 1'b0};
 
-  // s1: numerator sources and signs per face
-  wire s_from_xy_s1 = (axis == AXIS_Y);
-  wire t_from_xy_s1 = (axis == AXIS_X);
+  // s1: numerator signs per face
   wire s_negate_s1 = (face_s1 == FACE_NEG_Y);
   wire t_negate_s1 = (face_s1 == FACE_NEG_X) || (face_s1 == FACE_POS_Y) ||
       (face_s1 == FACE_NEG_Y) || (face_s1 == FACE_POS_Z);
@@ -208,8 +224,6 @@ module cpt_cube_lane (
   reg [SEXP_W-1:0] exp_offset_s1_q;
   reg [GQ_INDEX_W-1:0] gq_index_s1_q;
   reg [GQ_FRAC_W-1:0] gq_frac_s1_q;
-  reg s_from_xy_s1_q;
-  reg t_from_xy_s1_q;
   reg s_negate_s1_q;
   reg t_negate_s1_q;
   reg [PAIRS-1:0] aliased_s1_q;
@@ -224,8 +238,6 @@ module cpt_cube_lane (
       exp_offset_s1_q <= exp_offset_s1;
       gq_index_s1_q <= {1'b0, major_mag[FRAC_W-1-:8]};
       gq_frac_s1_q <= major_mag[FRAC_W-9-:GQ_FRAC_W];
-      s_from_xy_s1_q <= s_from_xy_s1;
-      t_from_xy_s1_q <= t_from_xy_s1;
       s_negate_s1_q <= s_negate_s1;
       t_negate_s1_q <= t_negate_s1;
       aliased_s1_q <= {y_aliased_s1, x_aliased_s1};
@@ -300,46 +312,70 @@ module cpt_cube_lane (
     end
   end
 
-  // derivative pairs
+  // s1: operands of the two numerators of each pair. Ns is c_xy on the y faces and c_xz
+  // elsewhere, Nt is c_xy on the x faces and c_yz elsewhere, so only four of the six products
+  // of a pair are formed
+  wire y_axis_s1 = (axis == AXIS_Y);
+  wire x_axis_s1 = (axis == AXIS_X);
+
   wire [FP32_W-1:0] deriv_s_s4[0:PAIRS-1];
   wire [FP32_W-1:0] deriv_t_s4[0:PAIRS-1];
 
   genvar pair;
-  genvar comp;
   generate
     for (pair = 0; pair < PAIRS; pair = pair + 1) begin : g_pair
-      wire [VEC_W-1:0] first = (pair == 0) ? x_first : y_first;
-      wire [VEC_W-1:0] second = (pair == 0) ? x_second : y_second;
-      wire [CB_W-1:0] cross_bus[0:CROSSES-1];
+      wire [ VEC_W-1:0] first = (pair == 0) ? x_first : y_first;
+      wire [ VEC_W-1:0] second = (pair == 0) ? x_second : y_second;
 
-      for (comp = 0; comp < CROSSES; comp = comp + 1) begin : g_cross
-        localparam AXIS_A = (comp == CROSS_YZ) ? 1 : 0;
-        localparam AXIS_B = (comp == CROSS_XY) ? 1 : 2;
+      wire [FP32_W-1:0] first_x = first[0*FP32_W+:FP32_W];
+      wire [FP32_W-1:0] first_y = first[1*FP32_W+:FP32_W];
+      wire [FP32_W-1:0] first_z = first[2*FP32_W+:FP32_W];
+      wire [FP32_W-1:0] second_x = second[0*FP32_W+:FP32_W];
+      wire [FP32_W-1:0] second_y = second[1*FP32_W+:FP32_W];
+      wire [FP32_W-1:0] second_z = second[2*FP32_W+:FP32_W];
 
-        cpt_cube_cross u_cross (
-            .clk(clk),
-            .load(load_s1),
-            .pa(first[AXIS_A*FP32_W+:FP32_W]),
-            .pb(first[AXIS_B*FP32_W+:FP32_W]),
-            .qa(second[AXIS_A*FP32_W+:FP32_W]),
-            .qb(second[AXIS_B*FP32_W+:FP32_W]),
-            .mant_one(cross_bus[comp][CB_MANT_ONE_LSB+:PROD_W]),
-            .mant_two(cross_bus[comp][CB_MANT_TWO_LSB+:PROD_W]),
-            .exp_large(cross_bus[comp][CB_EXP_LSB+:EXP_SUM_W]),
-            .shift(cross_bus[comp][CB_SHIFT_LSB+:SHIFT_W]),
-            .sticky(cross_bus[comp][CB_STICKY_BIT]),
-            .swap(cross_bus[comp][CB_SWAP_BIT]),
-            .subtract(cross_bus[comp][CB_SUBTRACT_BIT]),
-            .sign_one(cross_bus[comp][CB_SIGN_ONE_BIT]),
-            .nan_result(cross_bus[comp][CB_NAN_BIT]),
-            .inf_result(cross_bus[comp][CB_INF_BIT]),
-            .inf_negative(cross_bus[comp][CB_INF_SIGN_BIT])
-        );
-      end
+      wire [  CB_W-1:0] s_bus;
+      wire [  CB_W-1:0] t_bus;
 
-      // s2: Ns takes c_xy on the y faces and c_xz elsewhere, Nt c_xy on the x faces and c_yz elsewhere
-      wire [CB_W-1:0] s_bus = s_from_xy_s1_q ? cross_bus[CROSS_XY] : cross_bus[CROSS_XZ];
-      wire [CB_W-1:0] t_bus = t_from_xy_s1_q ? cross_bus[CROSS_XY] : cross_bus[CROSS_YZ];
+      cpt_cube_cross u_cross_s (
+          .clk(clk),
+          .load(load_s1),
+          .pa(first_x),
+          .pb(y_axis_s1 ? first_y : first_z),
+          .qa(second_x),
+          .qb(y_axis_s1 ? second_y : second_z),
+          .mant_one(s_bus[CB_MANT_ONE_LSB+:PROD_W]),
+          .mant_two(s_bus[CB_MANT_TWO_LSB+:PROD_W]),
+          .exp_large(s_bus[CB_EXP_LSB+:EXP_SUM_W]),
+          .shift(s_bus[CB_SHIFT_LSB+:SHIFT_W]),
+          .sticky(s_bus[CB_STICKY_BIT]),
+          .swap(s_bus[CB_SWAP_BIT]),
+          .subtract(s_bus[CB_SUBTRACT_BIT]),
+          .sign_one(s_bus[CB_SIGN_ONE_BIT]),
+          .nan_result(s_bus[CB_NAN_BIT]),
+          .inf_result(s_bus[CB_INF_BIT]),
+          .inf_negative(s_bus[CB_INF_SIGN_BIT])
+      );
+
+      cpt_cube_cross u_cross_t (
+          .clk(clk),
+          .load(load_s1),
+          .pa(x_axis_s1 ? first_x : first_y),
+          .pb(x_axis_s1 ? first_y : first_z),
+          .qa(x_axis_s1 ? second_x : second_y),
+          .qb(x_axis_s1 ? second_y : second_z),
+          .mant_one(t_bus[CB_MANT_ONE_LSB+:PROD_W]),
+          .mant_two(t_bus[CB_MANT_TWO_LSB+:PROD_W]),
+          .exp_large(t_bus[CB_EXP_LSB+:EXP_SUM_W]),
+          .shift(t_bus[CB_SHIFT_LSB+:SHIFT_W]),
+          .sticky(t_bus[CB_STICKY_BIT]),
+          .swap(t_bus[CB_SWAP_BIT]),
+          .subtract(t_bus[CB_SUBTRACT_BIT]),
+          .sign_one(t_bus[CB_SIGN_ONE_BIT]),
+          .nan_result(t_bus[CB_NAN_BIT]),
+          .inf_result(t_bus[CB_INF_BIT]),
+          .inf_negative(t_bus[CB_INF_SIGN_BIT])
+      );
 
       cpt_cube_numer u_numer_s (
           .clk(clk),

@@ -135,6 +135,10 @@ module cpt_top (
   wire cube_valid;
   wire [QC_W-1:0] cube_data;
   wire cube_pop;
+
+  // cpt_cube picks each lane's face at the request handshake
+  wire req_accept = req_valid && req_ready;
+
   wire [CPT_SLOT_W-1:0] tag_rd_slot;
   wire [CPT_TAG_W-1:0] tag_rd_data;
   wire slot_free;
@@ -254,6 +258,10 @@ module cpt_top (
   cpt_cube u_cube (
       .clk(clk),
       .rst_n(rst_sync_n),
+      .req_accept(req_accept),
+      .req_u(req_u),
+      .req_v(req_v),
+      .req_r(req_r),
       .cr_valid(cr_valid),
       .cr_slot(cr_slot),
       .cr_deriv_explicit(cr_deriv_explicit),

@@ -1,7 +1,11 @@
 module cpt_cube_chk (
     clk,
     rst_n,
+    req_accept,
     cr_valid,
+    cr_u,
+    cr_v,
+    cr_r,
     cube_valid,
     cube_data,
     cube_pop,
@@ -17,10 +21,16 @@ module cpt_cube_chk (
   localparam int COUNT_W = $clog2(CPT_CQ_DEPTH + 3);
   localparam int PTR_W = $clog2(CPT_CQ_DEPTH);
   localparam logic [COUNT_W-1:0] DEPTH = CPT_CQ_DEPTH;
+  localparam int FP32_W = CPT_FP32_W;
+  localparam int QUAD_W = CPT_QUAD_FP32_W;
 
   input logic clk;
   input logic rst_n;
+  input logic req_accept;
   input logic cr_valid;
+  input logic [QUAD_W-1:0] cr_u;
+  input logic [QUAD_W-1:0] cr_v;
+  input logic [QUAD_W-1:0] cr_r;
   input logic cube_valid;
   input logic [QC_W-1:0] cube_data;
   input logic cube_pop;
@@ -46,6 +56,39 @@ module cpt_cube_chk (
   default clocking cb @(posedge clk);
   endclocking
   default disable iff (!rst_n || !reset_seen);
+
+  // face of a direction: the largest magnitude, z before y before x on a tie, with zeros,
+  // subnormals and nans read as zero; a nan major component counts as positive
+  function automatic logic [QC_FACE_W-1:0] face_of(
+      input logic [FP32_W-1:0] x, input logic [FP32_W-1:0] y, input logic [FP32_W-1:0] z);
+    logic [FP32_W-1:0] component[3];
+    logic [FP32_W-2:0] size[3];
+    logic [1:0] axis;
+    component = '{x, y, z};
+    for (int k = 0; k < 3; k++) begin
+      logic [7:0] exponent;
+      exponent = component[k][30:23];
+      size[k] = (exponent == 8'h00 || (exponent == 8'hff && component[k][22:0] != '0)) ? '0 :
+          component[k][30:0];
+    end
+    if (size[2] >= size[0] && size[2] >= size[1]) axis = 2'd2;
+    else if (size[1] >= size[0]) axis = 2'd1;
+    else axis = 2'd0;
+    face_of = {
+      axis, component[axis][31] && !(component[axis][30:23] == 8'hff && component[axis][22:0] != '0)
+    };
+  endfunction
+
+  logic [CPT_LANES-1:0][QC_FACE_W-1:0] face_cr;
+  logic [CPT_LANES-1:0][QC_FACE_W-1:0] face_push;
+
+  always_comb begin
+    for (int lane = 0; lane < CPT_LANES; lane++) begin
+      face_cr[lane] =
+          face_of(cr_u[lane*FP32_W+:FP32_W], cr_v[lane*FP32_W+:FP32_W], cr_r[lane*FP32_W+:FP32_W]);
+      face_push[lane] = push_data[lane*QC_LANE_W+QC_FACE_LSB+:QC_FACE_W];
+    end
+  end
 
   // shadow of the queue contents
   logic [QC_W-1:0] shadow[CPT_CQ_DEPTH];
@@ -87,6 +130,15 @@ module cpt_cube_chk (
   a_push_source :
   assert property (push |-> $past(cr_valid, 3));
 
+  // the face is chosen from the request port at the handshake, and the request registers
+  // of cpt_req take the same direction at the same edge
+  a_request_registered :
+  assert property (req_accept |=> cr_valid);
+  a_request_source :
+  assert property (cr_valid |-> $past(req_accept));
+  a_face_of_registers :
+  assert property (push |-> face_push == $past(face_cr, 3));
+
   // queue bounds
   a_no_push_full :
   assert property (push |-> !queue_full);
@@ -117,7 +169,11 @@ endmodule
 bind cpt_cube cpt_cube_chk u_chk (
     .clk(clk),
     .rst_n(rst_n),
+    .req_accept(req_accept),
     .cr_valid(cr_valid),
+    .cr_u(cr_u),
+    .cr_v(cr_v),
+    .cr_r(cr_r),
     .cube_valid(cube_valid),
     .cube_data(cube_data),
     .cube_pop(cube_pop),

@@ -26,7 +26,7 @@ from units.include_params import P, field
 LANES = 4
 FP32_BITS = 32
 DEPTH = P["CPT_CQ_DEPTH"]
-LATENCY = 4
+LATENCY = 4  # from the request registers; the face is chosen a cycle earlier, at the port
 VECTOR_FIELDS = ("u", "v", "r", "dudx", "dvdx", "drdx", "dudy", "dvdy", "drdy")
 RECORD_FIELDS = (
     ("face", P["QC_FACE_LSB"], P["QC_FACE_W"]),
@@ -193,6 +193,9 @@ class Bench:
         self.checked = 0
         self.mismatches = []
         self.classes = Counter()
+        # the quad offered at the request port in the previous cycle, which the request
+        # registers of cpt_req hold in this one
+        self.request = None
 
     async def start(self):
         dut = self.dut
@@ -207,19 +210,36 @@ class Bench:
         dut.rst_n.value = 1
 
     def drive_idle(self):
-        # request registers change freely between quads, so nothing may read them without cr_valid
-        self.dut.cr_valid.value = 0
-        self.dut.cr_slot.value = self.rng.getrandbits(P["CPT_SLOT_W"])
-        self.dut.cr_deriv_explicit.value = self.rng.getrandbits(1)
-        for name in VECTOR_FIELDS:
-            getattr(self.dut, f"cr_{name}").value = self.rng.getrandbits(FP32_BITS * LANES)
+        self.drive(None)
 
     def drive_quad(self, quad):
-        self.dut.cr_valid.value = 1
-        self.dut.cr_slot.value = quad["slot"]
-        self.dut.cr_deriv_explicit.value = int(quad["explicit"])
+        self.drive(quad)
+
+    def drive(self, quad):
+        """One cycle of the request port and, a cycle behind it, of the request registers."""
+        self.drive_registers(self.request)
+        self.request = quad
+        dut = self.dut
+        dut.req_accept.value = int(quad is not None)
+        for name in ("u", "v", "r"):
+            value = pack_vector(quad[name]) if quad else self.rng.getrandbits(FP32_BITS * LANES)
+            getattr(dut, f"req_{name}").value = value
+
+    def drive_registers(self, quad):
+        dut = self.dut
+        if quad is None:
+            # request registers change freely between quads, so nothing may read them without cr_valid
+            dut.cr_valid.value = 0
+            dut.cr_slot.value = self.rng.getrandbits(P["CPT_SLOT_W"])
+            dut.cr_deriv_explicit.value = self.rng.getrandbits(1)
+            for name in VECTOR_FIELDS:
+                getattr(dut, f"cr_{name}").value = self.rng.getrandbits(FP32_BITS * LANES)
+            return
+        dut.cr_valid.value = 1
+        dut.cr_slot.value = quad["slot"]
+        dut.cr_deriv_explicit.value = int(quad["explicit"])
         for name in VECTOR_FIELDS:
-            getattr(self.dut, f"cr_{name}").value = pack_vector(quad[name])
+            getattr(dut, f"cr_{name}").value = pack_vector(quad[name])
 
     def check(self, data, quad):
         slot = field(data, P["QC_SLOT_LSB"], P["CPT_SLOT_W"])
@@ -323,21 +343,22 @@ class Bench:
 
 @cocotb.test(timeout_time=20, timeout_unit="ms")
 async def test_latency(dut):
-    """A quad offered to an empty queue is at its output four cycles after the request registers."""
+    """A quad offered to an empty queue is at its output four cycles after the request registers,
+    five after the request port."""
     bench = Bench(dut, "cube latency")
     await bench.start()
     for index in range(6):
         quad = make_quad(bench.rng, index % 2 == 0, ("generic",))
         bench.drive_quad(quad)
         seen = []
-        for _ in range(LATENCY):
+        for _ in range(LATENCY + 1):
             await RisingEdge(dut.clk)
             await ReadOnly()
             seen.append(int(dut.cube_valid.value))
             data = int(dut.cube_data.value)
             await Timer(1, unit="ps")
             bench.drive_idle()
-        assert seen == [0] * (LATENCY - 1) + [1], f"queue output valid by cycle {seen}"
+        assert seen == [0] * LATENCY + [1], f"queue output valid by cycle {seen}"
         bench.check(data, quad)
         dut.cube_pop.value = 1
         await RisingEdge(dut.clk)
@@ -467,7 +488,7 @@ async def test_full_queue(dut):
     rng = random.Random("cube full queue quads")
     quads = [make_quad(rng, rng.random() < 0.5, ("generic", "tie", "wide"), ("generic", "wide")) for _ in range(DEPTH)]
     pending = list(quads)
-    for _ in range(DEPTH + LATENCY + 2):
+    for _ in range(DEPTH + LATENCY + 3):
         await bench.step(pending, issue_rate=1.0, pop_rate=0.0)
     await ReadOnly()
     assert int(dut.queue_count.value) == DEPTH, f"queue holds {int(dut.queue_count.value)} records"
@@ -493,8 +514,10 @@ async def test_reset_in_traffic(dut):
         for _ in range(30 + 7 * round_index):
             await bench.step(pending, issue_rate=0.9, pop_rate=0.4)
         dut.rst_n.value = 0
+        dut.req_accept.value = 0
         dut.cr_valid.value = 0
         dut.cube_pop.value = 0
+        bench.request = None
         bench.expected.clear()
         bench.outstanding = 0
         for _ in range(2):
