@@ -59,7 +59,7 @@ Units
      - 1 pass/clk
      - 2
    * - cpt_fmt
-     - 32 texel decoders, each taking every format to channel codes in the first stage (BC blocks to 8-bit codes) and to fp16 in the second through one normalizer per channel that all formats share, border colour, depth compare, bilinear or Gaussian axis weights, combined weight per texel. The compare sits in the second stage, beside the weight product, rather than ahead of the multipliers of cpt_filt. A BC alpha or BC4/BC5 channel forms its six-value and eight-value interpolations side by side, dividing by 5 and 7 through constant reciprocals that are exact for every sum the weights give, and the endpoint compare only picks one of them.
+     - 32 texel decoders, each taking every format to channel codes in the first stage (BC blocks to 8-bit codes) and to fp16 in the second through one normalizer per channel that all formats share, border colour, depth compare, bilinear or Gaussian axis weights, combined weight per texel. The compare sits in the second stage, beside the weight product, rather than ahead of the multipliers of cpt_filt.
      - 1 probe cycle/clk
      - 2
    * - cpt_filt
