@@ -59,7 +59,7 @@ Units
      - 1 pass/clk
      - 2
    * - cpt_fmt
-     - 32 texel decoders, each taking every format to channel codes in the first stage (BC blocks to 8-bit codes) and to fp16 in the second through one normalizer per channel that all formats share, border colour, depth compare, bilinear or Gaussian axis weights, combined weight per texel. The compare sits in the second stage, beside the weight product, rather than ahead of the multipliers of cpt_filt.
+     - 32 texel decoders (BC blocks reach 8-bit codes in the first stage and fp16 in the second), border colour, depth compare, bilinear or Gaussian axis weights, combined weight per texel. The compare sits in the second stage, beside the weight product, rather than ahead of the multipliers of cpt_filt.
      - 1 probe cycle/clk
      - 2
    * - cpt_filt
