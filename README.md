@@ -23,7 +23,7 @@ Features that work:
 - anisotropic filtering by the Feline algorithm: longer-vector major and shortest side-or-diagonal minor radius, two-part length approximation, radii clamped to one texel, lengthFactor, round-to-nearest or ceiling probe counts with widening, 1 to 16 probes, a single probe at the 1x1 level, a stepping vector from a 1/(N-1) table, symmetric probe patterns and a normalised Gaussian weight table
 - bilinear or mip-mapped Gaussian 2x2 probes per sampler, and four parameter sets (high-quality and high-efficiency presets from reset, two programmable)
 - 2D textures, 2D arrays and cube maps, up to 16384 texels on a side with 15 levels
-- cube maps with face selection per lane, the face coordinates rounded exactly, face-space derivatives by the quotient rule with exact products (from the quad's directions or from explicit 3-component vectors), probes stepped in face coordinates, and probes and texels folded across edges and corners onto the adjacent faces, at the hit latency and rate of 2D textures
+- cube maps with face selection per lane, the face coordinates rounded exactly, face-space derivatives by the quotient rule with exact products (from the quad's directions or from explicit 3-component vectors), probes stepped in face coordinates, a probe that leaves its face folded projectively onto the adjacent face (depth past the edge and offset along it scaled by 1/(1+d) through an interpolated reciprocal table, a corner probe across its deeper edge) and texels folded across edges and corners, at the hit latency and rate of 2D textures
 - RGBA8 unorm, snorm and sRGB, RGB10A2, RG16, RGBA16F, R32F (accumulated in an extended float with a 64-bit window and rounded once to fp32), BC1, BC3, BC4 and BC5
 - repeat, mirror, clamp-to-edge and clamp-to-border wrapping, with the border colour converted per format
 - depth compare with all eight functions in all eleven formats, filtered to fractional visibility in every filter mode
@@ -142,17 +142,16 @@ Each line is a failing or missing check, with its reason.
 - Full-size `make synth` (on the RTL before this revision's changes, area mapping, unplaced) misses setup at the slow corner in `cpt_data` (-20,539 ps, 18,176 endpoints), because `fw_beat` of `cpt_tag` reaches 520 macro write-enable pins through one INVx1 that the mapper cannot buffer across the RAM wrappers, and in the exact R32F accumulator of `cpt_filt` (-737 ps), which this revision replaces. It misses hold at the fast corner by 1.9 ps (`record_r_q` of `cpt_desc` to a RAM macro of `cpt_aniso`). `cpt_fmt` meets setup by only +28 ps. The fill-write fanout needs an explicit buffer tree in the RTL or placement's buffering, and neither has been tried. The full size has not been run on this revision.
 - `make synth` fits in two hours only with the flow's area mapping script. The timing script did not finish `cpt_tag` or `cpt_filt` in 90 minutes on a shared machine, so no slack of the timing mapping exists for the whole block.
 - The reuse key of a unit in `make synth` covers the files that a text scan of module instantiations finds under the unit, the include files, the configuration and the constraints. A source that a unit reads some other way would not change its key.
-- `cpt_cube` is 501,492 cells (`make synth`), mostly the 48 exact 24x24 multipliers that form every cross product before the face is known. Choosing the face first and forming only the products that the face needs does not fit stage 1: one lane built that way measured 64,632 cells and -722 ps (`make synth-unit UNIT=cpt_cube_lane`), because the magnitude compare and the operand select (about 1 ns) sit in front of the 1.5 ns multiply, so the change was not made. `cpt_aniso` with its eight exact centre dividers is 346,811 cells, and the 32 texel decoders of `cpt_fmt` 459,590, each with eight normalizers of which four are idle in any pass; neither has been reduced.
+- `cpt_aniso` with its eight exact centre dividers is 346,811 cells (`make synth`), and the 32 texel decoders of `cpt_fmt` 459,590, each with eight normalizers of which four are idle in any pass. Sharing one set of four normalizers per decoder was built and passed the `cpt_fmt` tests, but it did not ship: one decoder alone mapped at -17.6 ps (`make synth-unit UNIT=cpt_fmt_texel`), and the whole unit stopped in three runs of `make synth`, with and without the change of the BC interpolation that the failing path ran through, with "ABC failed with status B" while mapping decoder 8 of 32, the others having mapped. The earlier `cpt_fmt` is therefore in the design.
 - The pass queue keeps 8 entries of 2,049 bits (the pass record less the fields rebuilt at its head) in 45 `fakeregfile_32x46` macros, still with three quarters of their rows unused. A one-read one-write macro takes one row per cycle, so the macro count follows the entry width, and the line addresses (1,088 of the bits) cannot share a base, because the lines of one footprint can be a level apart at a repeat seam and a layer stride apart at a cube edge.
 - The R32F lanes of `cpt_filt` compute on every quad and their results are discarded for the fp16 formats, with no gating. The window cannot overflow only because each lane's weights sum to at most 2^32, which a checker asserts and no proof covers.
 - The Filter section says the sticky half unit is never taken for an exact tie, but after cancellation W + s/2 can itself be a tie, so an R32F result can differ from the correctly rounded exact sum in its last bit (`test_r32f.test_r32f_sticky_after_cancellation`). The specification's formula decides the result, and model and RTL follow it. Only that test and the -0 constants tell the extended float from the exact sum, because random R32F stimulus rarely does.
 - `make pnr` has laid out only `cpt_axi` and `cpt_ret`, both whole. Both are routed with no DRC violation and meet setup and hold at both corners. `cpt_desc` (48,467 cells in synthesis) and `cpt_req` (57,068) are past what one run can take on this machine beside other jobs and have not been laid out. The larger units have neither a whole nor a reduced-size run, because their sizes are project-wide constants in `rtl/include/cpt_defs.vh`, not unit parameters. Recovery and removal at the asynchronous reset pins are not checked in any layout run.
 - The whole netlist has not been simulated. `make gl-reset` has not been run on it, because the last full-size synthesis has no `cpt_fmt` netlist (its mapping stopped twice with "ABC failed with status B"), so the block was not linked. `make gl-test` has passed with eleven unit netlists in place of their RTL, those of `cpt_addr` and `cpt_data` from their RTL before the queue slicing. `cpt_fmt` and `cpt_filt` have no gate-level run.
-- Formal (`make formal`): the fill proofs run `cpt_axi` and `cpt_tag_fill` at a small size (four trackers, eight AXI ids, eight rows); the full-size design is checked against the same properties only by the simulation checkers. Fill progress is bounded (24 cycles from reset, allocations in the first 14 cycles), because `abc pdr` did not close it in 20 minutes. Progress of a whole quad is not proved, because `cpt_tag` and `cpt_data` cannot be built at a small size while their records are laid out at full size in `cpt_rec.vh`, and `cpt_tag_fill` cannot be proved below four trackers. The descriptor look-ahead (`cpt_desc_cache`, including the correction of a stale look-up hit) has no proof, only its unit testbench and bound checker. The per-proof limit of `make formal` is a hang guard of 2,400 s.
+- Formal (`make formal`): the fill proofs run `cpt_axi` and `cpt_tag_fill` at a small size (four trackers, eight AXI ids, eight rows) and the descriptor proofs run `cpt_desc_cache` with four read slots (at 16 slots they did not close in 23 minutes), so the full-size fill and descriptor logic is checked against the same properties only by the simulation checkers. Fill completion is proved unbounded (within 20 cycles of allocation) only with the descriptor port idle. With descriptor reads beside the fills it is a BMC to 50 cycles (within 22 cycles, with `ARREADY` always high), because the induction would need invariants for the descriptor reads that have not been written. With `ARREADY` stalls as well, descriptor reads (which take priority on the AR channel) hold fills back longer: a bound of 36 fails, and a bound of 40 held in a BMC to 64 cycles run once outside `make formal`, because it took 26 minutes. `cpt_tag_fill` cannot be proved below four trackers. The descriptor proofs cover the read slots (each miss read once, in order, for its own index, and reaching the head only after its read), not the look-up results themselves, including the correction of a stale look-up hit, which have only the unit testbench and bound checkers. Progress of a whole quad is not proved, because `cpt_tag` and `cpt_data` cannot be built at a small size while their records are laid out at full size in `cpt_rec.vh`. The proved parts are request intake in `cpt_req` (two cycles), fills, and the return path in `cpt_ret` (16 cycles with `resp_ready` high). Request order is proved for `cpt_req` and `cpt_ret` separately, on the assumption that the units between them finish quads in slot order, which no proof covers, and `cpt_top_formal_chk.sv` checks the order at the ports in every top-level test. The 18 proofs took 161 s in one run of `make formal` under a load of about 20. An earlier run of the 14 older proofs took 1,926 s under a load of about 35, nearly all in `cpt_fill:prove` (`abc pdr`), so the time depends mostly on that proof and on the load, and the per-proof hang guard of `make formal` is 5,400 s.
 - Coverage (`make coverage`): two cover points were not hit in the last clean-clone run and are listed in `dv/coverage_misses.tsv`. `c_backpressure_every_queue_full` (response backpressure while the slot table and every queue are full) needs a probe mix that fills the pending queue before the slot table, which no test makes: with single-probe quads the 192 slots fill first. `c_request_queue_full` was counted with a 4-bit counter that could not reach the 16 entries of the request queue after it was deepened; the counter was widened after that run, and the point and the new `c_descriptor_reads_all_open` have not been run since. The line and branch figures come from the statement and branch points that Verilator places, and the cover points read only ports and nets between the units.
 - The clean-clone CI run took 3,358 s on 8 cores, nearly twice the half-hour aim: the top-level model is now built with line, branch and cover-point counting, the tests alone took 2,135 s, and the 37 mutant rows 1,184 s. Part of the run shared the machine with a synthesis job. No mutant row has been narrowed to its shortest killing test, and no step has been split further.
 - The CI run on 2 cores has not been timed to its end. A clean-clone run of an earlier revision of this session (before the descriptor, R32F and cache test changes were merged), on two cores that no other process used (`taskset -c 0,1 .ci/run`), took 9 minutes for lint, elab and formal (every proof passed), 31 s for the model tests, 14 minutes for the unit testbenches and 26 minutes to build the top-level model with coverage, and was stopped 50 minutes in, at the start of the top-level tests, when the session ended. Whether the whole run fits in 120 minutes on 2 cores is therefore not known.
-- No mutant row's test has been narrowed to its shortest killing test case.
 - The aliasing test (`test_cache.test_aliased_element_sizes`) fails on a copy whose tag leaves out the element class (`dv/planted_bugs.tsv`, `scripts/planted_bugs.py`) through the bound checker of `cpt_data`. Whether its scoreboard alone sees the fault is not known.
 - The replay of the texel cache (`dv/tests/cache_replay.py`), which checks the fills and error flags of `test_cache.test_long_random_stream_with_evictions` and `test_errors.test_random_fill_errors`, can accept an outcome that the block cannot give in two places: a way is taken as free once the fills that its holders found in the same set have ended, although a holder may read its data later, and the free edge of a replaced way bounds only the AR of the fill that replaces it, not the order of lookups against failed-fill ends, because joining that bound multiplied the outcomes past the branch limit. The victim is free, so a refetch that another victim choice would avoid is not an error. The Cache placement section of the specification gives neither the number of ways nor a victim rule, so the replay takes four ways from the architecture. The older exact placement model (`Residency.access`), used by `test_perf`, `test_masked_lanes`, the cube fill-error test and the first test of `test_placement`, ignores ways left by failed fills, so the cube fill-error test leaves out quads that would need more ways of a set than those ways leave free.
 - The descriptor model replaces the least recently used entry once 64 indices are held, one of the outcomes that the specification allows, so read counts are checked exactly only up to 64 distinct indices. Which quads are merged onto a failed read depends on timing and is not modelled; the tests accept any leading run of error responses, as the specification allows.
@@ -160,7 +159,7 @@ Each line is a failing or missing check, with its reason.
 - The victim of `cpt_desc` is a not-recently-used approximation, not the least recently used entry, so after its used bits are cleared an entry used two quads earlier can be replaced (the specification only forbids the previous quad's). Texture descriptor reads go ahead of sampler reads on AR, and a sampler read's wait is bounded only because every read slot belongs to a quad in the request queue.
 - The `cpt_aniso` testbench (`dv/units/aniso`) checks error quads only for slot and error flag, accepts a subnormal 2D centre either as given or flushed to zero, and takes its 9-cycle latency from the architecture, not the specification.
 - The Feline setup forms the LOD of the widened minor radius from log tables and the step length from a reciprocal table, as the specification states, so near a tie of the ceiling rule the two can take different branches.
-- The Murphi cycle model of `cpt_tag` was cut to stay under five minutes (no fill errors, two tag banks with two trackers, one lane per tag bank), as the cache protocol chapter states.
+- The Murphi cycle model of `cpt_tag` was cut to stay under five minutes (no fill errors, two tag banks with two trackers, one lane per tag bank, and only the last beat of a fill passing through the fill write stage of `cpt_data`, with no address), as the cache protocol chapter states. It took 242 s for 367,132 states at a load of about 15 to 20, so it may pass five minutes on a busier machine. A fill error that meets the fill write stage is covered only by simulation (`test_fill_timing`, `test_errors.test_random_fill_errors`).
 - `cpt_data` has no testbench of its own. It is covered by the top-level tests and its bound checker.
 - `cpt_ram_sp` and the `fakeram7_64x256` model are no longer instantiated by any unit.
 
@@ -189,10 +188,10 @@ The test command is `make test`. CI runs `.ci/run`, which installs `ccache` (wit
 | `make lint` | Verilator `-Wall` and slang on the simulation build, with the bound checkers |
 | `make test` | model unit tests, unit testbenches, the cocotb top-level tests, and four top-level modules again on three named random initial states (`make test-init-seeds`) |
 | `make coverage` | every test as `make test` does, then `make coverage-report`: line and branch coverage of the shipped RTL per unit and for the block, and the count of every cover point, against the 90% target |
-| `make mutants` | every row of `dv/mutants.tsv` against its test, on a copy of the RTL each (`make mutants-refresh` follows moved lines and replaces rows whose line is gone) |
+| `make mutants` | every row of `dv/mutants.tsv` against its test or proof, on a copy of the RTL each (`make mutants-refresh` follows moved lines, replaces rows whose line is gone and draws one control and one data row for each unit whose files changed since the table was last committed) |
 | `make elab` | Yosys reads the whole design and checks for latches, loops, undriven and multiply driven nets |
 | `make model` | the Murphi models (outside CI, installs `rumur`) |
-| `make formal` | the SymbiYosys proofs in `formal/` (FIFO order, in-order return and its progress, fill ownership and fill progress at a small size), one line per proof, failing on any result but a pass |
+| `make formal` | the SymbiYosys proofs in `formal/` (FIFO order, request intake and the slot table, in-order return and its progress, fill ownership, fill fairness and fill progress at a small size, descriptor read slots at a small size), one line per proof with its time, failing on any result but a pass |
 | `make synth` | every unit by the OpenROAD flow's synthesis for ASAP7, the top with the units as black boxes, and OpenSTA on the linked netlist at the slow and fast corners (outside CI) |
 | `make synth-unit UNIT=cpt_tag` | the same flow with one unit as the top, with the project's constraints on its ports (outside CI) |
 | `make pnr` | the OpenROAD flow from synthesis to routing, one unit per run (`PNR_RUNS`), with slack at both corners, DRC and unrouted nets read from the routed design (outside CI) |
