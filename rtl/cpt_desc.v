@@ -71,6 +71,7 @@ module cpt_desc (
   localparam SD_W = 256;
   localparam QQ_CREDIT_W = 5;
   localparam RQ_COUNT_W = $clog2(CPT_RQ_DEPTH + 3);
+  localparam RQ_SLICES = 3;
   localparam POS_W = $clog2(CPT_RQ_DEPTH) + 1;
   localparam BUF_W = POS_W - 1;
   localparam ENTRY_W = CPT_DESC_ENTRY_W;
@@ -91,9 +92,11 @@ module cpt_desc (
   /* verilator lint_on UNUSEDSIGNAL */
   wire issue_l;
 
-  cpt_fifo_ram #(
-      .DEPTH(CPT_RQ_DEPTH),
-      .WIDTH(QR_W)
+  // three slices, so that the pop of the look-ahead drives the macros of one slice each
+  cpt_fifo_sliced #(
+      .DEPTH (CPT_RQ_DEPTH),
+      .WIDTH (QR_W),
+      .SLICES(RQ_SLICES)
   ) u_rq (
       .clk(clk),
       .rst_n(rst_n),
