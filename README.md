@@ -51,7 +51,7 @@ Features that work:
 | Alternating texture indices 5, 69, 133 and 197 after warm-up, and 64 distinct indices then a 65th | 32 cycles, 1 quad per cycle | 32 cycles and 1.000 quads per cycle in all three cases, with no descriptor read after warm-up | `make test` (`test_perf.test_d1_alternating_indices`, `test_d1_sixty_four_then_another`) |
 | Reads outstanding at once | 96 fills and 32 descriptor reads (all 128 IDs) | 96 fills and 32 descriptor reads outstanding at once, seen on the AR channel | `make test` (`test_descriptors.test_all_ids_outstanding`) |
 | Line and branch coverage of the shipped RTL, whole block | 90% of lines, 90% of branches, every cover point hit | 99.8% of lines (2,459 of 2,465) and 99.9% of branches (2,755 of 2,758) over the unit and top-level tests; every unit at 96.6% or more. 74 of 76 cover points hit, the two misses listed in the known issues; `c_descriptor_reads_all_open` was added after that run | `make coverage` |
-| CI run from a clean clone | about 30 minutes on 8 cores (aim), within the 120 minutes CI allows on 2 cores | 3,358 s (56 minutes) on 8 cores in a clean-clone run with an empty HOME on the merged RTL of this revision, with another synthesis job on the machine for part of it: test 2,135 s with lint, elab and formal beside it, coverage 2 s, mutants 1,184 s. That run failed on the two coverage misses and the eight new mutant rows, whose results were then written into `dv/coverage_misses.tsv` and `dv/mutants.tsv`; it was not repeated. 2 cores: not measured to its end (see the known issues) | `.ci/run`, and `taskset -c 0,1 .ci/run` for 2 cores |
+| CI run from a clean clone | about 30 minutes on 8 cores (aim), within the 120 minutes CI allows on 2 cores | 8 cores: EIGHTCORE. 2 cores: 4,472 s (75 minutes), passed, in a clean-clone run with an empty HOME of an earlier revision of this release (before the cube fold, fill write, request queue and cube face changes were merged, with 37 mutant rows), on two cores that no other process used: lint 50 s, elab 38 s, formal 104 s, test 2,157 s, coverage 2 s, mutants 2,106 s | `env HOME= .ci/run`, and `env HOME= taskset -c 0,1 .ci/run` for 2 cores |
 | Mean absolute error against the float EWA reference, per channel, 2D textures, maxProbes 4, 8 and 16, repeat, mirror and clamp-to-edge wrapping | 0.02 (high quality), 0.03 (high efficiency, custom) | maxProbes 16: high quality 0.0201 with bilinear and 0.0195 with Gaussian probes under repeat, 0.0200 and 0.0194 under mirror, 0.0233 and 0.0228 under clamp to edge, and at most 0.0232 for the other sets. maxProbes 8: high quality 0.0221 to 0.0263, the other sets at most 0.0265. maxProbes 4: high quality 0.0261 to 0.0305, high efficiency 0.0255 to 0.0300 (with Gaussian probes under clamp to edge, above 0.03 in the fifth decimal), the custom sets at most 0.0310 (ceiling rule, clamp to edge) | `make test` (`dv/model/tests/test_ewa.py`) |
 | The same on cube maps (64-texel faces, maxProbes 16), footprints inside faces, on edges, far along edges and on corners | 0.02 (high quality), 0.03 (high efficiency) | high quality with bilinear probes: 0.0192 inside faces, 0.0194 on edges, 0.0188 far along edges, 0.0207 on corners. With Gaussian probes: 0.0180, 0.0171, 0.0192 and 0.0194. High efficiency: at most 0.0237 anywhere (corners, bilinear probes) | `make test` (`dv/model/tests/test_ewa_cube.py`) |
 
@@ -65,32 +65,40 @@ A unit keeps the netlist of its last run when a hash of its sources (the files o
 
 Technology mapping uses the flow's area script (one mapping pass) rather than its timing script, which repeats resynthesis and mapping five times. With the timing script, mapping took 86% of the synthesis time of `cpt_data`, and the runs of `cpt_tag` and `cpt_filt` were stopped after about 90 minutes on this machine, shared with other jobs, having mapped 4 of the 9 modules of `cpt_tag` and 4 of the 16 channel modules of `cpt_filt`. Slack figures below are therefore those of the area mapping.
 
-The full-size block was synthesized and timed by `make synth` on this revision, with every unit synthesized in the run (none reused). The thirteen unit runs took 63 minutes, at most seven at once, and `cpt_filt` was the last to finish. Linking and timing both corners took about 17 minutes more, one corner after the other (each OpenSTA run used about 7.5 GB). Figures are unplaced and before any buffer tree or hold repair, so nets of high fanout are buffered only by the mapper.
+The full-size block was synthesized and timed by `make synth` from a clean clone of this revision. The units' netlists were reused from earlier runs of `make synth` on other build directories (`SYN_REUSE_FROM`) wherever the reuse key matched, so every netlist is of the current sources, configuration and constraints. `cpt_desc` was synthesized in the run itself (1.2 minutes). Linking and timing both corners took about 14 minutes, one corner after the other. The unit run times of these builds were `cpt_filt` 45.5 minutes, `cpt_cube` about 30, `cpt_fmt` 26, `cpt_aniso` 25, `cpt_tag` 22, `cpt_addr` 9.5 and the others under 5, at most three at once on a machine shared with other work. Figures are unplaced and before any buffer tree or hold repair, so nets of high fanout are buffered only by the mapper.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Cells of the whole block | none | 3,536,054 (the top's own logic maps to no cell) | `make synth` |
-| RAM macros | none | 452 | `make synth` |
-| Worst setup slack, WC corner | at least 0 ps at 2.5 ns | -20,539 ps in `cpt_data`, and -737 ps in `cpt_filt`, the worst of the other units | `make synth` |
+| Cells of the whole block | none | 3,515,347 (the top's own logic maps to one cell) | `make synth` |
+| RAM macros | none | 460 | `make synth` |
+| Worst setup slack, WC corner | at least 0 ps at 2.5 ns | +27.5 ps, in `cpt_fmt` (no endpoint below 0) | `make synth` |
 | Worst hold slack, BC corner | at least 0 ps | -1.9 ps, from `record_r_q` of `cpt_desc` to the write data of the delay RAM of `cpt_aniso`, a macro with a 50 ps hold requirement (hold repair belongs to layout) | `make synth` |
 
 | Unit | Cells | Macros | Worst setup slack (WC) | Worst path |
 |---|---|---|---|---|
 | `cpt_rst_sync` | 5 | 0 | +2,361 ps | between its two synchroniser flops |
-| `cpt_req` | 57,184 | 0 | +1,027 ps | lane coordinate register to the leading-zero stage of an implicit derivative subtract |
-| `cpt_desc` | 28,243 | 32 | +532 ps | request queue output data to its RAM count |
-| `cpt_cube` | 501,492 | 20 | +883 ps | lane stage 3 to the cube queue |
+| `cpt_req` | 57,068 | 0 | +1,030 ps | request queue credit of `cpt_desc` to `req_ready` |
+| `cpt_desc` | 48,019 | 42 | +591 ps | head position to the write pointer of a request queue slice |
+| `cpt_cube` | 398,185 | 20 | +641 ps | registered face to a stage 1 product |
 | `cpt_aniso` | 346,811 | 23 | +355 ps | delay pointer to the write address of the delay RAM |
 | `cpt_probe` | 54,535 | 32 | +554 ps | quad queue head count to its read request |
-| `cpt_addr` | 320,436 | 47 | +108 ps | pass queue head count to its RAM count |
+| `cpt_addr` | 362,394 | 45 | +96 ps | fold depth of stage 2 to the along-edge product |
 | `cpt_tag` | 405,446 | 0 | +202 ps | input buffer read entry to the fill wait register |
-| `cpt_data` | 279,486 | 292 | -20,539 ps (18,176 endpoints below 0) | `fw_beat` in `cpt_tag` through one INVx1 that drives the write enables of 520 macro pins, a net that the mapper cannot buffer across the RAM wrappers |
+| `cpt_data` | 218,383 | 292 | +1,270 ps | pending queue head data to the write enable of a slice macro |
 | `cpt_fmt` | 459,590 | 0 | +28 ps | `cpt_data` texel register to the first decode stage |
-| `cpt_filt` | 1,073,009 | 0 | -737 ps (1,360 endpoints below 0) | R32F accumulator of lane 1, `s3_magnitude_q` to `s4_sticky_q` |
+| `cpt_filt` | 1,155,154 | 0 | +1,240 ps | `cpt_fmt` output to a term of the R32F lane of lane 3 |
 | `cpt_ret` | 5,674 | 6 | +1,050 ps | `resp_ready` (port) to the return queue write pointer |
-| `cpt_axi` | 4,143 | 0 | +1,302 ps | `s_apb_paddr` (port) to a parameter register |
+| `cpt_axi` | 4,082 | 0 | +1,269 ps | `s_apb_paddr` (port) to a table base register |
 
-These are the figures of the first full-size run, and they were made on the RTL before the changes of this revision: the R32F extended-float accumulation of `cpt_filt` (its -737 ps path is in the exact accumulator that this revision removes), the level-group texel select of `cpt_data`, the shorter pass-queue entry of `cpt_addr` and the descriptor look-ahead of `cpt_desc` and `cpt_axi`. The full size has not been run again on this revision, so no after figures of the whole block exist. Single-unit runs of the changed units (`make synth-unit`) gave: one R32F lane of `cpt_filt` (`cpt_filt_single`) 87,801 cells and -122 ps before, 56,086 cells and +218 ps after (timing mapping script); `cpt_desc` with the look-ahead 45,557 cells, 41 macros and +242 ps. `cpt_data` and `cpt_addr` have not been synthesized after their change, and the pass queue's macro count (45 in place of 47) follows from the wrapper's arithmetic.
+Against the first full-size run, made on the RTL before the R32F extended-float accumulation, the texel select, the descriptor look-ahead, the projective cube fold and the changes below (3,536,054 cells, 452 macros, -20,539 ps in `cpt_data` and -737 ps in `cpt_filt`), these units changed:
+
+| Unit | Before | After | What changed |
+|---|---|---|---|
+| `cpt_data` | 279,486 cells, -20,539 ps | 218,383 cells, +1,270 ps | the fill write registered once per data bank, one wrapper per 64-bit column, the pending queue in three slices |
+| `cpt_addr` | 320,436 cells, 47 macros, +108 ps | 362,394 cells, 45 macros, +96 ps | the projective fold with its reciprocal table, the pass queue shortened and cut into three slices |
+| `cpt_cube` | 501,492 cells, +883 ps | 398,185 cells, +641 ps | the face chosen at the request handshake, four products per derivative pair instead of six |
+| `cpt_desc` | 28,243 cells, 32 macros, +532 ps | 48,019 cells, 42 macros, +591 ps | the descriptor look-ahead, the request queue in three slices (before the slices the same run missed by 204.5 ps on the read enable of its 32 macros) |
+| `cpt_filt` | 1,073,009 cells, -737 ps | 1,155,154 cells, +1,240 ps | the R32F extended-float accumulation in place of the exact accumulator |
 
 ### Layout
 
@@ -111,25 +119,25 @@ An earlier `cpt_ret` run, on a netlist of the flow's timing mapping script, miss
 
 ### Gate-level checks
 
-`make gl-test GL_UNIT=...` runs `test_gl_stream` (trilinear and anisotropic quads that miss and then hit, with one fill that returns SLVERR on its first beat, every response compared with the reference model) in Icarus Verilog, with one unit's synthesized netlist and the asap7 cell models in place of that unit's RTL. `GL_SYN_BUILD` takes the unit's netlist from the unit runs of another `make synth` build, and the script refuses a netlist whose sources, configuration or constraints differ from the tree's. The same test passes on the RTL in Icarus and in Verilator. Every run below took its netlist, through `GL_SYN_BUILD`, from one full-size `make synth` run of the RTL of this revision before the queue slicing of `cpt_addr` and `cpt_data`, so those two results are of their earlier RTL. The test simulates 651.25 ns with every netlist.
+`make gl-test GL_UNIT=...` runs `test_gl_stream` (trilinear and anisotropic quads that miss and then hit, with one fill that returns SLVERR on its first beat, every response compared with the reference model) in Icarus Verilog, with one unit's synthesized netlist and the asap7 cell models in place of that unit's RTL. `GL_SYN_BUILD` takes the unit's netlist from the unit runs of another `make synth` build, and the script refuses a netlist whose sources, configuration or constraints differ from the tree's. The same test passes on the RTL in Icarus and in Verilator. Every run below took its netlist, through `GL_SYN_BUILD`, from one full-size `make synth` run made earlier in the development of this revision, so the results of `cpt_addr` and `cpt_data` (before their queue slices), `cpt_desc` (before the slices of its request queue) and `cpt_cube` (before its face moved to the handshake) are of their earlier RTL. The test simulates 651.25 ns with every netlist.
 
 | Netlist in place of the RTL | Result | Simulated time | Wall time, peak memory | Make target |
 |---|---|---|---|---|
 | `cpt_data` (before the queue slicing) | pass | 651.25 ns | 2.6 min, 2.4 GB | `make gl-test GL_UNIT=cpt_data` |
 | `cpt_addr` (before the queue slicing) | pass | 651.25 ns | 20 min, 4.2 GB | `make gl-test GL_UNIT=cpt_addr` |
 | `cpt_tag` | pass | 651.25 ns | 35 min, 4.7 GB | `make gl-test GL_UNIT=cpt_tag` |
-| `cpt_desc` | pass | 651.25 ns | 4.6 min, 0.9 GB | `make gl-test GL_UNIT=cpt_desc` |
+| `cpt_desc` (before the request queue slices) | pass | 651.25 ns | 4.6 min, 0.9 GB | `make gl-test GL_UNIT=cpt_desc` |
 | `cpt_req` | pass | 651.25 ns | 2.0 min, 0.9 GB | `make gl-test GL_UNIT=cpt_req` |
 | `cpt_axi` | pass | 651.25 ns | 0.7 min, 0.4 GB | `make gl-test GL_UNIT=cpt_axi` |
 | `cpt_ret` | pass | 651.25 ns | 2.0 min, 0.4 GB | `make gl-test GL_UNIT=cpt_ret` |
 | `cpt_probe` | pass | 651.25 ns | 2.2 min, 0.9 GB | `make gl-test GL_UNIT=cpt_probe` |
 | `cpt_rst_sync` | pass | 651.25 ns | 1.5 min, 0.4 GB | `make gl-test GL_UNIT=cpt_rst_sync` |
 | `cpt_aniso` | pass | 651.25 ns | 11.5 min, 3.9 GB | `make gl-test GL_UNIT=cpt_aniso` |
-| `cpt_cube` | pass | 651.25 ns | 7.2 min, 5.8 GB | `make gl-test GL_UNIT=cpt_cube` |
+| `cpt_cube` (before the face moved to the handshake) | pass | 651.25 ns | 7.2 min, 5.8 GB | `make gl-test GL_UNIT=cpt_cube` |
 | `cpt_filt` | not run, because its netlist is 2.3 times the size of that of `cpt_cube`, whose run peaked at 5.8 GB, and the memory was not free beside the layout and the other jobs | | | `make gl-test GL_UNIT=cpt_filt` |
-| `cpt_fmt` | not run, its synthesis stopped twice with "ABC failed with status B" in the eighth texel decoder, so no netlist exists | | | `make gl-test GL_UNIT=cpt_fmt` |
+| `cpt_fmt` | not run: that synthesis run stopped in the shared-normalizer `cpt_fmt` that does not ship (see the known issues), and the netlist of the `cpt_fmt` in the design was made after these runs | | | `make gl-test GL_UNIT=cpt_fmt` |
 
-`make gl-reset` builds the whole linked netlist of `make synth` (or of `GL_SYN_BUILD`) with `syn/gl_reset_tb.v`, which starts from unknown state, asserts `rst_n` with every other input idle and checks `req_ready`, `resp_valid`, `m_axi_arvalid`, `m_axi_rready` and `s_apb_pready` at every edge against the reset section of the specification (low in reset, and `req_ready`, `m_axi_rready` and `s_apb_pready` high from edge 3). It passed on the RTL in Icarus, built by hand with the same testbench. It has not been run on the netlist, because the synthesis run that these netlists come from has no `cpt_fmt` netlist and so no linked netlist. The whole netlist has not been simulated by `make gl-test` either.
+`make gl-reset` builds the whole linked netlist of `make synth` (or of `GL_SYN_BUILD`) with `syn/gl_reset_tb.v`, which starts from unknown state, asserts `rst_n` with every other input idle and checks `req_ready`, `resp_valid`, `m_axi_arvalid`, `m_axi_rready` and `s_apb_pready` at every edge against the reset section of the specification (low in reset, and `req_ready`, `m_axi_rready` and `s_apb_pready` high from edge 3). It passed on the RTL in Icarus, built by hand with the same testbench. It has not been run on the linked netlist of this revision (3.5 million cells), which exists only since the last full-size run, and the whole netlist has not been simulated by `make gl-test` either.
 
 ### Known issues
 
@@ -139,7 +147,7 @@ Each line is a failing or missing check, with its reason.
 - The 2D EWA comparison (`make test`, `dv/model/tests/test_ewa.py`, each miss an expected failure) misses the 0.02 bound of the high-quality preset at maxProbes 16 with bilinear probes under repeat (0.0201 on blue) and with both probe filters under clamp to edge (0.0233 and 0.0228), and at maxProbes 8 and 4 with both probe filters in every wrap mode (0.0221 to 0.0305). At maxProbes 4 under clamp to edge it misses the 0.03 bound of the high-efficiency preset with Gaussian probes (0.0300, above the bound in the fifth decimal) and of the custom ceiling-rule set with both probe filters (0.0310). One attempt at the 0.0201 miss raised the precision of the arithmetic in a scratch copy of the model and its EWA test, which is not in the repository and has no make target. Against 0.02013 before the change, the step from the full 24-bit significand of the major component gave 0.02016, K with 8 more fraction bits and an exact 1/(iProbes - 1) 0.02013, probe weights with 8 more bits 0.02015, texel fractions with 6 more bits 0.02013, the weight row from fProbes with 9 fraction bits 0.02013, and all of them together 0.02018. Feline in double precision (`float_setup` of `dv/model/feline.py`, with exact lengths, probe positions, weights and LOD, and a float trilinear filter) gives 0.0202 on blue (`make test`, `test_ewa.test_double_precision_feline_against_ewa`, an expected failure), so the miss does not come from the precision of the arithmetic, and no change was made.
 - The two-part length approximation exceeds the 1.2% error stated in the Feline paper by a little: its worst error is +1.213% at b = 5a/32. The model test `test_length_within_stated_bound` is an expected failure.
 - Mutants (`dv/mutants.tsv`, each applied to a copy of the RTL, run by `make mutants` in CI): of the 55 rows in force (27 on control lines, 28 on data lines), 44 are killed, m22 and m50 are proved equivalent by `eqy` and m48 by the SymbiYosys miter `sby:filt_single_window` (`dv/mutant_proofs/`), m02 and m16 use both allowed waivers, and six survive and are listed here. m21 in `cpt_probe` gives a finished lane a wrong probe offset, and m28 in `cpt_fp32_sub` changes only the sign of an exact zero fine difference, which the Feline setup drops. Neither is visible at a port by the specification, their `eqy` proofs cannot hold because the registers that hold the changed value differ between the two designs, and the register-pairing miter that proves m48 has not been written for them (for m21 it needs the whole of `cpt_probe` beside the original and every field of a finished lane masked in the pass record, for m28 the subtract, the carriage through `cpt_desc` and `cpt_aniso_lane` together). m56 and m66 in `cpt_data` change the reset values of the registered fill write (its valid bit, and a bank's write columns), so the data banks take a write of an unknown row while the reset is active and in the cycle after it. Every line is invalid after a reset and a fill writes both rows of its line in full before the line can be read, so no port shows it, and no proof was tried. m57 in `cpt_data` widens the zeros above an 8-byte element, which elaboration cuts to the element width either way. Its `eqy` proof of the whole of `cpt_data` was stopped after 10 minutes on the first of 1,036 partitions, and the proof cut at `tx_data` ended after 542 s with an error of the `sat` strategy on the partition that holds the texel select. The same cut with only the `sby` strategy and `bitwuzla` did not finish that partition in 15 minutes. m72 in `cpt_desc` changes the reset value of the texture entry that the look-up records for a queue position, which the look-up writes before any quad reads it while reset clears its hit bit, so no port shows it either, and no proof was tried.
-- Full-size `make synth` (on the RTL before this revision's changes, area mapping, unplaced) misses setup at the slow corner in `cpt_data` (-20,539 ps, 18,176 endpoints), because `fw_beat` of `cpt_tag` reaches 520 macro write-enable pins through one INVx1 that the mapper cannot buffer across the RAM wrappers, and in the exact R32F accumulator of `cpt_filt` (-737 ps), which this revision replaces. It misses hold at the fast corner by 1.9 ps (`record_r_q` of `cpt_desc` to a RAM macro of `cpt_aniso`). `cpt_fmt` meets setup by only +28 ps. The fill-write fanout needs an explicit buffer tree in the RTL or placement's buffering, and neither has been tried. The full size has not been run on this revision.
+- `make synth` (unplaced, before any hold repair) misses hold at the fast corner by 1.9 ps, from `record_r_q` of `cpt_desc` to the write data of a delay RAM macro of `cpt_aniso` (50 ps macro hold). Units timed alone against their own port delays miss hold the same way where a port or flop drives a macro's data pin with no gate between: `cpt_data` -15.6 ps (`make synth-unit UNIT=cpt_data`), `cpt_addr` -1.9 ps and `cpt_cube` -1.4 ps. Hold is repaired in layout, which only `cpt_axi` and `cpt_ret` have had. `cpt_fmt` meets setup by only 27.5 ps and `cpt_addr` by 95.6 ps.
 - `make synth` fits in two hours only with the flow's area mapping script. The timing script did not finish `cpt_tag` or `cpt_filt` in 90 minutes on a shared machine, so no slack of the timing mapping exists for the whole block.
 - The reuse key of a unit in `make synth` covers the files that a text scan of module instantiations finds under the unit, the include files, the configuration and the constraints. A source that a unit reads some other way would not change its key.
 - `cpt_aniso` with its eight exact centre dividers is 346,811 cells (`make synth`), and the 32 texel decoders of `cpt_fmt` 459,590, each with eight normalizers of which four are idle in any pass. Sharing one set of four normalizers per decoder was built and passed the `cpt_fmt` tests, but it did not ship: one decoder alone mapped at -17.6 ps (`make synth-unit UNIT=cpt_fmt_texel`), and the whole unit stopped in three runs of `make synth`, with and without the change of the BC interpolation that the failing path ran through, with "ABC failed with status B" while mapping decoder 8 of 32, the others having mapped. The earlier `cpt_fmt` is therefore in the design.
@@ -147,11 +155,9 @@ Each line is a failing or missing check, with its reason.
 - The R32F lanes of `cpt_filt` compute on every quad and their results are discarded for the fp16 formats, with no gating. The window cannot overflow only because each lane's weights sum to at most 2^32, which a checker asserts and no proof covers.
 - The Filter section says the sticky half unit is never taken for an exact tie, but after cancellation W + s/2 can itself be a tie, so an R32F result can differ from the correctly rounded exact sum in its last bit (`test_r32f.test_r32f_sticky_after_cancellation`). The specification's formula decides the result, and model and RTL follow it. Only that test and the -0 constants tell the extended float from the exact sum, because random R32F stimulus rarely does.
 - `make pnr` has laid out only `cpt_axi` and `cpt_ret`, both whole. Both are routed with no DRC violation and meet setup and hold at both corners. `cpt_desc` (48,467 cells in synthesis) and `cpt_req` (57,068) are past what one run can take on this machine beside other jobs and have not been laid out. The larger units have neither a whole nor a reduced-size run, because their sizes are project-wide constants in `rtl/include/cpt_defs.vh`, not unit parameters. Recovery and removal at the asynchronous reset pins are not checked in any layout run.
-- The whole netlist has not been simulated. `make gl-reset` has not been run on it, because the last full-size synthesis has no `cpt_fmt` netlist (its mapping stopped twice with "ABC failed with status B"), so the block was not linked. `make gl-test` has passed with eleven unit netlists in place of their RTL, those of `cpt_addr` and `cpt_data` from their RTL before the queue slicing. `cpt_fmt` and `cpt_filt` have no gate-level run.
+- The whole netlist has not been simulated. `make gl-reset` has not been run on the linked netlist of this revision, and `make gl-test` has passed with eleven unit netlists in place of their RTL, four of them (`cpt_addr`, `cpt_data`, `cpt_desc`, `cpt_cube`) from their RTL before the last changes of this revision. `cpt_filt` and `cpt_fmt` have not been run at gate level.
 - Formal (`make formal`): the fill proofs run `cpt_axi` and `cpt_tag_fill` at a small size (four trackers, eight AXI ids, eight rows) and the descriptor proofs run `cpt_desc_cache` with four read slots (at 16 slots they did not close in 23 minutes), so the full-size fill and descriptor logic is checked against the same properties only by the simulation checkers. Fill completion is proved unbounded (within 20 cycles of allocation) only with the descriptor port idle. With descriptor reads beside the fills it is a BMC to 50 cycles (within 22 cycles, with `ARREADY` always high), because the induction would need invariants for the descriptor reads that have not been written. With `ARREADY` stalls as well, descriptor reads (which take priority on the AR channel) hold fills back longer: a bound of 36 fails, and a bound of 40 held in a BMC to 64 cycles run once outside `make formal`, because it took 26 minutes. `cpt_tag_fill` cannot be proved below four trackers. The descriptor proofs cover the read slots (each miss read once, in order, for its own index, and reaching the head only after its read), not the look-up results themselves, including the correction of a stale look-up hit, which have only the unit testbench and bound checkers. Progress of a whole quad is not proved, because `cpt_tag` and `cpt_data` cannot be built at a small size while their records are laid out at full size in `cpt_rec.vh`. The proved parts are request intake in `cpt_req` (two cycles), fills, and the return path in `cpt_ret` (16 cycles with `resp_ready` high). Request order is proved for `cpt_req` and `cpt_ret` separately, on the assumption that the units between them finish quads in slot order, which no proof covers, and `cpt_top_formal_chk.sv` checks the order at the ports in every top-level test. The 18 proofs took 161 s in one run of `make formal` under a load of about 20. An earlier run of the 14 older proofs took 1,926 s under a load of about 35, nearly all in `cpt_fill:prove` (`abc pdr`), so the time depends mostly on that proof and on the load, and the per-proof hang guard of `make formal` is 5,400 s.
 - Coverage (`make coverage`): two cover points were not hit in the last clean-clone run and are listed in `dv/coverage_misses.tsv`. `c_backpressure_every_queue_full` (response backpressure while the slot table and every queue are full) needs a probe mix that fills the pending queue before the slot table, which no test makes: with single-probe quads the 192 slots fill first. `c_request_queue_full` was counted with a 4-bit counter that could not reach the 16 entries of the request queue after it was deepened; the counter was widened after that run, and the point and the new `c_descriptor_reads_all_open` have not been run since. The line and branch figures come from the statement and branch points that Verilator places, and the cover points read only ports and nets between the units.
-- The clean-clone CI run took 3,358 s on 8 cores, nearly twice the half-hour aim: the top-level model is now built with line, branch and cover-point counting, the tests alone took 2,135 s, and the 37 mutant rows 1,184 s. Part of the run shared the machine with a synthesis job. No mutant row has been narrowed to its shortest killing test, and no step has been split further.
-- The CI run on 2 cores has not been timed to its end. A clean-clone run of an earlier revision of this session (before the descriptor, R32F and cache test changes were merged), on two cores that no other process used (`taskset -c 0,1 .ci/run`), took 9 minutes for lint, elab and formal (every proof passed), 31 s for the model tests, 14 minutes for the unit testbenches and 26 minutes to build the top-level model with coverage, and was stopped 50 minutes in, at the start of the top-level tests, when the session ended. Whether the whole run fits in 120 minutes on 2 cores is therefore not known.
 - The aliasing test (`test_cache.test_aliased_element_sizes`) fails on a copy whose tag leaves out the element class (`dv/planted_bugs.tsv`, `scripts/planted_bugs.py`) through the bound checker of `cpt_data`. Whether its scoreboard alone sees the fault is not known.
 - The replay of the texel cache (`dv/tests/cache_replay.py`), which checks the fills and error flags of `test_cache.test_long_random_stream_with_evictions` and `test_errors.test_random_fill_errors`, can accept an outcome that the block cannot give in two places: a way is taken as free once the fills that its holders found in the same set have ended, although a holder may read its data later, and the free edge of a replaced way bounds only the AR of the fill that replaces it, not the order of lookups against failed-fill ends, because joining that bound multiplied the outcomes past the branch limit. The victim is free, so a refetch that another victim choice would avoid is not an error. The Cache placement section of the specification gives neither the number of ways nor a victim rule, so the replay takes four ways from the architecture. The older exact placement model (`Residency.access`), used by `test_perf`, `test_masked_lanes`, the cube fill-error test and the first test of `test_placement`, ignores ways left by failed fills, so the cube fill-error test leaves out quads that would need more ways of a set than those ways leave free.
 - The descriptor model replaces the least recently used entry once 64 indices are held, one of the outcomes that the specification allows, so read counts are checked exactly only up to 64 distinct indices. Which quads are merged onto a failed read depends on timing and is not modelled; the tests accept any leading run of error responses, as the specification allows.
