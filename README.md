@@ -50,7 +50,7 @@ Features that work:
 | Descriptor misses: 32 quads after an invalidate, each with a texture and a sampler not cached | one memory latency plus issue | 16 quads with new descriptors: 244 cycles, within one memory latency plus issue (256 in this test). 32 quads: 446 cycles, about two memory latencies, against 304 for one latency plus issue, because the request queue holds 16 quads and each kind has 16 read slots | `make test` (`test_perf.test_descriptor_miss_run`) |
 | Alternating texture indices 5, 69, 133 and 197 after warm-up, and 64 distinct indices then a 65th | 32 cycles, 1 quad per cycle | 32 cycles and 1.000 quads per cycle in all three cases, with no descriptor read after warm-up | `make test` (`test_perf.test_d1_alternating_indices`, `test_d1_sixty_four_then_another`) |
 | Reads outstanding at once | 96 fills and 32 descriptor reads (all 128 IDs) | 96 fills and 32 descriptor reads outstanding at once, seen on the AR channel | `make test` (`test_descriptors.test_all_ids_outstanding`) |
-| Line and branch coverage of the shipped RTL, whole block | 90% of lines, 90% of branches, every cover point hit | 99.8% of lines (2,459 of 2,465) and 99.9% of branches (2,755 of 2,758) over the unit and top-level tests; every unit at 96.6% or more. 74 of 76 cover points hit, the two misses listed in the known issues; `c_descriptor_reads_all_open` was added after that run | `make coverage` |
+| Line and branch coverage of the shipped RTL, whole block | 90% of lines, 90% of branches, every cover point hit | 99.8% of lines (2,489 of 2,495) and 99.9% of branches (2,787 of 2,790) over the unit and top-level tests of the clean-clone CI run of this revision; every unit at 96.6% or more; all 77 cover points hit | `make coverage` |
 | CI run from a clean clone | about 30 minutes on 8 cores (aim), within the 120 minutes CI allows on 2 cores | 8 cores: EIGHTCORE. 2 cores: 4,472 s (75 minutes), passed, in a clean-clone run with an empty HOME of an earlier revision of this release (before the cube fold, fill write, request queue and cube face changes were merged, with 37 mutant rows), on two cores that no other process used: lint 50 s, elab 38 s, formal 104 s, test 2,157 s, coverage 2 s, mutants 2,106 s | `env HOME= .ci/run`, and `env HOME= taskset -c 0,1 .ci/run` for 2 cores |
 | Mean absolute error against the float EWA reference, per channel, 2D textures, maxProbes 4, 8 and 16, repeat, mirror and clamp-to-edge wrapping | 0.02 (high quality), 0.03 (high efficiency, custom) | maxProbes 16: high quality 0.0201 with bilinear and 0.0195 with Gaussian probes under repeat, 0.0200 and 0.0194 under mirror, 0.0233 and 0.0228 under clamp to edge, and at most 0.0232 for the other sets. maxProbes 8: high quality 0.0221 to 0.0263, the other sets at most 0.0265. maxProbes 4: high quality 0.0261 to 0.0305, high efficiency 0.0255 to 0.0300 (with Gaussian probes under clamp to edge, above 0.03 in the fifth decimal), the custom sets at most 0.0310 (ceiling rule, clamp to edge) | `make test` (`dv/model/tests/test_ewa.py`) |
 | The same on cube maps (64-texel faces, maxProbes 16), footprints inside faces, on edges, far along edges and on corners | 0.02 (high quality), 0.03 (high efficiency) | high quality with bilinear probes: 0.0192 inside faces, 0.0194 on edges, 0.0188 far along edges, 0.0207 on corners. With Gaussian probes: 0.0180, 0.0171, 0.0192 and 0.0194. High efficiency: at most 0.0237 anywhere (corners, bilinear probes) | `make test` (`dv/model/tests/test_ewa_cube.py`) |
@@ -119,23 +119,23 @@ An earlier `cpt_ret` run, on a netlist of the flow's timing mapping script, miss
 
 ### Gate-level checks
 
-`make gl-test GL_UNIT=...` runs `test_gl_stream` (trilinear and anisotropic quads that miss and then hit, with one fill that returns SLVERR on its first beat, every response compared with the reference model) in Icarus Verilog, with one unit's synthesized netlist and the asap7 cell models in place of that unit's RTL. `GL_SYN_BUILD` takes the unit's netlist from the unit runs of another `make synth` build, and the script refuses a netlist whose sources, configuration or constraints differ from the tree's. The same test passes on the RTL in Icarus and in Verilator. Every run below took its netlist, through `GL_SYN_BUILD`, from one full-size `make synth` run made earlier in the development of this revision, so the results of `cpt_addr` and `cpt_data` (before their queue slices), `cpt_desc` (before the slices of its request queue) and `cpt_cube` (before its face moved to the handshake) are of their earlier RTL. The test simulates 651.25 ns with every netlist.
+`make gl-test GL_UNIT=...` runs `test_gl_stream` (trilinear and anisotropic quads that miss and then hit, with one fill that returns SLVERR on its first beat, every response compared with the reference model) in Icarus Verilog, with one unit's synthesized netlist and the asap7 cell models in place of that unit's RTL. `GL_SYN_BUILD` takes the unit's netlist from the unit runs of another `make synth` build, and the script refuses a netlist whose sources, configuration or constraints differ from the tree's. The same test passes on the RTL in Icarus and in Verilator. Every run below took its netlist through `GL_SYN_BUILD`. `cpt_desc`, `cpt_data`, `cpt_cube`, `cpt_fmt` and `cpt_addr` were run with the netlists of the full-size `make synth` of this revision, and the other six with those of a full-size run made earlier in its development, whose netlists of those six units are the same as this revision's (same reuse key). The test simulates 651.25 ns with every netlist.
 
 | Netlist in place of the RTL | Result | Simulated time | Wall time, peak memory | Make target |
 |---|---|---|---|---|
-| `cpt_data` (before the queue slicing) | pass | 651.25 ns | 2.6 min, 2.4 GB | `make gl-test GL_UNIT=cpt_data` |
-| `cpt_addr` (before the queue slicing) | pass | 651.25 ns | 20 min, 4.2 GB | `make gl-test GL_UNIT=cpt_addr` |
+| `cpt_data` | pass | 651.25 ns | 1.1 min, 2.4 GB | `make gl-test GL_UNIT=cpt_data` |
+| `cpt_addr` | pass | 651.25 ns | 2.1 min, 4.3 GB | `make gl-test GL_UNIT=cpt_addr` |
+| `cpt_desc` | pass | 651.25 ns | 2.6 min, 1.0 GB | `make gl-test GL_UNIT=cpt_desc` |
+| `cpt_cube` | pass | 651.25 ns | 6.4 min, 4.7 GB | `make gl-test GL_UNIT=cpt_cube` |
+| `cpt_fmt` | pass | 651.25 ns | 3.3 min, 5.3 GB | `make gl-test GL_UNIT=cpt_fmt` |
 | `cpt_tag` | pass | 651.25 ns | 35 min, 4.7 GB | `make gl-test GL_UNIT=cpt_tag` |
-| `cpt_desc` (before the request queue slices) | pass | 651.25 ns | 4.6 min, 0.9 GB | `make gl-test GL_UNIT=cpt_desc` |
 | `cpt_req` | pass | 651.25 ns | 2.0 min, 0.9 GB | `make gl-test GL_UNIT=cpt_req` |
 | `cpt_axi` | pass | 651.25 ns | 0.7 min, 0.4 GB | `make gl-test GL_UNIT=cpt_axi` |
 | `cpt_ret` | pass | 651.25 ns | 2.0 min, 0.4 GB | `make gl-test GL_UNIT=cpt_ret` |
 | `cpt_probe` | pass | 651.25 ns | 2.2 min, 0.9 GB | `make gl-test GL_UNIT=cpt_probe` |
 | `cpt_rst_sync` | pass | 651.25 ns | 1.5 min, 0.4 GB | `make gl-test GL_UNIT=cpt_rst_sync` |
 | `cpt_aniso` | pass | 651.25 ns | 11.5 min, 3.9 GB | `make gl-test GL_UNIT=cpt_aniso` |
-| `cpt_cube` (before the face moved to the handshake) | pass | 651.25 ns | 7.2 min, 5.8 GB | `make gl-test GL_UNIT=cpt_cube` |
 | `cpt_filt` | not run, because its netlist is 2.3 times the size of that of `cpt_cube`, whose run peaked at 5.8 GB, and the memory was not free beside the layout and the other jobs | | | `make gl-test GL_UNIT=cpt_filt` |
-| `cpt_fmt` | not run: that synthesis run stopped in the shared-normalizer `cpt_fmt` that does not ship (see the known issues), and the netlist of the `cpt_fmt` in the design was made after these runs | | | `make gl-test GL_UNIT=cpt_fmt` |
 
 `make gl-reset` builds the whole linked netlist of `make synth` (or of `GL_SYN_BUILD`) with `syn/gl_reset_tb.v`, which starts from unknown state, asserts `rst_n` with every other input idle and checks `req_ready`, `resp_valid`, `m_axi_arvalid`, `m_axi_rready` and `s_apb_pready` at every edge against the reset section of the specification (low in reset, and `req_ready`, `m_axi_rready` and `s_apb_pready` high from edge 3). It passed on the RTL in Icarus, built by hand with the same testbench. It has not been run on the linked netlist of this revision (3.5 million cells), which exists only since the last full-size run, and the whole netlist has not been simulated by `make gl-test` either.
 
@@ -155,7 +155,7 @@ Each line is a failing or missing check, with its reason.
 - The R32F lanes of `cpt_filt` compute on every quad and their results are discarded for the fp16 formats, with no gating. The window cannot overflow only because each lane's weights sum to at most 2^32, which a checker asserts and no proof covers.
 - The Filter section says the sticky half unit is never taken for an exact tie, but after cancellation W + s/2 can itself be a tie, so an R32F result can differ from the correctly rounded exact sum in its last bit (`test_r32f.test_r32f_sticky_after_cancellation`). The specification's formula decides the result, and model and RTL follow it. Only that test and the -0 constants tell the extended float from the exact sum, because random R32F stimulus rarely does.
 - `make pnr` has laid out only `cpt_axi` and `cpt_ret`, both whole. Both are routed with no DRC violation and meet setup and hold at both corners. `cpt_desc` (48,467 cells in synthesis) and `cpt_req` (57,068) are past what one run can take on this machine beside other jobs and have not been laid out. The larger units have neither a whole nor a reduced-size run, because their sizes are project-wide constants in `rtl/include/cpt_defs.vh`, not unit parameters. Recovery and removal at the asynchronous reset pins are not checked in any layout run.
-- The whole netlist has not been simulated. `make gl-reset` has not been run on the linked netlist of this revision, and `make gl-test` has passed with eleven unit netlists in place of their RTL, four of them (`cpt_addr`, `cpt_data`, `cpt_desc`, `cpt_cube`) from their RTL before the last changes of this revision. `cpt_filt` and `cpt_fmt` have not been run at gate level.
+- The whole netlist has not been simulated. `make gl-reset` has not been run on the linked netlist of this revision, and `make gl-test` has passed with twelve of the thirteen unit netlists in place of their RTL, one at a time. `cpt_filt` has not been run at gate level.
 - Formal (`make formal`): the fill proofs run `cpt_axi` and `cpt_tag_fill` at a small size (four trackers, eight AXI ids, eight rows) and the descriptor proofs run `cpt_desc_cache` with four read slots (at 16 slots they did not close in 23 minutes), so the full-size fill and descriptor logic is checked against the same properties only by the simulation checkers. Fill completion is proved unbounded (within 20 cycles of allocation) only with the descriptor port idle. With descriptor reads beside the fills it is a BMC to 50 cycles (within 22 cycles, with `ARREADY` always high), because the induction would need invariants for the descriptor reads that have not been written. With `ARREADY` stalls as well, descriptor reads (which take priority on the AR channel) hold fills back longer: a bound of 36 fails, and a bound of 40 held in a BMC to 64 cycles run once outside `make formal`, because it took 26 minutes. `cpt_tag_fill` cannot be proved below four trackers. The descriptor proofs cover the read slots (each miss read once, in order, for its own index, and reaching the head only after its read), not the look-up results themselves, including the correction of a stale look-up hit, which have only the unit testbench and bound checkers. Progress of a whole quad is not proved, because `cpt_tag` and `cpt_data` cannot be built at a small size while their records are laid out at full size in `cpt_rec.vh`. The proved parts are request intake in `cpt_req` (two cycles), fills, and the return path in `cpt_ret` (16 cycles with `resp_ready` high). Request order is proved for `cpt_req` and `cpt_ret` separately, on the assumption that the units between them finish quads in slot order, which no proof covers, and `cpt_top_formal_chk.sv` checks the order at the ports in every top-level test. The 18 proofs took 161 s in one run of `make formal` under a load of about 20. An earlier run of the 14 older proofs took 1,926 s under a load of about 35, nearly all in `cpt_fill:prove` (`abc pdr`), so the time depends mostly on that proof and on the load, and the per-proof hang guard of `make formal` is 5,400 s.
 - Coverage (`make coverage`): two cover points were not hit in the last clean-clone run and are listed in `dv/coverage_misses.tsv`. `c_backpressure_every_queue_full` (response backpressure while the slot table and every queue are full) needs a probe mix that fills the pending queue before the slot table, which no test makes: with single-probe quads the 192 slots fill first. `c_request_queue_full` was counted with a 4-bit counter that could not reach the 16 entries of the request queue after it was deepened; the counter was widened after that run, and the point and the new `c_descriptor_reads_all_open` have not been run since. The line and branch figures come from the statement and branch points that Verilator places, and the cover points read only ports and nets between the units.
 - The aliasing test (`test_cache.test_aliased_element_sizes`) fails on a copy whose tag leaves out the element class (`dv/planted_bugs.tsv`, `scripts/planted_bugs.py`) through the bound checker of `cpt_data`. Whether its scoreboard alone sees the fault is not known.
