@@ -119,7 +119,7 @@ An earlier `cpt_ret` run, on a netlist of the flow's timing mapping script, miss
 
 ### Gate-level checks
 
-`make gl-test GL_UNIT=...` runs `test_gl_stream` (trilinear and anisotropic quads that miss and then hit, with one fill that returns SLVERR on its first beat, every response compared with the reference model) in Icarus Verilog, with one unit's synthesized netlist and the asap7 cell models in place of that unit's RTL. `GL_SYN_BUILD` takes the unit's netlist from the unit runs of another `make synth` build, and the script refuses a netlist whose sources, configuration or constraints differ from the tree's. The same test passes on the RTL in Icarus and in Verilator. Every run below took its netlist through `GL_SYN_BUILD`. `cpt_desc`, `cpt_data`, `cpt_cube`, `cpt_fmt` and `cpt_addr` were run with the netlists of the full-size `make synth` of this revision, and the other six with those of a full-size run made earlier in its development, whose netlists of those six units are the same as this revision's (same reuse key). The test simulates 651.25 ns with every netlist.
+`make gl-test GL_UNIT=...` runs `test_gl_stream` (trilinear and anisotropic quads that miss and then hit, with one fill that returns SLVERR on its first beat, every response compared with the reference model) in Icarus Verilog, with one unit's synthesized netlist and the asap7 cell models in place of that unit's RTL. `GL_SYN_BUILD` takes the unit's netlist from the unit runs of another `make synth` build, and the script refuses a netlist whose sources, configuration or constraints differ from the tree's. The same test passes on the RTL in Icarus and in Verilator. Every run below took its netlist through `GL_SYN_BUILD`. `cpt_desc`, `cpt_data`, `cpt_cube`, `cpt_fmt` and `cpt_addr` were run with the netlists of the full-size `make synth` of this revision, and the other seven with those of a full-size run made earlier in its development, whose netlists of those seven units are the same as this revision's (same reuse key). The test simulates 651.25 ns with every netlist.
 
 | Netlist in place of the RTL | Result | Simulated time | Wall time, peak memory | Make target |
 |---|---|---|---|---|
