@@ -51,7 +51,7 @@ Features that work:
 | Alternating texture indices 5, 69, 133 and 197 after warm-up, and 64 distinct indices then a 65th | 32 cycles, 1 quad per cycle | 32 cycles and 1.000 quads per cycle in all three cases, with no descriptor read after warm-up | `make test` (`test_perf.test_d1_alternating_indices`, `test_d1_sixty_four_then_another`) |
 | Reads outstanding at once | 96 fills and 32 descriptor reads (all 128 IDs) | 96 fills and 32 descriptor reads outstanding at once, seen on the AR channel | `make test` (`test_descriptors.test_all_ids_outstanding`) |
 | Line and branch coverage of the shipped RTL, whole block | 90% of lines, 90% of branches, every cover point hit | 99.8% of lines (2,489 of 2,495) and 99.9% of branches (2,787 of 2,790) over the unit and top-level tests of the clean-clone CI run of this revision; every unit at 96.6% or more; all 77 cover points hit | `make coverage` |
-| CI run from a clean clone | about 30 minutes on 8 cores (aim), within the 120 minutes CI allows on 2 cores | 8 cores: EIGHTCORE. 2 cores: 4,472 s (75 minutes), passed, in a clean-clone run with an empty HOME of an earlier revision of this release (before the cube fold, fill write, request queue and cube face changes were merged, with 37 mutant rows), on two cores that no other process used: lint 50 s, elab 38 s, formal 104 s, test 2,157 s, coverage 2 s, mutants 2,106 s | `env HOME= .ci/run`, and `env HOME= taskset -c 0,1 .ci/run` for 2 cores |
+| CI run from a clean clone | about 30 minutes on 8 cores (aim), within the 120 minutes CI allows on 2 cores | 8 cores: not yet measured on this revision. 2 cores: 4,472 s (75 minutes), passed, in a clean-clone run with an empty HOME of an earlier revision of this release (before the cube fold, fill write, request queue and cube face changes were merged, with 37 mutant rows), on two cores that no other process used: lint 50 s, elab 38 s, formal 104 s, test 2,157 s, coverage 2 s, mutants 2,106 s | `env HOME= .ci/run`, and `env HOME= taskset -c 0,1 .ci/run` for 2 cores |
 | Mean absolute error against the float EWA reference, per channel, 2D textures, maxProbes 4, 8 and 16, repeat, mirror and clamp-to-edge wrapping | 0.02 (high quality), 0.03 (high efficiency, custom) | maxProbes 16: high quality 0.0201 with bilinear and 0.0195 with Gaussian probes under repeat, 0.0200 and 0.0194 under mirror, 0.0233 and 0.0228 under clamp to edge, and at most 0.0232 for the other sets. maxProbes 8: high quality 0.0221 to 0.0263, the other sets at most 0.0265. maxProbes 4: high quality 0.0261 to 0.0305, high efficiency 0.0255 to 0.0300 (with Gaussian probes under clamp to edge, above 0.03 in the fifth decimal), the custom sets at most 0.0310 (ceiling rule, clamp to edge) | `make test` (`dv/model/tests/test_ewa.py`) |
 | The same on cube maps (64-texel faces, maxProbes 16), footprints inside faces, on edges, far along edges and on corners | 0.02 (high quality), 0.03 (high efficiency) | high quality with bilinear probes: 0.0192 inside faces, 0.0194 on edges, 0.0188 far along edges, 0.0207 on corners. With Gaussian probes: 0.0180, 0.0171, 0.0192 and 0.0194. High efficiency: at most 0.0237 anywhere (corners, bilinear probes) | `make test` (`dv/model/tests/test_ewa_cube.py`) |
 
@@ -157,7 +157,6 @@ Each line is a failing or missing check, with its reason.
 - `make pnr` has laid out only `cpt_axi` and `cpt_ret`, both whole. Both are routed with no DRC violation and meet setup and hold at both corners. `cpt_desc` (48,467 cells in synthesis) and `cpt_req` (57,068) are past what one run can take on this machine beside other jobs and have not been laid out. The larger units have neither a whole nor a reduced-size run, because their sizes are project-wide constants in `rtl/include/cpt_defs.vh`, not unit parameters. Recovery and removal at the asynchronous reset pins are not checked in any layout run.
 - The whole netlist has not been simulated. `make gl-reset` has not been run on the linked netlist of this revision, and `make gl-test` has passed with twelve of the thirteen unit netlists in place of their RTL, one at a time. `cpt_filt` has not been run at gate level.
 - Formal (`make formal`): the fill proofs run `cpt_axi` and `cpt_tag_fill` at a small size (four trackers, eight AXI ids, eight rows) and the descriptor proofs run `cpt_desc_cache` with four read slots (at 16 slots they did not close in 23 minutes), so the full-size fill and descriptor logic is checked against the same properties only by the simulation checkers. Fill completion is proved unbounded (within 20 cycles of allocation) only with the descriptor port idle. With descriptor reads beside the fills it is a BMC to 50 cycles (within 22 cycles, with `ARREADY` always high), because the induction would need invariants for the descriptor reads that have not been written. With `ARREADY` stalls as well, descriptor reads (which take priority on the AR channel) hold fills back longer: a bound of 36 fails, and a bound of 40 held in a BMC to 64 cycles run once outside `make formal`, because it took 26 minutes. `cpt_tag_fill` cannot be proved below four trackers. The descriptor proofs cover the read slots (each miss read once, in order, for its own index, and reaching the head only after its read), not the look-up results themselves, including the correction of a stale look-up hit, which have only the unit testbench and bound checkers. Progress of a whole quad is not proved, because `cpt_tag` and `cpt_data` cannot be built at a small size while their records are laid out at full size in `cpt_rec.vh`. The proved parts are request intake in `cpt_req` (two cycles), fills, and the return path in `cpt_ret` (16 cycles with `resp_ready` high). Request order is proved for `cpt_req` and `cpt_ret` separately, on the assumption that the units between them finish quads in slot order, which no proof covers, and `cpt_top_formal_chk.sv` checks the order at the ports in every top-level test. The 18 proofs took 161 s in one run of `make formal` under a load of about 20. An earlier run of the 14 older proofs took 1,926 s under a load of about 35, nearly all in `cpt_fill:prove` (`abc pdr`), so the time depends mostly on that proof and on the load, and the per-proof hang guard of `make formal` is 5,400 s.
-- Coverage (`make coverage`): two cover points were not hit in the last clean-clone run and are listed in `dv/coverage_misses.tsv`. `c_backpressure_every_queue_full` (response backpressure while the slot table and every queue are full) needs a probe mix that fills the pending queue before the slot table, which no test makes: with single-probe quads the 192 slots fill first. `c_request_queue_full` was counted with a 4-bit counter that could not reach the 16 entries of the request queue after it was deepened; the counter was widened after that run, and the point and the new `c_descriptor_reads_all_open` have not been run since. The line and branch figures come from the statement and branch points that Verilator places, and the cover points read only ports and nets between the units.
 - The aliasing test (`test_cache.test_aliased_element_sizes`) fails on a copy whose tag leaves out the element class (`dv/planted_bugs.tsv`, `scripts/planted_bugs.py`) through the bound checker of `cpt_data`. Whether its scoreboard alone sees the fault is not known.
 - The replay of the texel cache (`dv/tests/cache_replay.py`), which checks the fills and error flags of `test_cache.test_long_random_stream_with_evictions` and `test_errors.test_random_fill_errors`, can accept an outcome that the block cannot give in two places: a way is taken as free once the fills that its holders found in the same set have ended, although a holder may read its data later, and the free edge of a replaced way bounds only the AR of the fill that replaces it, not the order of lookups against failed-fill ends, because joining that bound multiplied the outcomes past the branch limit. The victim is free, so a refetch that another victim choice would avoid is not an error. The Cache placement section of the specification gives neither the number of ways nor a victim rule, so the replay takes four ways from the architecture. The older exact placement model (`Residency.access`), used by `test_perf`, `test_masked_lanes`, the cube fill-error test and the first test of `test_placement`, ignores ways left by failed fills, so the cube fill-error test leaves out quads that would need more ways of a set than those ways leave free.
 - The descriptor model replaces the least recently used entry once 64 indices are held, one of the outcomes that the specification allows, so read counts are checked exactly only up to 64 distinct indices. Which quads are merged onto a failed read depends on timing and is not modelled; the tests accept any leading run of error responses, as the specification allows.
