@@ -551,9 +551,11 @@ def baseline(rows, workers):
         build_future = builder.submit(execute, top_build(tree, workers), tree, build_log, None) if top else None
         futures = {}
         # one run per unit testbench, with every test case that a row names
+        # each unit run keeps its own results folder, because a unit run clears its folder when it starts
         for group, members in units.items():
-            cmd, results, binary = command(group, tree, 1)
-            log = os.path.join(tree, "run_%s.log" % group.split(":")[1].split(".")[0])
+            unit = group.split(":")[1].split(".")[0]
+            cmd, results, binary = command(group, tree, 1, os.path.join(tree, "results", "unit_%s" % unit))
+            log = os.path.join(tree, "run_%s.log" % unit)
             futures[pool.submit(execute, cmd, tree, log, None)] = (group, results, binary, log)
         if build_future:
             _, times["build"] = build_future.result()
