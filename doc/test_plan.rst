@@ -40,7 +40,7 @@ Built features
    * - Descriptor look-ahead
      - ``test_descriptors`` (one quad with new descriptors on an empty block, indices 5, 69, 133 and 197 interleaved while their reads are in flight, 24 quads with new descriptors against the 16 read slots of each kind and the 16-quad request queue, 96 fills and 32 descriptor reads outstanding together on the AR channel, failed reads with quads merged onto them followed by a quad that reads again, reset with 32 descriptor reads in flight), ``test_invalidate`` (an invalidate between a miss and its return, with the descriptor rewritten, and between a failed read and the head of the request queue), ``test_perf`` (runs of 16 and 32 quads with new textures and samplers after an invalidate, and the cases of design review D1: indices 5, 69, 133 and 197 alternated, and 64 distinct indices then a 65th, at the hit latency and rate), model tests ``dv/model/tests/test_descriptor_cache.py``. Every descriptor read of these tests is checked against the ID table of the specification.
    * - Anisotropic setup unit
-     - ``dv/units/aniso`` compares every field of the ``cpt_aniso`` output record (centre, stepping vector, layer, face, level, blend fraction, probe count, weight row, reference, slot, error flag and the descriptor copies) with the model's LOD, Feline and cube functions, on random 2D, array and cube quads under the reset and random parameter sets, zero, infinite, NaN, subnormal and extreme derivatives, ratios on the ties of both probe-count rules, explicit LODs at and one step either side of the 1x1 level, and cube records from directions and from raw face operands. It also checks the nine-cycle latency and that each cube record is popped once per quad. The unit's error quads are checked for slot and error flag only, because the specification does not give their other fields.
+     - ``dv/units/aniso`` compares every field of the ``cpt_aniso`` output record (centre, stepping vector, layer, face, level, blend fraction, probe count, weight row, reference, slot, error flag and the descriptor copies) with the model's LOD, Feline and cube functions, on random 2D, array and cube quads under the reset and random parameter sets, zero, infinite, NaN, subnormal and extreme derivatives, ratios on the ties of both probe-count rules, explicit LODs at and one step either side of the 1x1 level, and cube records from directions and from raw face operands. Records are matched to quads by ``qa_valid`` in input order, because the unit has no ready signal and its latency is the architecture's, not the specification's. Each record must leave within 32 cycles, the hit latency of the whole block, and each cube record must be popped once per quad. A 2D centre is expected exactly as given, subnormal too, because the Probe positions section reads a subnormal centre as zero where the positions are formed, and the model does the same. Error quads are checked for what the specification gives them, one record each in request order with its slot and the error flag, and half of them carry random descriptor copies and lanes, as a quad that failed in the descriptor stage can (``test_error_quads`` puts 30% of them, and runs of up to 12, among good quads sent back to back). The other fields of an error quad's record are not checked, because the specification gives an error quad no probe, level or coordinate.
    * - Anisotropic filtering and probe filters
      - ``test_aniso`` (derivatives (13,0) and (12,5) on 64x64 with one level, three probes at level 0 with the high-quality preset, and with a full chain past the 1x1 level, one probe, both presets and both probe filters; iProbes clamped to maxProbes 1, 2, 7 and 16 with widening; magnification below one texel on both axes; ceiling-rule sets whose blurFactor times aliasFactor is 2 or more; every probe count from 1 to 16; lanes of one quad with different counts, the largest in each lane in turn; constant colour in every filter mode, parameter set and probe filter; the Gaussian probe filter in point, bilinear and trilinear filtering; random anisotropic traffic with backpressure), ``test_perf`` (hit latency and throughput of anisotropic quads with Nmax 1, 2, 8 and 16 and with mixed lane counts), model tests ``dv/model/tests/test_feline.py`` (constant tables against the specification, rows summing to one, clamps, ceiling rule, agreement with the double-precision Feline equations) and ``test_ewa.py`` (mean error of each parameter set and probe filter against the float EWA reference)
 

@@ -18,7 +18,7 @@ from model.descriptors import (
     TYPE_CUBE,
 )
 from model.feline import RULE_CEILING, feline_setup, single_probe
-from model.fp import f32_bits, f32_daz, f32_is_subnormal
+from model.fp import f32_bits, f32_is_subnormal
 from model.lod import final_lod, raw_lod, select_level
 from model.texel import layer_index
 from units.include_params import P, field
@@ -27,7 +27,8 @@ LANES = 4
 FP32_BITS = 32
 LANE_VECTOR = LANES * FP32_BITS
 SLOT_W = P["CPT_SLOT_W"]
-LATENCY = 9
+# a quad that hits leaves the block 32 cycles after its request, so no unit on the way may take longer
+HIT_LATENCY = 32
 
 PRESET_HIGH_QUALITY = 0x9264A4F8
 PRESET_HIGH_EFFICIENCY = 0x95C534F8
@@ -123,6 +124,16 @@ class Sampler:
 
 
 @dataclass
+class Raw:
+    """A descriptor copy given as bits, for error quads, whose copies may hold anything."""
+
+    bits: int
+
+    def pack(self):
+        return self.bits
+
+
+@dataclass
 class Quad:
     slot: int
     texture: Texture
@@ -173,6 +184,7 @@ def expected_lane(quad, lane, params):
         derivatives = (record["dsdx"], record["dtdx"], record["dsdy"], record["dtdy"])
         layer = record["face"]
     else:
+        # a subnormal centre is read as zero where the probe positions are formed, so the setup passes it on as given
         u, v = vectors["u"][lane], vectors["v"][lane]
         derivatives = (vectors["dudx"][lane], vectors["dvdx"][lane], vectors["dudy"][lane], vectors["dvdy"][lane])
         layer = layer_index(vectors["r"][lane], texture.layers) if texture.kind == TYPE_2D_ARRAY else 0
@@ -394,6 +406,20 @@ def random_quad(rng, slot, texture=None, sampler=None, mode=None):
     return quad
 
 
+def make_error_quad(rng, quad):
+    """Turn ``quad`` into an error quad. A quad that failed in the descriptor stage may carry a descriptor that fails
+    its checks or the contents of a failed read, so half of them get random descriptor copies and random lanes."""
+    quad.error = True
+    if rng.random() < 0.5:
+        quad.texture = Raw(rng.getrandbits(P["TC_W"]))
+        quad.sampler = Raw(rng.getrandbits(P["SC_W"]))
+        quad.vectors = {name: [rng.getrandbits(FP32_BITS) for _ in range(LANES)] for name in REQUEST_VECTORS}
+        quad.lod_explicit, quad.lod = bool(rng.getrandbits(1)), rng.getrandbits(16)
+        quad.cube = junk_cube(rng)
+    quad.name = "error"
+    return quad
+
+
 def ceiling_ties(params, width, max_probes):
     """Derivatives (dudx, 0, 0, 0) whose ratio Z meets the tie of the ceiling rule or of round to nearest.
 
@@ -489,6 +515,7 @@ class Bench:
         self.cycle = 0
         self.pops = 0
         self.classes = Counter()
+        self.latencies = Counter()
 
     async def start(self):
         dut = self.dut
@@ -529,8 +556,9 @@ class Bench:
         return text
 
     def check(self, data, quad, latency):
-        if latency != LATENCY:
-            self.mismatches.append(f"quad slot {quad.slot}: output {latency} cycles after input, expected {LATENCY}")
+        self.latencies[latency] += 1
+        if latency > HIT_LATENCY:
+            self.mismatches.append(f"quad slot {quad.slot}: output {latency} cycles after input, more than {HIT_LATENCY}")
         slot = field(data, P["QA_SLOT_LSB"], SLOT_W)
         error = field(data, P["QA_ERR_BIT"], 1)
         if slot != quad.slot or error != int(quad.error):
@@ -550,8 +578,8 @@ class Bench:
             wrong = []
             for name, value in expect.items():
                 got = seen[name]
-                if name in ("u", "v") and quad.texture.kind != TYPE_CUBE and got != value and got == f32_daz(value):
-                    continue
+                if name in ("u", "v") and quad.texture.kind != TYPE_CUBE and f32_is_subnormal(quad.vectors[name][lane]):
+                    self.classes["subnormal 2D centre"] += 1
                 if got != value:
                     wrong.append(f"{name} expected 0x{value:x} seen 0x{got:x}")
             if wrong:
@@ -606,8 +634,8 @@ class Bench:
     def report(self):
         for line in self.mismatches[:25]:
             self.dut._log.error(line)
-        self.dut._log.info("%d quads checked, %d cube records popped, classes %s", self.checked, self.pops,
-                           dict(sorted(self.classes.items())))
+        self.dut._log.info("%d quads checked, %d cube records popped, latencies %s, classes %s", self.checked, self.pops,
+                           dict(sorted(self.latencies.items())), dict(sorted(self.classes.items(), key=str)))
         assert self.pops == self.checked, f"{self.pops} cube records popped for {self.checked} quads"
         assert not self.mismatches, f"{len(self.mismatches)} mismatches in {self.checked} quads"
 
@@ -627,8 +655,8 @@ def random_params(rng):
 
 
 @cocotb.test(timeout_time=50, timeout_unit="ms")
-async def test_setup_latency(dut):
-    """Single quads through an idle unit leave after nine cycles with every field as the model gives it."""
+async def test_single_quads(dut):
+    """Single quads through an idle unit, each leaving with every field as the model gives it."""
     bench = Bench(dut, "aniso latency", PRESETS)
     await bench.start()
     rng = seeded("aniso latency quads")
@@ -649,10 +677,32 @@ async def test_random_setup_presets(dut):
     rng = seeded("aniso random preset quads")
     quads = [random_quad(rng, index % 256) for index in range(3000)]
     for quad in quads:
-        quad.error = rng.random() < 0.03
+        if rng.random() < 0.03:
+            make_error_quad(rng, quad)
     await bench.run(quads, issue_rate=0.9)
     bench.report()
     assert bench.checked == 3000
+
+
+@cocotb.test(timeout_time=2000, timeout_unit="ms")
+async def test_error_quads(dut):
+    """Error quads with random descriptor copies and lanes among good quads, back to back: one record each, in order,
+    with its slot and the error flag, and every field of the good quads around them as the model gives it."""
+    bench = Bench(dut, "aniso error quads", PRESETS)
+    await bench.start()
+    rng = seeded("aniso error quad stream")
+    quads = [random_quad(rng, index % 256) for index in range(1500)]
+    for quad in quads:
+        if rng.random() < 0.3:
+            make_error_quad(rng, quad)
+    # runs of error quads back to back
+    for start in range(100, 1500, 250):
+        for quad in quads[start:start + rng.randint(2, 12)]:
+            make_error_quad(rng, quad)
+    await bench.run(quads, issue_rate=1.0)
+    bench.report()
+    assert bench.checked == len(quads)
+    assert 400 < bench.classes["error quad"] < 700, f"{bench.classes['error quad']} error quads"
 
 
 @cocotb.test(timeout_time=2000, timeout_unit="ms")
