@@ -20,6 +20,43 @@ def read_table():
     return list(csv.DictReader(lines, delimiter="\t"))
 
 
+def statement_end(text, start):
+    """Index just past the semicolon that ends the statement starting at ``start``, outside parentheses and strings."""
+    depth = 0
+    position = start
+    while position < len(text):
+        char = text[position]
+        if char == '"':
+            position = text.index('"', position + 1)
+        elif char == "(":
+            depth += 1
+        elif char == ")":
+            depth -= 1
+        elif char == ";" and depth == 0:
+            return position + 1
+        position += 1
+    raise ValueError("statement does not end")
+
+
+def leave_out(tree, labels):
+    """Remove each labelled concurrent assertion from the copy's checkers; None when a label is not found once."""
+    checkers = os.path.join(tree, "rtl", "checkers")
+    for label in labels:
+        pattern = re.compile(r"^[ \t]*%s\s*:\s*assert\s+property\b" % re.escape(label), re.MULTILINE)
+        found = []
+        for name in sorted(os.listdir(checkers)):
+            path = os.path.join(checkers, name)
+            with open(path) as handle:
+                text = handle.read()
+            found += [(path, text, match) for match in pattern.finditer(text)]
+        if len(found) != 1:
+            return None
+        path, text, match = found[0]
+        with open(path, "w") as handle:
+            handle.write(text[:match.start()] + text[statement_end(text, match.start()):])
+    return tree
+
+
 def make_tree(row):
     tree = os.path.join(BUILD, row["id"])
     shutil.rmtree(os.path.join(tree, "rtl"), ignore_errors=True)
@@ -35,10 +72,11 @@ def make_tree(row):
         return None
     with open(path, "w") as handle:
         handle.write(text.replace(row["old"], row["new"]))
-    return tree
+    labels = [label for label in (row.get("left_out") or "").split(",") if label and label != "-"]
+    return leave_out(tree, labels)
 
 
-def run_test(row, tree, jobs, timeout):
+def run_test(row, tree, jobs, timeout, make_args):
     """(result, detail): caught, missed, no build or no result."""
     module, name = row["test"].split(".")
     build = os.path.join(tree, "dv_build")
@@ -47,8 +85,8 @@ def run_test(row, tree, jobs, timeout):
         os.remove(results)
     log = os.path.join(tree, "run.log")
     cmd = ["make", "-C", os.path.join(ROOT, "dv", "tests"), "TESTCASE=%s" % name, "MODULES=%s" % module,
-           "DV_BUILD=%s" % build, "CHECKER_DIR=%s" % os.path.join(ROOT, "rtl", "checkers"), "ASSERT=1",
-           "VERILATOR_OPTS=-fno-inline", "BUILD_JOBS=%d" % jobs]
+           "DV_BUILD=%s" % build, "CHECKER_DIR=%s" % os.path.join(tree, "rtl", "checkers"), "ASSERT=1",
+           "VERILATOR_OPTS=-fno-inline", "BUILD_JOBS=%d" % jobs] + make_args.split()
     # modules are kept apart so that ccache compiles only the changed module again
     if shutil.which("ccache"):
         cmd.append("OBJCACHE=ccache")
@@ -84,6 +122,7 @@ def main():
     parser.add_argument("--ids", default="", help="comma-separated row ids, all rows by default")
     parser.add_argument("--jobs", type=int, default=2, help="Verilator build jobs")
     parser.add_argument("--timeout", type=int, default=3600, help="seconds per row")
+    parser.add_argument("--make-args", default="", help="further make variables for the build and run, e.g. RTL_COVERAGE=0")
     args = parser.parse_args()
 
     rows = read_table()
@@ -96,9 +135,9 @@ def main():
     for row in rows:
         tree = make_tree(row)
         if tree is None:
-            result, detail = "not applied", "old text does not occur exactly once in %s" % row["file"]
+            result, detail = "not applied", "old text does not occur exactly once in %s, or a left-out check not once in rtl/checkers" % row["file"]
         else:
-            result, detail = run_test(row, tree, args.jobs, args.timeout)
+            result, detail = run_test(row, tree, args.jobs, args.timeout, args.make_args)
         agrees = result == row["expected"]
         if not agrees:
             status = 1
