@@ -9,7 +9,9 @@ from model.memory import LINE_BYTES, RESP_SLVERR
 
 # ways of a tag bank set, from the architecture (the specification does not state them)
 WAYS = 4
-# edges from the last R beat of a fill to the earliest response of a quad that waits for it (Performance section)
+# edges from the last R beat of a fill to the earliest read and the earliest response of a quad that waits for it
+# (Performance section)
+FILL_TO_READ = 4
 FILL_TO_RESPONSE = 13
 
 
@@ -82,22 +84,25 @@ class CacheReplay:
     Each pass looks up the copies that the Cache placement section names, in
     pass order. A copy is found until its way is given to another copy. A
     miss in a full set may give any way that the same pass does not look up
-    and that is free by the miss's AR: its fill has ended, and so have the
-    fills that the passes which looked it up found in the same set, because
-    those passes read their data first. A failed fill is found, and its quads see the error,
-    by lookups before its last beat, and a lookup after it fetches the line
-    again. Lookup times are not seen at the ports, so they are bounded by
-    the quad's request and response edges and kept monotone over passes.
+    and that is free by the miss's AR. A way is free once its own fill has
+    ended and every pass that looked it up has read, and a pass reads no
+    earlier than FILL_TO_READ edges after the last beat of every fill that
+    it found, in any set. The miss itself is looked up no earlier than the
+    free edge of the way it takes. A failed fill is found, and its quads see
+    the error, by lookups before its last beat, and a lookup after it
+    fetches the line again. Lookup times are not seen at the ports, so they
+    are bounded by the quad's request and response edges and kept monotone
+    over passes.
     Each fetch takes a fill of its line whose AR follows the quad's request
     and whose last beat comes at least FILL_TO_RESPONSE edges before the
     quad's response, as does a failed fill that a quad sees, and every fill
     must be taken once.
 
-    The rules allow more than the block can do in two places, so the check
-    may accept an outcome that no timing gives: a way is taken as free once
-    the fills of its holders have ended, although a holder may read its data
-    later, and the free edge of a replaced way bounds only the miss's AR, not
-    the order of lookups against failed-fill ends.
+    The specification does not say that passes read in request order, so a
+    pass's read is bounded by its own fills only, and the least bound over
+    the outcomes of each group of sets is used, because the sets are
+    replayed apart. Edges before the current request edge become 0, which
+    may drop a bound that ends within FILL_TO_READ edges of it.
 
     Each set is replayed on its own. Sets that two fetches may share a fill
     between are replayed together, as a union of products of their state
@@ -204,10 +209,11 @@ class CacheReplay:
 
     # one lookup
 
-    def _fetch(self, state, copy, held, quad, retired):
+    def _fetch(self, state, copy, held, number, quad, retired):
         """Every (state, fill failed) in which ``copy`` is fetched into its set.
 
-        The miss is looked up before its fill's AR, so a victim must be free by that edge.
+        The miss is looked up before its fill's AR and after the victim is free, so a victim must be free by that edge,
+        and the lookup comes no earlier than the victim's free edge.
         """
         results = []
         for fill_number in self.fills_of_line.get(copy.line, ()):
@@ -222,15 +228,22 @@ class CacheReplay:
                 victims += [("unnamed", free) for free in sorted(set(state.unnamed)) if free <= fill.ar]
             entry = (copy, "f" if fill.failed else "v", fill.end, fill.end)
             for victim in victims:
+                base = state
                 named, unnamed = state.named, state.unnamed
                 if victim is not None:
                     kind, old = victim
                     if kind == "named":
                         named = named - {old}
+                        free = old[3]
                     else:
                         position = unnamed.index(old)
                         unnamed = unnamed[:position] + unnamed[position + 1:]
-                results.append((replace(state, named=named | {entry}, unnamed=unnamed, matched=state.matched | {fill_number}),
+                        free = old
+                    if free > quad.accept:
+                        base = self._looked_after(state, number, free, quad.accept)
+                        if base is None:
+                            continue
+                results.append((replace(base, named=named | {entry}, unnamed=unnamed, matched=state.matched | {fill_number}),
                                 fill.failed))
         return results
 
@@ -238,7 +251,7 @@ class CacheReplay:
         """Every (state, saw a failed fill) that one lookup can give."""
         entry = next((entry for entry in state.named if entry[0] == copy), None)
         if entry is None:
-            return self._fetch(state, copy, held, quad, retired)
+            return self._fetch(state, copy, held, number, quad, retired)
         _, kind, end, free = entry
         if kind == "v":
             return [(state, False)]
@@ -251,7 +264,7 @@ class CacheReplay:
             after = self._looked_after(state, number, end, quad.accept)
             if after is not None:
                 after = replace(after, named=after.named - {entry}, unnamed=tuple(sorted(after.unnamed + (free,))))
-                results.extend(self._fetch(after, copy, held, quad, retired))
+                results.extend(self._fetch(after, copy, held, number, quad, retired))
         return results
 
     def _settle(self, state, number, accept):
@@ -353,6 +366,7 @@ class CacheReplay:
             by_component = {}
             for copy in lookups:
                 by_component.setdefault(id(self.component_of_set[set_key(copy)]), []).append(copy)
+            work = []
             for copies in by_component.values():
                 component = self.component_of_set[set_key(copies[0])]
                 if component.failure is not None:
@@ -360,13 +374,19 @@ class CacheReplay:
                 self._retire(component, quad.accept)
                 if component.failure is not None:
                     continue
-                for factor in list(component.factors):
+                for factor in component.factors:
                     copies_at = [[copy for copy in copies if set_key(copy) == key] for key in factor.keys]
-                    if not any(copies_at):
-                        continue
-                    self._pass(component, factor, copies_at, held, number, index, quad)
-                    if component.failure is not None:
-                        break
+                    if any(copies_at):
+                        work.append((component, factor, copies_at))
+
+            # the pass reads once, after every fill that it found in any set, so each factor's least such end bounds the
+            # read of all its ways
+            looked = [self._look(factor, copies_at, held, number, index, quad, component.retired)
+                      for component, factor, copies_at in work]
+            read = FILL_TO_READ + max([0] + [floor for _, floor in looked])
+            for (component, factor, copies_at), (terms, _) in zip(work, looked):
+                if component.failure is None:
+                    self._finish(component, factor, copies_at, terms, read, number, index, quad)
 
         # every fill must have been taken
         for component in self.components.values():
@@ -382,42 +402,72 @@ class CacheReplay:
             self._join()
         return self.problems
 
-    def _pass(self, component, factor, copies_at, held, number, index, quad):
+    def _look(self, factor, copies_at, held, number, index, quad, retired):
+        """This pass's lookups in the sets of one factor: per term the reachable (state, own floor) pairs of each set
+        that the pass looks up, where the own floor is the latest end of the fills that the pass found in that set, and
+        the least latest end over the factor's outcomes."""
         outcomes = {}
 
         def step(state, copies):
-            """Every settled state of one set after this pass's lookups in it."""
             results = [state]
             for copy in copies:
                 grown = []
                 for current in results:
-                    for following, seen in self._lookup(current, copy, held, number, quad, component.retired):
+                    for following, seen in self._lookup(current, copy, held, number, quad, retired):
                         if seen:
                             if not quad.error:
                                 continue
                             following = replace(following, explained=following.explained | {index})
                         grown.append(following)
                 results = grown
-            settled = set()
-            for current in results:
-                # the pass reads the data of the fills it found, so its ways stay taken at least until they end
-                found = [entry for entry in current.named if entry[0] in copies]
-                floor = max([0] + [entry[2] for entry in found])
-                named = frozenset((c, kind, end, max(free, floor)) if c in copies else (c, kind, end, free)
-                                  for c, kind, end, free in current.named)
-                settled.add(self._settle(replace(current, named=named), number, quad.accept))
-            return frozenset(settled)
+            return frozenset((current, max([0] + [entry[2] for entry in current.named if entry[0] in copies])) for current in results)
 
-        terms = set()
+        terms = []
+        least = None
         for term in factor.terms:
-            updated = []
+            looked = []
+            floor = 0
             for position, states in enumerate(term):
-                copies = copies_at[position]
-                if copies:
-                    states = frozenset().union(*(outcomes.setdefault((position, state), step(state, copies)) for state in states))
-                updated.append(states)
-            terms.add(tuple(updated))
-        factor.terms = self._simplify(terms)
+                if copies_at[position]:
+                    reached = frozenset().union(*(outcomes.setdefault((position, state), step(state, copies_at[position]))
+                                                  for state in states))
+                    if not reached:
+                        looked = None
+                        break
+                    floor = max(floor, min(own for _, own in reached))
+                    looked.append(reached)
+                else:
+                    looked.append(states)
+            if looked is None:
+                continue
+            terms.append(looked)
+            least = floor if least is None else min(least, floor)
+        return terms, least or 0
+
+    def _finish(self, component, factor, copies_at, terms, read, number, index, quad):
+        """The ways that the pass holds stay taken until it reads, then the states settle."""
+        settled = {}
+
+        def finish(position, state, own):
+            floor = max(read, FILL_TO_READ + own)
+            copies = copies_at[position]
+            named = frozenset((c, kind, end, max(free, floor)) if c in copies else (c, kind, end, free) for c, kind, end, free in state.named)
+            return self._settle(replace(state, named=named), number, quad.accept)
+
+        updated = set()
+        for looked in terms:
+            row = []
+            for position, states in enumerate(looked):
+                if copies_at[position]:
+                    done = []
+                    for state, own in states:
+                        if (position, state) not in settled:
+                            settled[(position, state)] = finish(position, state, own)
+                        done.append(settled[(position, state)])
+                    states = frozenset(done)
+                row.append(states)
+            updated.add(tuple(row))
+        factor.terms = self._simplify(updated)
         self._check_size(factor, f"at quad {index}")
         if not factor.terms:
             component.failure = self._describe(factor.keys, index, quad, [copy for copies in copies_at for copy in copies])
