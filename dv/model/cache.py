@@ -104,6 +104,9 @@ class Access:
     def error(self):
         return bool(self.failed)
 
+    def __deepcopy__(self, memo):
+        return Access(list(self.hits), list(self.fills), list(self.failed))
+
     @property
     def all_hit(self):
         return not self.fills and not self.failed
@@ -112,13 +115,18 @@ class Access:
 class Residency:
     """Texel cache contents as (tag bank, set, line, element size) copies, each filled once until an invalidate.
 
-    Valid only while no set of a tag bank needs more than its four ways,
-    because the victim choice depends on reference counts that only the
-    timing decides. A lookup that would need a fifth way raises
-    EvictionError instead of predicting. A failed fill keeps its way and
-    makes every quad that reads the copy an error until ``settle`` is called,
-    which a test does once the failed fill has completed, after which the
-    next lookup refetches.
+    A test looks up a burst of quads that all reach the tag lookup before
+    any fill of the burst ends, lets the block drain, and calls ``settle``.
+    Until then every copy filled in the burst is in flight, so it is never a
+    victim, and a failed fill keeps its way and makes every quad that reads
+    the copy an error. ``settle`` turns each failed copy into a dead way,
+    which no lookup matches and which a later miss may reuse, so the next
+    lookup of the line refetches it.
+
+    ``access`` predicts one outcome and raises EvictionError where the
+    victim choice, which depends on reference counts that only the timing
+    decides, could change what is fetched later. ``access_choices`` gives
+    every outcome instead.
     """
 
     def __init__(self, ways=WAYS):
@@ -128,10 +136,28 @@ class Residency:
         self.failing_copies = set()
         self.fill_log = []
         self.dead = Counter()
+        # filled, and looked up, since the last settle
+        self.fresh = set()
+        self.touched = set()
+
+    def __deepcopy__(self, memo):
+        # copies are immutable, so only the containers are copied, which keeps branching cheap
+        other = Residency.__new__(Residency)
+        other.ways = self.ways
+        other.copies = dict(self.copies)
+        other.failing = dict(self.failing)
+        other.failing_copies = set(self.failing_copies)
+        other.fill_log = list(self.fill_log)
+        other.dead = Counter(self.dead)
+        other.fresh = set(self.fresh)
+        other.touched = set(self.touched)
+        return other
 
     def invalidate(self):
         self.copies.clear()
         self.dead.clear()
+        self.fresh.clear()
+        self.touched.clear()
 
     def fail_next_fill(self, line, count=1):
         """The next ``count`` fills of line address ``line`` return an error."""
@@ -145,42 +171,78 @@ class Residency:
         for copy in [copy for copy, state in self.copies.items() if state == "failed"]:
             del self.copies[copy]
             self.dead[set_key(copy)] += 1
+        self.fresh.clear()
+        self.touched.clear()
+
+    def state(self):
+        """Everything that later lookups depend on, to tell outcomes apart."""
+        return (frozenset(self.copies.items()), frozenset((+self.dead).items()), frozenset(self.fresh), frozenset(self.touched),
+                frozenset(self.failing_copies), frozenset((+Counter(self.failing)).items()))
 
     def occupancy(self, copy):
         return sum(1 for other in self.copies if (other.group, other.tag_bank, other.set) == (copy.group, copy.tag_bank, copy.set))
 
-    def access_choices(self, trace):
+    def reusable(self, copy, held):
+        """Lines of the set of ``copy`` that a miss of a pass holding ``held`` may replace: every line that no pass of
+        the burst filled and that this pass does not look up."""
+        key = set_key(copy)
+        return [other for other in self.copies if set_key(other) == key and other not in held and other not in self.fresh]
+
+    def needs_way(self, copy):
+        return self.occupancy(copy) + self.dead[set_key(copy)] >= self.ways
+
+    def _fill(self, copy, result):
+        state = "valid"
+        if copy in self.failing_copies:
+            self.failing_copies.discard(copy)
+            state = "failed"
+        elif self.failing.get(copy.line, 0) > 0:
+            self.failing[copy.line] -= 1
+            state = "failed"
+        self.copies[copy] = state
+        self.fresh.add(copy)
+        self.fill_log.append(copy)
+        result.fills.append(copy)
+        if state == "failed":
+            result.failed.append(copy)
+
+    def access_choices(self, trace, limit=None):
         """Every (residency, access) that looking up one quad can give, counting the ways of settled failed fills.
 
         A failed fill leaves its way behind, matched by no lookup, until a
         later fill replaces it. A miss in a set whose ways are all taken may
-        replace that way or any copy that the quad does not read, because the
-        specification leaves the victim free, so each choice is an outcome.
-        Only single-pass quads are handled.
+        replace that way or any line that no pass of the burst filled and
+        that its own pass does not look up, because the specification leaves
+        the victim free, so each choice is an outcome. A line that an earlier
+        pass looked up may be held still or released, so it is a choice too,
+        but the miss is then sure to find a free way only when a dead way or
+        a line that no pass of the burst looked up is left. Otherwise it may
+        wait for a fill of the burst to end, which breaks the premise of the
+        burst, and EvictionError is raised. Each pass looks up its own lines,
+        so a line that one pass of a quad hits can be replaced before a
+        later pass of the quad looks it up again. More than ``limit``
+        outcomes raise EvictionError too, because the quad cannot then be
+        followed.
         """
-        held = {copy for footprint in footprints(trace) for copy in footprint.copies.values()}
-        branches = [(self, Access(), set())]
-        for footprint in footprints(trace):
-            for corner in sorted(footprint.copies):
-                copy = footprint.copies[corner]
+        branches = [(copy_module.deepcopy(self), Access())]
+        for lookups in passes(trace):
+            held = set(lookups)
+            for copy in lookups:
                 following = []
-                for residency, result, seen in branches:
-                    if copy in seen:
-                        following.append((residency, result, seen))
-                        continue
-                    seen = seen | {copy}
+                for residency, result in branches:
                     state = residency.copies.get(copy)
+                    residency.touched.add(copy)
                     if state is not None:
                         (result.hits if state == "valid" else result.failed).append(copy)
-                        following.append((residency, result, seen))
+                        following.append((residency, result))
                         continue
                     key = set_key(copy)
                     victims = [None]
-                    if residency.occupancy(copy) + residency.dead[key] >= residency.ways:
-                        victims = (["dead"] if residency.dead[key] else [])
-                        victims += [other for other in residency.copies if set_key(other) == key and other not in held]
-                        if not victims:
-                            raise EvictionError(f"no way of set {key} is free for line {copy.line:#x}")
+                    if residency.needs_way(copy):
+                        reusable = residency.reusable(copy, held)
+                        if not residency.dead[key] and all(other in residency.touched for other in reusable):
+                            raise EvictionError(f"a miss of line {copy.line:#x} in set {key} may wait for a fill of its own burst")
+                        victims = (["dead"] if residency.dead[key] else []) + reusable
                     for victim in victims:
                         branch = copy_module.deepcopy(residency)
                         outcome = copy_module.deepcopy(result)
@@ -188,48 +250,58 @@ class Residency:
                             branch.dead[key] -= 1
                         elif victim is not None:
                             del branch.copies[victim]
-                        state = "valid"
-                        if copy in branch.failing_copies:
-                            branch.failing_copies.discard(copy)
-                            state = "failed"
-                        branch.copies[copy] = state
-                        branch.fill_log.append(copy)
-                        outcome.fills.append(copy)
-                        if state == "failed":
-                            outcome.failed.append(copy)
-                        following.append((branch, outcome, seen))
+                        branch._fill(copy, outcome)
+                        following.append((branch, outcome))
+                if limit is not None and len(following) > limit:
+                    raise EvictionError(f"more than {limit} outcomes at line {copy.line:#x}")
                 branches = following
-        return [(residency, result) for residency, result, _ in branches]
+        return branches
 
     def access(self, trace):
-        """Look up every copy that a quad reads, in lane order, and fill the misses."""
+        """Look up every copy that a quad reads, in pass order, and fill the misses.
+
+        A miss in a set whose ways are all taken replaces a dead way when no
+        other line of the set may be replaced, and raises EvictionError
+        otherwise, because the victim is then a choice.
+        """
         result = Access()
         seen = set()
-        for footprint in footprints(trace):
-            for corner in sorted(footprint.copies):
-                copy = footprint.copies[corner]
+        for lookups in passes(trace):
+            held = set(lookups)
+            for copy in lookups:
+                self.touched.add(copy)
                 if copy in seen:
                     continue
                 seen.add(copy)
                 state = self.copies.get(copy)
                 if state is None:
-                    if self.occupancy(copy) >= self.ways:
-                        raise EvictionError(f"set {copy.set} of tag bank {copy.tag_bank} in group {copy.group} needs a fifth way for line {copy.line:#x}")
-                    state = "valid"
-                    if copy in self.failing_copies:
-                        self.failing_copies.discard(copy)
-                        state = "failed"
-                    elif self.failing.get(copy.line, 0) > 0:
-                        self.failing[copy.line] -= 1
-                        state = "failed"
-                    self.copies[copy] = state
-                    self.fill_log.append(copy)
-                    result.fills.append(copy)
+                    key = set_key(copy)
+                    if self.needs_way(copy):
+                        if not self.dead[key] or self.reusable(copy, held):
+                            raise EvictionError(f"set {copy.set} of tag bank {copy.tag_bank} in group {copy.group} has no way "
+                                                f"that is sure to be the victim for line {copy.line:#x}")
+                        self.dead[key] -= 1
+                    self._fill(copy, result)
                 elif state == "valid":
                     result.hits.append(copy)
-                if state == "failed":
+                else:
                     result.failed.append(copy)
         return result
+
+
+def burst_runs(start, traces, patterns=False):
+    """Every residency (and error pattern of the quads) that looking up ``traces`` in order can leave, each once."""
+    runs = [(start, [])]
+    for trace in traces:
+        distinct = {}
+        for residency, pattern in runs:
+            for branch, access in residency.access_choices(trace):
+                pattern_now = pattern + [access.error]
+                key = (branch.state(), tuple(pattern_now),
+                       frozenset(Counter(entry.line for entry in branch.fill_log[len(start.fill_log):]).items()))
+                distinct.setdefault(key, (branch, pattern_now))
+        runs = list(distinct.values())
+    return runs if patterns else [residency for residency, _ in runs]
 
 
 class UndecidedError(Exception):

@@ -25,7 +25,7 @@ from model.formats import (
     element_size,
     is_block_compressed,
 )
-from model.cache import EvictionError, Residency, footprints, set_key
+from model.cache import EvictionError, Residency, burst_runs, footprints, passes
 from model.cube import CUBE_EDGES, EDGE_S0, EDGE_S1, EDGE_T0, EDGE_T1, face_coordinate
 from model.fp import f32_bits, f32_value
 from model.probe import probe_position
@@ -707,17 +707,21 @@ async def test_cube_face_selection_ties(dut):
 
 # placement and fill errors per copy
 
-def overfull(residency):
-    """True when a set would hold more lines than ways once the ways left by failed fills are counted. Which line
-    then leaves is the victim choice, which the specification leaves free, so the fetches cannot be predicted."""
-    held = Counter(set_key(copy) for copy in residency.copies)
-    return any(count + residency.dead[key] > residency.ways for key, count in held.items())
+# outcomes of the victim choice that one burst may keep
+OUTCOME_LIMIT = 64
+
+
+def needs_victim(residency, trace):
+    """True when a miss of the quad finds its set full, counting the ways that failed fills left."""
+    return any(copy not in residency.copies and residency.needs_way(copy) for lookups in passes(trace) for copy in lookups)
 
 
 @cocotb.test(timeout_time=40, timeout_unit="ms")
 async def test_cube_fill_error_per_copy(dut):
     """Bursts of edge and corner quads on cold RGBA8, RGBA16F and BC1 cubes, each burst with a failed fill of one copy
-    that it fetches once: the lines fetched and the error flag of every quad against the placement model."""
+    that it fetches once: the lines fetched and the error flag of every quad against the placement model. A miss in a
+    set that the ways of failed fills and the lines of earlier bursts fill may take any of them, so every outcome of
+    the victim choice is kept until the observations rule it out."""
     tb = CptTb(dut, "cube_fill_error_per_copy", latency=160)
     await tb.start()
     tb.axi.reorder = True
@@ -729,18 +733,20 @@ async def test_cube_fill_error_per_copy(dut):
     tb.add_sampler(2, filter=FILTER_ANISOTROPIC, max_probes=4)
     edges = [point for _, _, point in cubes.cube_edges()]
     corners = [direction for _, _, direction in cubes.cube_corners()]
-    residency = Residency()
+    candidates = [Residency()]
     injected = 0
     error_quads = 0
     corner_placed = 0
+    victim_quads = 0
+    left_out = Counter()
     for burst in range(16):
         if burst % 4 == 0:
             await tb.invalidate(INVALIDATE_TEXELS)
-            residency = Residency()
+            candidates = [Residency()]
             tex = (burst // 4) % len(shapes)
         fmt, size = shapes[tex]
         requests, traces = [], []
-        plan = copy.deepcopy(residency)
+        runs = list(candidates)
         for _ in range(24):
             if len(requests) == 6:
                 break
@@ -749,43 +755,66 @@ async def test_cube_fill_error_per_copy(dut):
             request = located_cube_quad(tb.rng, size, centre, 2.0 if smp == 2 else 0.7, 0.7, explicit=tb.rng.random() < 0.5, smp=smp, tex=tex,
                                         lod=0.5 if smp == 1 else 0.0)
             trace = sample_now(tb, request)
-            trial = copy.deepcopy(plan)
+            # a quad whose miss may wait for a fill of its own burst would look failed copies up after their fills end,
+            # and one with too many victim choices cannot be followed
             try:
-                trial.access(trace)
-            except EvictionError:
+                following = {branch.state(): branch for run in runs for branch, _ in run.access_choices(trace, OUTCOME_LIMIT)}
+            except EvictionError as error:
+                left_out["outcomes" if "outcomes" in str(error) else "wait"] += 1
                 continue
-            if overfull(trial):
+            if len(following) > OUTCOME_LIMIT:
+                left_out["outcomes"] += 1
                 continue
-            plan = trial
+            victim_quads += any(needs_victim(run, trace) for run in runs)
+            runs = list(following.values())
             requests.append(request)
             traces.append(trace)
 
-        # fail a copy that this burst fetches exactly once, so the block and the model agree on which quads see it
-        fetched = Counter(entry.line for entry in plan.fill_log[len(residency.fill_log):])
-        once = sorted(line for line, count in fetched.items() if count == 1)
+        # fail a line that this burst fetches exactly once in every outcome, so that the block and the model fail one fill
+        plans = [(candidate, run) for candidate in candidates for run in burst_runs(candidate, traces)]
+        fetched_by = [Counter(entry.line for entry in run.fill_log[len(candidate.fill_log):]) for candidate, run in plans]
+        once = sorted(line for line in fetched_by[0] if all(fetched[line] == 1 for fetched in fetched_by))
         if once:
             line = tb.rng.choice(once)
             tb.axi.inject(line * LINE_BYTES, beat=tb.rng.randrange(2), response=tb.rng.choice([RESP_SLVERR, RESP_DECERR]))
-            residency.fail_next_fill(line)
+            for candidate in candidates:
+                candidate.fail_next_fill(line)
             injected += 1
+        outcomes, patterns, fills = [], [], []
+        for start in candidates:
+            for outcome, pattern in burst_runs(start, traces, patterns=True):
+                outcomes.append(outcome)
+                patterns.append(pattern)
+                fills.append(Counter(entry.line for entry in outcome.fill_log[len(start.fill_log):]))
 
-        logged = len(residency.fill_log)
         fills_before = len(tb.axi.fills())
-        for request, trace in zip(requests, traces):
-            predicted = residency.access(trace).error
-            error_quads += predicted
+        completed_before = len(tb.scoreboard.completed)
+        for index, (request, trace) in enumerate(zip(requests, traces)):
+            predicted = {pattern[index] for pattern in patterns}
             corner_placed += any(footprint.corner_placed for footprint in footprints(trace))
-            tb.send(request, expect="error" if predicted else None)
+            tb.send(request, expect=None if predicted == {False} else "error" if predicted == {True} else "either")
         await tb.drain()
         seen = Counter(entry[2] // LINE_BYTES for entry in tb.axi.fills()[fills_before:])
-        expected = Counter(entry.line for entry in residency.fill_log[logged:])
-        assert seen == expected, f"burst {burst}: fetched {dict(seen)}, placement model {dict(expected)}"
-        residency.settle()
+        observed = [done.response.error for done in tb.scoreboard.completed[completed_before:]]
+        error_quads += sum(observed)
+        kept = [outcome for outcome, pattern, counter in zip(outcomes, patterns, fills) if pattern == observed and counter == seen]
+        assert kept, (f"burst {burst}: fetched {dict(seen)} with errors {observed}, placement model allows "
+                      f"{[(dict(counter), pattern) for counter, pattern in zip(fills, patterns)]}")
+        distinct = {}
+        for outcome in kept:
+            outcome.settle()
+            distinct.setdefault((frozenset(outcome.copies.items()), frozenset((+outcome.dead).items())), outcome)
+        candidates = list(distinct.values())
+        tb.log.info("burst %d: %d quads, fetched %d lines, errors %s, %d of %d outcomes kept", burst, len(requests), sum(seen.values()),
+                    "".join("E" if error else "." for error in observed), len(kept), len(outcomes))
     await tb.finish()
-    tb.log.info("%d failed fills, %d quads predicted to see one, %d corner-placed quads", injected, error_quads, corner_placed)
+    tb.log.info("%d failed fills, %d quads saw one, %d corner-placed quads, %d quads with a miss in a full set, quads left out "
+                "because a miss could wait for a fill of its own burst: %d, because of more than %d outcomes: %d", injected, error_quads,
+                corner_placed, victim_quads, left_out["wait"], OUTCOME_LIMIT, left_out["outcomes"])
     assert not tb.axi.injections, "an injected fill error was never used"
     assert injected >= 10, f"only {injected} bursts had a line fetched once to fail"
     assert error_quads > 0 and corner_placed > 0, "no quad saw a failed copy or no quad was corner-placed"
+    assert victim_quads > 0, "no miss found its set full, so the ways of failed fills were never needed"
 
 
 # reset

@@ -6,7 +6,7 @@ import cocotb
 from cases import textures
 from cpt_tb import CptTb
 from model import ERROR_FILL, INVALIDATE_TEXELS, REG_ERROR
-from model.cache import Residency, footprints
+from model.cache import Residency, burst_runs, footprints
 from model.descriptors import FILTER_BILINEAR, FILTER_TRILINEAR
 from model.formats import FORMAT_RGBA16F, FORMAT_RGBA8_UNORM
 from model.memory import LINE_BYTES, RESP_DECERR, RESP_SLVERR
@@ -117,19 +117,6 @@ async def test_fill_error_on_one_copy(dut):
         tb.send(request, expect="error" if predicted else None)
     await tb.drain()
     await tb.finish()
-
-
-def burst_runs(start, traces, patterns=False):
-    """Every residency (and error pattern of the quads) that looking up ``traces`` in order can leave."""
-    runs = [(start, [])]
-    for trace in traces:
-        runs = [(branch, pattern + [access.error]) for residency, pattern in runs for branch, access in residency.access_choices(trace)]
-    distinct = {}
-    for residency, pattern in runs:
-        key = (frozenset(residency.copies.items()), frozenset((+residency.dead).items()), tuple(pattern),
-               frozenset(Counter(entry.line for entry in residency.fill_log[len(start.fill_log):]).items()))
-        distinct.setdefault(key, (residency, pattern))
-    return list(distinct.values()) if patterns else [residency for residency, _ in distinct.values()]
 
 
 def full_footprints(trace):

@@ -3,7 +3,7 @@ import pytest
 from model import CptModel, Memory, Request, SamplerDescriptor, TextureDescriptor, cpt_model
 from collections import Counter
 
-from model.cache import EvictionError, Residency, ResidencyChoices, UndecidedError, footprints, passes
+from model.cache import EvictionError, Residency, ResidencyChoices, UndecidedError, footprints, passes, set_key
 from model.descriptors import FILTER_BILINEAR, FILTER_TRILINEAR
 from model.texel import WRAP_MIRROR, WRAP_REPEAT
 
@@ -247,3 +247,80 @@ def test_failed_fill_leaves_a_way_that_a_refetch_may_keep():
     outcomes = cache.access_choices(one_set_trace(model, 3, 0))
     assert all(any(copy.line == line_of(model, 0) for copy in residency.copies) for residency, _ in outcomes)
     assert len(outcomes) == 3
+
+
+def one_set_key(model):
+    return set_key(passes(one_set_trace(model, 0))[0][0])
+
+
+def test_exact_model_counts_the_ways_of_failed_fills():
+    model = model_with(512, 512)
+    key = one_set_key(model)
+    cache = Residency()
+    cache.fail_copy(passes(one_set_trace(model, 0))[0][0])
+    assert cache.access(one_set_trace(model, 0)).error
+    cache.settle()
+    assert cache.dead[key] == 1
+    # three lines of one burst and the dead way fill the set, so the fourth line of the burst can only take the dead way
+    for column in (1, 2, 3):
+        assert cache.access(one_set_trace(model, column)).fills
+    refetch = cache.access(one_set_trace(model, 0))
+    assert refetch.fills and not refetch.error and cache.dead[key] == 0 and cache.occupancy(refetch.fills[0]) == 4
+    # a fifth line would replace a line of its own burst, after waiting for its fill
+    with pytest.raises(EvictionError):
+        cache.access(one_set_trace(model, 4))
+
+
+def test_exact_model_refuses_a_victim_choice_between_a_dead_way_and_a_line():
+    model = model_with(512, 512)
+    key = one_set_key(model)
+    cache = Residency()
+    for column in (1, 2):
+        cache.access(one_set_trace(model, column))
+    cache.fail_copy(passes(one_set_trace(model, 0))[0][0])
+    cache.access(one_set_trace(model, 0))
+    cache.settle()
+    assert cache.access(one_set_trace(model, 3)).fills
+    cache.settle()
+    assert cache.occupancy(passes(one_set_trace(model, 3))[0][0]) + cache.dead[key] == 4
+    with pytest.raises(EvictionError):
+        cache.access(one_set_trace(model, 4))
+    # the choices are the dead way and each of the three lines
+    outcomes = cache.access_choices(one_set_trace(model, 4))
+    assert sorted(residency.dead[key] for residency, _ in outcomes) == [0, 1, 1, 1]
+
+
+def test_choices_never_replace_a_line_of_the_same_burst():
+    model = model_with(512, 512)
+    key = one_set_key(model)
+    cache = Residency()
+    for column in (1, 2):
+        cache.access(one_set_trace(model, column))
+    cache.fail_copy(passes(one_set_trace(model, 0))[0][0])
+    cache.access(one_set_trace(model, 0))
+    cache.settle()
+    # line 3 comes in the same burst as the miss of line 4, so it is in flight and only 1, 2 and the dead way are victims
+    cache.access(one_set_trace(model, 3))
+    fresh = passes(one_set_trace(model, 3))[0][0]
+    outcomes = cache.access_choices(one_set_trace(model, 4))
+    assert len(outcomes) == 3
+    assert all(fresh in residency.copies for residency, _ in outcomes)
+    assert sorted(residency.dead[key] for residency, _ in outcomes) == [0, 1, 1]
+
+
+def test_choices_refuse_a_miss_that_may_wait_for_its_own_burst():
+    model = model_with(512, 512)
+    cache = Residency()
+    for column in range(4):
+        cache.access(one_set_trace(model, column))
+    cache.settle()
+    # every line of the full set is looked up by the burst, so none is sure to be free
+    assert cache.access(one_set_trace(model, 0, 1, 2, 3)).all_hit
+    with pytest.raises(EvictionError):
+        cache.access_choices(one_set_trace(model, 4))
+    # a line that a pass holds is never replaced by that pass, but one that an earlier quad looked up may be
+    cache.settle()
+    cache.access(one_set_trace(model, 0))
+    outcomes = cache.access_choices(one_set_trace(model, 4, 1))
+    assert sorted(sorted(passes(one_set_trace(model, c))[0][0] in residency.copies for c in (0, 2, 3)) for residency, _ in outcomes) == \
+        [[False, True, True]] * 3
