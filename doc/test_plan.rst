@@ -22,7 +22,7 @@ Built features
    * - Depth compare
      - ``test_depth`` (every function at texel centres with references equal to, one ulp below and one ulp above the texel, signed zeros, NaN and infinite references and texels; fractional visibility under bilinear, trilinear and anisotropic filtering; border texels compared through the converted border colour), in all eleven formats, each of which must both pass and fail a compare at texel centres
    * - Texel cache
-     - ``test_cache`` (cold footprints across tile corners, hit under miss, four ways of a set, slot table and pending queue full, descriptor miss then back-to-back requests, output backpressure, AXI backpressure and interleave, RGBA8 and RGBA16F descriptors aliasing one buffer, random traffic over odd and non-tile-multiple sizes with repeat and mirror wrapping, a long random stream of 1,000 quads over textures that overfill their sets, sent without draining or invalidating, with failed fills on sixteen lines at their first use), ``test_placement`` (a fill error on one copy of a line after an interior warm-up and on a natural copy while seam copies are held, random bursts with interleaved fills each with a failed fill on either beat of a line fetched once, of a line fetched as two copies (either copy may take the error), or of a line whose fill failed in an earlier burst (the failed way stays taken, and a refetch may replace it or any line its quad does not read), and the lines fetched by seam quads of every size pair, all checked per quad and per fetched line against the placement model), ``dv/units/tag``, and the placement model's own tests in ``dv/model/tests``. The long stream is checked by a replay of the whole stream (``dv/tests/cache_replay.py``) that keeps every state of the texel cache that the rules allow, with four ways per set from the architecture, because the Cache placement section states neither the ways nor a victim rule. Each pass looks up the copies that the placement rules name, in order. A miss in a full set may replace any way that the same pass does not look up and that is free by the AR of its fill, which means that the way's own fill and the fills that the passes which looked it up found in the same set have ended. A failed fill is seen by the lookups before its last beat and refetched by those after it. Each fetch must take a fill of its line whose AR follows the quad's request and whose last beat comes at least 13 edges before the quad's response (the Performance section gives the 13 edges), a quad that sees a failed fill must respond at least 13 edges after its last beat, every fill must be taken once, and the error flag of every quad must follow from the outcome. Each set is replayed on its own, sets that may share a fill of one line (copies at corner-placed seams) are replayed together until the fill is given, and all sets are joined on the error flags and on one monotone order of lookups against the failed-fill ends, so correlations between sets are kept over the whole stream. The test also shows that the replay rejects the stream with one error flag flipped and with its first fill removed. The replay can accept outcomes that the block cannot give in two places: a way is taken as free once the fills of its holders have ended, although a holder may read its data later, and the free edge of a replaced way bounds only the AR of the fill that replaces it, not the order of lookups against the failed-fill ends. Because the victim is free, a refetch that another victim choice would avoid is not an error.
+     - ``test_cache`` (cold footprints across tile corners, hit under miss, four ways of a set, slot table and pending queue full, descriptor miss then back-to-back requests, output backpressure, AXI backpressure and interleave, RGBA8 and RGBA16F descriptors aliasing one buffer, random traffic over odd and non-tile-multiple sizes with repeat and mirror wrapping, a long random stream of 1,000 quads over textures that overfill their sets, sent without draining or invalidating, with failed fills on sixteen lines at their first use), ``test_placement`` (a fill error on one copy of a line after an interior warm-up and on a natural copy while seam copies are held, random bursts with interleaved fills each with a failed fill on either beat of a line fetched once, of a line fetched as two copies (either copy may take the error), or of a line whose fill failed in an earlier burst (the failed way stays taken, and a refetch may replace it or any line that no quad of its burst fetched and its own pass does not read), and the lines fetched by seam quads of every size pair, all checked per quad and per fetched line against the placement model), ``dv/units/tag``, and the placement model's own tests in ``dv/model/tests``. The long stream is checked by a replay of the whole stream (``dv/tests/cache_replay.py``) that keeps every state of the texel cache that the rules allow, with four ways per set from the architecture, because the Cache placement section states neither the ways nor a victim rule. Each pass looks up the copies that the placement rules name, in order. A miss in a full set may replace any way that the same pass does not look up and that is free by the AR of its fill. A way is free once its own fill has ended and every pass that looked it up has read, and a pass reads no earlier than 4 edges after the last beat of every fill that it found, in any set. The miss is looked up no earlier than the free edge of the way that it takes, which orders it after every failed fill that ended before that edge. A failed fill is seen by the lookups before its last beat and refetched by those after it. Each fetch must take a fill of its line whose AR follows the quad's request and whose last beat comes at least 13 edges before the quad's response, a quad that sees a failed fill must respond at least 13 edges after its last beat, every fill must be taken once, and the error flag of every quad must follow from the outcome. The Performance section gives the 4 and the 13 edges. Each set is replayed on its own, sets that may share a fill of one line (copies at corner-placed seams) are replayed together until the fill is given, and all sets are joined on the error flags and on one monotone order of lookups against the failed-fill ends, so correlations between sets are kept over the whole stream. The test also shows that the replay rejects the stream with one error flag flipped and with its first fill removed, and ``dv/model/tests/test_cache_replay.py`` gives the replay a short stream for each of the two rules on reads and victims that it must reject. The specification does not say that passes read in request order, so the replay bounds the read of a pass by its own fills only, not by the passes ahead of it. Because the sets of a pass are replayed apart, the bound that one group of sets gives the others is the least over that group's outcomes. Because the victim is free, a refetch that another victim choice would avoid is not an error.
    * - Fill write timing
      - ``test_fill_timing`` (a pass that waits at the head of the pending queue for the fill of its line, with good beats and with SLVERR on beat 0 and on beat 1: the response follows the last R beat by the distance that the Performance section of the specification gives, with the data or the error flag and zero data)
    * - Full queues
@@ -36,7 +36,7 @@ Built features
    * - Performance
      - ``test_perf`` (hit latency and throughput in the interior and at repeat seams of sizes 3, 5, 9, 12 and 13 in RGBA8 and RGBA16F, 16-probe footprints on the u seam, streaming trilinear in 8x8-quad tiles and in scanline order 512 and 2048 texels wide, hit latency and throughput of BC1, BC3, BC4, BC5 and R32F quads)
    * - Cube maps
-     - ``test_cube`` (quads straddling each of the 12 edges and 8 corners in point, bilinear, trilinear and anisotropic filtering with implicit and explicit derivatives, in RGBA8, RGBA16F and BC3; the anisotropic probe 88 texels past the edge of a 64-texel face; derivatives parallel to the direction; degenerate directions and face-selection ties; aliasing implicit pairs; directions and derivatives scaled by powers of two up to 2^100; fill errors on one copy of an edge line; constant colours in every format and filter mode; random traffic in RGBA8, RGBA16F, R32F, BC1 and BC3 with gaps, backpressure, fill errors and invalidates), ``test_invalidate.test_invalidate_cube_and_block_quads_in_flight``, ``test_perf.test_cube_hit_latency`` and ``test_perf.test_cube_hit_throughput``. The unit testbenches of ``cpt_cube`` (``dv/units/cube``), of the centre divider (``dv/units/centre``) and of the ``cpt_addr`` folding (``dv/units/cubefold``) check every output against exact Python implementations of the specification written in the tests, and the model tests (``dv/model/tests/test_cube.py``) check the model's edge table against the geometry of the faces.
+     - ``test_cube`` (quads straddling each of the 12 edges and 8 corners in point, bilinear, trilinear and anisotropic filtering with implicit and explicit derivatives, in RGBA8, RGBA16F and BC3; the anisotropic probe 88 texels past the edge of a 64-texel face; derivatives parallel to the direction; degenerate directions and face-selection ties; aliasing implicit pairs; directions and derivatives scaled by powers of two up to 2^100; fill errors on one copy of an edge line, checked with every outcome of the victim choice among the ways of failed fills and the lines of earlier bursts, where a quad that would raise the outcomes of its burst past 64 is left out and counted, and so is one whose miss could wait for a fill of its own burst (7 and none in the last run, beside 96 quads sent); constant colours in every format and filter mode; random traffic in RGBA8, RGBA16F, R32F, BC1 and BC3 with gaps, backpressure, fill errors and invalidates), ``test_invalidate.test_invalidate_cube_and_block_quads_in_flight``, ``test_perf.test_cube_hit_latency`` and ``test_perf.test_cube_hit_throughput``. The unit testbenches of ``cpt_cube`` (``dv/units/cube``), of the centre divider (``dv/units/centre``) and of the ``cpt_addr`` folding (``dv/units/cubefold``) check every output against exact Python implementations of the specification written in the tests, and the model tests (``dv/model/tests/test_cube.py``) check the model's edge table against the geometry of the faces.
    * - Descriptor look-ahead
      - ``test_descriptors`` (one quad with new descriptors on an empty block, indices 5, 69, 133 and 197 interleaved while their reads are in flight, 24 quads with new descriptors against the 16 read slots of each kind and the 16-quad request queue, 96 fills and 32 descriptor reads outstanding together on the AR channel, failed reads with quads merged onto them followed by a quad that reads again, reset with 32 descriptor reads in flight), ``test_invalidate`` (an invalidate between a miss and its return, with the descriptor rewritten, and between a failed read and the head of the request queue), ``test_perf`` (runs of 16 and 32 quads with new textures and samplers after an invalidate, and the cases of design review D1: indices 5, 69, 133 and 197 alternated, and 64 distinct indices then a 65th, at the hit latency and rate), model tests ``dv/model/tests/test_descriptor_cache.py``. Every descriptor read of these tests is checked against the ID table of the specification.
    * - Anisotropic setup unit
@@ -536,7 +536,7 @@ A row leaves the table only when its line is gone or it does not build, and new 
 Deliberate test bugs
 --------------------
 
-``dv/planted_bugs.tsv`` lists deliberate test bugs, each a text change that shows a test can catch the fault it was written for. Each row gives the file, the old and the new text, the test and the result. ``scripts/planted_bugs.py`` applies each row to its own copy of ``rtl/`` under ``build/planted`` and runs the row's test there, never on the design, and it fails when a result differs from the table (``--ids`` picks rows). A row is caught when its test fails through the scoreboard, a bound assertion or the cycle watchdog. A build error, a missing result or the wall-clock limit is no catch.
+``dv/planted_bugs.tsv`` lists deliberate test bugs, each a text change that shows a test can catch the fault it was written for. Each row gives the file, the old and the new text, the test, the bound assertions taken out of the copy's checkers (``left_out``, by label) and the result. ``scripts/planted_bugs.py`` applies each row to its own copy of ``rtl/`` under ``build/planted`` and runs the row's test there, never on the design, and it fails when a result differs from the table (``--ids`` picks rows). A row is caught when its test fails through the scoreboard, a bound assertion or the cycle watchdog. A build error, a missing result or the wall-clock limit is no catch.
 
 .. list-table::
    :header-rows: 1
@@ -549,8 +549,12 @@ Deliberate test bugs
      - the tag compare of ``cpt_tag_bank`` leaves out the element class, so an RGBA16F lookup hits a line filled with the RGBA8 row layout
      - ``test_cache.test_aliased_element_sizes``
      - caught: ``a_tx_texels`` of ``cpt_data_chk.sv`` fails at 946 ns (texel data differs from the bytes written by its fill). The same test passes on the design.
+   * - ``tag_without_element_class_scoreboard``
+     - the same change, with ``a_tx_texels`` taken out of the copy's ``cpt_data_chk.sv``
+     - ``test_cache.test_aliased_element_sizes``
+     - caught by the scoreboard: 19 responses differ from the model, the first from an RGBA8 quad (texture 1) at cycle 388. No other bound assertion fails.
 
-``scripts/planted_bugs.py`` gave this result on the current RTL, and the same make command gave it on a copy of an earlier revision with the same ``cpt_tag_bank.v``. A build without assertions (``ASSERT=0``) still stops in the same checker, so whether the scoreboard alone would see the fault was not found out.
+``scripts/planted_bugs.py`` gave the first result on the current RTL, and the same make command gave it on a copy of an earlier revision with the same ``cpt_tag_bank.v``. A build without assertions (``ASSERT=0``) still stops in the same checker, which is why the second row takes the assertion out of the copy instead. The second result came from ``python3 scripts/planted_bugs.py --ids tag_without_element_class_scoreboard --make-args "RTL_COVERAGE=0 CXX_OPT=-O0 VERILATOR_OPTS="``, a build without line counting and optimisation, which the machine's load at the time called for. The scoreboard alone therefore sees the fault, and the test was not changed.
 
 Formal
 ------
