@@ -554,7 +554,7 @@ Deliberate test bugs
      - ``test_cache.test_aliased_element_sizes``
      - caught by the scoreboard: 19 responses differ from the model, the first from an RGBA8 quad (texture 1) at cycle 388. No other bound assertion fails.
 
-``scripts/planted_bugs.py`` gave the first result on the current RTL, and the same make command gave it on a copy of an earlier revision with the same ``cpt_tag_bank.v``. A build without assertions (``ASSERT=0``) still stops in the same checker, which is why the second row takes the assertion out of the copy instead. The second result came from ``python3 scripts/planted_bugs.py --ids tag_without_element_class_scoreboard --make-args "RTL_COVERAGE=0 CXX_OPT=-O0 VERILATOR_OPTS="``, a build without line counting and optimisation, which the machine's load at the time called for. The scoreboard alone therefore sees the fault, and the test was not changed.
+``scripts/planted_bugs.py`` gave the first result on the current RTL, and the same make command gave it on a copy of an earlier revision with the same ``cpt_tag_bank.v``. A build without assertions (``ASSERT=0``) still stops in the same checker, which is why the second row takes the assertion out of the copy instead. The second result, and the first again once the ``left_out`` column was added, came from ``python3 scripts/planted_bugs.py --make-args "RTL_COVERAGE=0 CXX_OPT=-O0 VERILATOR_OPTS="`` (``--ids`` one row at a time), a build without line counting and optimisation, which the machine's load at the time called for. The scoreboard alone therefore sees the fault, and the test was not changed.
 
 Formal
 ------
