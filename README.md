@@ -157,12 +157,12 @@ Each line is a failing or missing check, with its reason.
 - `make pnr` has laid out only `cpt_axi` and `cpt_ret`, both whole. Both are routed with no DRC violation and meet setup and hold at both corners. `cpt_desc` (48,467 cells in synthesis) and `cpt_req` (57,068) are past what one run can take on this machine beside other jobs and have not been laid out. The larger units have neither a whole nor a reduced-size run, because their sizes are project-wide constants in `rtl/include/cpt_defs.vh`, not unit parameters. Recovery and removal at the asynchronous reset pins are not checked in any layout run.
 - The whole netlist has not been simulated. `make gl-reset` has not been run on the linked netlist of this revision, and `make gl-test` has passed with twelve of the thirteen unit netlists in place of their RTL, one at a time. `cpt_filt` has not been run at gate level.
 - Formal (`make formal`): the fill proofs run `cpt_axi` and `cpt_tag_fill` at a small size (four trackers, eight AXI ids, eight rows) and the descriptor proofs run `cpt_desc_cache` with four read slots (at 16 slots they did not close in 23 minutes), so the full-size fill and descriptor logic is checked against the same properties only by the simulation checkers. Fill completion is proved unbounded (within 20 cycles of allocation) only with the descriptor port idle. With descriptor reads beside the fills it is a BMC to 50 cycles (within 22 cycles, with `ARREADY` always high), because the induction would need invariants for the descriptor reads that have not been written. With `ARREADY` stalls as well, descriptor reads (which take priority on the AR channel) hold fills back longer: a bound of 36 fails, and a bound of 40 held in a BMC to 64 cycles run once outside `make formal`, because it took 26 minutes. `cpt_tag_fill` cannot be proved below four trackers. The descriptor proofs cover the read slots (each miss read once, in order, for its own index, and reaching the head only after its read), not the look-up results themselves, including the correction of a stale look-up hit, which have only the unit testbench and bound checkers. Progress of a whole quad is not proved, because `cpt_tag` and `cpt_data` cannot be built at a small size while their records are laid out at full size in `cpt_rec.vh`. The proved parts are request intake in `cpt_req` (two cycles), fills, and the return path in `cpt_ret` (16 cycles with `resp_ready` high). Request order is proved for `cpt_req` and `cpt_ret` separately, on the assumption that the units between them finish quads in slot order, which no proof covers, and `cpt_top_formal_chk.sv` checks the order at the ports in every top-level test. The 18 proofs took 161 s in one run of `make formal` under a load of about 20. An earlier run of the 14 older proofs took 1,926 s under a load of about 35, nearly all in `cpt_fill:prove` (`abc pdr`), so the time depends mostly on that proof and on the load, and the per-proof hang guard of `make formal` is 5,400 s.
-- The aliasing test (`test_cache.test_aliased_element_sizes`) fails on a copy whose tag leaves out the element class (`dv/planted_bugs.tsv`, `scripts/planted_bugs.py`) through the bound checker of `cpt_data`. Whether its scoreboard alone sees the fault is not known.
-- The replay of the texel cache (`dv/tests/cache_replay.py`), which checks the fills and error flags of `test_cache.test_long_random_stream_with_evictions` and `test_errors.test_random_fill_errors`, can accept an outcome that the block cannot give in two places: a way is taken as free once the fills that its holders found in the same set have ended, although a holder may read its data later, and the free edge of a replaced way bounds only the AR of the fill that replaces it, not the order of lookups against failed-fill ends, because joining that bound multiplied the outcomes past the branch limit. The victim is free, so a refetch that another victim choice would avoid is not an error. The Cache placement section of the specification gives neither the number of ways nor a victim rule, so the replay takes four ways from the architecture. The older exact placement model (`Residency.access`), used by `test_perf`, `test_masked_lanes`, the cube fill-error test and the first test of `test_placement`, ignores ways left by failed fills, so the cube fill-error test leaves out quads that would need more ways of a set than those ways leave free.
+- The replay of the texel cache (`dv/tests/cache_replay.py`), which checks the fills and error flags of `test_cache.test_long_random_stream_with_evictions` and `test_errors.test_random_fill_errors`, bounds the read of a pass only by the fills that the pass found, because the specification does not say that passes read in request order, and where the sets of a pass are replayed apart it takes the least bound over the outcomes of each group of sets. It can therefore still accept a way reused before its holder read. The Cache placement section gives neither the number of ways nor a victim rule, so the replay and the placement model take four ways from the architecture.
+- `test_cube.test_cube_fill_error_per_copy` leaves out a quad that would raise the victim outcomes of its burst past 64 (7 quads in the last run, beside the 96 sent), because following more outcomes quadruples its run time for two more quads.
 - The descriptor model replaces the least recently used entry once 64 indices are held, one of the outcomes that the specification allows, so read counts are checked exactly only up to 64 distinct indices. Which quads are merged onto a failed read depends on timing and is not modelled; the tests accept any leading run of error responses, as the specification allows.
 - A run of 32 quads that each use a texture and a sampler not cached, after an invalidate, takes 446 cycles (`test_perf.test_descriptor_miss_run`), about two memory latencies, where one memory latency plus issue would be 304 cycles. The request queue holds 16 quads and each kind has 16 read slots, so the look-ahead reaches only 16 new descriptors of a kind per memory latency, as the specification states. Sixteen such quads take 244 cycles, within one latency plus issue.
 - The victim of `cpt_desc` is a not-recently-used approximation, not the least recently used entry, so after its used bits are cleared an entry used two quads earlier can be replaced (the specification only forbids the previous quad's). Texture descriptor reads go ahead of sampler reads on AR, and a sampler read's wait is bounded only because every read slot belongs to a quad in the request queue.
-- The `cpt_aniso` testbench (`dv/units/aniso`) checks error quads only for slot and error flag, accepts a subnormal 2D centre either as given or flushed to zero, and takes its 9-cycle latency from the architecture, not the specification.
+- The `cpt_aniso` testbench checks the record of an error quad only for its order, slot and error flag, because the specification gives an error quad no probe, level or coordinate.
 - The Feline setup forms the LOD of the widened minor radius from log tables and the step length from a reciprocal table, as the specification states, so near a tie of the ceiling rule the two can take different branches.
 - The Murphi cycle model of `cpt_tag` was cut to stay under five minutes (no fill errors, two tag banks with two trackers, one lane per tag bank, and only the last beat of a fill passing through the fill write stage of `cpt_data`, with no address), as the cache protocol chapter states. It took 242 s for 367,132 states at a load of about 15 to 20, so it may pass five minutes on a busier machine. A fill error that meets the fill write stage is covered only by simulation (`test_fill_timing`, `test_errors.test_random_fill_errors`).
 - `cpt_data` has no testbench of its own. It is covered by the top-level tests and its bound checker.
