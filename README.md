@@ -65,7 +65,7 @@ A unit keeps the netlist of its last run when a hash of its sources (the files o
 
 Technology mapping uses the flow's area script (one mapping pass) rather than its timing script, which repeats resynthesis and mapping five times. With the timing script, mapping took 86% of the synthesis time of `cpt_data`, and the runs of `cpt_tag` and `cpt_filt` were stopped after about 90 minutes on this machine, shared with other jobs, having mapped 4 of the 9 modules of `cpt_tag` and 4 of the 16 channel modules of `cpt_filt`. Slack figures below are therefore those of the area mapping.
 
-The full-size block was synthesized and timed by `make synth` from a clean clone of this revision. The units' netlists were reused from earlier runs of `make synth` on other build directories (`SYN_REUSE_FROM`) wherever the reuse key matched, so every netlist is of the current sources, configuration and constraints. `cpt_desc` was synthesized in the run itself (1.2 minutes). Linking and timing both corners took about 14 minutes, one corner after the other. The unit run times of these builds were `cpt_filt` 45.5 minutes, `cpt_cube` about 30, `cpt_fmt` 26, `cpt_aniso` 25, `cpt_tag` 22, `cpt_addr` 9.5 and the others under 5, at most three at once on a machine shared with other work. Figures are unplaced and before any buffer tree or hold repair, so nets of high fanout are buffered only by the mapper.
+The full-size block was synthesized and timed by `make synth` from a clean clone of this revision, with every unit synthesized in the run itself (no netlist reused) and `SYN_JOBS=2`, in 93.6 minutes on a machine shared with other work. The unit run times were `cpt_filt` 30.5 minutes, `cpt_fmt` 21.0, `cpt_tag` 18.5, `cpt_addr` 18.0, `cpt_aniso` 16.5, `cpt_cube` 14.3, `cpt_data` 4.3, `cpt_probe` 4.0 and the others 2 or less, each in at most 2.3 GB. Linking and timing both corners, one corner after the other, took the rest, with about 9 GB at the slow corner. An earlier run of the same sources that reused most unit netlists from other builds (`SYN_REUSE_FROM`) gave the same figures. Figures are unplaced and before any buffer tree or hold repair, so nets of high fanout are buffered only by the mapper.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
