@@ -432,18 +432,23 @@ def prove_sby(row, tree, timeout):
     work = os.path.join(tree, "proof")
     shutil.rmtree(work, ignore_errors=True)
     os.makedirs(work)
-    for folder in ("rtl", os.path.join("rtl", "include")):
+    for folder in ("rtl", os.path.join("rtl", "include"), os.path.join("rtl", "common"), os.path.join("rtl", "sim")):
         for entry in sorted(os.listdir(os.path.join(ROOT, folder))):
             if entry.endswith((".v", ".vh")):
                 shutil.copy(os.path.join(ROOT, folder, entry), work)
-    for entry in sorted(os.listdir(os.path.join(tree, "rtl"))):
-        if entry.endswith(".v"):
-            with open(os.path.join(tree, "rtl", entry)) as handle:
-                text = re.sub(r"\bcpt_\w+\b(?!\.vh)", gate_module, handle.read())
-            with open(os.path.join(work, "gate_" + entry), "w") as handle:
-                handle.write(text)
-    for suffix in (".sby", ".sv"):
-        shutil.copy(os.path.join(PROOF_TOPS, name + suffix), work)
+    # the macro models keep their names, so both copies share them
+    for folder in ("rtl", os.path.join("rtl", "common")):
+        for entry in sorted(os.listdir(os.path.join(tree, folder))):
+            if entry.endswith(".v"):
+                with open(os.path.join(tree, folder, entry)) as handle:
+                    text = re.sub(r"\bcpt_\w+\b(?!\.vh)", gate_module, handle.read())
+                with open(os.path.join(work, "gate_" + entry), "w") as handle:
+                    handle.write(text)
+    # a miter file may hold several proof tops, one per task, and every proof top is copied
+    shutil.copy(os.path.join(PROOF_TOPS, name + ".sby"), work)
+    for entry in sorted(os.listdir(PROOF_TOPS)):
+        if entry.endswith(".sv"):
+            shutil.copy(os.path.join(PROOF_TOPS, entry), work)
     with open(os.path.join(work, name + ".sby")) as handle:
         config = handle.read()
     # every task of the file must pass, and the first comment line says what is compared
@@ -723,6 +728,14 @@ def prove(args):
     for row in rows:
         if row["id"] not in args.ids.split(","):
             continue
+        if args.miter:
+            # a miter that proves only part of a row's chain is run on the row's mutated copy,
+            # and the row keeps its status
+            trial = dict(row, test="sby:%s" % args.miter)
+            _, result, detail, elapsed = prove_one(trial, args.timeout)
+            print("%s %s in %.0f s: %s" % (row["id"], result, elapsed, detail))
+            failed = failed or result != "equivalent"
+            continue
         _, result, detail, elapsed = prove_one(row, args.timeout)
         print("%s %s in %.0f s: %s" % (row["id"], result, elapsed, detail))
         if result == "equivalent":
@@ -741,9 +754,11 @@ def main():
     draw_parser.add_argument("--seed", default="capraia mutants first draw")
     draw_parser.add_argument("--units", default="")
     sub.add_parser("refresh")
-    prove_parser = sub.add_parser("prove", help="try eqy on surviving rows and mark those proved as equivalent")
+    prove_parser = sub.add_parser("prove", help="run the eqy or sby proof of rows and mark those proved as equivalent")
     prove_parser.add_argument("--ids", required=True)
     prove_parser.add_argument("--timeout", type=int, default=1200)
+    prove_parser.add_argument("--miter", default="", help="run this miter of dv/mutant_proofs instead of the "
+                              "row's own check and leave the table as it is")
     run_parser = sub.add_parser("run")
     run_parser.add_argument("--units", default="")
     run_parser.add_argument("--ids", default="")
