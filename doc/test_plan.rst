@@ -400,11 +400,11 @@ The test column names the check that must catch the row's fault, in one of the f
    * - ``eqy:cpt_probe_addr``
      - an ``eqy`` proof of a whole unit, or of a proof top in ``dv/mutant_proofs/`` that joins the mutated unit to the units that read its value, at the outputs of that top
    * - ``sby:filt_single_window``
-     - a SymbiYosys miter in ``dv/mutant_proofs/`` (a ``.sby`` file and its proof top). The proof top places the mutated module beside the original inside the unit that reads it and asserts that the values named in the row's status agree, and every task of the file must pass
+     - a SymbiYosys miter in ``dv/mutant_proofs/`` (a ``.sby`` file and one proof top per task). A proof top places the mutated module beside the original, or two copies of a unit that carries or reads the changed value with inputs that differ as that value may, and asserts that the values named in the row's status agree. Every task of the file must pass
 
-``make mutants`` builds the unmutated copy first, runs every row's test on it and checks that it passes, which also times each step for the hang guards below. Each unit testbench runs there once, with every test case that a row names. It then takes every row on its own copy, side by side on all cores (``MUTANT_ARGS="--jobs N"`` limits them). The synthesis front end (``read_slang`` in Yosys) first elaborates the mutated unit of the copy as its own top (every unit is instantiated in ``cpt_top`` without parameters), and a mutant it refuses does not build. The simulator is then built and the row's test is run. A row is killed when its test fails through the scoreboard, a bound assertion or the testbench's cycle watchdog. A build error, a missing results file or the wall-clock limit is no kill. A row marked equivalent whose test is a simulation test is checked by an ``eqy`` proof of the module of its file against the original, and an ``eqy`` or ``sby`` row by its own proof. For an ``sby`` row the proof directory holds the original sources and the sources of the mutated copy with every module renamed ``gate_cpt_*``, so that one proof top can instantiate both. The gold and gate designs are read from the same file list, and the RAM macro models are black boxes. Each partition is proved by ``sat`` induction to depth 5, or by ``sby`` with ``smtbmc`` when it holds a memory (a constant table), which ``sat`` does not take. The cut form proves the whole mutated unit equivalent only when the mutated net reaches nothing but the named outputs, because every register input is an output that is not kept. The row's status says what was proved.
+``make mutants`` builds the unmutated copy first, runs every row's test on it and checks that it passes, which also times each step for the hang guards below. Each unit testbench runs there once, with every test case that a row names. It then takes every row on its own copy, side by side on all cores (``MUTANT_ARGS="--jobs N"`` limits them). The synthesis front end (``read_slang`` in Yosys) first elaborates the mutated unit of the copy as its own top (every unit is instantiated in ``cpt_top`` without parameters), and a mutant it refuses does not build. The simulator is then built and the row's test is run. A row is killed when its test fails through the scoreboard, a bound assertion or the testbench's cycle watchdog. A build error, a missing results file or the wall-clock limit is no kill. A row marked equivalent whose test is a simulation test is checked by an ``eqy`` proof of the module of its file against the original, and an ``eqy`` or ``sby`` row by its own proof. For an ``sby`` row the proof directory holds the original sources (``rtl/``, ``rtl/common/``, ``rtl/include/`` and the macro models) and the sources of the mutated copy with every module renamed ``gate_cpt_*``, so that one proof top can instantiate both. The gold and gate designs are read from the same file list, and the RAM macro models are black boxes. Each partition is proved by ``sat`` induction to depth 5, or by ``sby`` with ``smtbmc`` when it holds a memory (a constant table), which ``sat`` does not take. The cut form proves the whole mutated unit equivalent only when the mutated net reaches nothing but the named outputs, because every register input is an output that is not kept. The row's status says what was proved.
 
-The run fails when a row's result differs from its status in the table, when a row does not build or has no result, when more than two rows are waived and when fewer than 30 rows are in force. A row that survives and is recorded as a survivor is reported and listed with the known issues in ``README.md``, like an expected test failure, and fails the run only when its result changes. Every row runs to its result on every run, with no time budget. Each step of a row has a hang guard of four times the same step on the unmutated copy in the same run (the synthesis read, and the top-level build plus the row's test, or the unit testbench with its build), and at least 600 s. An ``eqy`` proof has no unmutated run to time, so its guard is 1,800 s. A row that reaches its guard fails the run as a check that could not run, never as a kill or a survivor. ``MUTANT_ARGS=--update`` writes the results into the status column, and ``scripts/mutants.py prove --ids m22`` runs the ``eqy`` proof of a row and marks it equivalent when it holds.
+The run fails when a row's result differs from its status in the table, when a row does not build or has no result, when more than two rows are waived and when fewer than 30 rows are in force. A row that survives and is recorded as a survivor is reported and listed with the known issues in ``README.md``, like an expected test failure, and fails the run only when its result changes. Every row runs to its result on every run, with no time budget. Each step of a row has a hang guard of four times the same step on the unmutated copy in the same run (the synthesis read, and the top-level build plus the row's test, or the unit testbench with its build), and at least 600 s. An ``eqy`` proof has no unmutated run to time, so its guard is 1,800 s. A row that reaches its guard fails the run as a check that could not run, never as a kill or a survivor. ``MUTANT_ARGS=--update`` writes the results into the status column, and ``scripts/mutants.py prove --ids m22`` runs the ``eqy`` or ``sby`` proof of a row and marks it equivalent when it holds. ``--miter NAME`` runs the named miter on the row's mutated copy instead and leaves the table as it is, which is how a miter that proves only part of a row's chain is run.
 
 Mutant builds are kept cheap without losing the assertions. Verilator keeps the modules apart (``-fno-inline``), the checkers are read from the worktree rather than the copy, and ``ccache`` compiles only the C++ of the mutated module. The rest comes from the cache filled by the unmutated build. Each mutant is compiled with one job at Verilator's default C++ optimisation, because only one module is recompiled and a model compiled at ``-O0`` simulated about eight times slower.
 
@@ -456,19 +456,19 @@ When the pass and pending queues became sliced queues, ``make mutants-refresh`` 
    * - Result
      - Rows
    * - killed by the row's test
-     - 39
-   * - proved equivalent (m22 by ``eqy`` on ``cpt_req``, m50 by ``eqy`` on the cone of ``qd_data`` in ``cpt_desc``, m48 by the miter ``sby:filt_single_window``)
-     - 3
-   * - waived (m02, m16)
-     - 2
-   * - survived, listed with the known issues (m21, m28, m56, m57, m66)
+     - 44
+   * - proved equivalent (m22 by ``eqy`` on ``cpt_req``, m50 by ``eqy`` on the cone of ``qd_data`` in ``cpt_desc``, m48, m28, m02 and m16 by the miters ``sby:filt_single_window``, ``sby:zero_sign``, ``sby:ret_error_reset`` and ``sby:fill_row_reset``)
+     - 6
+   * - waived
+     - 0
+   * - survived, listed with the known issues (m21, m56, m57, m66, m72)
      - 5
-   * - removed because the synthesis read refuses them (m05, m19, m20, m30, m59, m64, m65)
-     - 7
+   * - removed because the synthesis read refuses them (m05, m19, m20, m30, m59, m64, m65, m71)
+     - 8
    * - removed because their line is gone (m03, m08, m11, m12, m24, m25, m31, m32, m35)
      - 9
 
-Of the 49 rows in force, 24 are on control lines and 25 on data lines.
+The counts are those of the status column. Of the 55 rows in force, 27 are on control lines and 28 on data lines.
 
 Each row runs the shortest test case that kills it. The rows of ``cpt_tag`` and ``cpt_cube`` ran their whole unit testbench, and each now runs the test case of that testbench that failed soonest on its mutated copy. m16 is waived and runs ``test_hit_miss_fill``, whose first fill follows the reset. Every top-level row already ran a single test case, and none was changed. The changed rows were timed with ``--ids`` and two workers, first with the old tests and then with the new ones, on the same machine under the same shared load. A row's time covers the synthesis read, the build of its copy and the test. The unmutated copy of these eight rows took 319 s before and 180 s after, and the eight rows together 845 s before and 405 s after.
 
@@ -529,7 +529,33 @@ m21, m28 and m48 survive the simulation tests, and each changes a value that the
 
 Such a row needs a miter that relates the registers of the two designs, and m48 has one. m48 decodes an R32F texel with exponent 255 as a normal term. ``test_r32f.test_r32f_infinite_and_nan_texels`` samples infinite and NaN texels beside large finite ones, with a non-zero and with a zero weight, in every filter mode, and passes on the mutated copy, because a texel with exponent 255 and a non-zero weight also sets its NaN or infinity flag, which decides the lane's result whatever the window holds. The miter ``sby:filt_single_window`` places the mutated ``cpt_filt_single`` (renamed ``gate_cpt_filt_single``) beside the instance of one lane inside ``cpt_filt``, driven by the same nets of ``cpt_filt`` (clock, reset, ``acc_en``, ``acc_start``, the lane's texels and weights), and asserts that its result equals the lane's R32F result in ``single_s4`` in every cycle. Both copies start from any common state, and every input of ``cpt_filt`` is free, reset included. The multipliers of the two copies are merged into one cell each and then cut to a free value, which can only widen what the proof covers. Further assertions make the property inductive: every register that an exponent-255 texel cannot reach is equal in both copies, and every register that it can reach differs only while a NaN or infinity flag of its own stage or accumulation is set, or, for the window exponent and the alignment shift, while the next accumulation is bound to start afresh. Each of the four lanes is one task, proved by k-induction at depth 1 with ``smtbmc`` and ``yices``. All four tasks pass, in 141 s for the four lanes run two at a time on the shared machine, so the row is equivalent and ``make mutants`` runs the miter as its check. With ``yices`` the induction step of one lane ran for more than 25 minutes without an answer, and ``bitwuzla`` closes it in about 40 s, so the file names ``bitwuzla``. The same miter was also run by hand as a bounded check of depth 8 on lane 0, with only the result assertion kept, on a copy whose line reads exponent 254 instead of 255 as special. It fails at step 4, so the miter can tell that fault from the equivalent one.
 
-The same miter was written for neither m21 nor m28. For m21 the reader is ``cpt_addr``, whose registers are loaded in every cycle, but the finished lane's position is first held in the position registers of ``cpt_probe``, which load only on issue, so the mutated copy is a whole ``cpt_probe`` with its quad queue, and every field of a finished lane in the pass record would have to be masked by its lane bit. For m28 the sign of a zero part is held in the sign registers of ``cpt_aniso_lane`` (the captured sign and step components up to stage 8, and the setup sign that ``cpt_aniso_diag`` reads), and ``cpt_desc`` carries the request record between ``cpt_req`` and ``cpt_aniso``, so a proof needs the subtract, the carriage through ``cpt_desc`` and the lane together. Both rows stay survivors and are listed with the known issues.
+The miters written for m28, m21, m02 and m16 share a few constructions. Both copies start from one common state, so every register pair is assumed equal, or related as the row allows, in the first cycle and asserted so in every cycle, and k-induction at depth 1 proves the relation. Every input is free, reset included. The read data of a queue macro are cut to a free value in both copies and assumed equal, or related as two written words may be. This covers every pair of contents that the two copies can hold, because both copies write each word pair at one address in the same cycle, and the pointers that address the macros are asserted equal. Constant tables are mapped to logic before the proof, because induction would otherwise leave the contents of their memories free. Where both copies multiply equal operands, the product is cut in both and assumed equal whenever the operands are equal, because without the cut the lane task ran for more than 10 minutes without an answer. A cut can only widen what a proof covers.
+
+m28 makes the subtractor of ``cpt_req`` return -0 instead of +0 for an exact zero difference of operands with opposite signs. The miter ``sby:zero_sign`` follows the fine differences in three tasks.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Task
+     - Copies
+     - Proved in every cycle
+   * - ``req``
+     - the mutated ``cpt_req`` beside the original, with the same inputs
+     - every output is the same, except that a derivative word of ``rq_data`` may differ in its sign bit while both words are an exact zero (a slot number past the table reads no entry, so ``tag_rd_data`` is compared for slots in the table)
+   * - ``queue``
+     - two request queues of ``cpt_desc`` (``cpt_fifo_sliced`` at its depth, width and three slices), the second fed with the records of the first and any sign on each derivative word that is an exact zero
+     - valid, full and count are the same, and the head records differ only as the written records may
+   * - ``lane``
+     - two ``cpt_aniso_lane``, the second fed with the derivatives of the first and any sign on each that is an exact zero
+     - level, level fraction, layer, probe count, weight row and both step components are the same
+
+In the lane task no sign reaches the probe count unit (``cpt_aniso_count``), whose inputs are asserted equal, so its outputs are cut to one free value for both copies. The links between the tasks were read in the RTL and not proved: ``cpt_desc`` loads the head record whole into ``record_r_q`` and places it in ``qd_data``, ``cpt_aniso`` passes the four derivatives of each lane unchanged to its ``cpt_aniso_lane``, and nothing else reads the derivative fields of the record. The derivatives of a cube lane come from ``cpt_cube``, which reads the request registers of ``cpt_req`` and not its subtractors. The three tasks pass, in 247 s with two run at a time on the shared machine, so the row is equivalent. The ``req`` task was run by hand on a copy whose subtractor swaps the sign of an infinite difference instead. Its induction step fails, and a bounded check of depth 5 with only the output assertions kept fails at step 1 on the sign of a derivative word that is not zero, so the miter can tell that fault from the equivalent one.
+
+For m21 only the first step of the chain is proved. The miter ``masked_lane`` places the mutated ``cpt_probe`` beside the original and proves that every output is the same, except the two positions of a lane that the probe cycle's lane mask clears. It passes in 504 s. The pass record of ``cpt_addr`` then differs in the texel fractions and block sub-texels of that lane, which ``cpt_fmt`` turns into weights and decoded texels and then clears with the lane mask. A proof with two copies of ``cpt_fmt``, the second fed with other fractions and sub-texels in every masked lane, was run twice, the second time with its weight products cut as above. Neither run finished in 10 minutes, so that proof is not part of the file. ``cpt_addr``, which carries the positions to the fractions through its lane pipeline, and the pass and pending queues with ``cpt_tag`` and ``cpt_data``, which carry the sideband, have no proof. The row stays a survivor, runs its simulation tests, and is listed with the known issues. ``scripts/mutants.py prove --ids m21 --miter masked_lane`` runs the proved step on the row's mutated copy.
+
+m02 and m16 held the two waivers, and each now has a miter. ``sby:ret_error_reset`` places the mutated ``cpt_ret`` beside the original and proves that every output is the same in every cycle, and ``resp_error`` whenever ``resp_valid`` is high. The relation it proves keeps every register equal except ``resp_error_q``, which may differ only while ``resp_valid_q`` is low. ``sby:fill_row_reset`` does the same for ``cpt_tag_fill`` at its full size of 96 trackers. The bank write row (``fw_tbank``, ``fw_setway``) is compared while ``fw_valid`` is high, and the completion row and error while ``cmp_valid`` is high, which is where ``cpt_data`` and ``cpt_tag`` read them (read in the RTL). The relation keeps the row register equal whenever a beat is held, and also proves that a held beat names a tracker below 96, because the completion error reads that tracker's error bit. The two miters pass in 5 s and 173 s, so both rows are equivalent and no row is waived.
+
+m56, m57, m66 and m72 have no miter. m72 changes the reset value of the texture entry that the look-up of ``cpt_desc`` records for a queue position, which the look-up writes before any quad reads it while reset clears its hit bit. It survives ``test_cache.test_descriptor_miss_back_to_back``, and no proof of it was tried.
 
 A row leaves the table only when its line is gone or it does not build, and new draws only add rows. After RTL changes, ``make mutants-refresh`` follows a line that moved when its old text occurs once in the file, marks rows whose line is gone as removed (kept in the table with the reason, so that ids are never reused) and draws one replacement of the same unit and kind for each. It also draws one control row and one data row for every unit whose files differ (by ``git diff``) from the revision in which the table was last committed, each with a seed named after the unit, the kind and the first new row. ``make mutants-draw MUTANT_UNITS=tag MUTANT_COUNT=2`` adds rows by hand. A survivor gets a test that kills it, added to the test module of its unit or to ``test_mutant_kills``, or a proof by ``eqy`` or by a SymbiYosys miter. At most two rows are waived, each with its reason in the status column.
 
