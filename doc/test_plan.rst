@@ -397,7 +397,7 @@ The test column names the check that must catch the row's fault, in one of the f
      - the named test cases of a unit testbench, joined by ``|`` (``unit:tag`` alone runs the whole testbench)
    * - ``eqy:cpt_desc/qd_data``
      - an ``eqy`` proof of the unit with every flip-flop and every RAM instance cut into an input and an output, of the named outputs only, each as a function of the unit's inputs and of the register and RAM outputs
-   * - ``eqy:cpt_probe_addr``
+   * - ``eqy:cpt_req``
      - an ``eqy`` proof of a whole unit, or of a proof top in ``dv/mutant_proofs/`` that joins the mutated unit to the units that read its value, at the outputs of that top
    * - ``sby:filt_single_window``
      - a SymbiYosys miter in ``dv/mutant_proofs/`` (a ``.sby`` file and one proof top per task). A proof top places the mutated module beside the original, or two copies of a unit that carries or reads the changed value with inputs that differ as that value may, and asserts that the values named in the row's status agree. Every task of the file must pass
@@ -525,7 +525,7 @@ A mutated copy stops at its first failed assertion, so m01 and m47 gained little
 
 m50 changes the default of ``tex_ctx_r`` in ``cpt_desc``, which the field assignments after it overwrite bit for bit. The only reader of ``tex_ctx_r`` is ``qd_data``, so the row is proved on ``cpt_desc`` cut at its flip-flops and RAM instances with ``qd_data`` as the only output (835 cells of the Yosys netlist after the cut). The proof took 589 s on the shared machine. The same proof on a copy that inverts one bit of the levels field of ``tex_ctx_r`` fails, so the cut form can tell a fault from an equivalent change.
 
-m21, m28 and m48 survive the simulation tests, and each changes a value that the specification keeps from every port. m21 sets the probe offset of a lane that has finished, and a finished lane contributes nothing and reads no memory, so ``test_masked_lanes.test_finished_lanes_fetch_nothing`` (quads whose lanes have different probe counts, each on a cold cache, with the lines fetched compared to the placement model) passes on the mutated copy as on the design, and the row runs both tests. The proof top ``cpt_probe_addr`` joins ``cpt_probe`` to ``cpt_addr``, but the finished lane's position reaches the texel fractions that ``cpt_addr`` writes into the pass record without its lane mask, so the outputs of that top differ, and the value is dropped only in ``cpt_tag``, ``cpt_data`` and ``cpt_filt``. m28 sets the sign of an exact zero fine difference, which the Feline setup drops (a zero part carries no sign, and a zero step component is +0). The proof top ``cpt_req_aniso`` joins ``cpt_req`` to ``cpt_aniso`` and passes the request record straight across, because ``cpt_desc`` carries it unchanged beside the contexts, which are free inputs of the top. Neither top was proved by ``eqy``. The first run of each stopped at once, because ``sat`` takes no memory and both tops hold constant tables, and a second run of ``cpt_probe_addr`` proved 1 of its 78 partitions in 20 minutes and was stopped. A run that finished would not prove either row, because ``eqy`` matches registers of the gold and gate designs by name and proves each partition between them, and the registers that hold the changed offset or sign differ between the two designs.
+m21, m28 and m48 survive the simulation tests, and each changes a value that the specification keeps from every port. m21 sets the probe offset of a lane that has finished, and a finished lane contributes nothing and reads no memory, so ``test_masked_lanes.test_finished_lanes_fetch_nothing`` (quads whose lanes have different probe counts, each on a cold cache, with the lines fetched compared to the placement model) passes on the mutated copy as on the design, and the row runs both tests. The proof top ``cpt_probe_addr`` joins ``cpt_probe`` to ``cpt_addr``, but the finished lane's position reaches the texel fractions that ``cpt_addr`` writes into the pass record without its lane mask, so the outputs of that top differ, and the value is dropped only in ``cpt_tag``, ``cpt_data`` and ``cpt_filt``. m28 sets the sign of an exact zero fine difference, which the Feline setup drops (a zero part carries no sign, and a zero step component is +0). The proof top ``cpt_req_aniso`` joins ``cpt_req`` to ``cpt_aniso`` and passes the request record straight across, because ``cpt_desc`` carries it unchanged beside the contexts, which are free inputs of the top. Neither top was proved by ``eqy``. The first run of each stopped at once, because ``sat`` takes no memory and both tops hold constant tables, and a second run of ``cpt_probe_addr`` proved 1 of its 78 partitions in 20 minutes and was stopped. A run that finished would not prove either row, because ``eqy`` matches registers of the gold and gate designs by name and proves each partition between them, and the registers that hold the changed offset or sign differ between the two designs. Both tops were removed when the miters below replaced them.
 
 Such a row needs a miter that relates the registers of the two designs, and m48 has one. m48 decodes an R32F texel with exponent 255 as a normal term. ``test_r32f.test_r32f_infinite_and_nan_texels`` samples infinite and NaN texels beside large finite ones, with a non-zero and with a zero weight, in every filter mode, and passes on the mutated copy, because a texel with exponent 255 and a non-zero weight also sets its NaN or infinity flag, which decides the lane's result whatever the window holds. The miter ``sby:filt_single_window`` places the mutated ``cpt_filt_single`` (renamed ``gate_cpt_filt_single``) beside the instance of one lane inside ``cpt_filt``, driven by the same nets of ``cpt_filt`` (clock, reset, ``acc_en``, ``acc_start``, the lane's texels and weights), and asserts that its result equals the lane's R32F result in ``single_s4`` in every cycle. Both copies start from any common state, and every input of ``cpt_filt`` is free, reset included. The multipliers of the two copies are merged into one cell each and then cut to a free value, which can only widen what the proof covers. Further assertions make the property inductive: every register that an exponent-255 texel cannot reach is equal in both copies, and every register that it can reach differs only while a NaN or infinity flag of its own stage or accumulation is set, or, for the window exponent and the alignment shift, while the next accumulation is bound to start afresh. Each of the four lanes is one task, proved by k-induction at depth 1 with ``smtbmc`` and ``yices``. All four tasks pass, in 141 s for the four lanes run two at a time on the shared machine, so the row is equivalent and ``make mutants`` runs the miter as its check. With ``yices`` the induction step of one lane ran for more than 25 minutes without an answer, and ``bitwuzla`` closes it in about 40 s, so the file names ``bitwuzla``. The same miter was also run by hand as a bounded check of depth 8 on lane 0, with only the result assertion kept, on a copy whose line reads exponent 254 instead of 255 as special. It fails at step 4, so the miter can tell that fault from the equivalent one.
 
