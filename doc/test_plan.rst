@@ -457,12 +457,12 @@ When the pass and pending queues became sliced queues, ``make mutants-refresh`` 
      - Rows
    * - killed by the row's test
      - 44
-   * - proved equivalent (m22 by ``eqy`` on ``cpt_req``, m50 by ``eqy`` on the cone of ``qd_data`` in ``cpt_desc``, m48, m28, m02 and m16 by the miters ``sby:filt_single_window``, ``sby:zero_sign``, ``sby:ret_error_reset`` and ``sby:fill_row_reset``)
-     - 6
+   * - proved equivalent (m22 by ``eqy`` on ``cpt_req``, m50 by ``eqy`` on the cone of ``qd_data`` in ``cpt_desc``, m48, m28, m02, m16 and m72 by the miters ``sby:filt_single_window``, ``sby:zero_sign``, ``sby:ret_error_reset``, ``sby:fill_row_reset`` and ``sby:desc_entry_reset``)
+     - 7
    * - waived
      - 0
-   * - survived, listed with the known issues (m21, m56, m57, m66, m72)
-     - 5
+   * - survived, listed with the known issues (m21, m56, m57, m66)
+     - 4
    * - removed because the synthesis read refuses them (m05, m19, m20, m30, m59, m64, m65, m71)
      - 8
    * - removed because their line is gone (m03, m08, m11, m12, m24, m25, m31, m32, m35)
@@ -529,7 +529,7 @@ m21, m28 and m48 survive the simulation tests, and each changes a value that the
 
 Such a row needs a miter that relates the registers of the two designs, and m48 has one. m48 decodes an R32F texel with exponent 255 as a normal term. ``test_r32f.test_r32f_infinite_and_nan_texels`` samples infinite and NaN texels beside large finite ones, with a non-zero and with a zero weight, in every filter mode, and passes on the mutated copy, because a texel with exponent 255 and a non-zero weight also sets its NaN or infinity flag, which decides the lane's result whatever the window holds. The miter ``sby:filt_single_window`` places the mutated ``cpt_filt_single`` (renamed ``gate_cpt_filt_single``) beside the instance of one lane inside ``cpt_filt``, driven by the same nets of ``cpt_filt`` (clock, reset, ``acc_en``, ``acc_start``, the lane's texels and weights), and asserts that its result equals the lane's R32F result in ``single_s4`` in every cycle. Both copies start from any common state, and every input of ``cpt_filt`` is free, reset included. The multipliers of the two copies are merged into one cell each and then cut to a free value, which can only widen what the proof covers. Further assertions make the property inductive: every register that an exponent-255 texel cannot reach is equal in both copies, and every register that it can reach differs only while a NaN or infinity flag of its own stage or accumulation is set, or, for the window exponent and the alignment shift, while the next accumulation is bound to start afresh. Each of the four lanes is one task, proved by k-induction at depth 1 with ``smtbmc`` and ``yices``. All four tasks pass, in 141 s for the four lanes run two at a time on the shared machine, so the row is equivalent and ``make mutants`` runs the miter as its check. With ``yices`` the induction step of one lane ran for more than 25 minutes without an answer, and ``bitwuzla`` closes it in about 40 s, so the file names ``bitwuzla``. The same miter was also run by hand as a bounded check of depth 8 on lane 0, with only the result assertion kept, on a copy whose line reads exponent 254 instead of 255 as special. It fails at step 4, so the miter can tell that fault from the equivalent one.
 
-The miters written for m28, m21, m02 and m16 share a few constructions. Both copies start from one common state, so every register pair is assumed equal, or related as the row allows, in the first cycle and asserted so in every cycle, and k-induction at depth 1 proves the relation. Every input is free, reset included. The read data of a queue macro are cut to a free value in both copies and assumed equal, or related as two written words may be. This covers every pair of contents that the two copies can hold, because both copies write each word pair at one address in the same cycle, and the pointers that address the macros are asserted equal. Constant tables are mapped to logic before the proof, because induction would otherwise leave the contents of their memories free. Where both copies multiply equal operands, the product is cut in both and assumed equal whenever the operands are equal, because without the cut the lane task ran for more than 10 minutes without an answer. A cut can only widen what a proof covers.
+The miters written for m28, m21, m02, m16 and m72 share a few constructions. Both copies start from one common state, so every register pair is assumed equal, or related as the row allows, in the first cycle and asserted so in every cycle, and k-induction at depth 1 proves the relation. Every input is free, reset included. The read data of a queue macro are cut to a free value in both copies and assumed equal, or related as two written words may be. This covers every pair of contents that the two copies can hold, because both copies write each word pair at one address in the same cycle, and the pointers that address the macros are asserted equal. Constant tables are mapped to logic before the proof, because induction would otherwise leave the contents of their memories free. Where both copies multiply equal operands, the product is cut in both and assumed equal whenever the operands are equal, because without the cut the lane task ran for more than 10 minutes without an answer. A cut can only widen what a proof covers.
 
 m28 makes the subtractor of ``cpt_req`` return -0 instead of +0 for an exact zero difference of operands with opposite signs. The miter ``sby:zero_sign`` follows the fine differences in three tasks.
 
@@ -555,7 +555,9 @@ For m21 only the first step of the chain is proved. The miter ``masked_lane`` pl
 
 m02 and m16 held the two waivers, and each now has a miter. ``sby:ret_error_reset`` places the mutated ``cpt_ret`` beside the original and proves that every output is the same in every cycle, and ``resp_error`` whenever ``resp_valid`` is high. The relation it proves keeps every register equal except ``resp_error_q``, which may differ only while ``resp_valid_q`` is low. ``sby:fill_row_reset`` does the same for ``cpt_tag_fill`` at its full size of 96 trackers. The bank write row (``fw_tbank``, ``fw_setway``) is compared while ``fw_valid`` is high, and the completion row and error while ``cmp_valid`` is high, which is where ``cpt_data`` and ``cpt_tag`` read them (read in the RTL). The relation keeps the row register equal whenever a beat is held, and also proves that a held beat names a tracker below 96, because the completion error reads that tracker's error bit. The two miters pass in 5 s and 173 s, so both rows are equivalent and no row is waived.
 
-m56, m57, m66 and m72 have no miter. m72 changes the reset value of the texture entry that the look-up of ``cpt_desc`` records for a queue position, which the look-up writes before any quad reads it while reset clears its hit bit. It survives ``test_cache.test_descriptor_miss_back_to_back``, and no proof of it was tried.
+m72 changes the reset value of the texture entry that the look-up of ``cpt_desc`` records for a queue position, and it survives ``test_cache.test_descriptor_miss_back_to_back``. The head reads an entry from that table only for a position that the look-up has committed, and the look-up writes the entry when it commits the position. ``sby:desc_entry_reset`` places the mutated ``cpt_desc`` beside the original and proves that every output is the same in every cycle. The relation it proves keeps every register of ``cpt_desc``, its two descriptor caches and its request queue equal, except the texture entries of the positions from the head up to the commit position, counted modulo the queue, which may differ. The read data of the request queue and descriptor macros are one free value for both copies. It passes in 125 s, so the row is equivalent. The same miter run by hand on a copy that records the texture entry of a committed position with its lowest bit inverted fails in its induction step, on the relation of the texture entries.
+
+m56, m57 and m66 have no miter, and their status in the table says why.
 
 A row leaves the table only when its line is gone or it does not build, and new draws only add rows. After RTL changes, ``make mutants-refresh`` follows a line that moved when its old text occurs once in the file, marks rows whose line is gone as removed (kept in the table with the reason, so that ids are never reused) and draws one replacement of the same unit and kind for each. It also draws one control row and one data row for every unit whose files differ (by ``git diff``) from the revision in which the table was last committed, each with a seed named after the unit, the kind and the first new row. ``make mutants-draw MUTANT_UNITS=tag MUTANT_COUNT=2`` adds rows by hand. A survivor gets a test that kills it, added to the test module of its unit or to ``test_mutant_kills``, or a proof by ``eqy`` or by a SymbiYosys miter. At most two rows are waived, each with its reason in the status column.
 
