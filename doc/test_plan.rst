@@ -553,7 +553,7 @@ In the lane task no sign reaches the probe count unit (``cpt_aniso_count``), who
 
 For m21 only the first step of the chain is proved. The miter ``masked_lane`` places the mutated ``cpt_probe`` beside the original and proves that every output is the same, except the two positions of a lane that the probe cycle's lane mask clears. It passes in 504 s. The pass record of ``cpt_addr`` then differs in the texel fractions and block sub-texels of that lane, which ``cpt_fmt`` turns into weights and decoded texels and then clears with the lane mask. A proof with two copies of ``cpt_fmt``, the second fed with other fractions and sub-texels in every masked lane, was run twice, the second time with its weight products cut as above. Neither run finished in 10 minutes, so that proof is not part of the file. ``cpt_addr``, which carries the positions to the fractions through its lane pipeline, and the pass and pending queues with ``cpt_tag`` and ``cpt_data``, which carry the sideband, have no proof. The row stays a survivor, runs its simulation tests, and is listed with the known issues. ``scripts/mutants.py prove --ids m21 --miter masked_lane`` runs the proved step on the row's mutated copy.
 
-m02 and m16 held the two waivers, and each now has a miter. ``sby:ret_error_reset`` places the mutated ``cpt_ret`` beside the original and proves that every output is the same in every cycle, and ``resp_error`` whenever ``resp_valid`` is high. The relation it proves keeps every register equal except ``resp_error_q``, which may differ only while ``resp_valid_q`` is low. ``sby:fill_row_reset`` does the same for ``cpt_tag_fill`` at its full size of 96 trackers. The bank write row (``fw_tbank``, ``fw_setway``) is compared while ``fw_valid`` is high, and the completion row and error while ``cmp_valid`` is high, which is where ``cpt_data`` and ``cpt_tag`` read them (read in the RTL). The relation keeps the row register equal whenever a beat is held, and also proves that a held beat names a tracker below 96, because the completion error reads that tracker's error bit. The two miters pass in 5 s and 173 s, so both rows are equivalent and no row is waived.
+m02 and m16 held the two waivers, and each now has a miter. ``sby:ret_error_reset`` places the mutated ``cpt_ret`` beside the original and proves that every output is the same in every cycle, and ``resp_error`` whenever ``resp_valid`` is high. The relation it proves keeps every register equal except ``resp_error_q``, which may differ only while ``resp_valid_q`` is low. ``sby:fill_row_reset`` does the same for ``cpt_tag_fill`` at its full size of 96 trackers. The bank write row (``fw_tbank``, ``fw_setway``) is compared while ``fw_valid`` is high, and the completion row and error while ``cmp_valid`` is high, which is where ``cpt_data`` and ``cpt_tag`` read them (read in the RTL). The relation keeps the row register equal whenever a beat is held, and also proves that a held beat names a tracker below 96, because the completion error reads that tracker's error bit. The two miters pass in 5 s and 173 s, so both rows are equivalent and no row is waived. Each was also run by hand on a copy with a fault that the port shows (``resp_error`` loaded inverted, the bank write row loaded inverted), and each fails in its induction step, ``ret_error_reset`` on the assertion of ``resp_error`` itself.
 
 m72 changes the reset value of the texture entry that the look-up of ``cpt_desc`` records for a queue position, and it survives ``test_cache.test_descriptor_miss_back_to_back``. The head reads an entry from that table only for a position that the look-up has committed, and the look-up writes the entry when it commits the position. ``sby:desc_entry_reset`` places the mutated ``cpt_desc`` beside the original and proves that every output is the same in every cycle. The relation it proves keeps every register of ``cpt_desc``, its two descriptor caches and its request queue equal, except the texture entries of the positions from the head up to the commit position, counted modulo the queue, which may differ. The read data of the request queue and descriptor macros are one free value for both copies. It passes in 125 s, so the row is equivalent. The same miter run by hand on a copy that records the texture entry of a committed position with its lowest bit inverted fails in its induction step, on the relation of the texture entries.
 
