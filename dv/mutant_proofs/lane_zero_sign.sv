@@ -256,7 +256,7 @@ module lane_zero_sign (
     end
   endgenerate
 
-  // step components of the major vector, s4 to s8
+  // step components of the major vector and its LOD, s5 to s8
   genvar stage;
   generate
     for (stage = 5; stage <= 8; stage = stage + 1) begin : g_step_stage
@@ -279,7 +279,7 @@ module lane_zero_sign (
     end
   endgenerate
 
-  // every register that no sign reaches
+  // the other registers of the lane
   wire same_lane =
       gold.coord_r_s1_q == gate.coord_r_s1_q &&
       gold.radius_exp_s3_q[0] == gate.radius_exp_s3_q[0] &&
