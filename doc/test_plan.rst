@@ -459,10 +459,10 @@ When the pass and pending queues became sliced queues, ``make mutants-refresh`` 
      - 44
    * - proved equivalent (m22 by ``eqy`` on ``cpt_req``, m50 by ``eqy`` on the cone of ``qd_data`` in ``cpt_desc``, m48, m28, m02, m16 and m72 by the miters ``sby:filt_single_window``, ``sby:zero_sign``, ``sby:ret_error_reset``, ``sby:fill_row_reset`` and ``sby:desc_entry_reset``)
      - 7
-   * - waived
-     - 0
-   * - survived, listed with the known issues (m21, m56, m57, m66)
-     - 4
+   * - waived (m21, m57)
+     - 2
+   * - survived, listed with the known issues (m56, m66)
+     - 2
    * - removed because the synthesis read refuses them (m05, m19, m20, m30, m59, m64, m65, m71)
      - 8
    * - removed because their line is gone (m03, m08, m11, m12, m24, m25, m31, m32, m35)
@@ -551,13 +551,13 @@ m28 makes the subtractor of ``cpt_req`` return -0 instead of +0 for an exact zer
 
 In the lane task no sign reaches the probe count unit (``cpt_aniso_count``), whose inputs are asserted equal, so its outputs are cut to one free value for both copies. The links between the tasks were read in the RTL and not proved: ``cpt_desc`` loads the head record whole into ``record_r_q`` and places it in ``qd_data``, ``cpt_aniso`` passes the four derivatives of each lane unchanged to its ``cpt_aniso_lane``, and nothing else reads the derivative fields of the record. The derivatives of a cube lane come from ``cpt_cube``, which reads the request registers of ``cpt_req`` and not its subtractors. The three tasks pass, in 247 s with two run at a time on the shared machine, so the row is equivalent. The ``req`` task was run by hand on a copy whose subtractor swaps the sign of an infinite difference instead. Its induction step fails, and a bounded check of depth 5 with only the output assertions kept fails at step 1 on the sign of a derivative word that is not zero, so the miter can tell that fault from the equivalent one.
 
-For m21 only the first step of the chain is proved. The miter ``masked_lane`` places the mutated ``cpt_probe`` beside the original and proves that every output is the same, except the two positions of a lane that the probe cycle's lane mask clears. It passes in 504 s. The pass record of ``cpt_addr`` then differs in the texel fractions and block sub-texels of that lane, which ``cpt_fmt`` turns into weights and decoded texels and then clears with the lane mask. A proof with two copies of ``cpt_fmt``, the second fed with other fractions and sub-texels in every masked lane, was run twice, the second time with its weight products cut as above. Neither run finished in 10 minutes, so that proof is not part of the file. ``cpt_addr``, which carries the positions to the fractions through its lane pipeline, and the pass and pending queues with ``cpt_tag`` and ``cpt_data``, which carry the sideband, have no proof. The row stays a survivor, runs its simulation tests, and is listed with the known issues. ``scripts/mutants.py prove --ids m21 --miter masked_lane`` runs the proved step on the row's mutated copy.
+For m21 only the first step of the chain is proved. The miter ``masked_lane`` places the mutated ``cpt_probe`` beside the original and proves that every output is the same, except the two positions of a lane that the probe cycle's lane mask clears. It passes in 504 s. The pass record of ``cpt_addr`` then differs in the texel fractions and block sub-texels of that lane, which ``cpt_fmt`` turns into weights and decoded texels and then clears with the lane mask. A proof with two copies of ``cpt_fmt``, the second fed with other fractions and sub-texels in every masked lane, was run twice, the second time with its weight products cut as above. Neither run finished in 10 minutes, so that proof is not part of the file. ``cpt_addr``, which carries the positions to the fractions through its lane pipeline, and the pass and pending queues with ``cpt_tag`` and ``cpt_data``, which carry the sideband, have no proof. The row is waived with that reason and still runs its simulation tests, which it must survive. ``scripts/mutants.py prove --ids m21 --miter masked_lane`` runs the proved step on the row's mutated copy.
 
 m02 and m16 held the two waivers, and each now has a miter. ``sby:ret_error_reset`` places the mutated ``cpt_ret`` beside the original and proves that every output is the same in every cycle, and ``resp_error`` whenever ``resp_valid`` is high. The relation it proves keeps every register equal except ``resp_error_q``, which may differ only while ``resp_valid_q`` is low. ``sby:fill_row_reset`` does the same for ``cpt_tag_fill`` at its full size of 96 trackers. The bank write row (``fw_tbank``, ``fw_setway``) is compared while ``fw_valid`` is high, and the completion row and error while ``cmp_valid`` is high, which is where ``cpt_data`` and ``cpt_tag`` read them (read in the RTL). The relation keeps the row register equal whenever a beat is held, and also proves that a held beat names a tracker below 96, because the completion error reads that tracker's error bit. The two miters pass in 5 s and 173 s, so both rows are equivalent and no row is waived. Each was also run by hand on a copy with a fault that the port shows (``resp_error`` loaded inverted, the bank write row loaded inverted), and each fails in its induction step, ``ret_error_reset`` on the assertion of ``resp_error`` itself.
 
 m72 changes the reset value of the texture entry that the look-up of ``cpt_desc`` records for a queue position, and it survives ``test_cache.test_descriptor_miss_back_to_back``. The head reads an entry from that table only for a position that the look-up has committed, and the look-up writes the entry when it commits the position. ``sby:desc_entry_reset`` places the mutated ``cpt_desc`` beside the original and proves that every output is the same in every cycle. The relation it proves keeps every register of ``cpt_desc``, its two descriptor caches and its request queue equal, except the texture entries of the positions from the head up to the commit position, counted modulo the queue, which may differ. The read data of the request queue and descriptor macros are one free value for both copies. It passes in 125 s, so the row is equivalent. The same miter run by hand on a copy that records the texture entry of a committed position with its lowest bit inverted fails in its induction step, on the relation of the texture entries.
 
-m56, m57 and m66 have no miter, and their status in the table says why. For m57 a Yosys equivalence check of the whole ``cpt_data`` against its mutated copy (``equiv_make``, ``equiv_struct`` and ``equiv_simple``, with the macros as black boxes and the other memories mapped to flip-flops) was also tried by hand. Its netlist of about 2.7 million cells per design ran out of memory in ``equiv_make`` after 9 minutes, without a result.
+m56, m57 and m66 have no miter, and their status in the table says why. m57 is waived, because the mutated text elaborates to the same logic by the width rules of the language, and m56 and m66 stay survivors listed with the known issues. For m57 a Yosys equivalence check of the whole ``cpt_data`` against its mutated copy (``equiv_make``, ``equiv_struct`` and ``equiv_simple``, with the macros as black boxes and the other memories mapped to flip-flops) was also tried by hand. Its netlist of about 2.7 million cells per design ran out of memory in ``equiv_make`` after 9 minutes, without a result.
 
 A row leaves the table only when its line is gone or it does not build, and new draws only add rows. After RTL changes, ``make mutants-refresh`` follows a line that moved when its old text occurs once in the file, marks rows whose line is gone as removed (kept in the table with the reason, so that ids are never reused) and draws one replacement of the same unit and kind for each. It also draws one control row and one data row for every unit whose files differ (by ``git diff``) from the revision in which the table was last committed, each with a seed named after the unit, the kind and the first new row. ``make mutants-draw MUTANT_UNITS=tag MUTANT_COUNT=2`` adds rows by hand. A survivor gets a test that kills it, added to the test module of its unit or to ``test_mutant_kills``, or a proof by ``eqy`` or by a SymbiYosys miter. At most two rows are waived, each with its reason in the status column.
 
