@@ -146,7 +146,7 @@ Each line is a failing or missing check, with its reason.
 - The high-quality preset with bilinear probes misses its cube EWA error bound on corners: 0.0204 on green and 0.0207 on blue against 0.02 (`make test`, `test_ewa_cube.test_cube_mean_error_against_ewa`, an expected failure). In a scratch run of the same test that split the footprints by what the model did with them, those that neither fold a probe past two edges nor clamp a corner texel had the highest error (0.0231 on blue, 81 of the 160), so the miss has not been traced to the corner rules of the fold. The other places and probe filters are within their bounds with the projective fold, where the linear fold missed on edges (0.0208), far along edges (0.0216) and on corners (0.0280 with bilinear, 0.0262 with Gaussian probes). The cube comparison uses the two presets only, maxProbes 16 and 64-texel faces.
 - The 2D EWA comparison (`make test`, `dv/model/tests/test_ewa.py`, each miss an expected failure) misses the 0.02 bound of the high-quality preset at maxProbes 16 with bilinear probes under repeat (0.0201 on blue) and with both probe filters under clamp to edge (0.0233 and 0.0228), and at maxProbes 8 and 4 with both probe filters in every wrap mode (0.0221 to 0.0305). At maxProbes 4 under clamp to edge it misses the 0.03 bound of the high-efficiency preset with Gaussian probes (0.0300, above the bound in the fifth decimal) and of the custom ceiling-rule set with both probe filters (0.0310). One attempt at the 0.0201 miss raised the precision of the arithmetic in a scratch copy of the model and its EWA test, which is not in the repository and has no make target. Against 0.02013 before the change, the step from the full 24-bit significand of the major component gave 0.02016, K with 8 more fraction bits and an exact 1/(iProbes - 1) 0.02013, probe weights with 8 more bits 0.02015, texel fractions with 6 more bits 0.02013, the weight row from fProbes with 9 fraction bits 0.02013, and all of them together 0.02018. Feline in double precision (`float_setup` of `dv/model/feline.py`, with exact lengths, probe positions, weights and LOD, and a float trilinear filter) gives 0.0202 on blue (`make test`, `test_ewa.test_double_precision_feline_against_ewa`, an expected failure), so the miss does not come from the precision of the arithmetic, and no change was made.
 - The two-part length approximation exceeds the 1.2% error stated in the Feline paper by a little: its worst error is +1.213% at b = 5a/32. The model test `test_length_within_stated_bound` is an expected failure.
-- Mutants (`dv/mutants.tsv`, each applied to a copy of the RTL, run by `make mutants` in CI): of the 55 rows in force (27 on control lines, 28 on data lines), 44 are killed, m22 and m50 are proved equivalent by `eqy` and m48 by the SymbiYosys miter `sby:filt_single_window` (`dv/mutant_proofs/`), m02 and m16 use both allowed waivers, and six survive and are listed here. m21 in `cpt_probe` gives a finished lane a wrong probe offset, and m28 in `cpt_fp32_sub` changes only the sign of an exact zero fine difference, which the Feline setup drops. Neither is visible at a port by the specification, their `eqy` proofs cannot hold because the registers that hold the changed value differ between the two designs, and the register-pairing miter that proves m48 has not been written for them (for m21 it needs the whole of `cpt_probe` beside the original and every field of a finished lane masked in the pass record, for m28 the subtract, the carriage through `cpt_desc` and `cpt_aniso_lane` together). m56 and m66 in `cpt_data` change the reset values of the registered fill write (its valid bit, and a bank's write columns), so the data banks take a write of an unknown row while the reset is active and in the cycle after it. Every line is invalid after a reset and a fill writes both rows of its line in full before the line can be read, so no port shows it, and no proof was tried. m57 in `cpt_data` widens the zeros above an 8-byte element, which elaboration cuts to the element width either way. Its `eqy` proof of the whole of `cpt_data` was stopped after 10 minutes on the first of 1,036 partitions, and the proof cut at `tx_data` ended after 542 s with an error of the `sat` strategy on the partition that holds the texel select. The same cut with only the `sby` strategy and `bitwuzla` did not finish that partition in 15 minutes. m72 in `cpt_desc` changes the reset value of the texture entry that the look-up records for a queue position, which the look-up writes before any quad reads it while reset clears its hit bit, so no port shows it either, and no proof was tried.
+- Mutants (`dv/mutants.tsv`, each applied to a copy of the RTL, run by `make mutants` in CI): of the 55 rows in force (27 on control lines, 28 on data lines), 44 are killed, m22 and m50 are proved equivalent by `eqy`, and m48, m28, m02, m16 and m72 by SymbiYosys miters of `dv/mutant_proofs/` (`sby:filt_single_window`, `sby:zero_sign`, `sby:ret_error_reset`, `sby:fill_row_reset`, `sby:desc_entry_reset`). The m28 proof is in three parts (the subtract in `cpt_req`, the request queue of `cpt_desc` and the Feline lane), with the multipliers of the lane cut to free values that agree when their operands agree, and the register of `cpt_desc` that holds the record between the queue and the lane was read, not proved. m21 and m57 take the two waivers. m21 gives a finished lane a wrong probe offset, and the miter `masked_lane` proves that the mutated `cpt_probe` differs only in the positions of lanes that the lane mask clears, but no proof covers `cpt_addr`, the queues, `cpt_tag`, `cpt_data` and `cpt_fmt`, which carry those positions as texel fractions until `cpt_fmt` clears them with the lane mask. m57 widens the zeros above an 8-byte element in `cpt_data`, which elaboration cuts to the element width either way, and neither `eqy` nor a Yosys equivalence check of the whole unit finished. m56 and m66 survive. They change the reset values of the registered fill write of `cpt_data` (its valid bit, and a bank's write columns), so the data banks take a write of an unknown row while the reset is active and in the cycle after it. Every line is invalid after a reset and a fill writes both rows of its line before the line can be read, so no port shows it, and no proof was tried, because whether the write is ever read depends on the line state in `cpt_tag`.
 - `make synth` (unplaced, before any hold repair) misses hold at the fast corner by 1.9 ps, from `record_r_q` of `cpt_desc` to the write data of a delay RAM macro of `cpt_aniso` (50 ps macro hold). Units timed alone against their own port delays miss hold the same way where a port or flop drives a macro's data pin with no gate between: `cpt_data` -15.6 ps (`make synth-unit UNIT=cpt_data`), `cpt_addr` -1.9 ps and `cpt_cube` -1.4 ps. Hold is repaired in layout, which only `cpt_axi` and `cpt_ret` have had. `cpt_fmt` meets setup by only 27.5 ps and `cpt_addr` by 95.6 ps.
 - `make synth` fits in two hours only with the flow's area mapping script. The timing script did not finish `cpt_tag` or `cpt_filt` in 90 minutes on a shared machine, so no slack of the timing mapping exists for the whole block.
 - The reuse key of a unit in `make synth` covers the files that a text scan of module instantiations finds under the unit, the include files, the configuration and the constraints. A source that a unit reads some other way would not change its key.
