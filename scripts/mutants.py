@@ -71,6 +71,10 @@ GUARD_FACTOR = 4
 GUARD_FLOOR = 600
 PROOF_GUARD = 1800
 
+# the build of a mutated copy recompiles the mutated unit, which the compiler cache cannot serve, so its
+# guard is never below the time of an uncached build on two cores
+BUILD_GUARD_FLOOR = 3600
+
 
 def generated(path):
     # constant tables written by a generator are not hand-written logic
@@ -526,6 +530,14 @@ def run_one(row, jobs, guards):
     if error:
         return row, "no build", "synthesis read: %s" % error, time.time() - start
     cmd, results, binary = command(row["test"], tree, jobs)
+    if row["test"].startswith("top:"):
+        # the model is built first under its own guard, so that the test's guard times the test alone
+        build_log = os.path.join(tree, "build.log")
+        timed_out, _ = execute(top_build(tree, jobs), tree, build_log, guards["build"])
+        if timed_out:
+            return row, "timed out", "build reached the hang guard of %.0f s" % guards["build"], time.time() - start
+        if not os.path.exists(binary):
+            return row, "no build", "see %s" % os.path.relpath(build_log, ROOT), time.time() - start
     log = os.path.join(tree, "run.log")
     timed_out, _ = execute(cmd, tree, log, guards[row["test"]])
     result, detail = outcome(results, binary, log, timed_out, guards[row["test"]])
@@ -614,13 +626,12 @@ def unit_groups(tests):
 
 
 def guards_of(times):
-    """Hang guard of each step, from its own time on the unmutated copy. A top-level row builds and then runs its
-    test, so its guard covers the full unmutated build as well."""
-    guards = {"read": max(GUARD_FLOOR, GUARD_FACTOR * times.get("read", GUARD_FLOOR))}
+    """Hang guard of each step, from its own time on the unmutated copy. A top-level row builds its model under the
+    build guard and then runs its test under the test's own guard."""
+    guards = {"read": max(GUARD_FLOOR, GUARD_FACTOR * times.get("read", GUARD_FLOOR)),
+              "build": max(BUILD_GUARD_FLOOR, GUARD_FACTOR * times.get("build", 0.0))}
     for test, seconds in times.items():
-        if test.startswith("top:"):
-            guards[test] = max(GUARD_FLOOR, GUARD_FACTOR * (times.get("build", 0.0) + seconds))
-        elif test.startswith("unit:"):
+        if test.startswith("top:") or test.startswith("unit:"):
             guards[test] = max(GUARD_FLOOR, GUARD_FACTOR * seconds)
     return guards
 
