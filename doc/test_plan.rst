@@ -404,7 +404,7 @@ The test column names the check that must catch the row's fault, in one of the f
 
 ``make mutants`` builds the unmutated copy first, runs every row's test on it and checks that it passes, which also times each step for the hang guards below. Each unit testbench runs there once, with every test case that a row names. It then takes every row on its own copy, side by side on all cores (``MUTANT_ARGS="--jobs N"`` limits them). The synthesis front end (``read_slang`` in Yosys) first elaborates the mutated unit of the copy as its own top (every unit is instantiated in ``cpt_top`` without parameters), and a mutant it refuses does not build. The simulator is then built and the row's test is run. A row is killed when its test fails through the scoreboard, a bound assertion or the testbench's cycle watchdog. A build error, a missing results file or the wall-clock limit is no kill. A row marked equivalent whose test is a simulation test is checked by an ``eqy`` proof of the module of its file against the original, and an ``eqy`` or ``sby`` row by its own proof. For an ``sby`` row the proof directory holds the original sources (``rtl/``, ``rtl/common/``, ``rtl/include/`` and the macro models) and the sources of the mutated copy with every module renamed ``gate_cpt_*``, so that one proof top can instantiate both. The gold and gate designs are read from the same file list, and the RAM macro models are black boxes. Each partition is proved by ``sat`` induction to depth 5, or by ``sby`` with ``smtbmc`` when it holds a memory (a constant table), which ``sat`` does not take. The cut form proves the whole mutated unit equivalent only when the mutated net reaches nothing but the named outputs, because every register input is an output that is not kept. The row's status says what was proved.
 
-The run fails when a row's result differs from its status in the table, when a row does not build or has no result, when more than two rows are waived and when fewer than 30 rows are in force. A row that survives and is recorded as a survivor is reported and listed with the known issues in ``README.md``, like an expected test failure, and fails the run only when its result changes. Every row runs to its result on every run, with no time budget. Each step of a row has a hang guard of four times the same step on the unmutated copy in the same run (the synthesis read, and the top-level build plus the row's test, or the unit testbench with its build), and at least 600 s. An ``eqy`` proof has no unmutated run to time, so its guard is 1,800 s. A row that reaches its guard fails the run as a check that could not run, never as a kill or a survivor. ``MUTANT_ARGS=--update`` writes the results into the status column, and ``scripts/mutants.py prove --ids m22`` runs the ``eqy`` or ``sby`` proof of a row and marks it equivalent when it holds. ``--miter NAME`` runs the named miter on the row's mutated copy instead and leaves the table as it is, which is how a miter that proves only part of a row's chain is run.
+The run fails when a row's result differs from its status in the table, when a row does not build or has no result, when more than two rows are waived and when fewer than 30 rows are in force. A row that survives and is recorded as a survivor is reported and listed with the known issues in ``README.md``, like an expected test failure, and fails the run only when its result changes. Every row runs to its result on every run, with no time budget. Each step of a row has a hang guard of four times the same step on the unmutated copy in the same run, and at least 600 s: the synthesis read, the row's top-level test, or the unit testbench with its build. The top-level model of a mutated copy is built before its test under a guard of its own, four times the unmutated build and at least an hour, because the compiler cache cannot serve the mutated unit and the unmutated build may have been served by it (three rows passed a 600 s guard in their builds on two cores). An ``eqy`` proof has no unmutated run to time, so its guard is 1,800 s. A row that reaches its guard fails the run as a check that could not run, never as a kill or a survivor. ``MUTANT_ARGS=--update`` writes the results into the status column, and ``scripts/mutants.py prove --ids m22`` runs the ``eqy`` or ``sby`` proof of a row and marks it equivalent when it holds. ``--miter NAME`` runs the named miter on the row's mutated copy instead and leaves the table as it is, which is how a miter that proves only part of a row's chain is run.
 
 Mutant builds are kept cheap without losing the assertions. Verilator keeps the modules apart (``-fno-inline``), the checkers are read from the worktree rather than the copy, and ``ccache`` compiles only the C++ of the mutated module. The rest comes from the cache filled by the unmutated build. Each mutant is compiled with one job at Verilator's default C++ optimisation, because only one module is recompiled and a model compiled at ``-O0`` simulated about eight times slower.
 
