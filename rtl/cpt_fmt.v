@@ -18,7 +18,6 @@ module cpt_fmt (
   localparam FMT_W = 5;
   localparam CMPF_W = 3;
   localparam FP32_W = 32;
-  localparam CODE_W = 8;
   localparam KEY32_W = 31;
   localparam KEY16_W = 15;
   localparam [CPT_WT_W-1:0] WEIGHT_ONE = 9'd256;
@@ -39,22 +38,38 @@ module cpt_fmt (
   wire [LANE_TEXELS-1:0] border_flag = sideband[SB_BFLAG_LSB+:LANE_TEXELS];
   wire gaussian = sideband[SB_PFILT_BIT];
 
-  // decode, one decoder per texel
-  wire [LANE_TEXELS*CPT_TEXEL_W-1:0] decoded_s0;
+  // the format reaches each decoder as a one-hot through gates of its own, qualified by
+  // the texel's read bit, because synthesis maps every decoder as a module of its own and
+  // does not buffer one net shared by all 32. the decode of an unread texel is never used.
+  localparam FORMATS = CPT_FMT_LAST + 1;
+  wire [FORMATS-1:0] format_onehot;
+
+  genvar index;
+
+  generate
+    for (index = 0; index < FORMATS; index = index + 1) begin : g_format
+      assign format_onehot[index] = format == index;
+    end
+  endgenerate
+
+  // decode, one two-stage decoder per texel
+  wire [LANE_TEXELS*CPT_TEXEL_W-1:0] decoded_s1;
   wire [LANE_TEXELS-1:0] used_s0;
 
   genvar lane;
   genvar texel;
   genvar level;
-  genvar channel;
 
   generate
     for (texel = 0; texel < LANE_TEXELS; texel = texel + 1) begin : g_texel
+      wire read = texel_valid[texel] & lane_mask[texel/CPT_TEXELS];
+
       cpt_fmt_texel u_texel (
-          .format(format),
+          .clk(clk),
+          .format_select(format_onehot & {FORMATS{read}}),
           .element(tx_data[TX_DATA_LSB+texel*CPT_ELEM_W+:CPT_ELEM_W]),
           .subtexel(sideband[SB_SUB_LSB+texel*SB_SUB_W+:SB_SUB_W]),
-          .texel(decoded_s0[texel*CPT_TEXEL_W+:CPT_TEXEL_W])
+          .texel(decoded_s1[texel*CPT_TEXEL_W+:CPT_TEXEL_W])
       );
 
       assign used_s0[texel] = (texel_valid[texel] | border_flag[texel]) &
@@ -150,7 +165,6 @@ module cpt_fmt (
   reg [CPT_LANES-1:0] s1_lmask_q;
   reg [FMT_W-1:0] s1_fmt_q;
   reg s1_single_q;
-  reg s1_block_q;
   reg s1_cmpen_q;
   reg [CMPF_W-1:0] s1_cmpf_q;
   reg [CPT_LANES-1:0] s1_ref_negative_q;
@@ -161,7 +175,6 @@ module cpt_fmt (
   reg [CPT_TEXEL_W-1:0] s1_border_q;
   reg [LANE_TEXELS-1:0] s1_bflag_q;
   reg [LANE_TEXELS-1:0] s1_used_q;
-  reg [LANE_TEXELS*CPT_TEXEL_W-1:0] s1_texel_q;
   reg [LANE_TEXELS*PART_W-1:0] s1_bilinear_q;
   reg [CPT_LANES*LEVELS*PART_W-1:0] s1_blend_q;
 
@@ -177,7 +190,6 @@ module cpt_fmt (
     s1_lmask_q <= lane_mask;
     s1_fmt_q <= format;
     s1_single_q <= format == CPT_FMT_R32F;
-    s1_block_q <= format >= CPT_FMT_BC1;
     s1_cmpen_q <= sideband[SB_CMPEN_BIT];
     s1_cmpf_q <= sideband[SB_CMPF_LSB+:CMPF_W];
     s1_ref_negative_q <= ref_negative_s0;
@@ -188,12 +200,11 @@ module cpt_fmt (
     s1_border_q <= border_s0;
     s1_bflag_q <= border_flag;
     s1_used_q <= used_s0;
-    s1_texel_q <= decoded_s0;
     s1_bilinear_q <= bilinear_s0;
     s1_blend_q <= blend_s0;
   end
 
-  // block codes to fp16, border injection, depth compare and combined weights
+  // border injection, depth compare and combined weights
   wire [LANE_TEXELS*CPT_TEXEL_W-1:0] texel_s1;
   wire [LANE_TEXELS*CPT_CWT_W-1:0] weight_s1;
   wire [LANE_TEXELS-1:0] pass_s1;
@@ -205,20 +216,7 @@ module cpt_fmt (
       wire [PART_W-1:0] bilinear = s1_bilinear_q[texel*PART_W+:PART_W];
       wire [PART_W-1:0] blend = s1_blend_q[BLEND*PART_W+:PART_W];
       wire [CPT_CWT_W-1:0] product = {16'd0, bilinear} * {16'd0, blend};
-      wire [CPT_TEXEL_W-1:0] stored = s1_texel_q[texel*CPT_TEXEL_W+:CPT_TEXEL_W];
-      wire [CPT_TEXEL_W-1:0] block_texel;
-
-      for (channel = 0; channel < CHANNELS; channel = channel + 1) begin : g_code
-        wire [CODE_W-1:0] code = stored[channel*CODE_W+:CODE_W];
-
-        cpt_fmt_norm u_norm (
-            .fraction({4{code}}),
-            .negative(1'b0),
-            .half(block_texel[channel*CPT_FP16_W+:CPT_FP16_W])
-        );
-      end
-
-      wire [CPT_TEXEL_W-1:0] decoded = s1_block_q ? block_texel : stored;
+      wire [CPT_TEXEL_W-1:0] decoded = decoded_s1[texel*CPT_TEXEL_W+:CPT_TEXEL_W];
       wire [CPT_TEXEL_W-1:0] source = s1_bflag_q[texel] ? s1_border_q : decoded;
 
       cpt_fmt_compare u_compare (

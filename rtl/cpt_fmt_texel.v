@@ -1,5 +1,6 @@
 module cpt_fmt_texel (
-    format,
+    clk,
+    format_select,
     element,
     subtexel,
     texel
@@ -12,28 +13,66 @@ module cpt_fmt_texel (
   // verilator lint_on UNUSEDPARAM
 
   localparam FMT_W = 5;
-  localparam FRAC_W = 32;
-  localparam [CPT_FP16_W-1:0] HALF_ZERO = 16'h0000;
-  localparam [CPT_FP16_W-1:0] HALF_ONE = 16'h3c00;
+  localparam FORMATS = CPT_FMT_LAST + 1;
+  localparam CHANNELS = 4;
+  localparam SLOT_W = CPT_FP16_W;
   localparam BLOCK_W = 64;
   localparam CODE_W = 8;
+  localparam MAGNITUDE_W = 7;
   localparam [CODE_W-1:0] CODE_ONE = 8'd255;
+  localparam [SLOT_W-1:0] HALF_ONE = 16'h3c00;
+  localparam WIDTHS = 5;
+  localparam WIDTH_2 = 0;
+  localparam WIDTH_7 = 1;
+  localparam WIDTH_8 = 2;
+  localparam WIDTH_10 = 3;
+  localparam WIDTH_16 = 4;
 
-  input [FMT_W-1:0] format;
+  input clk;
+  input [FORMATS-1:0] format_select;
   input [CPT_ELEM_W-1:0] element;
   input [SB_SUB_W-1:0] subtexel;
-  output reg [CPT_TEXEL_W-1:0] texel;
+  output [CPT_TEXEL_W-1:0] texel;
 
-  function [FRAC_W-1:0] snorm_fraction;
-    input [7:0] code;
-    reg [6:0] magnitude;
+  // codes sit in the top bits of a 16-bit slot, the rest clear
+  function [SLOT_W-1:0] byte_slot;
+    input [CODE_W-1:0] value;
     begin
-      if (code == 8'h80) magnitude = 7'd127;
-      else if (code[7]) magnitude = 7'd0 - code[6:0];
-      else magnitude = code[6:0];
-      snorm_fraction = {magnitude, magnitude, magnitude, magnitude, magnitude[6:3]};
+      byte_slot = {value, {(SLOT_W - CODE_W) {1'b0}}};
     end
   endfunction
+
+  function [SLOT_W-1:0] snorm_slot;
+    input [CODE_W-1:0] value;
+    reg [MAGNITUDE_W-1:0] magnitude;
+    begin
+      if (value == 8'h80) magnitude = 7'd127;
+      else if (value[7]) magnitude = 7'd0 - value[6:0];
+      else magnitude = value[6:0];
+      snorm_slot = {magnitude, {(SLOT_W - MAGNITUDE_W) {1'b0}}};
+    end
+  endfunction
+
+  function format_bit;
+    input [FORMATS-1:0] select;
+    input [FMT_W-1:0] format;
+    begin
+      format_bit = |(select & ({{(FORMATS - 1) {1'b0}}, 1'b1} << format));
+    end
+  endfunction
+
+  // format selects
+  wire unorm_format = format_bit(format_select, CPT_FMT_RGBA8_UNORM);
+  wire snorm_format = format_bit(format_select, CPT_FMT_RGBA8_SNORM);
+  wire srgb_format = format_bit(format_select, CPT_FMT_RGBA8_SRGB);
+  wire ten_format = format_bit(format_select, CPT_FMT_RGB10A2);
+  wire word_format = format_bit(format_select, CPT_FMT_RG16);
+  wire half_format = format_bit(format_select, CPT_FMT_RGBA16F);
+  wire single_format = format_bit(format_select, CPT_FMT_R32F);
+  wire bc1_format = format_bit(format_select, CPT_FMT_BC1);
+  wire bc3_format = format_bit(format_select, CPT_FMT_BC3);
+  wire bc4_format = format_bit(format_select, CPT_FMT_BC4);
+  wire bc5_format = format_bit(format_select, CPT_FMT_BC5);
 
   // channel fields
   wire [7:0] byte_r = element[7:0];
@@ -46,86 +85,6 @@ module cpt_fmt_texel (
   wire [1:0] two_a = element[31:30];
   wire [15:0] word_r = element[15:0];
   wire [15:0] word_g = element[31:16];
-
-  // repeated codes per channel
-  reg [FRAC_W-1:0] frac_r;
-  reg [FRAC_W-1:0] frac_g;
-  reg [FRAC_W-1:0] frac_b;
-  reg [FRAC_W-1:0] frac_a;
-  reg negative_r;
-  reg negative_g;
-  reg negative_b;
-  reg negative_a;
-
-  always @(*) begin
-    frac_r = {FRAC_W{1'b0}};
-    frac_g = {FRAC_W{1'b0}};
-    frac_b = {FRAC_W{1'b0}};
-    frac_a = {FRAC_W{1'b0}};
-    negative_r = 1'b0;
-    negative_g = 1'b0;
-    negative_b = 1'b0;
-    negative_a = 1'b0;
-    case (format)
-      CPT_FMT_RGBA8_UNORM, CPT_FMT_RGBA8_SRGB: begin
-        frac_r = {4{byte_r}};
-        frac_g = {4{byte_g}};
-        frac_b = {4{byte_b}};
-        frac_a = {4{byte_a}};
-      end
-      CPT_FMT_RGBA8_SNORM: begin
-        frac_r = snorm_fraction(byte_r);
-        frac_g = snorm_fraction(byte_g);
-        frac_b = snorm_fraction(byte_b);
-        frac_a = snorm_fraction(byte_a);
-        negative_r = byte_r[7];
-        negative_g = byte_g[7];
-        negative_b = byte_b[7];
-        negative_a = byte_a[7];
-      end
-      CPT_FMT_RGB10A2: begin
-        frac_r = {ten_r, ten_r, ten_r, ten_r[9:8]};
-        frac_g = {ten_g, ten_g, ten_g, ten_g[9:8]};
-        frac_b = {ten_b, ten_b, ten_b, ten_b[9:8]};
-        frac_a = {16{two_a}};
-      end
-      CPT_FMT_RG16: begin
-        frac_r = {2{word_r}};
-        frac_g = {2{word_g}};
-      end
-      default: ;
-    endcase
-  end
-
-  // normalized channels
-  wire [CPT_FP16_W-1:0] norm_r;
-  wire [CPT_FP16_W-1:0] norm_g;
-  wire [CPT_FP16_W-1:0] norm_b;
-  wire [CPT_FP16_W-1:0] norm_a;
-
-  cpt_fmt_norm u_norm_r (
-      .fraction(frac_r),
-      .negative(negative_r),
-      .half(norm_r)
-  );
-
-  cpt_fmt_norm u_norm_g (
-      .fraction(frac_g),
-      .negative(negative_g),
-      .half(norm_g)
-  );
-
-  cpt_fmt_norm u_norm_b (
-      .fraction(frac_b),
-      .negative(negative_b),
-      .half(norm_b)
-  );
-
-  cpt_fmt_norm u_norm_a (
-      .fraction(frac_a),
-      .negative(negative_a),
-      .half(norm_a)
-  );
 
   // srgb colour channels
   wire [CPT_FP16_W-1:0] srgb_r;
@@ -147,11 +106,36 @@ module cpt_fmt_texel (
       .half(srgb_b)
   );
 
+  // r32f, subnormals read as zero
+  wire [31:0] single = element[30:23] == 8'd0 ? {element[31], 31'd0} : element[31:0];
+
+  // texel formats, slots of codes or of finished values
+  wire [CHANNELS*SLOT_W-1:0] unorm_code = {
+    byte_slot(byte_a), byte_slot(byte_b), byte_slot(byte_g), byte_slot(byte_r)
+  };
+  wire [CHANNELS*SLOT_W-1:0] snorm_code = {
+    snorm_slot(byte_a), snorm_slot(byte_b), snorm_slot(byte_g), snorm_slot(byte_r)
+  };
+  wire [CHANNELS*SLOT_W-1:0] srgb_code = {byte_slot(byte_a), srgb_b, srgb_g, srgb_r};
+  wire [CHANNELS*SLOT_W-1:0] ten_code = {two_a, 14'd0, ten_b, 6'd0, ten_g, 6'd0, ten_r, 6'd0};
+  wire [CHANNELS*SLOT_W-1:0] word_code = {HALF_ONE, 16'd0, word_g, word_r};
+
+  wire [CHANNELS*SLOT_W-1:0] texel_code =
+      ({CHANNELS * SLOT_W{unorm_format}} & unorm_code) |
+      ({CHANNELS * SLOT_W{snorm_format}} & snorm_code) |
+      ({CHANNELS * SLOT_W{srgb_format}} & srgb_code) |
+      ({CHANNELS * SLOT_W{ten_format}} & ten_code) |
+      ({CHANNELS * SLOT_W{word_format}} & word_code) |
+      ({CHANNELS * SLOT_W{half_format}} & element[CHANNELS*SLOT_W-1:0]) |
+      ({CHANNELS * SLOT_W{single_format}} & {32'd0, single});
+  wire [CHANNELS-1:0] texel_negative = {CHANNELS{snorm_format}} &
+      {byte_a[7], byte_b[7], byte_g[7], byte_r[7]};
+
   // block formats
-  wire [4*CODE_W-1:0] color_code;
+  wire [CHANNELS*CODE_W-1:0] color_code;
   wire [CODE_W-1:0] channel_code0;
   wire [CODE_W-1:0] channel_code1;
-  wire color_upper = format == CPT_FMT_BC3;
+  wire color_upper = bc3_format;
 
   cpt_fmt_bc_color u_color (
       .block(color_upper ? element[CPT_ELEM_W-1:BLOCK_W] : element[BLOCK_W-1:0]),
@@ -172,26 +156,69 @@ module cpt_fmt_texel (
       .code (channel_code1)
   );
 
-  // r32f, subnormals read as zero
-  wire [31:0] single = element[30:23] == 8'd0 ? {element[31], 31'd0} : element[31:0];
+  // the block codes come last and pass only two selects, because the BC interpolation
+  // paths are the longest of the stage
+  wire block_format = bc1_format | bc3_format | bc4_format | bc5_format;
+  wire channel_format = bc4_format | bc5_format;
+  wire [CODE_W-1:0] block_red = channel_format ? channel_code0 : color_code[0+:CODE_W];
+  wire [CODE_W-1:0] block_green = bc5_format ? channel_code1 :
+      bc4_format ? {CODE_W{1'b0}} : color_code[CODE_W+:CODE_W];
+  wire [CODE_W-1:0] block_blue = channel_format ? {CODE_W{1'b0}} : color_code[2*CODE_W+:CODE_W];
+  wire [CODE_W-1:0] block_alpha = bc1_format ? color_code[3*CODE_W+:CODE_W] :
+      bc3_format ? channel_code0 : CODE_ONE;
 
-  // format select, the block formats leave their four 8-bit codes in the low
-  // word and cpt_fmt converts them in the next stage to keep this one short
+  wire [CHANNELS*SLOT_W-1:0] block_code = {
+    block_alpha, 8'd0, block_blue, 8'd0, block_green, 8'd0, block_red, 8'd0
+  };
+  wire [CHANNELS*SLOT_W-1:0] code_s0 = block_format ? block_code : texel_code;
+
+  // code width of the colour and alpha channels, none where the slot holds the value
+  reg [WIDTHS-1:0] color_width_s0;
+  reg [WIDTHS-1:0] alpha_width_s0;
+
   always @(*) begin
-    case (format)
-      CPT_FMT_RGBA8_UNORM, CPT_FMT_RGBA8_SNORM, CPT_FMT_RGB10A2: begin
-        texel = {norm_a, norm_b, norm_g, norm_r};
-      end
-      CPT_FMT_RGBA8_SRGB: texel = {norm_a, srgb_b, srgb_g, srgb_r};
-      CPT_FMT_RG16: texel = {HALF_ONE, HALF_ZERO, norm_g, norm_r};
-      CPT_FMT_RGBA16F: texel = element[CPT_TEXEL_W-1:0];
-      CPT_FMT_R32F: texel = {32'd0, single};
-      CPT_FMT_BC1: texel = {32'd0, color_code};
-      CPT_FMT_BC3: texel = {32'd0, channel_code0, color_code[3*CODE_W-1:0]};
-      CPT_FMT_BC4: texel = {32'd0, CODE_ONE, 16'd0, channel_code0};
-      CPT_FMT_BC5: texel = {32'd0, CODE_ONE, 8'd0, channel_code1, channel_code0};
-      default: texel = {CPT_TEXEL_W{1'b0}};
-    endcase
+    color_width_s0 = {WIDTHS{1'b0}};
+    alpha_width_s0 = {WIDTHS{1'b0}};
+    color_width_s0[WIDTH_7] = snorm_format;
+    color_width_s0[WIDTH_8] = unorm_format | block_format;
+    color_width_s0[WIDTH_10] = ten_format;
+    color_width_s0[WIDTH_16] = word_format;
+    alpha_width_s0[WIDTH_2] = ten_format;
+    alpha_width_s0[WIDTH_7] = snorm_format;
+    alpha_width_s0[WIDTH_8] = unorm_format | srgb_format | block_format;
   end
+
+  // stage 1
+  reg [CHANNELS*SLOT_W-1:0] s1_code_q;
+  reg [CHANNELS-1:0] s1_negative_q;
+  reg [WIDTHS-1:0] s1_color_width_q;
+  reg [WIDTHS-1:0] s1_alpha_width_q;
+
+  always @(posedge clk) begin
+    s1_code_q <= code_s0;
+    s1_negative_q <= texel_negative;
+    s1_color_width_q <= color_width_s0;
+    s1_alpha_width_q <= alpha_width_s0;
+  end
+
+  // one normalizer per channel, shared by every format
+  genvar channel;
+
+  generate
+    for (channel = 0; channel < CHANNELS; channel = channel + 1) begin : g_channel
+      wire [SLOT_W-1:0] code = s1_code_q[channel*SLOT_W+:SLOT_W];
+      wire [WIDTHS-1:0] width = channel == CHANNELS - 1 ? s1_alpha_width_q : s1_color_width_q;
+      wire [SLOT_W-1:0] half;
+
+      cpt_fmt_norm u_norm (
+          .code(code),
+          .width(width),
+          .negative(s1_negative_q[channel]),
+          .half(half)
+      );
+
+      assign texel[channel*SLOT_W+:SLOT_W] = width == {WIDTHS{1'b0}} ? code : half;
+    end
+  endgenerate
 
 endmodule
