@@ -109,6 +109,12 @@ module cpt_fmt_chk (
   logic [TEXELS-1:0] unused_clear;
   logic [TEXELS-1:0] compare_binary;
   logic [TEXELS-1:0] block_channels;
+  logic [TEXELS-1:0] normalized_range;
+
+  // every texel, border and compare result of a normalized format lies in [0, 1], or in
+  // [-1, 1] for snorm
+  wire normalized_d2 = format_d2 <= CPT_FMT_LAST && format_d2 != CPT_FMT_RGBA16F &&
+      format_d2 != CPT_FMT_R32F;
 
   always_comb begin
     for (int texel = 0; texel < TEXELS; texel++) begin
@@ -129,6 +135,15 @@ module cpt_fmt_chk (
         block_channels[texel] = value[47:32] == '0 && value[63:48] == HALF_ONE;
       else if (format_d2 == CPT_FMT_R32F) block_channels[texel] = value[63:32] == '0;
       else block_channels[texel] = 1'b1;
+      normalized_range[texel] = 1'b1;
+      for (int channel = 0; channel < 4; channel++) begin
+        logic [CPT_FP16_W-1:0] half;
+        half = value[channel*CPT_FP16_W+:CPT_FP16_W];
+        if (normalized_d2 && half[CPT_FP16_W-2:0] > HALF_ONE[CPT_FP16_W-2:0])
+          normalized_range[texel] = 1'b0;
+        if (normalized_d2 && half[CPT_FP16_W-1] && format_d2 != CPT_FMT_RGBA8_SNORM)
+          normalized_range[texel] = 1'b0;
+      end
     end
     for (int lane = 0; lane < CPT_LANES; lane++) begin
       sum_out[lane] = '0;
@@ -181,6 +196,8 @@ module cpt_fmt_chk (
   assert property (fi_valid |-> &compare_binary);
   a_missing_channels :
   assert property (fi_valid |-> &block_channels);
+  a_normalized_range :
+  assert property (fi_valid |-> &normalized_range);
 
   // combined weights
   a_weight_bounded :

@@ -14,7 +14,10 @@ from model.formats import (
     FORMAT_BC5,
     FORMAT_R32F,
     FORMAT_RG16,
+    FORMAT_RGB10A2,
     FORMAT_RGBA8_SNORM,
+    FORMAT_RGBA8_SRGB,
+    FORMAT_RGBA8_UNORM,
     FORMAT_RGBA16F,
     decode_texel,
 )
@@ -316,6 +319,28 @@ def random_stimulus(rng, fmt=None):
     return stim
 
 
+def read_stimulus(rng, fmt, elements, subs=None):
+    """Every texel read and weighted, with no border texel and no depth compare."""
+    stim = random_stimulus(rng, fmt)
+    stim["lmask"] = [True] * LANES
+    stim["element"] = list(elements)
+    stim["sub"] = list(subs) if subs is not None else stim["sub"]
+    stim["tvalid"] = [True] * LANE_TEXELS
+    stim["bflag"] = [False] * LANE_TEXELS
+    stim["cmpen"] = False
+    return stim
+
+
+def channel_codes(rng, code, bits, fields):
+    """The code in the first field, and the code moved by a quarter of its range in each further one."""
+    element = rng.getrandbits(ELEMENT_BITS)
+    for index, (lsb, width) in enumerate(fields):
+        value = (code + index * (1 << bits) // 4) % (1 << width) if width == bits else code % (1 << width)
+        element &= ~(((1 << width) - 1) << lsb)
+        element |= value << lsb
+    return element
+
+
 def pack(stim):
     sideband = 0
     for lane in range(LANES):
@@ -429,3 +454,47 @@ async def test_gaussian_table(dut):
         stim["tvalid"] = [True] * LANE_TEXELS
         stimuli.append(stim)
     await run(dut, stimuli, "gaussian table drive")
+
+
+@cocotb.test(timeout_time=5, timeout_unit="ms")
+async def test_normalized_codes(dut):
+    """Every code of every normalized channel width in every channel: 8-bit unorm, snorm and sRGB alpha, 10:10:10:2 and 16-bit."""
+    rng = random.Random("normalized codes")
+    bytes_fields = [(0, 8), (8, 8), (16, 8), (24, 8)]
+    layouts = [
+        (FORMAT_RGBA8_UNORM, 8, bytes_fields),
+        (FORMAT_RGBA8_SNORM, 8, bytes_fields),
+        (FORMAT_RGBA8_SRGB, 8, bytes_fields),
+        (FORMAT_RGB10A2, 10, [(0, 10), (10, 10), (20, 10), (30, 2)]),
+        (FORMAT_RG16, 16, [(0, 16), (16, 16)]),
+    ]
+    stimuli = []
+    for fmt, bits, fields in layouts:
+        for start in range(0, 1 << bits, LANE_TEXELS):
+            elements = [channel_codes(rng, start + t, bits, fields) for t in range(LANE_TEXELS)]
+            stimuli.append(read_stimulus(rng, fmt, elements))
+    await run(dut, stimuli, "normalized codes drive")
+
+
+@cocotb.test(timeout_time=20, timeout_unit="ms")
+async def test_block_channel_pairs(dut):
+    """Every endpoint pair with every selector of the channel interpolation, in both BC5 channels."""
+    rng = random.Random("block channel pairs")
+    cases = [(end0, end1, select) for end0 in range(256) for end1 in range(256) for select in range(8)]
+
+    def channel(case, index):
+        end0, end1, select = case
+        selectors = rng.getrandbits(48) & ~(7 << (3 * index)) | (select << (3 * index))
+        return end0 | (end1 << 8) | (selectors << 16)
+
+    stimuli = []
+    per_stimulus = 2 * LANE_TEXELS
+    for start in range(0, len(cases), per_stimulus):
+        subs = [rng.getrandbits(4) for _ in range(LANE_TEXELS)]
+        elements = []
+        for t in range(LANE_TEXELS):
+            low = channel(cases[start + 2 * t], subs[t])
+            high = channel(cases[start + 2 * t + 1], subs[t])
+            elements.append(low | (high << 64))
+        stimuli.append(read_stimulus(rng, FORMAT_BC5, elements, subs))
+    await run(dut, stimuli, "block channel pairs drive")
