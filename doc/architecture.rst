@@ -59,7 +59,7 @@ Units
      - 1 pass/clk
      - 2
    * - cpt_fmt
-     - 32 texel decoders (BC blocks reach 8-bit codes in the first stage and fp16 in the second), border colour, depth compare, bilinear or Gaussian axis weights, combined weight per texel. The compare sits in the second stage, beside the weight product, rather than ahead of the multipliers of cpt_filt.
+     - 32 two-stage texel decoders, border colour, depth compare, bilinear or Gaussian axis weights, combined weight per texel. The first stage takes every format to one 16-bit slot per channel, holding either a code with its width (2, 7, 8, 10 or 16 bits) and sign, decided from the format and registered beside it, or a finished fp16 value. The second stage has one normalizer per channel that every format shares. A BC channel value is taken as the nearer endpoint moved by a rounded share of the endpoint distance, so its divides by 7 and 5 do not wait for the selector. The compare sits in the second stage, beside the weight product, rather than ahead of the multipliers of cpt_filt.
      - 1 probe cycle/clk
      - 2
    * - cpt_filt
