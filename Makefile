@@ -86,14 +86,16 @@ pnr:
 	  CPT_UNIT=$$unit CPT_PARAMS="$$params" CPT_RUN=$$(echo $$run | tr ':=,' '_-_') bash syn/run_pnr.sh || status=1; \
 	done; exit $$status
 
-# the synthesized netlist of make synth from unknown state through reset, in Icarus
-gl-reset:
-	bash syn/gl_reset.sh
-
-# test_gl_stream on the netlist of make synth, whole or one unit in place of its rtl (GL_UNIT=cpt_ret).
-# GL_SYN_BUILD takes the unit from the unit runs of another synthesis build
+# gate-level runs in Icarus on the netlist of make synth, whole or one unit in place of its rtl
+# (GL_UNIT=cpt_ret). GL_SYN_BUILD takes the netlists of another synthesis build
 GL_UNIT ?= cpt_top
 GL_SYN_BUILD ?=
+
+# from unknown state through reset
+gl-reset:
+	GL_UNIT=$(GL_UNIT) GL_SYN_BUILD=$(GL_SYN_BUILD) bash syn/gl_reset.sh
+
+# test_gl_stream
 gl-test:
 	GL_UNIT=$(GL_UNIT) GL_SYN_BUILD=$(GL_SYN_BUILD) bash syn/gl_test.sh
 

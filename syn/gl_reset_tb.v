@@ -6,6 +6,7 @@ module cpt_gl_reset_tb;
   localparam integer RESET_CYCLES = 4;
   localparam integer OPEN_EDGE = 3;
   localparam integer LAST_EDGE = 40;
+  localparam integer MAX_REPORTS = 40;
 
   reg clk;
   reg rst_n;
@@ -93,9 +94,76 @@ module cpt_gl_reset_tb;
     input expected;
     begin
       if (value !== expected) begin
-        $display("gl reset: %0s is %b at edge %0d, expected %b", name, value, edge_count, expected);
+        if (errors < MAX_REPORTS)
+          $display("gl reset: %0s is %b at edge %0d, expected %b", name, value, edge_count, expected);
         errors = errors + 1;
       end
+    end
+  endtask
+
+  task check_known;
+    input [8*24-1:0] name;
+    input value;
+    begin
+      if (value === 1'bx) begin
+        if (errors < MAX_REPORTS)
+          $display("gl reset: %0s has an unknown bit at edge %0d", name, edge_count);
+        errors = errors + 1;
+      end
+    end
+  endtask
+
+  // control outputs of every unit, seen at its instance whether it is rtl or netlist
+  task check_units;
+    begin
+      check_known("u_rst_sync.rst_sync_n", ^u_dut.u_rst_sync.rst_sync_n);
+      check_known("u_req.req_ready", ^u_dut.u_req.req_ready);
+      check_known("u_req.rq_valid", ^u_dut.u_req.rq_valid);
+      check_known("u_req.cr_valid", ^u_dut.u_req.cr_valid);
+      check_known("u_req.slot_head", ^u_dut.u_req.slot_head);
+      check_known("u_req.slots_used", ^u_dut.u_req.slots_used);
+      check_known("u_cube.cube_valid", ^u_dut.u_cube.cube_valid);
+      check_known("u_desc.rq_credit", ^u_dut.u_desc.rq_credit);
+      check_known("u_desc.qd_valid", ^u_dut.u_desc.qd_valid);
+      check_known("u_desc.dr_valid", ^u_dut.u_desc.dr_valid);
+      check_known("u_desc.err_tex_read", ^u_dut.u_desc.err_tex_read);
+      check_known("u_desc.err_smp_read", ^u_dut.u_desc.err_smp_read);
+      check_known("u_desc.err_tex_bad", ^u_dut.u_desc.err_tex_bad);
+      check_known("u_desc.err_smp_bad", ^u_dut.u_desc.err_smp_bad);
+      check_known("u_aniso.cube_pop", ^u_dut.u_aniso.cube_pop);
+      check_known("u_aniso.qa_valid", ^u_dut.u_aniso.qa_valid);
+      check_known("u_probe.qq_credit", ^u_dut.u_probe.qq_credit);
+      check_known("u_probe.pc_valid", ^u_dut.u_probe.pc_valid);
+      check_known("u_addr.pq_credit", ^u_dut.u_addr.pq_credit);
+      check_known("u_addr.ps_valid", ^u_dut.u_addr.ps_valid);
+      check_known("u_tag.ps_ready", ^u_dut.u_tag.ps_ready);
+      check_known("u_tag.pd_valid", ^u_dut.u_tag.pd_valid);
+      check_known("u_tag.line_pend", ^u_dut.u_tag.line_pend);
+      check_known("u_tag.line_err", ^u_dut.u_tag.line_err);
+      check_known("u_tag.fr_valid", ^u_dut.u_tag.fr_valid);
+      check_known("u_tag.fw_valid", ^u_dut.u_tag.fw_valid);
+      check_known("u_tag.err_fill", ^u_dut.u_tag.err_fill);
+      check_known("u_data.pd_credit", ^u_dut.u_data.pd_credit);
+      check_known("u_data.rel_valid", ^u_dut.u_data.rel_valid);
+      check_known("u_data.tx_valid", ^u_dut.u_data.tx_valid);
+      check_known("u_fmt.fi_valid", ^u_dut.u_fmt.fi_valid);
+      check_known("u_filt.rs_valid", ^u_dut.u_filt.rs_valid);
+      check_known("u_ret.ret_credit", ^u_dut.u_ret.ret_credit);
+      check_known("u_ret.resp_valid", ^u_dut.u_ret.resp_valid);
+      check_known("u_ret.slot_free", ^u_dut.u_ret.slot_free);
+      check_known("u_axi.m_axi_arvalid", ^u_dut.u_axi.m_axi_arvalid);
+      check_known("u_axi.m_axi_rready", ^u_dut.u_axi.m_axi_rready);
+      check_known("u_axi.s_apb_pready", ^u_dut.u_axi.s_apb_pready);
+      check_known("u_axi.dr_ready", ^u_dut.u_axi.dr_ready);
+      check_known("u_axi.dd_valid", ^u_dut.u_axi.dd_valid);
+      check_known("u_axi.fr_ready", ^u_dut.u_axi.fr_ready);
+      check_known("u_axi.fb_valid", ^u_dut.u_axi.fb_valid);
+      check_known("u_axi.inv_tex", ^u_dut.u_axi.inv_tex);
+      check_known("u_axi.inv_smp", ^u_dut.u_axi.inv_smp);
+      check_known("u_axi.inv_texel", ^u_dut.u_axi.inv_texel);
+      check_known("u_axi.reg_tex_base", ^u_dut.u_axi.reg_tex_base);
+      check_known("u_axi.reg_smp_base", ^u_dut.u_axi.reg_smp_base);
+      check_known("u_axi.reg_param", ^u_dut.u_axi.reg_param);
     end
   endtask
 
@@ -109,10 +177,12 @@ module cpt_gl_reset_tb;
       check("resp_valid", resp_valid, 1'b0);
       check("m_axi_arvalid", m_axi_arvalid, 1'b0);
       if (open && (^s_apb_pslverr === 1'bx)) begin
-        $display("gl reset: s_apb_pslverr is %b at edge %0d with s_apb_pready high", s_apb_pslverr,
-                 edge_count);
+        if (errors < MAX_REPORTS)
+          $display("gl reset: s_apb_pslverr is %b at edge %0d with s_apb_pready high", s_apb_pslverr,
+                   edge_count);
         errors = errors + 1;
       end
+      check_units;
     end
   endtask
 
@@ -120,7 +190,7 @@ module cpt_gl_reset_tb;
 
   initial begin
     errors = 0;
-    edge_count = 0;
+    edge_count = -RESET_CYCLES;
     clk = 1'b0;
     rst_n = 1'bx;
 
@@ -129,8 +199,10 @@ module cpt_gl_reset_tb;
     rst_n = 1'b0;
     #(HALF_PERIOD / 4.0);
     check_ports(1'b0);
+    // edges in reset count up to 0
     repeat (RESET_CYCLES) begin
       @(posedge clk);
+      edge_count = edge_count + 1;
       #(HALF_PERIOD / 2.0);
       check_ports(1'b0);
     end
@@ -146,7 +218,8 @@ module cpt_gl_reset_tb;
     end
 
     if (errors == 0) begin
-      $display("gl reset: pass, control outputs known from reset, ports open at edge %0d", OPEN_EDGE);
+      $display("gl reset: pass, control outputs of the block and its units known from reset, ports open at edge %0d",
+               OPEN_EDGE);
       $finish;
     end
     $display("gl reset: FAIL, %0d checks", errors);

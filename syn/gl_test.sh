@@ -15,39 +15,22 @@ if [ ! -f "${models[0]}" ]; then
   echo "gl test: no asap7 cell models in $cells" >&2
   exit 1
 fi
-# GL_SYN_BUILD takes one unit's netlist from the unit runs of another make synth build,
-# renamed as the link renames it, when the block has not been linked
-netlist=$linked/$target.v
-if [ -n "${GL_SYN_BUILD:-}" ]; then
-  if [ "$target" = cpt_top ]; then
+sources=("${models[@]}" "$root"/rtl/sim/*.v)
+if [ "$target" = cpt_top ]; then
+  if [ -n "${GL_SYN_BUILD:-}" ]; then
     echo "gl test: GL_SYN_BUILD takes one unit, the whole netlist is read from $linked" >&2
     exit 1
   fi
-  netlist=$build/gl/parts/$target.v
-  python3 "$root/syn/synth_block.py" --build "$GL_SYN_BUILD" --part "$target" --out "$netlist"
-fi
-if [ ! -f "$netlist" ]; then
-  echo "gl test: no netlist $netlist, run make synth first" >&2
-  exit 1
-fi
-
-sources=("${models[@]}" "$root"/rtl/sim/*.v)
-if [ "$target" = cpt_top ]; then
+  if [ ! -f "$linked/cpt_top.v" ]; then
+    echo "gl test: no netlist $linked/cpt_top.v, run make synth first" >&2
+    exit 1
+  fi
   for part in "$linked"/*.v; do
     sources+=("$part")
   done
 else
-  own=$(grep -l "^module $target\b" "$root"/rtl/*.v "$root"/rtl/common/*.v || true)
-  if [ -z "$own" ]; then
-    echo "gl test: no rtl file defines $target" >&2
-    exit 1
-  fi
-  while read -r line; do
-    case $line in
-      *.v) file=${line//\$\{CPT_ROOT\}/$root}; [ "$file" = "$own" ] || sources+=("$file") ;;
-    esac
-  done <"$root/rtl/cpt_top.f"
-  sources+=("$netlist")
+  source "$root/syn/gl_unit.sh"
+  gl_unit_sources "$target" "$build/gl/parts"
 fi
 
 rm -rf "$work"
