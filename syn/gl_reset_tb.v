@@ -95,7 +95,9 @@ module cpt_gl_reset_tb;
     begin
       if (value !== expected) begin
         if (errors < MAX_REPORTS)
-          $display("gl reset: %0s is %b at edge %0d, expected %b", name, value, edge_count, expected);
+          $display(
+              "gl reset: %0s is %b at edge %0d, expected %b", name, value, edge_count, expected
+          );
         errors = errors + 1;
       end
     end
@@ -178,8 +180,11 @@ module cpt_gl_reset_tb;
       check("m_axi_arvalid", m_axi_arvalid, 1'b0);
       if (open && (^s_apb_pslverr === 1'bx)) begin
         if (errors < MAX_REPORTS)
-          $display("gl reset: s_apb_pslverr is %b at edge %0d with s_apb_pready high", s_apb_pslverr,
-                   edge_count);
+          $display(
+              "gl reset: s_apb_pslverr is %b at edge %0d with s_apb_pready high",
+              s_apb_pslverr,
+              edge_count
+          );
         errors = errors + 1;
       end
       check_units;
@@ -218,8 +223,9 @@ module cpt_gl_reset_tb;
     end
 
     if (errors == 0) begin
-      $display("gl reset: pass, control outputs of the block and its units known from reset, ports open at edge %0d",
-               OPEN_EDGE);
+      $display(
+          "gl reset: pass, control outputs of the block and its units known from reset, ports open at edge %0d",
+          OPEN_EDGE);
       $finish;
     end
     $display("gl reset: FAIL, %0d checks", errors);
