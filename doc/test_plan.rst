@@ -555,9 +555,11 @@ Deliberate test bugs
 Formal
 ------
 
-``make formal`` runs the SymbiYosys proofs in ``formal/``, two at a time, and prints one line per proof with its result, wall-clock time, engine and depth, then the total time. Any result other than a pass fails the target: a counterexample, an error, an induction that does not close, a cover statement that is not reached, or a proof stopped after ``FORMAL_TIMEOUT`` seconds (5,400 by default, nearly three times the longest time of ``cpt_fill:prove`` on a heavily loaded machine, a guard against a hung solver rather than a time budget). Every harness starts in reset and constrains only the protocol of the unit's neighbours. Each property is written again as a concurrent assertion in a bound checker (``rtl/checkers/cpt_fifo_ram_formal_chk.sv``, ``cpt_ret_formal_chk.sv``, ``cpt_req_formal_chk.sv``, ``cpt_axi_formal_chk.sv``, ``cpt_tag_fill_formal_chk.sv`` and ``cpt_desc_cache_formal_chk.sv``), so that Verilator checks it at full size in every top-level test, and ``cpt_top_formal_chk.sv`` checks the order of responses at the ports of ``cpt_top``. The checkers keep a full reference queue or per-tracker and per-slot state.
+``make formal`` runs the SymbiYosys proofs in ``formal/``, two at a time, and prints one line per proof with its result, wall-clock time, engine and depth, then the total time. Any result other than a pass fails the target: a counterexample, an error, an induction that does not close, a cover statement that is not reached, or a proof stopped after ``FORMAL_TIMEOUT`` seconds (5,400 by default, nearly three times the longest time of ``cpt_fill:prove`` on a heavily loaded machine, a guard against a hung solver rather than a time budget). Every harness starts in reset and constrains only the protocol of the unit's neighbours. Each property is written again as a concurrent assertion in a bound checker (``rtl/checkers/cpt_fifo_ram_formal_chk.sv``, ``cpt_ret_formal_chk.sv``, ``cpt_req_formal_chk.sv``, ``cpt_axi_formal_chk.sv``, ``cpt_tag_fill_formal_chk.sv``, ``cpt_desc_cache_formal_chk.sv``, ``cpt_addr_formal_chk.sv`` and ``cpt_tag_formal_chk.sv``, or the unit checkers named below), so that Verilator checks it at full size in every top-level test, and ``cpt_top_formal_chk.sv`` checks the order of responses at the ports of ``cpt_top``. The checkers keep a full reference queue or per-tracker and per-slot state.
 
 The fill proofs take ``cpt_axi`` and ``cpt_tag_fill`` at a small size, set through their module parameters: four trackers, eight AXI ids (fill ids 0 to 3, descriptor ids 6 and 7), one tag bank bit and two set and way bits (eight rows), and 2-bit line addresses and data. The descriptor proofs take ``cpt_desc_cache`` with four read slots, four look-ahead entries, 2-bit descriptor indices and 2-bit beats. The parameters default to the values of ``cpt_defs.vh``, so the full-size design is unchanged. The fill harness shadows every tracker and every row, and it names the tracker that an allocation takes by the rule at the port of ``cpt_tag_fill`` (the k-th allocation of a cycle takes the k-th lowest free tracker), so the row, line and element class allocated to each tracker are known to the properties. The descriptor harness shadows every read slot.
+
+The path proofs take the units between ``cpt_req`` and ``cpt_ret`` one at a time, at full size, except that the harness of ``cpt_data`` sets its pending queue to four entries with a ``defparam`` (no RTL parameter was added, so the design is unchanged). Their properties read only control: valid bits, slots, error and quad flags, credits and handshakes. Yosys drops the logic that feeds none of them, and ``abc pdr`` then works on the cone of each assertion, which it reports in its log. The AIG of ``cpt_pipe:aniso``, for example, keeps 1,633 latches (the stage valids, the error flags and the slot column of the delay line RAM, and none of the Feline datapath), and ``pdr`` reports at most 232 flops in any of its frames. In ``cpt_data:prove`` the figures are 2,748 latches, nearly all RAM rows of the pending queue, and at most 126 flops. Where a unit waits on state that another unit owns, the signal that decides is made a cut point (``cutpoint``), so the proof holds for any value of it: the line wait vector that ``cpt_data`` forms for its head pass, the all-held signal of the lookup pass of ``cpt_tag`` (which cuts away its tag banks and fill trackers), and the three readiness signals of the head of the request queue of ``cpt_desc`` (which cut away both descriptor caches). What the cut logic does is left to its own proofs or to simulation, and the chain below says which.
 
 .. list-table::
    :header-rows: 1
@@ -598,6 +600,44 @@ The fill proofs take ``cpt_axi`` and ``cpt_tag_fill`` at a small size, set throu
      - ``cpt_desc_cache`` at the small size above, two beats per read (texture) and one (sampler), the look-ahead tags included and the descriptor RAMs as black boxes
      - ``smtbmc`` with yices, k-induction with k = 2, unbounded
      - A miss at the look-ahead takes a read slot that holds neither a descriptor waiting for the head nor a read in flight. ``rd_valid`` is high exactly while an allocated slot has not been read. Each allocated slot is offered for reading exactly once, in allocation order, with the descriptor index of its own look-up, and never while a read of it is in flight. The head issues a missed descriptor only after the last beat of its read.
+   * - ``cpt_pipe:aniso``
+     - ``cpt_aniso`` at full size
+     - ``abc pdr``, unbounded
+     - Every quad on ``qd`` leaves on ``qa`` exactly nine cycles later with its slot and error flag, and nothing else leaves. The cube queue is popped once per quad, in the cycle after the quad arrives.
+   * - ``cpt_pipe:fmt``
+     - ``cpt_fmt`` at full size
+     - ``abc pdr``, unbounded
+     - Every pass on ``tx`` reaches ``fi`` exactly two cycles later with its slot, error flag and quad-last flag, and nothing else does.
+   * - ``cpt_pipe:filt``
+     - ``cpt_filt`` at full size
+     - ``abc pdr``, unbounded
+     - One response per quad, exactly five cycles after its last probe cycle, with the slot of that cycle and an error flag that is set when any probe cycle of the quad had its flag set. Nothing else reaches ``rs``.
+   * - ``cpt_desc:prove``
+     - ``cpt_desc`` at full size (16-entry request queue, 16 quad queue credits), with the readiness signals of the head as cut points
+     - ``abc bmc3``, bounded, 15 cycles from reset
+     - Quads leave on ``qd`` in push order, each once, with their own slot. The head quad leaves in the cycle after the first cycle in which both of its descriptors are ready and a quad queue credit is held, and only then. At most 16 quads hold quad queue credits, and a request queue credit goes back in the cycle after each quad leaves the queue.
+   * - ``cpt_probe:prove``
+     - ``cpt_probe`` at full size (16-entry quad queue, 8 pass queue credits)
+     - ``abc bmc3``, bounded, 15 cycles from reset
+     - Quads leave in arrival order, each as one run of exactly Nmax probe cycles (its largest lane count, one for an error quad), each cycle with the quad's slot and error flag, the first marked first and the last marked last. At most the 8 pass queue credits are in use.
+   * - ``cpt_probe:progress``
+     - as above, with every pass queue credit returned five cycles after its probe cycle
+     - ``abc bmc3``, bounded, 15 cycles from reset
+     - The properties above, and a quad's probe cycles run back to back, starting at the latest two cycles after it arrives or in the cycle after the last probe cycle of the quad ahead.
+   * - ``cpt_addr:prove``
+     - ``cpt_addr`` at full size (8-entry pass queue)
+     - ``abc bmc3``, bounded, 16 cycles from reset
+     - Passes leave on ``ps`` in probe cycle order, each once, with their slot and error, first and last flags. The oldest pass is offered from five cycles after its probe cycle until it is taken, and never earlier. One pass queue credit goes back with every pass taken.
+   * - ``cpt_tag:prove``
+     - ``cpt_tag`` at full size, with the all-held signal of the lookup pass as a cut point, which removes the tag banks and fill trackers
+     - ``smtbmc`` with yices, k-induction with k = 3, unbounded
+     - Passes leave on ``pd`` in the order they were taken on ``ps``, each once, with their slot and flags. The lookup pass leaves in the cycle after the first cycle in which every line it needs is held, hit or allocated and a pending queue credit is free, and only then. At most 192 passes hold pending queue credits. ``ps_ready`` is high exactly while the two-entry input buffer has room, from the first edge after reset.
+   * - ``cpt_data:prove``, ``progress``
+     - ``cpt_data`` with its pending queue at four entries and the 16 return credits, with the line wait vector of the head as a cut point
+     - ``abc pdr``, unbounded, and ``cpt_data:progress`` with ``abc bmc3``, bounded, 14 cycles from reset
+     - Passes leave on ``tx`` in push order, each once, with their slot and quad-last flag, and a pass pushed with its error flag set leaves with it set (``prove``). The head pass issues in the first cycle in which none of its lines waits and, for a quad's first pass, a return credit is held, and it is on ``tx`` in the next cycle (``progress``). At most 16 quads are started on ``tx`` without their return credit back, and a pending queue credit goes back in the cycle after each pass leaves the queue.
+
+Five of the path proofs are bounded. Under ``abc pdr`` on the shared machine (load 25 to 37), ``cpt_addr:prove`` and ``cpt_desc:prove`` had proved four and two of their assertions when they were stopped at 30 minutes, ``cpt_probe:prove`` had proved one after 20 minutes, and the two progress assertions of ``cpt_data`` had not closed after 30 minutes, while the same harness without them closed, in 5 minutes in one run and 27 minutes in the run of ``make formal`` below, which is why ``cpt_data`` has two tasks. k-induction would need invariants that place the tracked item in the queue RAM, as those of ``cpt_ret:prove`` do, and they have not been written. The depths are what ``abc bmc3`` reached in two to seven minutes on that machine. They check every behaviour of the first 15 or 16 cycles after reset, which fills the pass queue of ``cpt_addr`` (eight entries behind five pipeline stages) but cannot fill the 16-entry queues of ``cpt_desc`` and ``cpt_probe``, which take at most one quad per cycle, so those two units at a full queue are checked only in simulation. ``cpt_data:progress`` at 14 cycles fills its four-entry queue. ``cpt_pipe:aniso``, ``fmt`` and ``filt``, ``cpt_tag:prove`` and ``cpt_data:prove`` are unbounded.
 
 The induction of ``cpt_fill:progress`` closes with invariants in the harness that name flops inside ``cpt_tag_fill`` and ``cpt_axi``: every busy tracker sits at exactly one place on its way (wait list, request register, AR skid entry, AR register, memory, beat register, bank write), the candidate list holds the lowest free trackers, the round-robin mask has its reset or post-grant form, and the age of each tracker is bounded at each place (its read is accepted within 10 cycles of its allocation, and its age exceeds its memory age by at most 10). The requests ahead of a waiting tracker are bounded by the round-robin position: the requests of others already counted, the trackers from the round-robin start up to it, and a request of another tracker held in the request register add up to at most three. ``cpt_fill:fair`` uses the same request-side invariants. The invariants of ``cpt_desc_cache`` say that the read queue holds exactly the allocated, unread slots in allocation order, with their indices. ``abc pdr`` did not close the completion bound of ``cpt_fill:progress`` in 9 minutes. On the descriptor properties at full size (16 slots, with the look-ahead hit left free) it did not close in 23 minutes, and k-induction with the invariants did not finish in 10 minutes, so the descriptor proofs run at the small size.
 
@@ -615,8 +655,16 @@ The harnesses assume the following of the environment:
 - For ``cpt_fill:desc`` only: ``ARREADY`` stays high, memory returns the last beat of every read, fill or descriptor, within 8 cycles of its AR, and the descriptor fetcher asks for a kind again only after the last beat of its read of that kind has been taken, because it has one read slot of each kind at this size. It may ask again in the next cycle, so descriptor reads take every AR cycle they can.
 - ``cpt_fill:fair``, ``cpt_fill:progress`` and ``cpt_fill:desc`` assume the safety properties of ``cpt_fill:prove``, which is sound because that proof holds for every environment these tasks allow.
 - ``cpt_desc`` commits only a quad loaded into stage b and only while ``b_can`` is high, takes only an offered read, issues the head only while ``h_ready`` is high, and issues a missed descriptor only on the slot allocated to it. Memory answers each taken read with its beats (two for textures, one for samplers), only for reads in flight. ``a_index``, ``inv`` and the hit entry at the head are free. The checker asserts these (``a_commit_can``, ``a_take_offered``, ``a_issue_ready``, ``a_issue_own_slot``, ``a_beat_in_flight`` and ``a_beat_count``) at full size.
+- ``cpt_aniso``, ``cpt_fmt`` and ``cpt_filt`` take any input from reset on.
+- ``cpt_req`` pushes into ``cpt_desc`` only with one of its 16 request queue credits, and ``cpt_probe`` returns a quad queue credit only for a quad that it holds. The descriptor read port, the indices and the invalidates are free.
+- ``cpt_desc`` sends a quad to ``cpt_probe`` only with one of the 16 quad queue credits, and ``cpt_addr`` returns a pass queue credit only for a probe cycle that it holds (in ``cpt_probe:progress``, exactly five cycles after that probe cycle). Both counts are taken at ``cpt_probe``'s own ports, which allows more than the real neighbours do, because they take their credit earlier.
+- ``cpt_probe`` sends a probe cycle only with one of the 8 pass queue credits, counted at the ports of ``cpt_addr``, and ``ps_ready`` is free.
+- ``cpt_data`` returns a pending queue credit only for a pass that it holds. Passes, releases and fill beats are free.
+- ``cpt_tag`` pushes into ``cpt_data`` only with a pending queue credit and in whole quads, so a pass is a quad's first exactly when the pass pushed before it was a quad's last. ``cpt_ret`` returns a credit only for a quad whose last pass has left on ``tx``. ``line_pend``, ``line_err`` and the fill write port are free.
 
 The simulation checkers add, at full size: ``a_offer_free_tracker``, ``a_request_once``, ``a_beat_waiting``, ``a_write_alloc_row`` and ``a_complete_alloc_row`` in ``cpt_tag_fill_formal_chk.sv`` for the properties of ``cpt_fill:prove``, ``a_request_fair`` and ``a_request_open`` for those of ``cpt_fill:fair`` (at most 95 requests of others and 96 open cycles), ``a_fill_progress`` (no fill stays open for 4,096 cycles), ``a_alloc_slot_free``, ``a_read_offered``, ``a_read_once``, ``a_read_order``, ``a_read_index`` and ``a_head_after_read`` in ``cpt_desc_cache_formal_chk.sv`` for the descriptor proofs, ``a_leave_within_ready`` in ``cpt_ret_formal_chk.sv``, ``a_accept_slot``, ``a_accept_queue_room``, ``a_push_accepted``, ``a_push_order``, ``a_push_latency``, ``a_head_oldest`` and ``a_tag_held`` in ``cpt_req_formal_chk.sv`` for ``cpt_req:prove``, and ``a_accept_slot_free``, ``a_response_open``, ``a_response_order`` and ``a_response_progress`` in ``cpt_top_formal_chk.sv``, which keep the tags of accepted requests in a queue and check every response against the oldest. ``a_response_progress`` (no accepted request waits for 16,384 cycles with ``resp_ready`` high) guards against a hang like ``a_fill_progress`` and is not a proved bound, because the testbench memory has no latency bound that a proof could use. The 20-cycle bound of ``cpt_fill:progress`` holds only for the memory and descriptor traffic of that proof, and the testbench memory is slower, so at full size the completion of a fill is checked only against the 4,096-cycle limit.
+
+The path proofs have the same properties in the unit checkers, at full size: ``a_latency``, ``a_no_spurious``, ``a_slot``, ``a_error`` and ``a_cube_pop`` in ``cpt_aniso_chk.sv`` for ``cpt_pipe:aniso``, ``a_latency``, ``a_no_spurious`` and ``a_fields`` in ``cpt_fmt_chk.sv`` for ``cpt_pipe:fmt``, ``a_response``, ``a_no_early``, ``a_order`` and ``a_error`` in ``cpt_filt_chk.sv`` for ``cpt_pipe:filt``, ``a_slot_order``, ``a_issue_latency``, ``a_qq_needs_credit``, ``a_issue_needs_credit`` and ``a_credit_follows_pop`` in ``cpt_desc_chk.sv`` for ``cpt_desc:prove``, ``a_quad_identity``, ``a_first_frames``, ``a_probe_count``, ``a_pc_credit``, ``a_pq_credit_bound``, ``a_empty_latency`` and ``a_no_bubble`` in ``cpt_probe_chk.sv`` for the two proofs of ``cpt_probe``, ``a_pass_in_order`` and ``a_credit_per_pass`` in ``cpt_addr_chk.sv`` with ``a_offer_within`` and ``a_offer_not_early`` in ``cpt_addr_formal_chk.sv`` for ``cpt_addr:prove``, ``a_order`` and ``a_pd_credit`` in ``cpt_tag_chk.sv`` with ``a_pending_bound``, ``a_ready_room``, ``a_ready_when_room``, ``a_leave_when_held`` and ``a_leave_only_when_held`` in ``cpt_tag_formal_chk.sv`` for ``cpt_tag:prove``, and ``a_head_in_order``, ``a_tx_in_order``, ``a_tx_error``, ``a_tx_per_pass``, ``a_issue_when_ready``, ``a_issue_lines_present``, ``a_issue_credit_held``, ``a_credits_bounded`` and ``a_pd_credit_per_pass`` in ``cpt_data_chk.sv`` for ``cpt_data:prove``. The unit checkers state some of these on the unit's own flops rather than on a tracked item at the ports: ``a_no_bubble`` and ``a_empty_latency`` of ``cpt_probe`` hold while the unit holds a pass queue credit, which ``cpt_probe:progress`` derives from the credit timing at its ports, and the issue rules of ``cpt_desc`` and ``cpt_data`` are checked on the head of their queues. The checkers of ``cpt_data`` also decode the line wait of the head pass themselves, which is the cut point of ``cpt_data:prove``.
 
 ``make formal`` passed all 18 proofs in 329 s of wall-clock time, two at a time, on a shared 8-core machine under a load of about 25:
 
@@ -650,41 +698,113 @@ The simulation checkers add, at full size: ``a_offer_free_tracker``, ``a_request
 
 An earlier run of the 14 proofs that came before ``cpt_req`` and ``cpt_fill:desc``, under a load of about 35, also passed, in 1,926 s, of which ``cpt_fill:prove`` took 1,892 s (384 s of processor time), so the time of the target depends mostly on that one ``abc pdr`` run and on the load. Both runs came before the queue slices of ``cpt_data`` and ``cpt_addr`` were merged, which no proof reads. After that merge all 18 proofs passed again in 161 s under a load of about 20, with ``cpt_fill:desc`` (92 s) and ``cpt_fill:prove`` (67 s) the longest. The time of ``make formal`` on an idle two-core machine has not been measured.
 
+With the path proofs added, ``make formal`` (``FORMAL_JOBS=2``) was run once on the shared machine under a load of about 25 to 35. The results below were taken when 26 of its 36 proofs had finished, all with a pass. The others had not finished, and a proof that has not finished is no pass.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Proof
+     - Result
+     - Wall-clock time (s)
+   * - ``cpt_addr:prove``, ``cover``
+     - pass
+     - 1147, 381
+   * - ``cpt_data:prove``, ``progress``, ``cover``
+     - pass
+     - 1592, 217, 120
+   * - ``cpt_desc:prove``, ``cover``
+     - pass
+     - 392, 69
+   * - ``cpt_desc_cache:texture``, ``sampler``, ``cover``
+     - pass
+     - 38, 38, 17
+   * - ``cpt_fifo_ram:depth4``, ``depth6``, ``cover``
+     - pass
+     - 23, 59, 7
+   * - ``cpt_fill:prove``, ``fair``, ``progress``, ``desc``, ``cover``, ``fair_cover``, ``progress_cover``, ``desc_cover``
+     - not finished, pass, pass, pass, pass, pass, pass, pass
+     - -, 25, 156, 488, 18, 29, 162, 36
+   * - ``cpt_pipe:aniso``, ``fmt``, ``filt``, ``aniso_cover``, ``fmt_cover``, ``filt_cover``
+     - pass
+     - 174, 197, 164, 47, 63, 54
+   * - ``cpt_probe:prove``, ``progress``, ``cover``
+     - not finished
+     - -, -, -
+   * - ``cpt_req:prove``, ``cover``
+     - not finished
+     - -, -
+   * - ``cpt_ret:prove``, ``cover``
+     - not finished
+     - -, -
+   * - ``cpt_tag:prove``, ``cover``
+     - not finished
+     - -, -
+
+The path proofs take most of that time. Each reads a whole unit, and the RAM rows of its queues stay in the model until the AIG is written, because the rows of bits that no property reads still hold themselves, so writing the AIG of ``cpt_addr:prove`` alone took about ten minutes under that load. The time of the target is therefore far above the few minutes per proof that CI aims at, and it has not been measured on an idle machine.
+
 Every file in ``rtl/checkers`` is compiled into the top-level testbench. With ``cpt_req_formal_chk.sv`` and ``cpt_top_formal_chk.sv`` added, 66 top-level tests passed with every checker on: ``test_reset`` (2), ``test_errors`` (3), ``test_full_queues`` (1), ``test_cache`` (10), ``test_mix`` (1), ``test_descriptors`` (6), ``test_perf`` (17), ``test_invalidate`` (9) and ``test_aniso`` (17), built without line and branch counting (``make -C dv/tests MODULES=... RTL_COVERAGE=0``). After the queue slices of ``cpt_data`` and ``cpt_addr`` were merged, ``test_fill_timing`` (1), ``test_cache``, ``test_errors`` and ``test_full_queues`` (15 tests in all) passed again in the same way. The other top-level modules and the unit testbenches have not been run with the two new checkers.
 
-Progress of a whole quad is not proved. The pass record of ``cpt_tag`` and the pending record of ``cpt_data`` are laid out by ``cpt_rec.vh`` at full size (32 line entries and the texel records of four lanes), so these units cannot be instantiated at a small size without parameterising the records, and the pending queue and its read belong to the body of ``cpt_data``, which no proof reads. The proved pieces compose as follows, and the steps marked unproved are covered only by the top-level tests, their cycle watchdog and the latency and throughput measurements.
+The bound on a whole quad is built as a chain of per-unit proofs. Each unit is proved to pass a quad, or each pass of it, from its input handshake to its output handshake within its own bound, under assumptions at its ports that are the guarantees proved of its neighbours (credits returned only for work handed over, whole quads in order, a credit returned a fixed number of cycles after its pass). The table follows one quad from its request handshake, which is cycle 0, with ``resp_ready`` high. A step that ends with a condition holds its bound only once the condition is met, and what meets it is named in the last column. Four links are bounded proofs (see above), so for them the bound is proved only for the first 14 to 16 cycles after reset.
 
 .. list-table::
    :header-rows: 1
 
    * - Step of a quad
-     - Bound and its source
+     - Bound proved
+     - Proof
+     - Condition and what meets it
    * - request intake in ``cpt_req``
-     - pushed into the request queue within two cycles of its handshake, in request order (``cpt_req:prove``).
-   * - descriptor look-up and read in ``cpt_desc``
-     - each missed descriptor is read once, in order, and reaches the head only after its read (``cpt_desc_cache:texture``, ``sampler``, safety only). The time from a miss to the last beat of its read is not proved.
-   * - ``cpt_aniso``, ``cpt_probe`` and ``cpt_addr``
-     - pipelines with fixed latency that stall only while ``cpt_tag`` holds its input. Not proved.
-   * - lookup at ``cpt_tag``, waiting for a tracker
-     - a tracker is freed by every fill completion, and every fill completes within 20 cycles of its allocation at the small size with the descriptor port idle and a memory that answers within 8 cycles (``cpt_fill:progress``). With descriptor reads, a fill request still waits for at most ``TRACKERS`` - 1 others and ``TRACKERS`` open cycles (``cpt_fill:fair``), and with ``ARREADY`` high every fill completes within 22 cycles, checked only to a depth of 50 cycles (``cpt_fill:desc``). With ``ARREADY`` stalls and descriptor reads together a bound of 40 was checked once, outside ``make formal`` (see below).
-   * - lookup at ``cpt_tag``, waiting for a victim way or a pending-queue credit
-     - the lines it waits for are held by older passes, which ``cpt_data`` releases after reading them. Not proved.
-   * - pending-queue head in ``cpt_data``
-     - read once the ``pend`` bits of its lines are clear. A fill completes on ``cmp_*`` in the cycle after its last beat reaches ``fb_*`` (``cpt_fill:prove``). The clearing of ``pend`` in ``cpt_tag`` and the read of the head are not proved.
-   * - ``cpt_fmt``, ``cpt_filt``
-     - pipelines. Not proved.
+     - pushed into the request queue at most two cycles after the handshake, in request order, on the next ring slot
+     - ``cpt_req:prove``
+     - none
+   * - request queue of ``cpt_desc``
+     - leaves on ``qd`` in push order, one cycle after the first cycle in which it is at the head with both descriptors ready and a quad queue credit held, so two cycles after its push when all of that holds at once
+     - ``cpt_desc:prove`` (bounded, 15 cycles)
+     - descriptors ready at the head: proved only for the read slots (``cpt_desc_cache:texture``, ``sampler``, safety). When a look-ahead hit or a returned read makes the head ready is not proved, because the readiness signals are cut points of ``cpt_desc:prove``. A quad queue credit: returned by ``cpt_probe`` (``cpt_probe:prove``), with no proved bound.
+   * - ``cpt_aniso``
+     - exactly nine cycles
+     - ``cpt_pipe:aniso``
+     - none
+   * - ``cpt_probe``
+     - Nmax probe cycles in a run, the first two cycles after the quad arrives or in the cycle after the last probe cycle of the quad ahead, the last Nmax - 1 cycles after the first
+     - ``cpt_probe:progress`` (order and count for any credit timing in ``cpt_probe:prove``), both bounded, 15 cycles
+     - every pass queue credit back five cycles after its probe cycle, which ``cpt_addr:prove`` gives while ``ps_ready`` is high
+   * - ``cpt_addr``
+     - each pass offered on ``ps`` five cycles after its probe cycle, or once the passes ahead of it are taken, and held until taken
+     - ``cpt_addr:prove`` (bounded, 16 cycles)
+     - ``ps_ready`` high: ``cpt_tag:prove`` shows that it is high whenever the input buffer of ``cpt_tag`` has room
+   * - lookup in ``cpt_tag``
+     - leaves on ``pd`` one cycle after the first cycle at the lookup stage in which every line it needs is held, hit or allocated and a pending queue credit is free, so two cycles after it is taken when that holds at once
+     - ``cpt_tag:prove``
+     - all lines held: not proved. The tag banks and fill trackers are cut away, so neither that a pass whose lines all hit is all-held in its first lookup cycle nor how long a miss waits for a victim way or a tracker is proved. A tracker is freed by every fill completion within 20 cycles of its allocation at the small size with the descriptor port idle (``cpt_fill:progress``). A pending queue credit: returned by ``cpt_data`` one cycle after each pass leaves its queue (``cpt_data:prove``).
+   * - pending queue of ``cpt_data``
+     - on ``tx`` one cycle after the first cycle at the head in which none of its lines waits and, for a quad's first pass, a return credit is held, so two cycles after its push when that holds at once
+     - ``cpt_data:prove`` (four queue entries, order unbounded) and ``cpt_data:progress`` (bounded, 14 cycles)
+     - no line waiting: the line wait vector is a cut point, so that a line waits exactly while its ``pend`` bit is set or its fill is in the write stage is checked in simulation only (``a_issue_when_ready``, ``a_issue_lines_present``). When ``cpt_tag`` clears ``pend`` after a fill's last beat is not proved. A fill completes on ``cmp_*`` in the cycle after its last beat reaches ``fb_*`` (``cpt_fill:prove``). A return credit: returned by ``cpt_ret`` with every response (``cpt_ret:prove``).
+   * - ``cpt_fmt``
+     - exactly two cycles per pass
+     - ``cpt_pipe:fmt``
+     - none
+   * - ``cpt_filt``
+     - response five cycles after the quad's last probe cycle
+     - ``cpt_pipe:filt``
+     - none
    * - return in ``cpt_ret``
-     - a finished quad leaves within 16 cycles with ``resp_ready`` high (``cpt_ret:prove``).
+     - leaves within 16 cycles with ``resp_ready`` high
+     - ``cpt_ret:prove``
+     - none. The single cycle through an empty return queue is measured, not proved.
+
+For a quad whose descriptors and texels all hit, with no quad ahead of it, the proved bounds add up to 2 (``cpt_req``) + 2 (``cpt_desc``) + 9 + 2 + (Nmax - 1) + 5 + 2 (``cpt_tag``) + 2 (``cpt_data``) + 2 + 5 = 31 + (Nmax - 1) cycles from the request handshake to the quad's entry into ``cpt_ret``, and ``cpt_ret:prove`` adds at most 16, so the bound that the proofs give is 47 + (Nmax - 1) cycles. With the single cycle through the empty return queue it is the 32 + (Nmax - 1) cycles of the specification, which ``test_perf.test_hit_latency`` and ``test_perf.test_aniso_hit_latency`` measure. The sum rests on the conditions of the table that are not proved: the head of the request queue ready in its first cycle there, every line of every pass held in its first lookup cycle, and no line waiting at the head of the pending queue. A quad behind others waits for them at each queue, which the bounds of the table express as the cycle after the work ahead has left. With misses, the lookup waits for trackers and victim ways and the pending queue head waits for ``pend`` to clear and for return credits, and no proof bounds these waits, so progress of a whole quad with misses is not proved. At full size it is checked only against the 16,384-cycle limit of ``a_response_progress``.
+
+Request order across the path follows from the same proofs. ``cpt_req:prove`` puts accepted requests on the ring slots in request order. ``cpt_desc:prove``, ``cpt_pipe:aniso``, ``cpt_probe:prove``, ``cpt_addr:prove``, ``cpt_tag:prove``, ``cpt_data:prove``, ``cpt_pipe:fmt`` and ``cpt_pipe:filt`` each show that work leaves in the order in which it arrived, each item once and with its own slot, and ``cpt_probe:prove`` shows that each quad becomes one run of probe cycles marked first and last, which ``cpt_data:prove`` and ``cpt_pipe:filt`` take as given. Quads therefore reach ``cpt_ret`` in slot order, which is what ``cpt_ret:prove`` assumes. Its other two assumptions hold as well: every slot that reaches it was allocated by ``cpt_req``, and ``cpt_data:prove`` shows that at most 16 quads are started on ``tx`` without their return credit back, which bounds the quads in ``cpt_fmt``, ``cpt_filt`` and the return queue together. One link is proved at a reduced size. The pending queue of ``cpt_data`` holds four entries in its proof against 192 in the design, and the queue itself (``cpt_fifo_sliced`` over ``cpt_fifo_ram``) is proved only at depths 4 and 6 (``cpt_fifo_ram:depth4``, ``depth6``) and checked at 192 entries in simulation (``a_head_in_order`` and ``a_tx_in_order`` of ``cpt_data_chk.sv``). The cube queue between ``cpt_cube`` and ``cpt_aniso`` decides only which cube record a quad reads, not its order, and ``cpt_pipe:aniso`` proves only that it is popped once per quad. ``cpt_top_formal_chk.sv`` still checks the order of responses at the ports in every top-level test. A proof of ``cpt_req`` and ``cpt_ret`` joined in one harness at full size, under ``abc pdr`` and without invariants, had not closed after 12 minutes on a machine under a load of about 30 and was stopped.
 
 Descriptor reads take priority over fills on the AR channel, so in ``cpt_fill:desc`` the cycles that they take while a fill request waits are bounded only by the memory bound and by each kind having one read in flight. An induction for this task would need invariants that place every descriptor read and bound those cycles, and they have not been written, so it is a BMC. With ``ARREADY`` low for single cycles (the environment of ``cpt_fill:progress``) and descriptor reads beside the fills, the same BMC with ``abc bmc3`` fails a bound of 36 at step 47 and passes a bound of 40 to a depth of 64, which checks fills allocated in the first 24 cycles. That run took 26 minutes on the shared machine, too long for ``make formal``, so that environment is not in the target. In the failing trace fill requests are accepted about once every six cycles, between descriptor reads and ``ARREADY`` stalls. At full size the look-ahead of ``cpt_desc`` stops issuing reads once its 32 read slots are used, and a slot is freed only when its quad leaves the descriptor stage. By the flow control of the architecture, quads stop leaving that stage once the queues behind a waiting fill are full, so descriptor reads then stop and the fill is taken. No proof covers that limit.
 
 ``cpt_tag_fill`` needs at least four trackers, because its candidate list resets to four free entries, so the fill proofs cannot go below four. The 20-cycle fill bound is for four trackers. At full size the same argument gives a bound that grows with the 96 trackers, and it is not proved.
 
-Responses leave in request order by two proofs that meet at the slot table. ``cpt_req:prove`` shows that accepted requests take the ring slots in request order, that ``slot_head`` is the oldest slot held and that a held slot reads the tag of its own request. ``cpt_ret:prove`` shows that every response carries what the tag table holds for ``slot_head``, because its harness gives each slot a different value. Both rest on the units between them finishing quads in slot order, which no proof covers. ``cpt_top_formal_chk.sv`` checks the whole chain at the ports in every top-level test. A proof of ``cpt_req`` and ``cpt_ret`` joined in one harness at full size, under ``abc pdr`` and without invariants, had not closed after 12 minutes on a machine under a load of about 30 and was stopped.
+The induction invariants of ``cpt_req:prove``, ``cpt_ret:prove``, ``cpt_fill:fair``, ``cpt_fill:progress``, ``cpt_tag:prove`` and the descriptor proofs name flops inside the units, so a change to those internals needs the invariants updated. The invariants of ``cpt_tag:prove`` place the tracked pass in the two-entry input buffer of ``cpt_tag`` by its read pointer and tie the pending queue credit counter to the count of passes held by ``cpt_data``. The path harnesses also name the cut points and a few internal signals in their properties (the read stage valid of ``cpt_desc`` and ``cpt_data``, the readiness of the head of ``cpt_desc``, the line wait vector of ``cpt_data`` and the all-held signal of ``cpt_tag``). ``cpt_fill:prove`` uses only the ports of ``cpt_axi`` and ``cpt_tag_fill``.
 
-The induction invariants of ``cpt_req:prove``, ``cpt_ret:prove``, ``cpt_fill:fair``, ``cpt_fill:progress`` and the descriptor proofs name flops inside the units, so a change to those internals needs the invariants updated. ``cpt_fill:prove`` uses only the ports of ``cpt_axi`` and ``cpt_tag_fill``.
-
-Each proof was run once on a copy of the RTL with a deliberate test bug, which is never applied to the design. The new proofs were run as a BMC of the copy, with the induction invariants taken out of the copied harness so that the failing assertion is the property itself:
+Each proof was run once on a copy of the RTL with a deliberate test bug, which is never applied to the design. The new proofs were run as a BMC of the copy, with the induction invariants taken out of the copied harness so that the failing assertion is the property itself, and the path proofs as BMCs with ``abc bmc3`` (``cpt_tag:prove`` with ``smtbmc``):
 
 .. list-table::
    :header-rows: 1
@@ -722,5 +842,20 @@ Each proof was run once on a copy of the RTL with a deliberate test bug, which i
    * - ``cpt_fill:desc``
      - ``cpt_axi`` refuses fill requests whenever ``dr_kind`` is high, also while ``dr_valid`` is low
      - fails at step 24, a fill still open 22 cycles after its allocation
+   * - ``cpt_pipe:filt``
+     - the accumulation stage keeps the slot of a quad's first probe cycle instead of its last
+     - fails at step 7, a response with the slot of another probe cycle
+   * - ``cpt_pipe:aniso``
+     - the delay line is read one cycle early
+     - fails at step 10, a quad that leaves with the slot and error flag of the quad before it
+   * - ``cpt_tag:prove``
+     - ``ps_ready`` stays high when both entries of the input buffer are full
+     - fails at step 4, ``ps_ready`` high with a full buffer
+   * - ``cpt_data:prove``
+     - the quad-last flag on ``tx`` is taken from the quad-first flag of the pass
+     - fails at step 3, a pass on ``tx`` with a quad-last flag other than the one it was pushed with
+   * - ``cpt_addr:prove``
+     - the pass queue credit is returned when a pass enters the queue instead of when it leaves
+     - fails at step 5, a credit returned in a cycle in which no pass is taken
 
-The bypass fault was also run in simulation on a copy. ``test_cache.test_output_backpressure`` stops on ``a_bypass_only_empty`` of ``cpt_ret_chk.sv``, and with that checker removed from the copy it stops on ``a_oldest_first`` of ``cpt_ret_formal_chk.sv``. The tag fault of ``cpt_req:prove`` was also run in simulation on a copy. ``test_cache.test_hit_under_miss`` stops on ``a_tag_held`` of ``cpt_req_formal_chk.sv`` at 956 ns, and with that checker and ``cpt_req_chk.sv`` removed from the copy it stops on ``a_response_order`` of ``cpt_top_formal_chk.sv`` at 959 ns. The other formal checkers were not run against a deliberate fault in simulation.
+The bypass fault was also run in simulation on a copy. ``test_cache.test_output_backpressure`` stops on ``a_bypass_only_empty`` of ``cpt_ret_chk.sv``, and with that checker removed from the copy it stops on ``a_oldest_first`` of ``cpt_ret_formal_chk.sv``. The tag fault of ``cpt_req:prove`` was also run in simulation on a copy. ``test_cache.test_hit_under_miss`` stops on ``a_tag_held`` of ``cpt_req_formal_chk.sv`` at 956 ns, and with that checker and ``cpt_req_chk.sv`` removed from the copy it stops on ``a_response_order`` of ``cpt_top_formal_chk.sv`` at 959 ns. The proofs of ``cpt_probe`` and ``cpt_desc`` have not been run against a deliberate fault. A deliberate test bug for ``cpt_tag_formal_chk.sv`` was run in simulation on a copy, in which the lookup pass of ``cpt_tag`` also waits in every cycle in which a new pass is taken: ``test_cache.test_output_backpressure`` stops on ``a_leave_when_held`` at 269 ns. ``cpt_addr_formal_chk.sv`` and the other formal checkers were not run against a deliberate fault in simulation.
