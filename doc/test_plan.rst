@@ -698,7 +698,7 @@ The path proofs have the same properties in the unit checkers, at full size: ``a
 
 An earlier run of the 14 proofs that came before ``cpt_req`` and ``cpt_fill:desc``, under a load of about 35, also passed, in 1,926 s, of which ``cpt_fill:prove`` took 1,892 s (384 s of processor time), so the time of the target depends mostly on that one ``abc pdr`` run and on the load. Both runs came before the queue slices of ``cpt_data`` and ``cpt_addr`` were merged, which no proof reads. After that merge all 18 proofs passed again in 161 s under a load of about 20, with ``cpt_fill:desc`` (92 s) and ``cpt_fill:prove`` (67 s) the longest. The time of ``make formal`` on an idle two-core machine has not been measured.
 
-With the path proofs added, ``make formal`` (``FORMAL_JOBS=2``) was run once on the shared machine under a load of about 25 to 35. The results below were taken when 26 of its 36 proofs had finished, all with a pass. The others had not finished, and a proof that has not finished is no pass.
+With the path proofs added, ``make formal`` (``FORMAL_JOBS=2``) was run once on the shared machine under a load of about 25 to 35. It passed all 36 proofs in 4,377 s of wall-clock time.
 
 .. list-table::
    :header-rows: 1
@@ -722,25 +722,25 @@ With the path proofs added, ``make formal`` (``FORMAL_JOBS=2``) was run once on 
      - pass
      - 23, 59, 7
    * - ``cpt_fill:prove``, ``fair``, ``progress``, ``desc``, ``cover``, ``fair_cover``, ``progress_cover``, ``desc_cover``
-     - not finished, pass, pass, pass, pass, pass, pass, pass
-     - -, 25, 156, 488, 18, 29, 162, 36
+     - pass
+     - 2337, 25, 156, 488, 18, 29, 162, 36
    * - ``cpt_pipe:aniso``, ``fmt``, ``filt``, ``aniso_cover``, ``fmt_cover``, ``filt_cover``
      - pass
      - 174, 197, 164, 47, 63, 54
    * - ``cpt_probe:prove``, ``progress``, ``cover``
-     - not finished
-     - -, -, -
+     - pass
+     - 167, 107, 37
    * - ``cpt_req:prove``, ``cover``
-     - not finished
-     - -, -
+     - pass
+     - 22, 4
    * - ``cpt_ret:prove``, ``cover``
-     - not finished
-     - -, -
+     - pass
+     - 29, 7
    * - ``cpt_tag:prove``, ``cover``
-     - not finished
-     - -, -
+     - pass
+     - 55, 47
 
-The path proofs take most of that time. Each reads a whole unit, and the RAM rows of its queues stay in the model until the AIG is written, because the rows of bits that no property reads still hold themselves, so writing the AIG of ``cpt_addr:prove`` alone took about ten minutes under that load. The time of the target is therefore far above the few minutes per proof that CI aims at, and it has not been measured on an idle machine.
+``cpt_fill:prove`` (2,337 s) and the path proofs take most of that time. Each path proof reads a whole unit, and the RAM rows of its queues stay in the model until the AIG is written, because the rows of bits that no property reads still hold themselves, so writing the AIG of ``cpt_addr:prove`` alone took about ten minutes under that load. The time of the target is therefore far above the few minutes per proof that CI aims at, and it has not been measured on an idle machine.
 
 Every file in ``rtl/checkers`` is compiled into the top-level testbench. With ``cpt_req_formal_chk.sv`` and ``cpt_top_formal_chk.sv`` added, 66 top-level tests passed with every checker on: ``test_reset`` (2), ``test_errors`` (3), ``test_full_queues`` (1), ``test_cache`` (10), ``test_mix`` (1), ``test_descriptors`` (6), ``test_perf`` (17), ``test_invalidate`` (9) and ``test_aniso`` (17), built without line and branch counting (``make -C dv/tests MODULES=... RTL_COVERAGE=0``). After the queue slices of ``cpt_data`` and ``cpt_addr`` were merged, ``test_fill_timing`` (1), ``test_cache``, ``test_errors`` and ``test_full_queues`` (15 tests in all) passed again in the same way. The other top-level modules and the unit testbenches have not been run with the two new checkers.
 
