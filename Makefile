@@ -9,7 +9,7 @@ YOSYS ?= yosys
 SIM_F := rtl/cpt_sim.f
 CHECKERS := $(sort $(wildcard rtl/checkers/*.sv))
 
-.PHONY: all lint lint-verilator lint-slang lint-checkers elab test test-model test-top test-init-seeds test-units model synth synth-unit pnr gl-reset gl-test formal mutants mutants-refresh mutants-draw coverage coverage-report clean
+.PHONY: all lint lint-verilator lint-slang lint-checkers elab test test-model test-top test-init-seeds test-units model synth synth-unit pnr gl-reset gl-test formal formal-long mutants mutants-refresh mutants-draw coverage coverage-report clean
 
 all: lint test elab
 
@@ -64,6 +64,10 @@ FORMAL_JOBS ?= 2
 FORMAL_TIMEOUT ?= 5400
 formal:
 	FORMAL_BUILD=$(BUILD)/formal FORMAL_JOBS=$(FORMAL_JOBS) FORMAL_TIMEOUT=$(FORMAL_TIMEOUT) bash formal/run.sh
+
+# the proofs of formal/long.txt, outside CI
+formal-long:
+	FORMAL_BUILD=$(BUILD)/formal FORMAL_SET=long FORMAL_JOBS=$(FORMAL_JOBS) FORMAL_TIMEOUT=$(FORMAL_TIMEOUT) bash formal/run.sh
 
 # every unit alone (SYN_JOBS at once), the top with the units as black boxes, then
 # OpenSTA on the linked netlist. a unit whose sources are unchanged keeps its netlist.

@@ -22,6 +22,29 @@ for file in "$root"/formal/*.sby; do
 done
 [ ${#proofs[@]} -gt 0 ] || { echo "formal: no proofs found"; exit 1; }
 
+# the proofs of formal/long.txt run only in the long set (make formal-long), every other proof
+# only in the default set (make formal, in CI)
+set_name=${FORMAL_SET:-default}
+long=$(sed -e 's/#.*//' "$root/formal/long.txt" | awk 'NF { print $1 }')
+for entry in $long; do
+  printf '%s\n' "${proofs[@]}" | grep -qx "$entry" || { echo "formal: $entry of formal/long.txt is no proof"; exit 1; }
+done
+chosen=()
+for proof in "${proofs[@]}"; do
+  if printf '%s\n' $long | grep -qx "$proof"; then
+    [ "$set_name" = long ] && chosen+=("$proof")
+  else
+    [ "$set_name" = default ] && chosen+=("$proof")
+  fi
+done
+case "$set_name" in
+  default) for entry in $long; do echo "formal: $entry is not in this set, it runs in make formal-long (formal/long.txt)"; done ;;
+  long) ;;
+  *) echo "formal: unknown FORMAL_SET $set_name"; exit 1 ;;
+esac
+proofs=("${chosen[@]}")
+[ ${#proofs[@]} -gt 0 ] || { echo "formal: no proofs in set $set_name"; exit 1; }
+
 run_proof() {
   local name=$1 task=$2
   local dir=$out/${name}_$task
