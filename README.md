@@ -156,7 +156,7 @@ Each line is a failing or missing check, with its reason.
 - The Filter section says the sticky half unit is never taken for an exact tie, but after cancellation W + s/2 can itself be a tie, so an R32F result can differ from the correctly rounded exact sum in its last bit (`test_r32f.test_r32f_sticky_after_cancellation`). The specification's formula decides the result, and model and RTL follow it. Only that test and the -0 constants tell the extended float from the exact sum, because random R32F stimulus rarely does.
 - `make pnr` has laid out only `cpt_axi` and `cpt_ret`, both whole. Both are routed with no DRC violation and meet setup and hold at both corners. `cpt_desc` (48,467 cells in synthesis) and `cpt_req` (57,068) are past what one run can take on this machine beside other jobs and have not been laid out. The larger units have neither a whole nor a reduced-size run, because their sizes are project-wide constants in `rtl/include/cpt_defs.vh`, not unit parameters. Recovery and removal at the asynchronous reset pins are not checked in any layout run.
 - The whole netlist has not been simulated. `make gl-reset` has not been run on the linked netlist of this revision, and `make gl-test` has passed with twelve of the thirteen unit netlists in place of their RTL, one at a time. `cpt_filt` has not been run at gate level.
-- Formal (`make formal`): the fill proofs run `cpt_axi` and `cpt_tag_fill` at a small size (four trackers, eight AXI ids, eight rows) and the descriptor proofs run `cpt_desc_cache` with four read slots (at 16 slots they did not close in 23 minutes), so the full-size fill and descriptor logic is checked against the same properties only by the simulation checkers. Fill completion is proved unbounded (within 20 cycles of allocation) only with the descriptor port idle. With descriptor reads beside the fills it is a BMC to 50 cycles (within 22 cycles, with `ARREADY` always high), because the induction would need invariants for the descriptor reads that have not been written. With `ARREADY` stalls as well, descriptor reads (which take priority on the AR channel) hold fills back longer: a bound of 36 fails, and a bound of 40 held in a BMC to 64 cycles run once outside `make formal`, because it took 26 minutes. `cpt_tag_fill` cannot be proved below four trackers. The descriptor proofs cover the read slots (each miss read once, in order, for its own index, and reaching the head only after its read), not the look-up results themselves, including the correction of a stale look-up hit, which have only the unit testbench and bound checkers. Progress of a whole quad is not proved, because `cpt_tag` and `cpt_data` cannot be built at a small size while their records are laid out at full size in `cpt_rec.vh`. The proved parts are request intake in `cpt_req` (two cycles), fills, and the return path in `cpt_ret` (16 cycles with `resp_ready` high). Request order is proved for `cpt_req` and `cpt_ret` separately, on the assumption that the units between them finish quads in slot order, which no proof covers, and `cpt_top_formal_chk.sv` checks the order at the ports in every top-level test. The 18 proofs took 161 s in one run of `make formal` under a load of about 20. An earlier run of the 14 older proofs took 1,926 s under a load of about 35, nearly all in `cpt_fill:prove` (`abc pdr`), so the time depends mostly on that proof and on the load, and the per-proof hang guard of `make formal` is 5,400 s.
+- Formal (`make formal`): the fill proofs run `cpt_axi` and `cpt_tag_fill` at a small size (four trackers, eight AXI ids, eight rows) and the descriptor proofs run `cpt_desc_cache` with four read slots (at 16 slots they did not close in 23 minutes), so the full-size fill and descriptor logic is checked against the same properties only by the simulation checkers. Fill completion is proved unbounded (within 20 cycles of allocation) only with the descriptor port idle. With descriptor reads beside the fills it is a BMC to 50 cycles (within 22 cycles, with `ARREADY` always high), because the induction would need invariants for the descriptor reads that have not been written. With `ARREADY` stalls as well, descriptor reads (which take priority on the AR channel) hold fills back longer: a bound of 36 fails, and a bound of 40 held in a BMC to 64 cycles run once outside `make formal`, because it took 26 minutes. `cpt_tag_fill` cannot be proved below four trackers. The descriptor proofs cover the read slots (each miss read once, in order, for its own index, and reaching the head only after its read), not the look-up results themselves, including the correction of a stale look-up hit, which have only the unit testbench and bound checkers. Progress of a whole quad is proved only as a chain of per-unit bounds (test plan, Formal): `cpt_aniso` (9 cycles), `cpt_fmt` (2), `cpt_filt` (5 after a quad's last probe cycle) and the order and lookup rule of `cpt_tag` are proved unbounded at full size, the order and credits of `cpt_data` unbounded with its pending queue at four entries, and `cpt_desc`, `cpt_probe`, `cpt_addr` and the issue rule of `cpt_data` only as BMCs of 14 to 16 cycles, because `abc pdr` did not close them in 20 to 30 minutes and no queue invariants have been written. For a quad that hits everywhere, with no quad ahead, the proved bounds add up to 47 + (Nmax - 1) cycles, or 32 + (Nmax - 1) with the single cycle through an empty return queue, which is measured and not proved, and the sum holds only under three conditions that no proof covers: the head of the request queue of `cpt_desc` is ready when its descriptors hit, a pass whose lines all hit is all-held in its first lookup cycle in `cpt_tag`, and no line of the head pass of `cpt_data` waits once its fill has completed. With misses the waits for trackers, victim ways, `pend` and return credits have no proved bound, so progress of a quad with misses is checked only by the 16,384-cycle guard of `cpt_top_formal_chk.sv`. Request order is proved link by link from `cpt_req` to `cpt_ret`, with the pending queue of `cpt_data` at four entries and `cpt_desc` and `cpt_probe` bounded at 15 cycles, and `cpt_top_formal_chk.sv` checks it at the ports in every top-level test. The 36 proofs took 4,377 s in one run (two at a time, load about 25 to 35), most of it in `cpt_fill:prove` (2,337 s) and the path proofs (`cpt_data:prove` 1,592 s, `cpt_addr:prove` 1,147 s), because each path proof reads a whole unit and its queue RAMs become large AIGs. Those two and `cpt_addr:cover` therefore run in `make formal-long`, outside CI (`formal/long.txt`), so in CI the order and credits of `cpt_data` and the order and offer bound of `cpt_addr` are checked only by their simulation checkers. The per-proof hang guard is 5,400 s.
 - The replay of the texel cache (`dv/tests/cache_replay.py`), which checks the fills and error flags of `test_cache.test_long_random_stream_with_evictions` and `test_errors.test_random_fill_errors`, bounds the read of a pass only by the fills that the pass found, because the specification does not say that passes read in request order, and where the sets of a pass are replayed apart it takes the least bound over the outcomes of each group of sets. It can therefore still accept a way reused before its holder read. The Cache placement section gives neither the number of ways nor a victim rule, so the replay and the placement model take four ways from the architecture.
 - `test_cube.test_cube_fill_error_per_copy` leaves out a quad that would raise the victim outcomes of its burst past 64 (7 quads in the last run, beside the 96 sent), because following more outcomes quadruples its run time for two more quads.
 - The descriptor model replaces the least recently used entry once 64 indices are held, one of the outcomes that the specification allows, so read counts are checked exactly only up to 64 distinct indices. Which quads are merged onto a failed read depends on timing and is not modelled; the tests accept any leading run of error responses, as the specification allows.
@@ -196,7 +196,8 @@ The test command is `make test`. CI runs `.ci/run`, which installs `ccache` (wit
 | `make mutants` | every row of `dv/mutants.tsv` against its test or proof, on a copy of the RTL each (`make mutants-refresh` follows moved lines, replaces rows whose line is gone and draws one control and one data row for each unit whose files changed since the table was last committed) |
 | `make elab` | Yosys reads the whole design and checks for latches, loops, undriven and multiply driven nets |
 | `make model` | the Murphi models (outside CI, installs `rumur`) |
-| `make formal` | the SymbiYosys proofs in `formal/` (FIFO order, request intake and the slot table, in-order return and its progress, fill ownership, fill fairness and fill progress at a small size, descriptor read slots at a small size), one line per proof with its time, failing on any result but a pass |
+| `make formal` | the SymbiYosys proofs in `formal/` (FIFO order, request intake and the slot table, in-order return and its progress, fill ownership, fill fairness and fill progress at a small size, descriptor read slots at a small size, the per-unit order and progress bounds of the quad path) except those of `formal/long.txt`, one line per proof with its time, failing on any result but a pass |
+| `make formal-long` | the proofs of `formal/long.txt` (the order and credits of `cpt_data`, the order and offer bound of `cpt_addr`), too long for CI (outside CI) |
 | `make synth` | every unit by the OpenROAD flow's synthesis for ASAP7, the top with the units as black boxes, and OpenSTA on the linked netlist at the slow and fast corners (outside CI) |
 | `make synth-unit UNIT=cpt_tag` | the same flow with one unit as the top, with the project's constraints on its ports (outside CI) |
 | `make pnr` | the OpenROAD flow from synthesis to routing, one unit per run (`PNR_RUNS`), with slack at both corners, DRC and unrouted nets read from the routed design (outside CI) |
