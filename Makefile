@@ -71,19 +71,26 @@ SYN_JOBS ?= 3
 synth:
 	SYN_JOBS=$(SYN_JOBS) $(PYTHON) syn/synth_block.py
 
-# one unit as the top, for example make synth-unit UNIT=cpt_tag
+# one unit as the top, for example make synth-unit UNIT=cpt_tag, or one run of PNR_RUNS
 UNIT ?=
 
 synth-unit:
 	@test -n "$(UNIT)" || { echo "synth-unit: set UNIT, for example UNIT=cpt_tag" >&2; exit 1; }
-	CPT_UNIT=$(UNIT) bash syn/run_synth.sh
+	@top=$$(echo "$(UNIT)" | sed 's/:.*//'); params=$$(echo "$(UNIT)" | sed -n 's/^[^:]*://p' | sed 's/,/ /g; s/=/ /g'); \
+	  CPT_UNIT=$${top#*/} CPT_PARAMS="$$params" CPT_RUN=$$(echo "$(UNIT)" | sed 's|/|-|; s/[:=,]/_/g') bash syn/run_synth.sh
 
-# layout, one run at a time. a run is a unit, or unit:PARAM=value,... for a reduced size
-PNR_RUNS ?= cpt_ret cpt_axi cpt_desc cpt_req
+# layout, one run at a time. a run is a unit, unit:PARAM=value,... for a reduced size, or
+# unit/module:PARAM=value,... for one part of a unit with the parameters it has in the unit
+PNR_RUNS ?= cpt_rst_sync cpt_req/cpt_fp32_sub cpt_ret cpt_axi \
+  cpt_probe/cpt_fifo_ram:DEPTH=16,WIDTH=1429 cpt_desc/cpt_fifo_sliced:DEPTH=16,WIDTH=1321,SLICES=3 \
+  cpt_data/cpt_fifo_sliced:DEPTH=192,WIDTH=1149,SLICES=3 \
+  cpt_filt/cpt_filt_term:EXP_W=8,MANT_W=23,KEEP_SUBNORMAL=0,LOW_W=17 \
+  cpt_cube/cpt_cube_cross cpt_aniso/cpt_aniso_centre cpt_addr/cpt_addr_probe_fold cpt_tag/cpt_tag_bank \
+  cpt_fmt/cpt_fmt_texel
 pnr:
 	@status=0; for run in $(PNR_RUNS); do \
-	  unit=$${run%%:*}; params=$$(echo "$${run#$$unit}" | sed 's/^://; s/,/ /g; s/=/ /g'); \
-	  CPT_UNIT=$$unit CPT_PARAMS="$$params" CPT_RUN=$$(echo $$run | tr ':=,' '_-_') bash syn/run_pnr.sh || status=1; \
+	  top=$${run%%:*}; params=$$(echo "$${run#$$top}" | sed 's/^://; s/,/ /g; s/=/ /g'); \
+	  CPT_UNIT=$${top#*/} CPT_PARAMS="$$params" CPT_RUN=$$(echo $$run | sed 's|/|-|; s/[:=,]/_/g') bash syn/run_pnr.sh || status=1; \
 	done; exit $$status
 
 # the synthesized netlist of make synth from unknown state through reset, in Icarus

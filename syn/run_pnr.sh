@@ -5,7 +5,7 @@ root=${CPT_ROOT:?CPT_ROOT must name the repository root}
 flow=${FLOW_HOME:?FLOW_HOME must name the OpenROAD flow directory}
 unit=${CPT_UNIT:?CPT_UNIT must name the unit to lay out}
 
-# a reduced size is a list of top parameters, for example "SLOTS 16"
+# a reduced size is a list of top parameters, for example "DEPTH 16 WIDTH 1429"
 params=${CPT_PARAMS:-}
 run=${CPT_RUN:-$unit}
 build=${PNR_BUILD:-${BUILD:-$root/build}/pnr/$run}
@@ -21,6 +21,12 @@ fi
 # because the routed wires take a few ps from paths that were repaired to exactly
 # zero (an input port to a macro write data pin with its 50 ps hold, in cpt_ret)
 orfs+=(HOLD_SLACK_MARGIN=20)
+
+# the reset synchroniser is two flops, so a core sized by utilization leaves no
+# room for them between the tap cells, and it gets a fixed floorplan instead
+if [ "$unit" = cpt_rst_sync ]; then
+  orfs+=(CORE_UTILIZATION= "DIE_AREA=0 0 20 20" "CORE_AREA=2 2 18 18")
+fi
 
 # flow settings of one run, for example CORE_UTILIZATION=30
 read -r -a flow_args <<<"${CPT_FLOW_ARGS:-}"

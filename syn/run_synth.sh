@@ -5,7 +5,10 @@ root=${CPT_ROOT:?CPT_ROOT must name the repository root}
 flow=${FLOW_HOME:?FLOW_HOME must name the OpenROAD flow directory}
 unit=${CPT_UNIT:?CPT_UNIT must name the unit, make synth runs the whole block}
 top=$unit
-build=${SYN_BUILD:-${BUILD:-$root/build}/syn-$unit}
+# top parameters of a reduced size, as in make pnr
+params=${CPT_PARAMS:-}
+run=${CPT_RUN:-$unit}
+build=${SYN_BUILD:-${BUILD:-$root/build}/syn-$run}
 export NUM_CORES=${NUM_CORES:-2}
 export TMPDIR=/tmp
 
@@ -16,6 +19,9 @@ if [ "${1:-}" = "--checks-only" ]; then
 fi
 
 orfs=(make -f "$flow/Makefile" DESIGN_CONFIG="$root/syn/config.mk" WORK_HOME="$build" CPT_UNIT="$unit")
+if [ -n "$params" ]; then
+  orfs+=(VERILOG_TOP_PARAMS="$params")
+fi
 flow_var() {
   "${orfs[@]}" --no-print-directory "print-$1" | sed -n "s/^$1: //p"
 }
