@@ -81,12 +81,13 @@ synth-unit:
 
 # layout, one run at a time. a run is a unit, unit:PARAM=value,... for a reduced size, or
 # unit/module:PARAM=value,... for one part of a unit with the parameters it has in the unit
-PNR_RUNS ?= cpt_rst_sync cpt_req/cpt_fp32_sub cpt_ret cpt_axi \
-  cpt_probe/cpt_fifo_ram:DEPTH=16,WIDTH=1429 cpt_desc/cpt_fifo_sliced:DEPTH=16,WIDTH=1321,SLICES=3 \
-  cpt_data/cpt_fifo_sliced:DEPTH=192,WIDTH=1149,SLICES=3 \
-  cpt_filt/cpt_filt_term:EXP_W=8,MANT_W=23,KEEP_SUBNORMAL=0,LOW_W=17 \
-  cpt_cube/cpt_cube_cross cpt_aniso/cpt_aniso_centre cpt_addr/cpt_addr_probe_fold cpt_tag/cpt_tag_bank \
-  cpt_fmt/cpt_fmt_texel
+# the texel decoder of cpt_fmt has no clock, so its run stops at the constraints and make pnr
+# fails there, because cpt_fmt has no reduced size of its own and no part of it is registered
+PNR_RUNS ?= cpt_rst_sync cpt_req/cpt_fp32_sub cpt_axi cpt_ret \
+  cpt_filt/cpt_filt_term:EXP_W=8,MANT_W=23,KEEP_SUBNORMAL=0,LOW_W=17 cpt_cube/cpt_cube_cross \
+  cpt_aniso/cpt_aniso_centre cpt_desc/cpt_fifo_sliced:DEPTH=16,WIDTH=1321,SLICES=3 \
+  cpt_probe/cpt_fifo_ram:DEPTH=16,WIDTH=1429 cpt_data/cpt_fifo_sliced:DEPTH=192,WIDTH=1149,SLICES=3 \
+  cpt_addr/cpt_addr_probe_fold cpt_tag/cpt_tag_bank cpt_fmt/cpt_fmt_texel
 pnr:
 	@status=0; for run in $(PNR_RUNS); do \
 	  top=$${run%%:*}; params=$$(echo "$${run#$$top}" | sed 's/^://; s/,/ /g; s/=/ /g'); \
