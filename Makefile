@@ -85,8 +85,6 @@ synth-unit:
 
 # layout, one run at a time. a run is a unit, unit:PARAM=value,... for a reduced size, or
 # unit/module:PARAM=value,... for one part of a unit with the parameters it has in the unit
-# the texel decoder of cpt_fmt has no clock, so its run stops at the constraints and make pnr
-# fails there, because cpt_fmt has no reduced size of its own and no part of it is registered
 # the queue widths are QR_W, QA_W and PD_W of cpt_rec.vh and must follow them
 PNR_RUNS ?= cpt_rst_sync cpt_req/cpt_fp32_sub cpt_axi cpt_ret \
   cpt_filt/cpt_filt_term:EXP_W=8,MANT_W=23,KEEP_SUBNORMAL=0,LOW_W=17 cpt_cube/cpt_cube_cross \
