@@ -102,9 +102,9 @@ Against the first full-size run, made on the RTL before the R32F extended-float 
 
 ### Layout
 
-`make pnr` runs the OpenROAD flow on ASAP7 from synthesis to the final report, with the RAM macros and the same configuration and constraints as `make synth`, one run at a time. The block is far past 40,000 cells, so it is laid out unit by unit, each unit with its own ports constrained as in synthesis. A run is named in `PNR_RUNS` (the small units by default), and `CPT_FLOW_ARGS` passes a flow setting to one run. Hold is repaired to a margin of 20 ps at clock tree synthesis and again after global routing, because the routed wires take a few picoseconds from paths that were repaired to exactly zero. After routing, the script times the routed design with its extracted parasitics at both corners and counts unrouted signal nets, and `syn/report_pnr.py` reads that report and the detailed router's violation count. It fails on a missing report or section, a line that it cannot parse, an unrouted net, a DRC violation or a negative slack. Recovery and removal at the asynchronous reset pins are not checked, because the constraints leave `rst_n` untimed (see the synthesis section).
+`make pnr` runs the OpenROAD flow on ASAP7 from synthesis to the final report, with the RAM macros and the same configuration and constraints as `make synth`, one run at a time. `CPT_FLOW_ARGS` passes a flow setting to one run. Hold is repaired to a margin of 20 ps at clock tree synthesis and again after global routing, because the routed wires take a few picoseconds from paths that were repaired to exactly zero. After routing, the script times the routed design with its extracted parasitics at both corners and counts unrouted signal nets, and `syn/report_pnr.py` reads that report and the detailed router's violation count. It fails on a missing report or section, a line that it cannot parse, an unrouted net, a DRC violation or a negative slack. Recovery and removal at the asynchronous reset pins are not checked, because the constraints leave `rst_n` untimed (see the synthesis section).
 
-The block is far past 40,000 cells, so it is laid out unit by unit, and `PNR_RUNS` holds one run for every unit, smallest first. `cpt_rst_sync`, `cpt_axi` and `cpt_ret` are laid out whole. The other units are past the roughly 30,000 cells that route in an hour on this machine, and none has a size parameter that would bring it under that, so each is laid out as one part of it, with the parameters that the part has inside the unit and its own ports constrained by the same SDC (`unit/module:PARAM=value,...` in `PNR_RUNS`). The part is the one that holds the unit's worst path in synthesis, and its macros where one part holds them: the request queue of `cpt_desc` (30 of its 42 macros), the quad queue of `cpt_probe` (all 32), the pending queue of `cpt_data` (36 of 292), a term of an R32F lane of `cpt_filt`, a stage 1 cross-product block of `cpt_cube`, the probe fold of one lane of `cpt_addr` and one texel decoder of `cpt_fmt`. In `cpt_aniso` the worst path and the 23 macros sit in the shared delay RAM logic, so its run is one of the eight centre dividers, the largest replicated part. `cpt_tag` runs as one of its eight tag banks, and `cpt_req` as one of its twelve fine-difference subtracters, which together are over half of the unit. A part's ports get the block's port budgets (30% of the cycle outside at the slow end), which is more than its neighbours inside the unit take. `cpt_rst_sync` has a fixed 20 x 20 um die, because a core sized by utilization for two flops leaves no room between the tap cells.
+The block is far past 40,000 cells, so it is laid out unit by unit, and `PNR_RUNS` (the default of `make pnr`) holds one run for every unit, smallest first. `cpt_rst_sync`, `cpt_axi` and `cpt_ret` are laid out whole. The other units are past the roughly 30,000 cells that route in an hour on this machine, and none has a size parameter that would bring it under that, so each is laid out as one part of it, with the parameters that the part has inside the unit and its own ports constrained by the same SDC (`unit/module:PARAM=value,...` in `PNR_RUNS`). The part is the one that holds the unit's worst path in synthesis, and its macros where one part holds them: the request queue of `cpt_desc` (30 of its 42 macros), the quad queue of `cpt_probe` (all 32), the pending queue of `cpt_data` (36 of 292), a term of an R32F lane of `cpt_filt`, a stage 1 cross-product block of `cpt_cube`, the probe fold of one lane of `cpt_addr` and one texel decoder of `cpt_fmt`. In `cpt_aniso` the worst path and the 23 macros sit in the shared delay RAM logic, so its run is one of the eight centre dividers, the largest replicated part. `cpt_tag` runs as one of its eight tag banks, and `cpt_req` as one of its twelve fine-difference subtracters, which together are over half of the unit. A part's ports get the block's port budgets (30% of the cycle outside at the slow end), which is more than its neighbours inside the unit take. `cpt_rst_sync` has a fixed 20 x 20 um die, because a core sized by utilization for two flops leaves no room between the tap cells.
 
 | Run | Size | Cells | Macros | Core area | Setup slack WC, BC | Hold slack WC, BC | DRC violations | Flow time, peak memory | Make target |
 |---|---|---|---|---|---|---|---|---|---|
