@@ -65,13 +65,13 @@ A unit keeps the netlist of its last run when a hash of its sources (the files o
 
 Technology mapping uses the flow's area script (one mapping pass) rather than its timing script, which repeats resynthesis and mapping five times. With the timing script, mapping took 86% of the synthesis time of `cpt_data`, and the runs of `cpt_tag` and `cpt_filt` were stopped after about 90 minutes on this machine, shared with other jobs, having mapped 4 of the 9 modules of `cpt_tag` and 4 of the 16 channel modules of `cpt_filt`. Slack figures below are therefore those of the area mapping.
 
-The full-size block was synthesized and timed by `make synth` from a clean clone of this revision, with every unit synthesized in the run itself (no netlist reused) and `SYN_JOBS=2`, in 93.6 minutes on a machine shared with other work. The unit run times were `cpt_filt` 30.5 minutes, `cpt_fmt` 21.0, `cpt_tag` 18.5, `cpt_addr` 18.0, `cpt_aniso` 16.5, `cpt_cube` 14.3, `cpt_data` 4.3, `cpt_probe` 4.0 and the others 2 or less, each in at most 2.3 GB. Linking and timing both corners, one corner after the other, took the rest, with about 9 GB at the slow corner. An earlier run of the same sources that reused most unit netlists from other builds (`SYN_REUSE_FROM`) gave the same figures. Figures are unplaced and before any buffer tree or hold repair, so nets of high fanout are buffered only by the mapper.
+The full-size block was synthesized and timed by `make synth` from a clean clone of this revision. Every unit but `cpt_fmt` was synthesized in one earlier `make synth` from a clean clone, with no netlist reused, and `SYN_JOBS=2`, in 93.6 minutes on a machine shared with other work (3,515,347 cells and +27.5 ps with the earlier `cpt_fmt`). Its unit run times were `cpt_filt` 30.5 minutes, `cpt_fmt` 21.0, `cpt_tag` 18.5, `cpt_addr` 18.0, `cpt_aniso` 16.5, `cpt_cube` 14.3, `cpt_data` 4.3, `cpt_probe` 4.0 and the others 2 or less, each in at most 2.3 GB. The run of this revision took those netlists (`SYN_REUSE_FROM`, same reuse key) and the `cpt_fmt` netlist of the unit run of `make synth` on the changed `cpt_fmt` (23.3 minutes, 1.6 GB), then linked and timed both corners, one after the other, with about 9 GB at the slow corner. Figures are unplaced and before any buffer tree or hold repair, so nets of high fanout are buffered only by the mapper.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Cells of the whole block | none | 3,515,347 (the top's own logic maps to one cell) | `make synth` |
+| Cells of the whole block | none | 3,513,456 (the top's own logic maps to one cell) | `make synth` |
 | RAM macros | none | 460 | `make synth` |
-| Worst setup slack, WC corner | at least 0 ps at 2.5 ns | +27.5 ps, in `cpt_fmt` (no endpoint below 0) | `make synth` |
+| Worst setup slack, WC corner | at least 0 ps at 2.5 ns | +95.6 ps, in `cpt_addr` (no endpoint below 0) | `make synth` |
 | Worst hold slack, BC corner | at least 0 ps | -1.9 ps, from `record_r_q` of `cpt_desc` to the write data of the delay RAM of `cpt_aniso`, a macro with a 50 ps hold requirement (hold repair belongs to layout) | `make synth` |
 
 | Unit | Cells | Macros | Worst setup slack (WC) | Worst path |
@@ -85,7 +85,7 @@ The full-size block was synthesized and timed by `make synth` from a clean clone
 | `cpt_addr` | 362,394 | 45 | +96 ps | fold depth of stage 2 to the along-edge product |
 | `cpt_tag` | 405,446 | 0 | +202 ps | input buffer read entry to the fill wait register |
 | `cpt_data` | 218,383 | 292 | +1,270 ps | pending queue head data to the write enable of a slice macro |
-| `cpt_fmt` | 459,590 | 0 | +28 ps | `cpt_data` texel register to the first decode stage |
+| `cpt_fmt` | 457,699 | 0 | +509 ps | `cpt_data` element select register to the code register of a texel decoder |
 | `cpt_filt` | 1,155,154 | 0 | +1,240 ps | `cpt_fmt` output to a term of the R32F lane of lane 3 |
 | `cpt_ret` | 5,674 | 6 | +1,050 ps | `resp_ready` (port) to the return queue write pointer |
 | `cpt_axi` | 4,082 | 0 | +1,269 ps | `s_apb_paddr` (port) to a table base register |
@@ -99,6 +99,7 @@ Against the first full-size run, made on the RTL before the R32F extended-float 
 | `cpt_cube` | 501,492 cells, +883 ps | 398,185 cells, +641 ps | the face chosen at the request handshake, four products per derivative pair instead of six |
 | `cpt_desc` | 28,243 cells, 32 macros, +532 ps | 48,019 cells, 42 macros, +591 ps | the descriptor look-ahead, the request queue in three slices (before the slices the same run missed by 204.5 ps on the read enable of its 32 macros) |
 | `cpt_filt` | 1,073,009 cells, -737 ps | 1,155,154 cells, +1,240 ps | the R32F extended-float accumulation in place of the exact accumulator |
+| `cpt_fmt` | 459,590 cells, +28 ps (the run before this change) | 457,699 cells, +509 ps | one set of four normalizers per texel decoder shared by every format, the code widths registered in stage 0, each BC interpolant as the nearer endpoint moved by a share of the endpoint distance, and a copy of the decoded format per decoder |
 
 ### Layout
 
@@ -156,10 +157,10 @@ Each line is a failing or missing check, with its reason.
 - The 2D EWA comparison (`make test`, `dv/model/tests/test_ewa.py`, each miss an expected failure) misses the 0.02 bound of the high-quality preset at maxProbes 16 with bilinear probes under repeat (0.0201 on blue) and with both probe filters under clamp to edge (0.0233 and 0.0228), and at maxProbes 8 and 4 with both probe filters in every wrap mode (0.0221 to 0.0305). At maxProbes 4 under clamp to edge it misses the 0.03 bound of the high-efficiency preset with Gaussian probes (0.0300, above the bound in the fifth decimal) and of the custom ceiling-rule set with both probe filters (0.0310). One attempt at the 0.0201 miss raised the precision of the arithmetic in a scratch copy of the model and its EWA test, which is not in the repository and has no make target. Against 0.02013 before the change, the step from the full 24-bit significand of the major component gave 0.02016, K with 8 more fraction bits and an exact 1/(iProbes - 1) 0.02013, probe weights with 8 more bits 0.02015, texel fractions with 6 more bits 0.02013, the weight row from fProbes with 9 fraction bits 0.02013, and all of them together 0.02018. Feline in double precision (`float_setup` of `dv/model/feline.py`, with exact lengths, probe positions, weights and LOD, and a float trilinear filter) gives 0.0202 on blue (`make test`, `test_ewa.test_double_precision_feline_against_ewa`, an expected failure), so the miss does not come from the precision of the arithmetic, and no change was made.
 - The two-part length approximation exceeds the 1.2% error stated in the Feline paper by a little: its worst error is +1.213% at b = 5a/32. The model test `test_length_within_stated_bound` is an expected failure.
 - Mutants (`dv/mutants.tsv`, each applied to a copy of the RTL, run by `make mutants` in CI): of the 55 rows in force (27 on control lines, 28 on data lines), 44 are killed, m22 and m50 are proved equivalent by `eqy`, and m48, m28, m02, m16 and m72 by SymbiYosys miters of `dv/mutant_proofs/` (`sby:filt_single_window`, `sby:zero_sign`, `sby:ret_error_reset`, `sby:fill_row_reset`, `sby:desc_entry_reset`). The m28 proof is in three parts (the subtract in `cpt_req`, the request queue of `cpt_desc` and the Feline lane), with the multipliers of the lane cut to free values that agree when their operands agree, and the register of `cpt_desc` that holds the record between the queue and the lane was read, not proved. m21 and m57 take the two waivers. m21 gives a finished lane a wrong probe offset, and the miter `masked_lane` proves that the mutated `cpt_probe` differs only in the positions of lanes that the lane mask clears, but no proof covers `cpt_addr`, the queues, `cpt_tag`, `cpt_data` and `cpt_fmt`, which carry those positions as texel fractions until `cpt_fmt` clears them with the lane mask. m57 widens the zeros above an 8-byte element in `cpt_data`, which elaboration cuts to the element width either way, and neither `eqy` nor a Yosys equivalence check of the whole unit finished. m56 and m66 survive. They change the reset values of the registered fill write of `cpt_data` (its valid bit, and a bank's write columns), so the data banks take a write of an unknown row while the reset is active and in the cycle after it. Every line is invalid after a reset and a fill writes both rows of its line before the line can be read, so no port shows it, and no proof was tried, because whether the write is ever read depends on the line state in `cpt_tag`.
-- `make synth` (unplaced, before any hold repair) misses hold at the fast corner by 1.9 ps, from `record_r_q` of `cpt_desc` to the write data of a delay RAM macro of `cpt_aniso` (50 ps macro hold). Units timed alone against their own port delays miss hold the same way where a port or flop drives a macro's data pin with no gate between: `cpt_data` -15.6 ps (`make synth-unit UNIT=cpt_data`), `cpt_addr` -1.9 ps and `cpt_cube` -1.4 ps. Hold is repaired in layout, which only `cpt_axi` and `cpt_ret` have had. `cpt_fmt` meets setup by only 27.5 ps and `cpt_addr` by 95.6 ps.
+- `make synth` (unplaced, before any hold repair) misses hold at the fast corner by 1.9 ps, from `record_r_q` of `cpt_desc` to the write data of a delay RAM macro of `cpt_aniso` (50 ps macro hold). Units timed alone against their own port delays miss hold the same way where a port or flop drives a macro's data pin with no gate between: `cpt_data` -15.6 ps (`make synth-unit UNIT=cpt_data`), `cpt_addr` -1.9 ps and `cpt_cube` -1.4 ps. Hold is repaired in layout, which only `cpt_axi` and `cpt_ret` have had. `cpt_addr` meets setup by only 95.6 ps.
 - `make synth` fits in two hours only with the flow's area mapping script. The timing script did not finish `cpt_tag` or `cpt_filt` in 90 minutes on a shared machine, so no slack of the timing mapping exists for the whole block.
 - The reuse key of a unit in `make synth` covers the files that a text scan of module instantiations finds under the unit, the include files, the configuration and the constraints. A source that a unit reads some other way would not change its key.
-- `cpt_aniso` with its eight exact centre dividers is 346,811 cells (`make synth`), and the 32 texel decoders of `cpt_fmt` 459,590, each with eight normalizers of which four are idle in any pass. Sharing one set of four normalizers per decoder was built and passed the `cpt_fmt` tests, but it did not ship: one decoder alone mapped at -17.6 ps (`make synth-unit UNIT=cpt_fmt_texel`), and the whole unit stopped in three runs of `make synth`, with and without the change of the BC interpolation that the failing path ran through, with "ABC failed with status B" while mapping decoder 8 of 32, the others having mapped. The earlier `cpt_fmt` is therefore in the design.
+- `cpt_aniso` with its eight exact centre dividers is 346,811 cells (`make synth`). The 32 texel decoders of `cpt_fmt` share one normalizer per channel across formats, but the unit is only 1,891 cells smaller (457,699, `make synth`), because most of it is the BC decoders, the sRGB tables and the weight products, not normalizers. A first design of the sharing was reverted: its decoder missed by 138.4 ps through the BC interpolation (`make synth-unit UNIT=cpt_fmt_texel`), and three runs of `make synth` stopped with "ABC failed with status B" (a segmentation fault of ABC) while mapping one decoder. The present design mapped in both of its runs, and its decoder alone meets setup by 352.8 ps (`make synth-unit UNIT=cpt_fmt_texel`), but why ABC crashed on the first design is not known.
 - The pass queue keeps 8 entries of 2,049 bits (the pass record less the fields rebuilt at its head) in 45 `fakeregfile_32x46` macros, still with three quarters of their rows unused. A one-read one-write macro takes one row per cycle, so the macro count follows the entry width, and the line addresses (1,088 of the bits) cannot share a base, because the lines of one footprint can be a level apart at a repeat seam and a layer stride apart at a cube edge.
 - The R32F lanes of `cpt_filt` compute on every quad and their results are discarded for the fp16 formats, with no gating. The window cannot overflow only because each lane's weights sum to at most 2^32, which a checker asserts and no proof covers.
 - The Filter section says the sticky half unit is never taken for an exact tie, but after cancellation W + s/2 can itself be a tie, so an R32F result can differ from the correctly rounded exact sum in its last bit (`test_r32f.test_r32f_sticky_after_cancellation`). The specification's formula decides the result, and model and RTL follow it. Only that test and the -0 constants tell the extended float from the exact sum, because random R32F stimulus rarely does.
