@@ -412,6 +412,8 @@ After the texel cache, Feline and format work was merged, ``make mutants-refresh
 
 After the projective cube fold, the registered fill write and the shared normalizers of ``cpt_fmt`` were merged, ``make mutants-refresh`` followed m37, m39 and m40 to their new lines, removed m35 (its line in ``cpt_fmt_texel`` is gone) and drew m51 in its place, and drew one control and one data row for each of ``cpt_desc``, ``cpt_addr``, ``cpt_data`` and ``cpt_fmt`` (m52 to m59). ``cpt_addr_recip`` is a generated table and is not drawn from. The new and moved rows, and the older rows of the changed files (m38, m43, m45, m46, m49), were run with ``--ids`` and two workers on a machine shared with synthesis and other test runs. That run took 3,157 s, of which the unmutated copy took 905 s. Eleven rows were killed, m59 does not build (the synthesis read refuses its range) and m60 was drawn in its place, and five rows survived the default test of their unit. Each survivor was then given a check that reaches its line.
 
+After the second design of the shared normalizers of ``cpt_fmt`` was merged, ``make mutants-refresh`` followed m51, m60 and m67 to their new lines, removed m58 (its line in ``cpt_fmt_texel`` is gone) and drew m74 in its place, and drew m75 and m76 for ``cpt_fmt``. m51, m60, m67 and m75 were killed by their tests. m74 (the fp32 exponent 112 taken as normal in the conversion of the reference to fp16) and m76 (a reference equal to the texel taken as less) survived ``test_constant.test_constant_colour_every_mode``, and ``test_mutant_kills.test_depth_references_near_half_subnormals`` was written for them. It compares RGBA16F texels from the top of the fp16 subnormal range to the smallest normal, point sampled, with fp32 references equal to each texel and one fp32 step either side, in every compare function, and checks that references with the exponents 112 and 113 were sent and that compares both passed and failed. It kills both rows through the scoreboard.
+
 .. list-table::
    :header-rows: 1
 
@@ -456,7 +458,7 @@ When the pass and pending queues became sliced queues, ``make mutants-refresh`` 
    * - Result
      - Rows
    * - killed by the row's test
-     - 44
+     - 46
    * - proved equivalent (m22 by ``eqy`` on ``cpt_req``, m50 by ``eqy`` on the cone of ``qd_data`` in ``cpt_desc``, m48, m28, m02, m16 and m72 by the miters ``sby:filt_single_window``, ``sby:zero_sign``, ``sby:ret_error_reset``, ``sby:fill_row_reset`` and ``sby:desc_entry_reset``)
      - 7
    * - waived (m21, m57)
@@ -465,8 +467,8 @@ When the pass and pending queues became sliced queues, ``make mutants-refresh`` 
      - 2
    * - removed because the synthesis read refuses them (m05, m19, m20, m30, m59, m64, m65, m71)
      - 8
-   * - removed because their line is gone (m03, m08, m11, m12, m24, m25, m31, m32, m35)
-     - 9
+   * - removed because their line is gone (m03, m08, m11, m12, m24, m25, m31, m32, m35, m58)
+     - 10
 
 The counts are those of the status column. Of the 55 rows in force, 27 are on control lines and 28 on data lines.
 
