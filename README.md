@@ -129,25 +129,31 @@ An earlier `cpt_ret` run, on a netlist of the flow's timing mapping script, miss
 
 ### Gate-level checks
 
-`make gl-test GL_UNIT=...` runs `test_gl_stream` (trilinear and anisotropic quads that miss and then hit, with one fill that returns SLVERR on its first beat, every response compared with the reference model) in Icarus Verilog, with one unit's synthesized netlist and the asap7 cell models in place of that unit's RTL. `GL_SYN_BUILD` takes the unit's netlist from the unit runs of another `make synth` build, and the script refuses a netlist whose sources, configuration or constraints differ from the tree's. The same test passes on the RTL in Icarus and in Verilator. Every run below took its netlist through `GL_SYN_BUILD`. `cpt_desc`, `cpt_data`, `cpt_cube`, `cpt_fmt` and `cpt_addr` were run with the netlists of the full-size `make synth` of this revision, and the other seven with those of a full-size run made earlier in its development, whose netlists of those seven units are the same as this revision's (same reuse key). The test simulates 651.25 ns with every netlist.
+The whole netlist of the block cannot be simulated on this machine, so each unit's synthesized netlist runs in place of its RTL instead, one unit at a time, with the asap7 cell models and the simulation models of the RAM macros, in Icarus Verilog. `GL_SYN_BUILD` takes the unit's netlist from the unit runs of a `make synth` build, and both targets refuse a netlist whose sources, configuration or constraints differ from the tree's.
 
-| Netlist in place of the RTL | Result | Simulated time | Wall time, peak memory | Make target |
-|---|---|---|---|---|
-| `cpt_data` | pass | 651.25 ns | 1.1 min, 2.4 GB | `make gl-test GL_UNIT=cpt_data` |
-| `cpt_addr` | pass | 651.25 ns | 2.1 min, 4.3 GB | `make gl-test GL_UNIT=cpt_addr` |
-| `cpt_desc` | pass | 651.25 ns | 2.6 min, 1.0 GB | `make gl-test GL_UNIT=cpt_desc` |
-| `cpt_cube` | pass | 651.25 ns | 6.4 min, 4.7 GB | `make gl-test GL_UNIT=cpt_cube` |
-| `cpt_fmt` | pass | 651.25 ns | 3.3 min, 5.3 GB | `make gl-test GL_UNIT=cpt_fmt` |
-| `cpt_tag` | pass | 651.25 ns | 35 min, 4.7 GB | `make gl-test GL_UNIT=cpt_tag` |
-| `cpt_req` | pass | 651.25 ns | 2.0 min, 0.9 GB | `make gl-test GL_UNIT=cpt_req` |
-| `cpt_axi` | pass | 651.25 ns | 0.7 min, 0.4 GB | `make gl-test GL_UNIT=cpt_axi` |
-| `cpt_ret` | pass | 651.25 ns | 2.0 min, 0.4 GB | `make gl-test GL_UNIT=cpt_ret` |
-| `cpt_probe` | pass | 651.25 ns | 2.2 min, 0.9 GB | `make gl-test GL_UNIT=cpt_probe` |
-| `cpt_rst_sync` | pass | 651.25 ns | 1.5 min, 0.4 GB | `make gl-test GL_UNIT=cpt_rst_sync` |
-| `cpt_aniso` | pass | 651.25 ns | 11.5 min, 3.9 GB | `make gl-test GL_UNIT=cpt_aniso` |
-| `cpt_filt` | not run, because its netlist is 2.3 times the size of that of `cpt_cube`, whose run peaked at 5.8 GB, and the memory was not free beside the layout and the other jobs | | | `make gl-test GL_UNIT=cpt_filt` |
+`make gl-test GL_UNIT=...` runs `test_gl_stream` (trilinear and anisotropic quads that miss and then hit, with one fill that returns SLVERR on its first beat, every response compared with the reference model). The same test passes on the RTL in Icarus and in Verilator. It simulates 651.25 ns with every netlist.
 
-`make gl-reset` builds the whole linked netlist of `make synth` (or of `GL_SYN_BUILD`) with `syn/gl_reset_tb.v`, which starts from unknown state, asserts `rst_n` with every other input idle and checks `req_ready`, `resp_valid`, `m_axi_arvalid`, `m_axi_rready` and `s_apb_pready` at every edge against the reset section of the specification (low in reset, and `req_ready`, `m_axi_rready` and `s_apb_pready` high from edge 3). It passed on the RTL in Icarus, built by hand with the same testbench. It has not been run on the linked netlist of this revision (3.5 million cells), which exists only since the last full-size run, and the whole netlist has not been simulated by `make gl-test` either.
+`make gl-reset GL_UNIT=...` starts from unknown state, asserts `rst_n` with every other input idle and checks the valid and ready outputs of the block (`req_ready`, `resp_valid`, `m_axi_arvalid`, `m_axi_rready` and `s_apb_pready`) at every edge against the reset section of the specification. They must be low in reset, `req_ready`, `m_axi_rready` and `s_apb_pready` must be high from edge 3 to edge 40, and `s_apb_pslverr` must be known while `s_apb_pready` is high. The testbench also checks that the valid, ready, credit, invalidate, error and register outputs of every unit instance have no unknown bit at any edge from the assertion of reset on, so an unknown handshake between units is reported at the unit that drives it, whether that unit is RTL or netlist. It does not check data outputs, state inside a unit that reaches none of those outputs within 40 idle cycles, or unknown values that appear only with traffic, which `make gl-test` covers in part. Without `GL_UNIT` it builds the whole linked netlist. The testbench passes on the RTL in Icarus. It simulates 87.5 ns.
+
+The runs below took their netlists from the full-size `make synth` builds of this revision described in the synthesis section (the `cpt_fmt` netlist from its unit run), except the `make gl-test` rows marked as from an earlier build, whose netlists have the same reuse key. Peak memory is the largest resident set of the run, which for the large units is the Icarus compile. Wall times were taken on a machine shared with a synthesis, layouts and other builds (load average about 25 to 30 on 8 cores), and most of each run is the compile.
+
+| Unit | Cells | `make gl-reset GL_UNIT=...` | `make gl-test GL_UNIT=...` |
+|---|---|---|---|
+| `cpt_rst_sync` | 5 | pass, 11.0 min, 0.4 GB | pass, 10.6 min, 0.4 GB |
+| `cpt_axi` | 4,082 | pass, 11.1 min, 0.4 GB | pass, 7.1 min, 0.4 GB |
+| `cpt_ret` | 5,674 | pass, 9.7 min, 0.4 GB | pass, 10.6 min, 0.4 GB |
+| `cpt_desc` | 48,019 | pass, 7.6 min, 0.9 GB | pass, 2.6 min, 1.0 GB |
+| `cpt_probe` | 54,535 | pass, 12.7 min, 0.9 GB | pass, 2.2 min, 0.9 GB (earlier build) |
+| `cpt_req` | 57,068 | pass, 8.3 min, 0.9 GB | pass, 2.0 min, 0.9 GB (earlier build) |
+| `cpt_data` | 218,383 | pass, 1.1 min, 2.3 GB | pass, 2.0 min, 2.3 GB |
+| `cpt_aniso` | 346,811 | pass, 14.4 min, 3.7 GB | pass, 11.5 min, 3.9 GB (earlier build) |
+| `cpt_addr` | 362,394 | pass, 19.8 min, 4.1 GB | pass, 2.1 min, 4.3 GB |
+| `cpt_cube` | 398,185 | pass, 10.8 min, 4.5 GB | pass, 6.4 min, 4.7 GB |
+| `cpt_tag` | 405,446 | pass, 8.8 min, 4.6 GB | pass, 35 min, 4.7 GB (earlier build) |
+| `cpt_fmt` | 457,699 | pass, 8.6 min, 5.0 GB | pass, 18.9 min, 5.0 GB |
+| `cpt_filt` | 1,155,154 | pass, 27.1 min, 12.6 GB | pass, 31.2 min, 12.6 GB |
+
+The whole linked netlist (3,513,456 cells) has not been simulated. The Icarus builds of the `cpt_filt`, `cpt_tag` and `cpt_cube` netlists took about 11 kB of memory per cell (12.6 GB at the peak for `cpt_filt`), so the whole netlist would need about 40 GB, against 23 GB on this machine.
 
 ### Known issues
 
@@ -156,7 +162,7 @@ Each line is a failing or missing check, with its reason.
 - The high-quality preset with bilinear probes misses its cube EWA error bound on corners: 0.0204 on green and 0.0207 on blue against 0.02 (`make test`, `test_ewa_cube.test_cube_mean_error_against_ewa`, an expected failure). In a scratch run of the same test that split the footprints by what the model did with them, those that neither fold a probe past two edges nor clamp a corner texel had the highest error (0.0231 on blue, 81 of the 160), so the miss has not been traced to the corner rules of the fold. The other places and probe filters are within their bounds with the projective fold, where the linear fold missed on edges (0.0208), far along edges (0.0216) and on corners (0.0280 with bilinear, 0.0262 with Gaussian probes). The cube comparison uses the two presets only, maxProbes 16 and 64-texel faces.
 - The 2D EWA comparison (`make test`, `dv/model/tests/test_ewa.py`, each miss an expected failure) misses the 0.02 bound of the high-quality preset at maxProbes 16 with bilinear probes under repeat (0.0201 on blue) and with both probe filters under clamp to edge (0.0233 and 0.0228), and at maxProbes 8 and 4 with both probe filters in every wrap mode (0.0221 to 0.0305). At maxProbes 4 under clamp to edge it misses the 0.03 bound of the high-efficiency preset with Gaussian probes (0.0300, above the bound in the fifth decimal) and of the custom ceiling-rule set with both probe filters (0.0310). One attempt at the 0.0201 miss raised the precision of the arithmetic in a scratch copy of the model and its EWA test, which is not in the repository and has no make target. Against 0.02013 before the change, the step from the full 24-bit significand of the major component gave 0.02016, K with 8 more fraction bits and an exact 1/(iProbes - 1) 0.02013, probe weights with 8 more bits 0.02015, texel fractions with 6 more bits 0.02013, the weight row from fProbes with 9 fraction bits 0.02013, and all of them together 0.02018. Feline in double precision (`float_setup` of `dv/model/feline.py`, with exact lengths, probe positions, weights and LOD, and a float trilinear filter) gives 0.0202 on blue (`make test`, `test_ewa.test_double_precision_feline_against_ewa`, an expected failure), so the miss does not come from the precision of the arithmetic, and no change was made.
 - The two-part length approximation exceeds the 1.2% error stated in the Feline paper by a little: its worst error is +1.213% at b = 5a/32. The model test `test_length_within_stated_bound` is an expected failure.
-- Mutants (`dv/mutants.tsv`, each applied to a copy of the RTL, run by `make mutants` in CI): of the 55 rows in force (27 on control lines, 28 on data lines), 44 are killed, m22 and m50 are proved equivalent by `eqy`, and m48, m28, m02, m16 and m72 by SymbiYosys miters of `dv/mutant_proofs/` (`sby:filt_single_window`, `sby:zero_sign`, `sby:ret_error_reset`, `sby:fill_row_reset`, `sby:desc_entry_reset`). The m28 proof is in three parts (the subtract in `cpt_req`, the request queue of `cpt_desc` and the Feline lane), with the multipliers of the lane cut to free values that agree when their operands agree, and the register of `cpt_desc` that holds the record between the queue and the lane was read, not proved. m21 and m57 take the two waivers. m21 gives a finished lane a wrong probe offset, and the miter `masked_lane` proves that the mutated `cpt_probe` differs only in the positions of lanes that the lane mask clears, but no proof covers `cpt_addr`, the queues, `cpt_tag`, `cpt_data` and `cpt_fmt`, which carry those positions as texel fractions until `cpt_fmt` clears them with the lane mask. m57 widens the zeros above an 8-byte element in `cpt_data`, which elaboration cuts to the element width either way, and neither `eqy` nor a Yosys equivalence check of the whole unit finished. m56 and m66 survive. They change the reset values of the registered fill write of `cpt_data` (its valid bit, and a bank's write columns), so the data banks take a write of an unknown row while the reset is active and in the cycle after it. Every line is invalid after a reset and a fill writes both rows of its line before the line can be read, so no port shows it, and no proof was tried, because whether the write is ever read depends on the line state in `cpt_tag`.
+- Mutants (`dv/mutants.tsv`, each applied to a copy of the RTL, run by `make mutants` in CI): of the 57 rows in force (28 on control lines, 29 on data lines), 46 are killed, m22 and m50 are proved equivalent by `eqy`, and m48, m28, m02, m16 and m72 by SymbiYosys miters of `dv/mutant_proofs/` (`sby:filt_single_window`, `sby:zero_sign`, `sby:ret_error_reset`, `sby:fill_row_reset`, `sby:desc_entry_reset`). The m28 proof is in three parts (the subtract in `cpt_req`, the request queue of `cpt_desc` and the Feline lane), with the multipliers of the lane cut to free values that agree when their operands agree, and the register of `cpt_desc` that holds the record between the queue and the lane was read, not proved. m21 and m57 take the two waivers. m21 gives a finished lane a wrong probe offset, and the miter `masked_lane` proves that the mutated `cpt_probe` differs only in the positions of lanes that the lane mask clears, but no proof covers `cpt_addr`, the queues, `cpt_tag`, `cpt_data` and `cpt_fmt`, which carry those positions as texel fractions until `cpt_fmt` clears them with the lane mask. m57 widens the zeros above an 8-byte element in `cpt_data`, which elaboration cuts to the element width either way, and neither `eqy` nor a Yosys equivalence check of the whole unit finished. m56 and m66 survive. They change the reset values of the registered fill write of `cpt_data` (its valid bit, and a bank's write columns), so the data banks take a write of an unknown row while the reset is active and in the cycle after it. Every line is invalid after a reset and a fill writes both rows of its line before the line can be read, so no port shows it, and no proof was tried, because whether the write is ever read depends on the line state in `cpt_tag`.
 - `make synth` (unplaced, before any hold repair) misses hold at the fast corner by 1.9 ps, from `record_r_q` of `cpt_desc` to the write data of a delay RAM macro of `cpt_aniso` (50 ps macro hold). Units timed alone against their own port delays miss hold the same way where a port or flop drives a macro's data pin with no gate between: `cpt_data` -15.6 ps (`make synth-unit UNIT=cpt_data`), `cpt_addr` -1.9 ps and `cpt_cube` -1.4 ps. Hold is repaired in layout, which only `cpt_axi` and `cpt_ret` have had. `cpt_addr` meets setup by only 95.6 ps.
 - `make synth` fits in two hours only with the flow's area mapping script. The timing script did not finish `cpt_tag` or `cpt_filt` in 90 minutes on a shared machine, so no slack of the timing mapping exists for the whole block.
 - The reuse key of a unit in `make synth` covers the files that a text scan of module instantiations finds under the unit, the include files, the configuration and the constraints. A source that a unit reads some other way would not change its key.
@@ -165,7 +171,7 @@ Each line is a failing or missing check, with its reason.
 - The R32F lanes of `cpt_filt` compute on every quad and their results are discarded for the fp16 formats, with no gating. The window cannot overflow only because each lane's weights sum to at most 2^32, which a checker asserts and no proof covers.
 - The Filter section says the sticky half unit is never taken for an exact tie, but after cancellation W + s/2 can itself be a tie, so an R32F result can differ from the correctly rounded exact sum in its last bit (`test_r32f.test_r32f_sticky_after_cancellation`). The specification's formula decides the result, and model and RTL follow it. Only that test and the -0 constants tell the extended float from the exact sum, because random R32F stimulus rarely does.
 - `make pnr` covers every unit only in part. `cpt_desc`, `cpt_probe` and `cpt_data` are laid out as their queues, `cpt_filt`, `cpt_cube`, `cpt_aniso`, `cpt_addr`, `cpt_tag`, `cpt_fmt` and `cpt_req` as one replicated part each, so the rest of each unit (including the 256 data bank macros of `cpt_data`, the pass queue of `cpt_addr`, the delay RAM of `cpt_aniso` and the cube queue of `cpt_cube`) has not been placed or routed at any size. Of the runs in `PNR_RUNS`, those of `cpt_aniso`, `cpt_desc`, `cpt_probe`, `cpt_data`, `cpt_addr`, `cpt_tag` and `cpt_fmt` are set up but have not been made, because each takes one to three hours on this machine beside other work. Their parts alone, synthesized by `make synth-unit UNIT=<run>` and timed against the port budgets, meet setup at the slow corner (`cpt_aniso_centre` +488.0 ps, the request queue of `cpt_desc` +973.7 ps, the quad queue of `cpt_probe` +295.1 ps, the pending queue of `cpt_data` +1,176.1 ps, `cpt_addr_probe_fold` +151.8 ps, `cpt_tag_bank` +342.0 ps, `cpt_fmt_texel` +352.8 ps), and the three queues miss hold before repair by up to 21.7 ps where an input port drives a macro's data pin. Recovery and removal at the asynchronous reset pins are not checked in any layout run.
-- The whole netlist has not been simulated. `make gl-reset` has not been run on the linked netlist of this revision, and `make gl-test` has passed with twelve of the thirteen unit netlists in place of their RTL, one at a time. `cpt_filt` has not been run at gate level.
+- The whole netlist has not been simulated, because its Icarus build would need about 40 GB (11 kB per cell, measured with the `cpt_filt` netlist by `make gl-reset GL_UNIT=cpt_filt`) on a machine of 23 GB. `make gl-reset` and `make gl-test` run each unit's netlist in place of its RTL instead, one at a time, and have passed with every unit's netlist.
 - Formal (`make formal`): the fill proofs run `cpt_axi` and `cpt_tag_fill` at a small size (four trackers, eight AXI ids, eight rows) and the descriptor proofs run `cpt_desc_cache` with four read slots (at 16 slots they did not close in 23 minutes), so the full-size fill and descriptor logic is checked against the same properties only by the simulation checkers. Fill completion is proved unbounded (within 20 cycles of allocation) only with the descriptor port idle. With descriptor reads beside the fills it is a BMC to 50 cycles (within 22 cycles, with `ARREADY` always high), because the induction would need invariants for the descriptor reads that have not been written. With `ARREADY` stalls as well, descriptor reads (which take priority on the AR channel) hold fills back longer: a bound of 36 fails, and a bound of 40 held in a BMC to 64 cycles run once outside `make formal`, because it took 26 minutes. `cpt_tag_fill` cannot be proved below four trackers. The descriptor proofs cover the read slots (each miss read once, in order, for its own index, and reaching the head only after its read), not the look-up results themselves, including the correction of a stale look-up hit, which have only the unit testbench and bound checkers. Progress of a whole quad is proved only as a chain of per-unit bounds (test plan, Formal): `cpt_aniso` (9 cycles), `cpt_fmt` (2), `cpt_filt` (5 after a quad's last probe cycle) and the order and lookup rule of `cpt_tag` are proved unbounded at full size, the order and credits of `cpt_data` unbounded with its pending queue at four entries, and `cpt_desc`, `cpt_probe`, `cpt_addr` and the issue rule of `cpt_data` only as BMCs of 14 to 16 cycles, because `abc pdr` did not close them in 20 to 30 minutes and no queue invariants have been written. For a quad that hits everywhere, with no quad ahead, the proved bounds add up to 47 + (Nmax - 1) cycles, or 32 + (Nmax - 1) with the single cycle through an empty return queue, which is measured and not proved, and the sum holds only under three conditions that no proof covers: the head of the request queue of `cpt_desc` is ready when its descriptors hit, a pass whose lines all hit is all-held in its first lookup cycle in `cpt_tag`, and no line of the head pass of `cpt_data` waits once its fill has completed. With misses the waits for trackers, victim ways, `pend` and return credits have no proved bound, so progress of a quad with misses is checked only by the 16,384-cycle guard of `cpt_top_formal_chk.sv`. Request order is proved link by link from `cpt_req` to `cpt_ret`, with the pending queue of `cpt_data` at four entries and `cpt_desc` and `cpt_probe` bounded at 15 cycles, and `cpt_top_formal_chk.sv` checks it at the ports in every top-level test. The 36 proofs took 4,377 s in one run (two at a time, load about 25 to 35), most of it in `cpt_fill:prove` (2,337 s) and the path proofs (`cpt_data:prove` 1,592 s, `cpt_addr:prove` 1,147 s), because each path proof reads a whole unit and its queue RAMs become large AIGs. Those two and `cpt_addr:cover` therefore run in `make formal-long`, outside CI (`formal/long.txt`), so in CI the order and credits of `cpt_data` and the order and offer bound of `cpt_addr` are checked only by their simulation checkers. The per-proof hang guard is 5,400 s.
 - The replay of the texel cache (`dv/tests/cache_replay.py`), which checks the fills and error flags of `test_cache.test_long_random_stream_with_evictions` and `test_errors.test_random_fill_errors`, bounds the read of a pass only by the fills that the pass found, because the specification does not say that passes read in request order, and where the sets of a pass are replayed apart it takes the least bound over the outcomes of each group of sets. It can therefore still accept a way reused before its holder read. The Cache placement section gives neither the number of ways nor a victim rule, so the replay and the placement model take four ways from the architecture.
 - `test_cube.test_cube_fill_error_per_copy` leaves out a quad that would raise the victim outcomes of its burst past 64 (7 quads in the last run, beside the 96 sent), because following more outcomes quadruples its run time for two more quads.
