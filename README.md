@@ -50,8 +50,8 @@ Features that work:
 | Descriptor misses: 32 quads after an invalidate, each with a texture and a sampler not cached | one memory latency plus issue | 16 quads with new descriptors: 244 cycles, within one memory latency plus issue (256 in this test). 32 quads: 446 cycles, about two memory latencies, against 304 for one latency plus issue, because the request queue holds 16 quads and each kind has 16 read slots | `make test` (`test_perf.test_descriptor_miss_run`) |
 | Alternating texture indices 5, 69, 133 and 197 after warm-up, and 64 distinct indices then a 65th | 32 cycles, 1 quad per cycle | 32 cycles and 1.000 quads per cycle in all three cases, with no descriptor read after warm-up | `make test` (`test_perf.test_d1_alternating_indices`, `test_d1_sixty_four_then_another`) |
 | Reads outstanding at once | 96 fills and 32 descriptor reads (all 128 IDs) | 96 fills and 32 descriptor reads outstanding at once, seen on the AR channel | `make test` (`test_descriptors.test_all_ids_outstanding`) |
-| Line and branch coverage of the shipped RTL, whole block | 90% of lines, 90% of branches, every cover point hit | 99.8% of lines (2,489 of 2,495) and 99.9% of branches (2,787 of 2,790) over the unit and top-level tests of the clean-clone CI run of this revision; every unit at 96.6% or more; all 77 cover points hit | `make coverage` |
-| CI run from a clean clone | about 30 minutes on 8 cores (aim), within the 120 minutes CI allows on 2 cores | 8 cores: not yet measured on this revision. 2 cores: 4,472 s (75 minutes), passed, in a clean-clone run with an empty HOME of an earlier revision of this release (before the cube fold, fill write, request queue and cube face changes were merged, with 37 mutant rows), on two cores that no other process used: lint 50 s, elab 38 s, formal 104 s, test 2,157 s, coverage 2 s, mutants 2,106 s | `env HOME= .ci/run`, and `env HOME= taskset -c 0,1 .ci/run` for 2 cores |
+| Line and branch coverage of the shipped RTL, whole block | 90% of lines, 90% of branches, every cover point hit | 99.8% of lines (2,506 of 2,512) and 99.9% of branches (2,812 of 2,815) over the unit and top-level tests of the clean-clone CI run of this revision; every unit at 96.6% or more; all 77 cover points hit | `make coverage` |
+| CI run from a clean clone | about 30 minutes on 8 cores (aim), within the 120 minutes CI allows on 2 cores | 8 cores: 3,179 s (53 minutes), passed, in a clean-clone run of this revision with an empty HOME, beside one layout run at the lowest priority and, for its first minutes, a proof run on two cores: test 1,836 s with lint, elab and formal beside it (the 33 proofs of `make formal` 391 s), coverage 2 s, mutants 1,309 s (57 rows), so the aim is missed. One generated C++ file of the top-level model with coverage was seen compiling alone for over 11 minutes of the test step. 2 cores (`taskset -c 0,1`, other work on the other six cores), measured in parts on this release and not as one run: a clean-clone run gave lint 77 s, elab 62 s, formal 207 s (before the path proofs) and test 2,745 s, and then failed in mutants, because two unit testbenches of the unmutated run shared one results folder (fixed since). `make mutants` alone after that fix and after the separate build guard of a mutant row passed in 2,501 s (55 rows, before the three drawn for `cpt_fmt`), and `make formal` with the path proofs passed in 446 s. The parts add up to about 5,830 s (97 minutes), within the 120 minutes. The last complete 2-core run, of an earlier revision, passed in 4,472 s | `env HOME= .ci/run`, and `env HOME= taskset -c 0,1 .ci/run` for 2 cores |
 | Mean absolute error against the float EWA reference, per channel, 2D textures, maxProbes 4, 8 and 16, repeat, mirror and clamp-to-edge wrapping | 0.02 (high quality), 0.03 (high efficiency, custom) | maxProbes 16: high quality 0.0201 with bilinear and 0.0195 with Gaussian probes under repeat, 0.0200 and 0.0194 under mirror, 0.0233 and 0.0228 under clamp to edge, and at most 0.0232 for the other sets. maxProbes 8: high quality 0.0221 to 0.0263, the other sets at most 0.0265. maxProbes 4: high quality 0.0261 to 0.0305, high efficiency 0.0255 to 0.0300 (with Gaussian probes under clamp to edge, above 0.03 in the fifth decimal), the custom sets at most 0.0310 (ceiling rule, clamp to edge) | `make test` (`dv/model/tests/test_ewa.py`) |
 | The same on cube maps (64-texel faces, maxProbes 16), footprints inside faces, on edges, far along edges and on corners | 0.02 (high quality), 0.03 (high efficiency) | high quality with bilinear probes: 0.0192 inside faces, 0.0194 on edges, 0.0188 far along edges, 0.0207 on corners. With Gaussian probes: 0.0180, 0.0171, 0.0192 and 0.0194. High efficiency: at most 0.0237 anywhere (corners, bilinear probes) | `make test` (`dv/model/tests/test_ewa_cube.py`) |
 
