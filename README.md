@@ -115,7 +115,7 @@ The block is far past 40,000 cells, so it is laid out unit by unit, and `PNR_RUN
 | `cpt_ret` | whole | 6,823 | 6 | 3,379 um2 | +743.3 ps, +903.7 ps | +41.2 ps, +14.0 ps | 0 (every net routed) | 38 min, 2.7 GB | `make pnr PNR_RUNS=cpt_ret` |
 | `cpt_filt/cpt_filt_term` (R32F parameters) | one term of an R32F lane | 8,489 | 0 | 2,271 um2 | +273.5 ps, +1,078.1 ps | +40.3 ps, +29.1 ps | 0 (every net routed) | 57.2 min, 3.2 GB | `make pnr PNR_RUNS=cpt_filt/cpt_filt_term:EXP_W=8,MANT_W=23,KEEP_SUBNORMAL=0,LOW_W=17` |
 | `cpt_cube/cpt_cube_cross` | one stage 1 cross-product block | 14,876 | 0 | 3,773 um2 | +192.0 ps, +1,048.6 ps | +65.8 ps, +35.5 ps | 0 (every net routed) | 66.7 min, 4.4 GB | `make pnr PNR_RUNS=cpt_cube/cpt_cube_cross` |
-| `cpt_aniso/cpt_aniso_centre` | one of 8 centre dividers | not run | | | | | | | `make pnr PNR_RUNS=cpt_aniso/cpt_aniso_centre` |
+| `cpt_aniso/cpt_aniso_centre` | one of 8 centre dividers | 14,150 | 0 | 4,067 um2 | +222.8 ps, +1,088.8 ps | +71.3 ps, +38.6 ps | 0 (every net routed) | 18.3 min, 5.7 GB | `make pnr PNR_RUNS=cpt_aniso/cpt_aniso_centre` |
 | `cpt_desc/cpt_fifo_sliced` | request queue | not run | | | | | | | `make pnr PNR_RUNS=cpt_desc/cpt_fifo_sliced:DEPTH=16,WIDTH=1321,SLICES=3` |
 | `cpt_probe/cpt_fifo_ram` | quad queue | not run | | | | | | | `make pnr PNR_RUNS=cpt_probe/cpt_fifo_ram:DEPTH=16,WIDTH=1429` |
 | `cpt_data/cpt_fifo_sliced` | pending queue | not run | | | | | | | `make pnr PNR_RUNS=cpt_data/cpt_fifo_sliced:DEPTH=192,WIDTH=1149,SLICES=3` |
@@ -170,7 +170,7 @@ Each line is a failing or missing check, with its reason.
 - The pass queue keeps 8 entries of 2,049 bits (the pass record less the fields rebuilt at its head) in 45 `fakeregfile_32x46` macros, still with three quarters of their rows unused. A one-read one-write macro takes one row per cycle, so the macro count follows the entry width, and the line addresses (1,088 of the bits) cannot share a base, because the lines of one footprint can be a level apart at a repeat seam and a layer stride apart at a cube edge.
 - The R32F lanes of `cpt_filt` compute on every quad and their results are discarded for the fp16 formats, with no gating. The window cannot overflow only because each lane's weights sum to at most 2^32, which a checker asserts and no proof covers.
 - The Filter section says the sticky half unit is never taken for an exact tie, but after cancellation W + s/2 can itself be a tie, so an R32F result can differ from the correctly rounded exact sum in its last bit (`test_r32f.test_r32f_sticky_after_cancellation`). The specification's formula decides the result, and model and RTL follow it. Only that test and the -0 constants tell the extended float from the exact sum, because random R32F stimulus rarely does.
-- `make pnr` covers every unit only in part. `cpt_desc`, `cpt_probe` and `cpt_data` are laid out as their queues, `cpt_filt`, `cpt_cube`, `cpt_aniso`, `cpt_addr`, `cpt_tag`, `cpt_fmt` and `cpt_req` as one replicated part each, so the rest of each unit (including the 256 data bank macros of `cpt_data`, the pass queue of `cpt_addr`, the delay RAM of `cpt_aniso` and the cube queue of `cpt_cube`) has not been placed or routed at any size. Of the runs in `PNR_RUNS`, those of `cpt_aniso`, `cpt_desc`, `cpt_probe`, `cpt_data`, `cpt_addr` and `cpt_tag` are set up but have not been made, because each takes one to three hours on this machine beside other work. Their parts alone, synthesized by `make synth-unit UNIT=<run>` and timed against the port budgets, meet setup at the slow corner (`cpt_aniso_centre` +488.0 ps, the request queue of `cpt_desc` +973.7 ps, the quad queue of `cpt_probe` +295.1 ps, the pending queue of `cpt_data` +1,176.1 ps, `cpt_addr_probe_fold` +151.8 ps, `cpt_tag_bank` +342.0 ps), and the three queues miss hold before repair by up to 21.7 ps where an input port drives a macro's data pin. Recovery and removal at the asynchronous reset pins are not checked in any layout run.
+- `make pnr` covers every unit only in part. `cpt_desc`, `cpt_probe` and `cpt_data` are laid out as their queues, `cpt_filt`, `cpt_cube`, `cpt_aniso`, `cpt_addr`, `cpt_tag`, `cpt_fmt` and `cpt_req` as one replicated part each, so the rest of each unit (including the 256 data bank macros of `cpt_data`, the pass queue of `cpt_addr`, the delay RAM of `cpt_aniso` and the cube queue of `cpt_cube`) has not been placed or routed at any size. Of the runs in `PNR_RUNS`, those of `cpt_desc`, `cpt_probe`, `cpt_data`, `cpt_addr` and `cpt_tag` are set up but have not been made, because each takes one to three hours on this machine beside other work. Their parts alone, synthesized by `make synth-unit UNIT=<run>` and timed against the port budgets, meet setup at the slow corner (the request queue of `cpt_desc` +973.7 ps, the quad queue of `cpt_probe` +295.1 ps, the pending queue of `cpt_data` +1,176.1 ps, `cpt_addr_probe_fold` +151.8 ps, `cpt_tag_bank` +342.0 ps), and the three queues miss hold before repair by up to 21.7 ps where an input port drives a macro's data pin. Recovery and removal at the asynchronous reset pins are not checked in any layout run.
 - The whole netlist has not been simulated, because its Icarus build would need about 40 GB (11 kB per cell, measured with the `cpt_filt` netlist by `make gl-reset GL_UNIT=cpt_filt`) on a machine of 23 GB. `make gl-reset` and `make gl-test` run each unit's netlist in place of its RTL instead, one at a time, and have passed with every unit's netlist.
 - Formal (`make formal`): the fill proofs run `cpt_axi` and `cpt_tag_fill` at a small size (four trackers, eight AXI ids, eight rows) and the descriptor proofs run `cpt_desc_cache` with four read slots (at 16 slots they did not close in 23 minutes), so the full-size fill and descriptor logic is checked against the same properties only by the simulation checkers. Fill completion is proved unbounded (within 20 cycles of allocation) only with the descriptor port idle. With descriptor reads beside the fills it is a BMC to 50 cycles (within 22 cycles, with `ARREADY` always high), because the induction would need invariants for the descriptor reads that have not been written. With `ARREADY` stalls as well, descriptor reads (which take priority on the AR channel) hold fills back longer: a bound of 36 fails, and a bound of 40 held in a BMC to 64 cycles run once outside `make formal`, because it took 26 minutes. `cpt_tag_fill` cannot be proved below four trackers. The descriptor proofs cover the read slots (each miss read once, in order, for its own index, and reaching the head only after its read), not the look-up results themselves, including the correction of a stale look-up hit, which have only the unit testbench and bound checkers. Progress of a whole quad is proved only as a chain of per-unit bounds (test plan, Formal): `cpt_aniso` (9 cycles), `cpt_fmt` (2), `cpt_filt` (5 after a quad's last probe cycle) and the order and lookup rule of `cpt_tag` are proved unbounded at full size, the order and credits of `cpt_data` unbounded with its pending queue at four entries, and `cpt_desc`, `cpt_probe`, `cpt_addr` and the issue rule of `cpt_data` only as BMCs of 14 to 16 cycles, because `abc pdr` did not close them in 20 to 30 minutes and no queue invariants have been written. For a quad that hits everywhere, with no quad ahead, the proved bounds add up to 47 + (Nmax - 1) cycles, or 32 + (Nmax - 1) with the single cycle through an empty return queue, which is measured and not proved, and the sum holds only under three conditions that no proof covers: the head of the request queue of `cpt_desc` is ready when its descriptors hit, a pass whose lines all hit is all-held in its first lookup cycle in `cpt_tag`, and no line of the head pass of `cpt_data` waits once its fill has completed. With misses the waits for trackers, victim ways, `pend` and return credits have no proved bound, so progress of a quad with misses is checked only by the 16,384-cycle guard of `cpt_top_formal_chk.sv`. Request order is proved link by link from `cpt_req` to `cpt_ret`, with the pending queue of `cpt_data` at four entries and `cpt_desc` and `cpt_probe` bounded at 15 cycles, and `cpt_top_formal_chk.sv` checks it at the ports in every top-level test. The 36 proofs took 4,377 s in one run (two at a time, load about 25 to 35), most of it in `cpt_fill:prove` (2,337 s) and the path proofs (`cpt_data:prove` 1,592 s, `cpt_addr:prove` 1,147 s), because each path proof reads a whole unit and its queue RAMs become large AIGs. Those two and `cpt_addr:cover` therefore run in `make formal-long`, outside CI (`formal/long.txt`), so in CI the order and credits of `cpt_data` and the order and offer bound of `cpt_addr` are checked only by their simulation checkers. The per-proof hang guard is 5,400 s.
 - The replay of the texel cache (`dv/tests/cache_replay.py`), which checks the fills and error flags of `test_cache.test_long_random_stream_with_evictions` and `test_errors.test_random_fill_errors`, bounds the read of a pass only by the fills that the pass found, because the specification does not say that passes read in request order, and where the sets of a pass are replayed apart it takes the least bound over the outcomes of each group of sets. It can therefore still accept a way reused before its holder read. The Cache placement section gives neither the number of ways nor a victim rule, so the replay and the placement model take four ways from the architecture.
