@@ -123,7 +123,7 @@ The block is far past 40,000 cells, so it is laid out unit by unit, and `PNR_RUN
 | `cpt_tag/cpt_tag_bank` | one of 8 tag banks | not run | | | | | | | `make pnr PNR_RUNS=cpt_tag/cpt_tag_bank` |
 | `cpt_fmt/cpt_fmt_texel` | one of 32 texel decoders | 9,816 | 0 | 2,506 um2 | +121.0 ps, +1,014.4 ps | +49.7 ps, +32.7 ps | 0 (every net routed) | 44.1 min, 6.9 GB | `make pnr PNR_RUNS=cpt_fmt/cpt_fmt_texel` |
 
-Cells are the placed standard cells less fillers, tap cells and decaps, so they include the buffers of layout. The flow time is the sum of the steps' wall-clock times on a machine shared with other jobs (load average between about 15 and 38), so it says little about the flow itself. The detailed router's violations fell from 1,005 after its first iteration to none after its fourth in `cpt_axi`, and from 1,200 to none after its sixth in `cpt_ret`. The worst setup path of `cpt_axi` is the combinational path from the input `dr_valid` to the output `fr_ready`, which spends 60% of the cycle in the two port budgets.
+Cells are the placed standard cells less fillers, tap cells and decaps, so they include the buffers of layout. The flow time is the sum of the steps' wall-clock times on a machine shared with other jobs (load average between about 15 and 38), except the `cpt_aniso` run, which had the machine to itself with `NUM_CORES=8`, so the times say little about the flow itself. The detailed router's violations fell from 1,005 after its first iteration to none after its fourth in `cpt_axi`, and from 1,200 to none after its sixth in `cpt_ret`. The worst setup path of `cpt_axi` is the combinational path from the input `dr_valid` to the output `fr_ready`, which spends 60% of the cycle in the two port budgets.
 
 An earlier `cpt_ret` run, on a netlist of the flow's timing mapping script, missed hold at the fast corner by 2.4 ps, from the input port `rs_data` to the write data of a return queue RAM macro, whose hold requirement is 50 ps against the 20 ps minimum input delay. Hold had been repaired to exactly zero at clock tree synthesis, and the routed wires took the rest. With the 20 ps margin, clock tree synthesis repaired 262 such endpoints with 504 buffers and global routing 9 more, and the worst hold slack of the routed design is +14.0 ps on the same kind of path (`rs_data[196]` to a return queue macro). With port delays taken from the ideal clock, clock tree synthesis had found 1,081 hold endpoints at up to -167 ps and stopped at the flow's buffer limit, which is why the constraints take port delays from the clock at a register.
 
