@@ -91,10 +91,14 @@ PNR_RUNS ?= cpt_rst_sync cpt_req/cpt_fp32_sub cpt_axi cpt_ret \
   cpt_aniso/cpt_aniso_centre cpt_desc/cpt_fifo_sliced:DEPTH=16,WIDTH=1321,SLICES=3 \
   cpt_probe/cpt_fifo_ram:DEPTH=16,WIDTH=1429 cpt_data/cpt_fifo_sliced:DEPTH=192,WIDTH=1149,SLICES=3 \
   cpt_addr/cpt_addr_probe_fold cpt_tag/cpt_tag_bank cpt_fmt/cpt_fmt_texel
+
+# PNR_STA_ONLY=1 only times the runs that are already laid out
+PNR_STA_ONLY ?= 0
 pnr:
 	@status=0; for run in $(PNR_RUNS); do \
 	  top=$${run%%:*}; params=$$(echo "$${run#$$top}" | sed 's/^://; s/,/ /g; s/=/ /g'); \
-	  CPT_UNIT=$${top#*/} CPT_PARAMS="$$params" CPT_RUN=$$(echo $$run | sed 's|/|-|; s/[:=,]/_/g') bash syn/run_pnr.sh || status=1; \
+	  CPT_UNIT=$${top#*/} CPT_PARAMS="$$params" CPT_RUN=$$(echo $$run | sed 's|/|-|; s/[:=,]/_/g') \
+	    PNR_STA_ONLY=$(PNR_STA_ONLY) bash syn/run_pnr.sh || status=1; \
 	done; exit $$status
 
 # gate-level runs in Icarus on the netlist of make synth, whole or one unit in place of its rtl

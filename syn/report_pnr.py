@@ -4,6 +4,9 @@ import sys
 from pathlib import Path
 
 
+CORNERS = ("WC", "BC")
+
+
 class ReportError(Exception):
     pass
 
@@ -62,6 +65,38 @@ def flow_cost(logs):
     return seconds, peak / 1048576
 
 
+def reset_checks(found, path):
+    """Recovery and removal slack per corner, None where no reset pin is timed."""
+    pins = value(found, "reset pins", "pins", path, int)
+    raw = value(found, "reset pins", "raw reset pins", path, int)
+    untimed = value(found, "reset pins", "untimed pins", path, int)
+    names = [line.split(None, 1)[1] for line in found["reset pins"] if line.startswith("untimed ")
+             and not line.startswith("untimed pins")]
+    timed = pins - raw - untimed
+    if min(pins, raw, untimed, timed) < 0:
+        raise ReportError(f"{path}: reset pin counts {pins}, {raw} raw, {untimed} untimed do not add up")
+    slack = {}
+    for check in ("recovery", "removal"):
+        for corner in CORNERS:
+            text = value(found, check, corner, path, str)
+            if text == "none":
+                if timed:
+                    raise ReportError(f"{path}: no {check} path at {corner} but {timed} reset pins are timed")
+                slack[corner, check] = None
+                continue
+            try:
+                slack[corner, check] = float(text)
+            except ValueError:
+                raise ReportError(f"{path}: cannot parse '{corner} {text}' in section '{check}'")
+        sections = [name for name in found if name.startswith(f"worst {check} path")]
+        if not sections:
+            raise ReportError(f"{path} has no section 'worst {check} path'")
+        has_path = any(re.search(r"slack \((MET|VIOLATED)\)", line) for line in found[sections[0]])
+        if has_path != any(slack[corner, check] is not None for corner in CORNERS):
+            raise ReportError(f"{path}: section '{sections[0]}' does not match the {check} slacks")
+    return pins, raw, untimed, names, slack
+
+
 def main():
     if len(sys.argv) != 4:
         sys.exit("usage: report_pnr.py RUN REPORTS_DIR LOG_DIR")
@@ -74,9 +109,10 @@ def main():
         area = value(found, "design", "core area", path)
         unrouted = value(found, "design", "unrouted nets", path, int)
         slack = {}
-        for corner in ("WC", "BC"):
+        for corner in CORNERS:
             for check in ("setup", "hold"):
                 slack[corner, check] = value(found, f"corner {corner}", check, path)
+        pins, raw, untimed, untimed_names, reset_slack = reset_checks(found, path)
         drc = drc_count(logs)
         seconds, peak = flow_cost(logs)
     except ReportError as error:
@@ -86,9 +122,28 @@ def main():
     print(f"make pnr, {run}: cells {cells}, macros {macros}, core area {area:.1f} um2")
     print(f"  setup slack WC {slack['WC', 'setup']:.1f} ps, BC {slack['BC', 'setup']:.1f} ps")
     print(f"  hold slack WC {slack['WC', 'hold']:.1f} ps, BC {slack['BC', 'hold']:.1f} ps")
+    timed = pins - raw - untimed
+    if timed:
+        for check in ("recovery", "removal"):
+            print(f"  {check} slack WC {reset_slack['WC', check]:.1f} ps, BC {reset_slack['BC', check]:.1f} ps")
+        print(f"  asynchronous reset pins {pins}, timed {timed}, on the raw reset {raw}, untimed {untimed}")
+    elif pins and raw == pins:
+        print(f"  recovery and removal not timed: every asynchronous reset pin ({pins}) takes the raw "
+              "reset of the synchroniser")
+    elif pins:
+        print(f"  recovery and removal not timed: asynchronous reset pins {pins}, on the raw reset {raw}, "
+              f"untimed {untimed}")
+    else:
+        print("  recovery and removal not timed: the run has no asynchronous reset pin")
     print(f"  router DRC violations {drc}, unrouted nets {unrouted}")
     print(f"  flow steps {seconds / 60:.1f} min, peak memory of a step {peak:.1f} GB")
     missed = [f"{check} slack {corner} {s:.1f} ps" for (corner, check), s in slack.items() if s < 0]
+    missed += [f"{check} slack {corner} {s:.1f} ps" for (corner, check), s in reset_slack.items()
+               if s is not None and s < 0]
+    if untimed:
+        shown = ", ".join(untimed_names)
+        missed.append(f"asynchronous reset pins without a recovery and removal check at every corner "
+                      f"(a false path, or no such arc in the library) {untimed}, first {shown}")
     if drc:
         missed.append(f"{drc} DRC violations")
     if unrouted:
@@ -96,7 +151,8 @@ def main():
     if missed:
         print("  missed: " + ", ".join(missed))
         return 1
-    print("  every net routed, no DRC violation, no negative slack at either corner")
+    checks = "setup, hold, recovery or removal" if timed else "setup or hold"
+    print(f"  every net routed, no DRC violation, no negative {checks} slack at either corner")
     return 0
 
 

@@ -32,17 +32,35 @@ fi
 read -r -a flow_args <<<"${CPT_FLOW_ARGS:-}"
 orfs+=("${flow_args[@]}")
 
+# PNR_STA_ONLY=1 times a run that is already laid out and lays out nothing
+sta_only=${PNR_STA_ONLY:-0}
+if [ "$sta_only" != 0 ] && [ "$sta_only" != 1 ]; then
+  echo "pnr $run: PNR_STA_ONLY must be 0 or 1, not '$sta_only'" >&2
+  exit 1
+fi
+if [ "$sta_only" = 1 ] && [ ! -d "$build" ]; then
+  echo "pnr $run: PNR_STA_ONLY is set but $build does not exist" >&2
+  exit 1
+fi
+
 mkdir -p "$build"
 cd "$build"
 flow_status=0
-"${orfs[@]}" finish >"$build/flow.log" 2>&1 || flow_status=$?
+if [ "$sta_only" = 0 ]; then
+  "${orfs[@]}" finish >"$build/flow.log" 2>&1 || flow_status=$?
+fi
 
 results=$("${orfs[@]}" --no-print-directory print-RESULTS_DIR | sed -n 's/^RESULTS_DIR: //p')
 reports=$("${orfs[@]}" --no-print-directory print-REPORTS_DIR | sed -n 's/^REPORTS_DIR: //p')
 logs=$("${orfs[@]}" --no-print-directory print-LOG_DIR | sed -n 's/^LOG_DIR: //p')
+if [ "$sta_only" = 1 ] && [ ! -f "$results/6_final.odb" ]; then
+  echo "pnr $run: PNR_STA_ONLY is set but $results/6_final.odb does not exist" >&2
+  exit 1
+fi
 
-# setup and hold at each corner on the routed design, with its extracted parasitics.
-# the flow's run target drops the exit code, so the report reader checks the end marker
+# setup, hold, recovery and removal at each corner on the routed design, with its
+# extracted parasitics. the flow's run target drops the exit code, so the report reader
+# checks the end marker
 rm -f "$reports/pnr_sta.txt"
 if [ -f "$results/6_final.odb" ]; then
   CPT_PNR_REPORT="$reports/pnr_sta.txt" "${orfs[@]}" RUN_SCRIPT="$root/syn/pnr_sta.tcl" \
