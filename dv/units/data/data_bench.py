@@ -2,7 +2,8 @@ import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import Event, FallingEdge, ReadOnly, RisingEdge
 
-from data_model import (ENTRIES, PEND_DEPTH, DataModel, Inputs, Outputs, StimulusError, TexelRecord)
+from data_model import (ENTRIES, PEND_DEPTH, DataModel, Inputs, Outputs, StimulusError, TexelRecord,
+                        line_number)
 from tag_side import TagSide
 from units.include_params import P
 from units.include_params import field as bits
@@ -34,6 +35,8 @@ class DataBench:
         self.records = 0
         self.releases = 0
         self.first_cycles = []
+        self.push_cycles = {}
+        self.tx_cycles = {}
         self.on_sample = None
 
     async def start(self, reset_cycles=4):
@@ -112,13 +115,14 @@ class DataBench:
                 self.after_reset = None
         self.drive("rst_n", 1)
         tag.apply_completions(cycle)
-        fill = tag.next_beat(cycle)
         pending = tag.next_pass(cycle)
+        fill = tag.next_beat(cycle)
         credit = tag.next_credit(cycle)
 
         self.drive("pd_valid", int(pending is not None))
         if pending is not None:
             self.drive("pd_data", pending.pack())
+            self.push_cycles[pending.name] = cycle
         self.drive("line_pend", tag.line_pend)
         self.drive("line_err", tag.line_err)
         self.drive("fw_valid", int(fill is not None))
@@ -163,6 +167,7 @@ class DataBench:
             if differences:
                 raise AssertionError(f"{where}: tx record of {expected.tx.name}: " + "; ".join(differences[:6]))
             self.records += 1
+            self.tx_cycles[expected.tx.name] = cycle
             self.texels_checked += len(expected.tx.data)
             self.errors_seen += int(expected.tx.err)
         if expected.release != seen.release:
@@ -176,7 +181,10 @@ class DataBench:
         if self.model.issued == issued and self.model.occupancy:
             self.stalled += 1
             if self.stalled > STALL_LIMIT:
-                raise AssertionError(f"watchdog: {where}: the head pass has waited {STALL_LIMIT} cycles")
+                head = self.model.queue[0][0]
+                raise AssertionError(f"watchdog: {where}: the head pass ({head.name}) has waited {STALL_LIMIT} "
+                                     f"cycles on {self.model.waiting_on(head, inputs)}, lines "
+                                     f"{[line_number(*key) for key in head.line_keys()]}")
         else:
             self.stalled = 0
         if inputs.rst_n:

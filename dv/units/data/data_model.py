@@ -33,10 +33,9 @@ CLASS_OF_FORMAT = {fmt: eclass for eclass, formats in FORMATS_OF_CLASS.items() f
 COLUMNS_OF_CLASS = {ELEM_4B: tuple(range(8)), ELEM_8B: (0, 2, 4, 6), ELEM_16B: (0, 4)}
 WIDTH_OF_CLASS = {ELEM_4B: 32, ELEM_8B: 64, ELEM_16B: 128}
 
-# the two assumptions below are open in the documents (see the hand-back of this testbench)
-# a pass that leaves the queue in cycle i pulses pd_credit in cycle i + 1
+# the documents leave these two timings open: a pass that leaves the queue in cycle i pulses
+# pd_credit in cycle i + 1, and a return credit that arrives in cycle t can be spent from t + 1
 PD_CREDIT_DELAY = 1
-# a return credit that arrives in cycle t can be spent from cycle t + 1
 RET_CREDIT_DELAY = 1
 
 

@@ -1,6 +1,6 @@
 import random
 from collections import deque
-from dataclasses import dataclass, field
+from dataclasses import dataclass
 
 from data_model import (COLUMNS_OF_CLASS, ECLASSES, ENTRIES, FORMATS_OF_CLASS, LANES, LINES, PEND_DEPTH, SB_W,
                         SETWAYS, TBANKS, TEXELS, PendingPass, StimulusError, Texel, line_number, mask)
@@ -22,7 +22,7 @@ class Line:
     # first push cycle at which the line may be a victim again, last push cycle that may still hit it
     free_from: int = 0
     hit_until: int = None
-    fills: int = 0
+    data: int = 0
 
 
 @dataclass
@@ -33,6 +33,7 @@ class Fill:
     earliest: int
     beat: int = 0
     data: tuple = ()
+    timing: tuple = None
 
 
 @dataclass
@@ -42,6 +43,7 @@ class Profile:
     push_rate: float = 0.8
     fill_rate: float = 0.7
     fill_latency: tuple = (0, 12)
+    in_order: float = 0.7
     beat_gap: tuple = (1, 3)
     hit: float = 0.6
     share: float = 0.3
@@ -81,7 +83,6 @@ class TagSide:
         self.profile = profile or Profile()
         self.directed = deque()
         self.directed_fills = {}
-        self.directed_failed = {}
         self.hold_credits = False
         self.generate = True
         self.counts = {"beats": {}, "failed": 0, "shared": 0, "reused": 0, "texels": {}}
@@ -102,7 +103,6 @@ class TagSide:
         self.pending_completions = []
         self.directed.clear()
         self.directed_fills.clear()
-        self.directed_failed.clear()
 
     # line state
 
@@ -116,14 +116,16 @@ class TagSide:
         line.hit = True
         line.hit_until = None
         line.count = 0
-        line.fills += 1
         self.line_pend |= 1 << number
         self.line_err &= ~(1 << number)
-        failed = self.directed_failed.pop(number, self.rng.random() < self.profile.failed_fill)
+        failed = self.rng.random() < self.profile.failed_fill
+        timing = None
+        if self.directed_fills.get(number):
+            timing, failed = self.directed_fills[number].popleft()
         low, high = self.profile.fill_latency
         fill = Fill(line=number, eclass=eclass, failed=failed,
                     earliest=cycle + FIRST_BEAT_AFTER_PUSH + self.rng.randint(low, high),
-                    data=(self.rng.getrandbits(256), self.rng.getrandbits(256)))
+                    data=(self.rng.getrandbits(256), self.rng.getrandbits(256)), timing=timing)
         self.fills.append(fill)
         return fill
 
@@ -155,15 +157,18 @@ class TagSide:
 
     def next_beat(self, cycle):
         """The beat on fw_* in this cycle, as (tbank, setway, beat, eclass, data), or None."""
-        forced = [fill for fill in self.fills
-                  if fill.line in self.directed_fills and self.directed_fills[fill.line][fill.beat] == cycle]
+        if any(fill.timing is not None and fill.timing[fill.beat] < cycle for fill in self.fills):
+            raise StimulusError(f"cycle {cycle}: a scheduled beat was not sent in its cycle")
+        forced = [fill for fill in self.fills if fill.timing is not None and fill.timing[fill.beat] == cycle]
+        if len(forced) > 1:
+            raise StimulusError(f"cycle {cycle}: two beats scheduled in one cycle")
         if forced:
             fill = forced[0]
         else:
-            ready = [fill for fill in self.fills if fill.earliest <= cycle and fill.line not in self.directed_fills]
+            ready = [fill for fill in self.fills if fill.earliest <= cycle and fill.timing is None]
             if not ready or self.rng.random() >= self.profile.fill_rate:
                 return None
-            fill = self.rng.choice(ready)
+            fill = ready[0] if self.rng.random() < self.profile.in_order else self.rng.choice(ready)
         beat = fill.beat
         tbank, setway = divmod(fill.line, SETWAYS)
         key = (fill.eclass, beat)
@@ -174,7 +179,6 @@ class TagSide:
             fill.earliest = cycle + self.rng.randint(low, high)
         else:
             self.fills.remove(fill)
-            self.directed_fills.pop(fill.line, None)
             self.complete(fill, cycle)
         return tbank, setway, beat, fill.eclass, fill.data[beat]
 
@@ -191,6 +195,7 @@ class TagSide:
                 continue
             line = self.lines[fill.line]
             line.pend = False
+            line.data = fill.data[0] | fill.data[1] << 256
             self.line_pend &= ~(1 << fill.line)
             if fill.failed:
                 line.err = True
@@ -320,8 +325,7 @@ class TagSide:
 
     def schedule_fill(self, number, beat_cycles, failed=False):
         """Sends the beats of the next fill of the line in the given cycles."""
-        self.directed_fills[number] = tuple(beat_cycles)
-        self.directed_failed[number] = failed
+        self.directed_fills.setdefault(number, deque()).append((tuple(beat_cycles), failed))
 
     def next_pass(self, cycle):
         """The pass pushed in this cycle, or None."""
