@@ -193,6 +193,7 @@ class DataModel:
         self.credit_outputs = deque()
         self.banks = {}
         self.issued = 0
+        self.error_passes = 0
         self.stalls = {"line": 0, "stage": 0, "credit": 0}
 
     @property
@@ -251,6 +252,7 @@ class DataModel:
         if pending.qfirst:
             self.credits -= 1
         self.issued += 1
+        self.error_passes += int(pending.err)
         self.next_outputs = Outputs(tx=self.read(cycle, pending, inputs.line_err),
                                     release={entry: pending.lines[entry] for entry in pending.release})
         self.credit_outputs.append(cycle + PD_CREDIT_DELAY)

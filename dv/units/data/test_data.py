@@ -389,11 +389,11 @@ async def test_failed_fills(dut):
 @cocotb.test()
 async def test_error_passes(dut):
     """Error passes name no line, take a return credit and leave in order behind passes that wait."""
-    bench = DataBench(dut, "error passes", Profile(error_quad=0.3, hit=0.7, push_rate=0.6))
+    bench = DataBench(dut, "error passes", Profile(error_quad=0.3, hit=0.9, push_rate=0.6))
     await bench.start()
-    await bench.cycles(1500)
+    await bench.cycles(2000)
     await bench.drain()
-    assert bench.errors_seen > 50
+    assert bench.model.error_passes >= 100, f"only {bench.model.error_passes} error passes"
     dut._log.info(bench.summary())
 
 
