@@ -1,6 +1,6 @@
 import cocotb
 from cocotb.clock import Clock
-from cocotb.triggers import Event, FallingEdge, ReadOnly, RisingEdge
+from cocotb.triggers import Event, FallingEdge, ReadOnly, RisingEdge, Timer
 
 from data_model import (ENTRIES, PEND_DEPTH, DataModel, Inputs, Outputs, StimulusError, TexelRecord,
                         line_number)
@@ -41,7 +41,12 @@ class DataBench:
 
     async def start(self, reset_cycles=4):
         dut = self.dut
+        # rst_n comes up random, and Verilator clears the flops only on a falling edge of it, so the
+        # reset is raised first and then dropped before the clock starts
+        dut.rst_n.value = 1
+        await Timer(1, unit="ps")
         dut.rst_n.value = 0
+        self.driven["rst_n"] = 0
         self.drive_idle()
         Clock(dut.clk, PERIOD_NS, unit="ns").start(start_high=False)
         self.reset_cycles = reset_cycles
