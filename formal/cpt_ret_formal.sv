@@ -121,8 +121,11 @@ module cpt_ret_formal (
   reg [CPT_SLOT_W-1:0] track_slot_q;
   reg track_err_q;
   reg [HELD_W-1:0] track_ahead_q;
-  // cycles with resp_ready high since the tracked quad finished
+  // cycles with resp_ready high since the tracked quad finished, and the quads still ahead of
+  // it after its finish cycle
   reg [HELD_W-1:0] track_ready_q;
+  reg [HELD_W-1:0] track_wait_q;
+  reg track_next_q;
 
   wire track_take = rs_valid && pick && !track_in_q && !track_done_q;
   wire track_out = handshake && track_in_q && (track_ahead_q == {HELD_W{1'b0}});
@@ -135,7 +138,10 @@ module cpt_ret_formal (
       track_err_q <= 1'b0;
       track_ahead_q <= {HELD_W{1'b0}};
       track_ready_q <= {HELD_W{1'b0}};
+      track_wait_q <= {HELD_W{1'b0}};
+      track_next_q <= 1'b0;
     end else begin
+      track_next_q <= track_take && (held_q == handshake);
       if (track_take) begin
         track_ready_q <= {HELD_W{1'b0}};
       end else if (track_in_q && resp_ready && !track_out) begin
@@ -146,6 +152,7 @@ module cpt_ret_formal (
         track_slot_q <= rs_slot;
         track_err_q <= rs_err;
         track_ahead_q <= held_q - handshake;
+        track_wait_q <= held_q - handshake;
       end else if (track_out) begin
         track_in_q <= 1'b0;
         track_done_q <= 1'b1;
@@ -174,11 +181,26 @@ module cpt_ret_formal (
         assert (track_ready_q < CREDITS);
       end
 
+      // latency: the quad leaves in exactly the (k + 1)-th cycle with resp_ready high after
+      // its finish cycle, k being the quads still ahead of it, and behind an empty return
+      // queue it is offered in the cycle after its finish cycle
+      if (track_out) begin
+        assert (track_ready_q == track_wait_q);
+      end
+      if (track_in_q && resp_ready && (track_ready_q == track_wait_q)) begin
+        assert (track_out);
+      end
+      if (track_next_q) begin
+        assert (resp_valid && (resp_tag == {{TAG_PAD_W{1'b0}}, track_slot_q}));
+      end
+
       // one release and one credit per response
       assert (slot_free == handshake);
       assert (ret_credit == handshake);
 
       cover (track_out && track_err_q && (held_q == CREDITS));
+      cover (track_next_q && track_out);
+      cover (track_out && (track_wait_q == 5'd4));
       cover (handshake && (used_q == {{(USED_W - HELD_W) {1'b0}}, held_q}) && (held_q == CREDITS));
     end
   end
@@ -248,6 +270,8 @@ module cpt_ret_formal (
       assert ((fifo_head_count != 2'd0) || (fifo_ram_count == 0 && !fifo_pending));
       assert (!track_in_q || (track_ahead_q < held_q));
       assert (!track_in_q || (track_ready_q + track_ahead_q < CREDITS));
+      assert (!track_in_q || (track_ready_q + track_ahead_q == track_wait_q));
+      assert (!track_next_q || (track_in_q && (track_ahead_q == {HELD_W{1'b0}})));
       assert (!resp_valid || (resp_tag[CPT_TAG_W-1:CPT_SLOT_W] == {TAG_PAD_W{1'b0}}));
       for (i = 0; i < POSITIONS; i = i + 1) begin
         if (stored_valid[i]) begin

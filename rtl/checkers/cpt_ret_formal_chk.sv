@@ -58,6 +58,8 @@ module cpt_ret_formal_chk #(
   // cycles with resp_ready high, stamped on each quad after the cycle it finishes
   logic [15:0] ready_count;
   logic [15:0] model_stamp[DEPTH+1];
+  // quads still held ahead of each quad after the cycle it finishes
+  logic [HELD_W-1:0] model_ahead[DEPTH+1];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -90,6 +92,7 @@ module cpt_ret_formal_chk #(
     if (rst_n && rs_valid) begin
       model_queue[model_wr] <= rs_entry;
       model_stamp[model_wr] <= ready_count + 16'(resp_ready);
+      model_ahead[model_wr] <= held - HELD_W'(handshake);
     end
   end
 
@@ -116,6 +119,17 @@ module cpt_ret_formal_chk #(
   // progress: the oldest quad leaves by its 16th cycle with resp_ready high
   a_leave_within_ready :
   assert property (held != '0 |-> 16'(ready_count - model_stamp[model_rd]) < 16'(DEPTH));
+
+  // latency: the oldest quad leaves in exactly the (k + 1)-th cycle with resp_ready high after
+  // its finish cycle, k being the quads ahead of it then, and behind an empty return path a
+  // quad is offered in the cycle after it finishes
+  a_leave_exact_ready :
+  assert property (held != '0 && resp_ready |-> handshake &&
+                   16'(ready_count + 16'd1 - model_stamp[model_rd]) ==
+                   16'(model_ahead[model_rd]) + 16'd1);
+  a_empty_next_cycle :
+  assert property (rs_valid && held == HELD_W'(handshake) |=>
+                   resp_valid && {resp_error, resp_slot} == $past(rs_entry));
 
   // one release and one credit per response
   a_release_once :
