@@ -1,30 +1,38 @@
 [tasks]
-prove plain
-progress
-cover plain
+prove plain cut
+progress cut
+cover plain cut
+link
 
 [options]
 prove: mode prove
 progress: mode bmc
 progress: depth 14
+# the line wait is not cut in link, so the tracked pass waits on its own line fields read back
+# through the queue rams. a BMC only, because progress itself does not close under abc pdr;
+# 14 cycles fill the four-entry queue, and bitwuzla on the unmapped rams took 11 minutes
+link: mode bmc
+link: depth 14
 cover: mode cover
 cover: depth 12
 
 [engines]
 prove: abc pdr
 progress: abc bmc3
+link: smtbmc bitwuzla
 cover: smtbmc yices
 
 [script]
 plain: read_slang -I . -f cpt_units.f cpt_data_formal.sv --top cpt_data_formal
 progress: read_slang -I . -DDATA_PROGRESS -f cpt_units.f cpt_data_formal.sv --top cpt_data_formal
+link: read_slang -I . -DDATA_PROGRESS -DDATA_LINK -f cpt_units.f cpt_data_formal.sv --top cpt_data_formal
 hierarchy -top cpt_data_formal
 proc
 flatten
-cutpoint w:u_dut.data_line_wait_s0
+cut: cutpoint w:u_dut.data_line_wait_s0
 opt_clean
 prep
-memory_map
+cut: memory_map
 opt -full
 techmap t:$shiftx
 opt -fast

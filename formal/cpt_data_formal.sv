@@ -169,12 +169,65 @@ module cpt_data_formal (
     end
   end
 
-  // the tracked pass is at the head once every pass ahead of it is out, until it issues. it
-  // is ready when none of its lines waits and a return credit is held for a quad's first pass.
+`ifdef DATA_LINK
+  // without the cut point, the tracked pass is ready when no valid line of it has its pend bit
+  // set or a beat in the fill write stage, which holds the beat taken on fw in the cycle before
+  localparam ROWS = CPT_SETS * CPT_WAYS;
+  reg [LINES*PL_W-1:0] track_lines_q;
+  reg stage_valid_q;
+  reg [CPT_TBANK_W-1:0] stage_tbank_q;
+  reg [CPT_SETWAY_W-1:0] stage_setway_q;
+  reg track_lines_wait;
+
+  always @(posedge clk) begin
+    if (track_take) begin
+      track_lines_q <= pd_data[PD_LINE_LSB+:LINES*PL_W];
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stage_valid_q <= 1'b0;
+    end else begin
+      stage_valid_q <= fw_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (fw_valid) begin
+      stage_tbank_q  <= fw_tbank;
+      stage_setway_q <= fw_setway;
+    end
+  end
+
+  always @(*) begin : line_rule
+    integer line;
+    reg [PL_W-1:0] entry;
+    reg [CPT_TBANK_W-1:0] tbank;
+    reg [CPT_SETWAY_W-1:0] setway;
+    track_lines_wait = 1'b0;
+    for (line = 0; line < LINES; line = line + 1) begin
+      entry = track_lines_q[line*PL_W+:PL_W];
+      tbank = line % CPT_TBANKS;
+      setway = {entry[PL_SET_LSB+:CPT_SET_W], entry[PL_WAY_LSB+:CPT_WAY_W]};
+      if (entry[PL_VALID_BIT] && (line_pend[tbank*ROWS+setway] ||
+          (stage_valid_q && (stage_tbank_q == tbank) && (stage_setway_q == setway)))) begin
+        track_lines_wait = 1'b1;
+      end
+    end
+  end
+
+  wire lines_ready = !track_lines_wait;
+`else
   // the line wait vector that cpt_data forms from the head is a cut point of the proof
+  wire lines_ready = (u_dut.data_line_wait_s0 == {LINES{1'b0}});
+`endif
+
+  // the tracked pass is at the head once every pass ahead of it is out, until it issues. it
+  // is ready when none of its lines waits and a return credit is held for a quad's first pass
   wire track_waiting = track_in_q && (tx_valid ? (track_ahead_q == 4'd1) :
       (track_ahead_q == {HELD_W{1'b0}}));
-  wire track_ready = (u_dut.data_line_wait_s0 == {LINES{1'b0}}) &&
+  wire track_ready = lines_ready &&
       (!track_entry_q[ENTRY_W-1] || ({1'b0, quads_q} + tx_first < CREDITS));
   reg ready_q;
 

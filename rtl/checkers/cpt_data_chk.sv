@@ -23,7 +23,10 @@ module cpt_data_chk (
     read_en,
     pend_count,
     pend_full,
-    ret_credits
+    ret_credits,
+    line_wait,
+    stage_cols,
+    stage_setway
 );
 
   // verilator lint_off UNUSEDPARAM
@@ -42,6 +45,8 @@ module cpt_data_chk (
   localparam int PTR_W = $clog2(CPT_PEND_DEPTH);
   localparam int HELD_W = $clog2(CPT_PEND_DEPTH + 1);
   localparam int PCOUT_W = CPT_SLOT_W + 1 + SB_W;
+  localparam int BANKS = CPT_TBANKS * PARITIES;
+  localparam int COLUMNS = CPT_DROW_BITS / 64;
 
   input logic clk;
   input logic rst_n;
@@ -68,6 +73,9 @@ module cpt_data_chk (
   input logic [COUNT_W-1:0] pend_count;
   input logic pend_full;
   input logic [CREDIT_W-1:0] ret_credits;
+  input logic [LINES-1:0] line_wait;
+  input logic [BANKS*COLUMNS-1:0] stage_cols;
+  input logic [BANKS*CPT_SETWAY_W-1:0] stage_setway;
 
   // rst_n is only used as an asynchronous reset here, so assertions are disabled through a
   // flop that it clears, which also skips the first edge after reset
@@ -304,6 +312,69 @@ module cpt_data_chk (
     return any;
   endfunction
 
+  // line wait of the fill write paragraph: a valid line waits while its pend bit is set or a beat
+  // of it is in the fill write stage
+  function automatic logic [LINES-1:0] expected_wait(
+      input logic [PD_W-1:0] pass, input logic [CPT_LINES-1:0] pend, input logic write,
+      input logic [CPT_TBANK_W-1:0] write_tbank, input logic [CPT_SETWAY_W-1:0] write_setway);
+    logic [LINES-1:0] waits;
+    for (int line = 0; line < LINES; line++) begin
+      waits[line] = line_entry(pass, line) [PL_VALID_BIT] && (pend[state_index(pass, line)] ||
+          (write && (int'(write_tbank) == line % CPT_TBANKS) &&
+           (write_setway == line_setway(pass, line))));
+    end
+    return waits;
+  endfunction
+
+  // a bank read at the edge that writes the same row of that bank from its fill write stage
+  function automatic logic read_meets_write(input logic [LINES*PARITIES-1:0] reads,
+                                            input logic [PD_W-1:0] pass,
+                                            input logic [BANKS*COLUMNS-1:0] cols,
+                                            input logic [BANKS*CPT_SETWAY_W-1:0] rows);
+    logic meets = 1'b0;
+    for (int line = 0; line < LINES; line++) begin
+      for (int parity = 0; parity < PARITIES; parity++) begin
+        int bank = (line % CPT_TBANKS) * PARITIES + parity;
+        if (reads[line*PARITIES+parity] && (cols[bank*COLUMNS+:COLUMNS] != '0) &&
+            (rows[bank*CPT_SETWAY_W+:CPT_SETWAY_W] == line_setway(pass, line))) begin
+          meets = 1'b1;
+        end
+      end
+    end
+    return meets;
+  endfunction
+
+  // every bank whose stage writes holds the beat of the previous cycle
+  function automatic logic stage_holds_beat(input logic [BANKS*COLUMNS-1:0] cols,
+                                            input logic [BANKS*CPT_SETWAY_W-1:0] rows,
+                                            input logic write,
+                                            input logic [CPT_TBANK_W-1:0] write_tbank,
+                                            input logic [CPT_SETWAY_W-1:0] write_setway);
+    logic ok = 1'b1;
+    for (int bank = 0; bank < BANKS; bank++) begin
+      if (cols[bank*COLUMNS+:COLUMNS] != '0) begin
+        if (!write || (int'(write_tbank) != bank / PARITIES)) ok = 1'b0;
+        if (rows[bank*CPT_SETWAY_W+:CPT_SETWAY_W] != write_setway) ok = 1'b0;
+      end
+    end
+    return ok;
+  endfunction
+
+  // quads started on tx whose return credit is not back, counted at the ports
+  logic [CREDIT_W-1:0] model_quads;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      model_quads <= '0;
+    end else begin
+      model_quads <= model_quads + CREDIT_W'(issue && head_qfirst) - CREDIT_W'(ret_credit);
+    end
+  end
+
+  wire [LINES-1:0] head_wait = expected_wait(
+      head_data, line_pend, fw_prev_valid, fw_prev_tbank, fw_prev_setway
+  );
+
   // bank reads and fill writes
   function automatic logic read_hazard(
       input logic [LINES*PARITIES-1:0] reads, input logic [PD_W-1:0] pass,
@@ -357,6 +428,14 @@ module cpt_data_chk (
   assert property (head_valid && !pass_pending(head_data, line_pend) &&
                    !pass_written(head_data, fw_prev_valid, fw_prev_tbank, fw_prev_setway) &&
                    (!head_qfirst || ret_credits != '0) |-> issue);
+  a_line_wait_exact :
+  assert property (line_wait == head_wait)
+  else $error("cpt_data: line wait of the head pass differs from its pend bits and fill write stage");
+  a_issue_exact :
+  assert property (issue == (head_valid && head_wait == '0 &&
+                             (!head_qfirst || 32'(model_quads) < CPT_RETQ_DEPTH)));
+  a_credits_match :
+  assert property (32'(ret_credits) + 32'(model_quads) == CPT_RETQ_DEPTH);
   a_pd_credit_per_pass :
   assert property (issue |=> pd_credit);
   a_pd_credit_only_pass :
@@ -370,6 +449,13 @@ module cpt_data_chk (
       read_en, head_data, line_pend, fw_prev_valid, fw_prev_tbank, fw_prev_setway
   ))
   else $error("cpt_data: bank read of a pending line or of a row written in the same cycle");
+  a_stage_holds_beat :
+  assert property (stage_holds_beat(
+      stage_cols, stage_setway, fw_prev_valid, fw_prev_tbank, fw_prev_setway
+  ));
+  a_read_not_written :
+  assert property (!read_meets_write(read_en, head_data, stage_cols, stage_setway))
+  else $error("cpt_data: bank read of the row that its fill write stage writes at the same edge");
   a_fill_pending_line :
   assert property (fw_valid |-> line_pend[int'(fw_tbank)*ROWS+int'(fw_setway)])
   else $error("cpt_data: fill write to a line that is not pending");
@@ -433,5 +519,42 @@ bind cpt_data cpt_data_chk u_chk (
     .read_en(data_read_en_s0),
     .pend_count(data_pend_count),
     .pend_full(data_pend_full),
-    .ret_credits(data_ret_credits_q)
+    .ret_credits(data_ret_credits_q),
+    .line_wait(data_line_wait_s0),
+    .stage_cols({
+        g_bank_tbank[7].g_bank[1].fill_cols_q,
+        g_bank_tbank[7].g_bank[0].fill_cols_q,
+        g_bank_tbank[6].g_bank[1].fill_cols_q,
+        g_bank_tbank[6].g_bank[0].fill_cols_q,
+        g_bank_tbank[5].g_bank[1].fill_cols_q,
+        g_bank_tbank[5].g_bank[0].fill_cols_q,
+        g_bank_tbank[4].g_bank[1].fill_cols_q,
+        g_bank_tbank[4].g_bank[0].fill_cols_q,
+        g_bank_tbank[3].g_bank[1].fill_cols_q,
+        g_bank_tbank[3].g_bank[0].fill_cols_q,
+        g_bank_tbank[2].g_bank[1].fill_cols_q,
+        g_bank_tbank[2].g_bank[0].fill_cols_q,
+        g_bank_tbank[1].g_bank[1].fill_cols_q,
+        g_bank_tbank[1].g_bank[0].fill_cols_q,
+        g_bank_tbank[0].g_bank[1].fill_cols_q,
+        g_bank_tbank[0].g_bank[0].fill_cols_q
+    }),
+    .stage_setway({
+        g_bank_tbank[7].g_bank[1].fill_setway_q,
+        g_bank_tbank[7].g_bank[0].fill_setway_q,
+        g_bank_tbank[6].g_bank[1].fill_setway_q,
+        g_bank_tbank[6].g_bank[0].fill_setway_q,
+        g_bank_tbank[5].g_bank[1].fill_setway_q,
+        g_bank_tbank[5].g_bank[0].fill_setway_q,
+        g_bank_tbank[4].g_bank[1].fill_setway_q,
+        g_bank_tbank[4].g_bank[0].fill_setway_q,
+        g_bank_tbank[3].g_bank[1].fill_setway_q,
+        g_bank_tbank[3].g_bank[0].fill_setway_q,
+        g_bank_tbank[2].g_bank[1].fill_setway_q,
+        g_bank_tbank[2].g_bank[0].fill_setway_q,
+        g_bank_tbank[1].g_bank[1].fill_setway_q,
+        g_bank_tbank[1].g_bank[0].fill_setway_q,
+        g_bank_tbank[0].g_bank[1].fill_setway_q,
+        g_bank_tbank[0].g_bank[0].fill_setway_q
+    })
 );
