@@ -101,10 +101,8 @@ module cpt_data_line_formal (
     integer line;
     head_consistent = 1'b1;
     for (texel = 0; texel < TEXELS; texel = texel + 1) begin
-      line = (texel / CPT_TEXELS) * CPT_TBANKS +
-          head[PD_TEX_LSB+texel*TE_W+TE_TB_LSB+:TE_TB_W];
-      if (head[PD_TEX_LSB+texel*TE_W+TE_EN_BIT] &&
-          !head[PD_LINE_LSB+line*PL_W+PL_VALID_BIT]) begin
+      line = (texel / CPT_TEXELS) * CPT_TBANKS + head[PD_TEX_LSB+texel*TE_W+TE_TB_LSB+:TE_TB_W];
+      if (head[PD_TEX_LSB+texel*TE_W+TE_EN_BIT] && !head[PD_LINE_LSB+line*PL_W+PL_VALID_BIT]) begin
         head_consistent = 1'b0;
       end
     end
@@ -159,7 +157,7 @@ module cpt_data_line_formal (
   wire credit_held = (quads_q < CREDITS);
   wire ready = head_valid && (line_wait == {LINES{1'b0}}) && (!head_qfirst || credit_held);
   wire take = ready && head_qfirst;
-  reg ready_q;
+  reg  ready_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
