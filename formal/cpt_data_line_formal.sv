@@ -132,7 +132,7 @@ module cpt_data_line_formal (
     end
   end
 
-  // line wait as the fill write paragraph states it, and the issue rule on top of it
+  // expected line wait of the head pass, and the issue rule on top of it
   reg [LINES-1:0] line_wait;
   reg [LINES-1:0] line_beat_now;
   reg [LINES-1:0] line_valid;

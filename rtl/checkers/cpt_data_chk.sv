@@ -312,7 +312,7 @@ module cpt_data_chk (
     return any;
   endfunction
 
-  // line wait of the fill write paragraph: a valid line waits while its pend bit is set or a beat
+  // line wait of the head pass: a valid line waits while its pend bit is set or a beat
   // of it is in the fill write stage
   function automatic logic [LINES-1:0] expected_wait(
       input logic [PD_W-1:0] pass, input logic [CPT_LINES-1:0] pend, input logic write,
