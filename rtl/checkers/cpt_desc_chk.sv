@@ -16,6 +16,7 @@ module cpt_desc_chk (
     dd_kind,
     dd_slot,
     dd_last,
+    dd_err,
     inv_tex,
     inv_smp,
     err_tex_read,
@@ -39,6 +40,8 @@ module cpt_desc_chk (
     h_smp_hit,
     h_tex_slot,
     h_smp_slot,
+    h_tex_ready,
+    h_smp_ready,
     tex_slot_busy,
     smp_slot_busy,
     tex_slot_done,
@@ -78,6 +81,7 @@ module cpt_desc_chk (
   input logic dd_kind;
   input logic [SLOT_W-1:0] dd_slot;
   input logic dd_last;
+  input logic dd_err;
   input logic inv_tex;
   input logic inv_smp;
   input logic err_tex_read;
@@ -101,6 +105,8 @@ module cpt_desc_chk (
   input logic h_smp_hit;
   input logic [SLOT_W-1:0] h_tex_slot;
   input logic [SLOT_W-1:0] h_smp_slot;
+  input logic h_tex_ready;
+  input logic h_smp_ready;
   input logic [SLOTS-1:0] tex_slot_busy;
   input logic [SLOTS-1:0] smp_slot_busy;
   input logic [SLOTS-1:0] tex_slot_done;
@@ -154,6 +160,22 @@ module cpt_desc_chk (
   logic [SLOTS-1:0] smp_sent;
   logic [SLOTS-1:0] tex_taken;
   logic [SLOTS-1:0] smp_taken;
+  logic [SLOTS-1:0] tex_returned;
+  logic [SLOTS-1:0] smp_returned;
+  logic [SLOTS-1:0] tex_failed;
+  logic [SLOTS-1:0] smp_failed;
+  logic left_failed;
+
+  // cycles from the look-up that took each slot until its read transfers on dr, and whether
+  // dr_ready stayed low for two cycles in a row meanwhile
+  localparam int WAIT_W = 8;
+  localparam int TEX_READ_BOUND = 2 * SLOTS + 2;
+  localparam int SMP_READ_BOUND = 6 * SLOTS + 2;
+  logic [WAIT_W-1:0] tex_wait[SLOTS];
+  logic [WAIT_W-1:0] smp_wait[SLOTS];
+  logic [SLOTS-1:0] tex_calm;
+  logic [SLOTS-1:0] smp_calm;
+  logic dr_stalled;
 
   wire tex_alloc = b_commit && !tex_b_hit;
   wire smp_alloc = b_commit && !smp_b_hit;
@@ -173,6 +195,18 @@ module cpt_desc_chk (
       smp_sent <= '0;
       tex_taken <= '0;
       smp_taken <= '0;
+      tex_returned <= '0;
+      smp_returned <= '0;
+      tex_failed <= '0;
+      smp_failed <= '0;
+      left_failed <= 1'b0;
+      tex_calm <= '0;
+      smp_calm <= '0;
+      dr_stalled <= 1'b0;
+      for (int s = 0; s < SLOTS; s++) begin
+        tex_wait[s] <= '0;
+        smp_wait[s] <= '0;
+      end
       for (int s = 0; s < SLOTS; s++) begin
         tex_owner[s] <= '0;
         smp_owner[s] <= '0;
@@ -191,13 +225,46 @@ module cpt_desc_chk (
       issued <= issued + SEQ_W'(issue);
       left <= left + SEQ_W'(qd_valid);
 
+      if (dd_valid && dd_kind == KIND_TEX) begin
+        tex_failed[dd_slot] <= tex_failed[dd_slot] || dd_err;
+        tex_returned[dd_slot] <= dd_last;
+      end
+      if (dd_valid && dd_kind == KIND_SMP) begin
+        smp_failed[dd_slot] <= smp_failed[dd_slot] || dd_err;
+        smp_returned[dd_slot] <= 1'b1;
+      end
+      left_failed <= issue && (!h_tex_hit && tex_failed[h_tex_slot] ||
+          !h_smp_hit && smp_failed[h_smp_slot]);
+
+      dr_stalled <= dr_valid && !dr_ready;
+      for (int s = 0; s < SLOTS; s++) begin
+        if (!tex_sent[s] && tex_wait[s] != '1) begin
+          tex_wait[s] <= tex_wait[s] + 1'b1;
+        end
+        if (!smp_sent[s] && smp_wait[s] != '1) begin
+          smp_wait[s] <= smp_wait[s] + 1'b1;
+        end
+        if (dr_stalled && dr_valid && !dr_ready) begin
+          tex_calm[s] <= 1'b0;
+          smp_calm[s] <= 1'b0;
+        end
+      end
+
       if (tex_alloc) begin
+        tex_wait[tex_b_slot] <= WAIT_W'(1);
+        tex_calm[tex_b_slot] <= 1'b1;
         tex_owner[tex_b_slot] <= committed;
         tex_sent[tex_b_slot]  <= 1'b0;
+        tex_returned[tex_b_slot] <= 1'b0;
+        tex_failed[tex_b_slot] <= 1'b0;
       end
       if (smp_alloc) begin
+        smp_wait[smp_b_slot] <= WAIT_W'(1);
+        smp_calm[smp_b_slot] <= 1'b1;
         smp_owner[smp_b_slot] <= committed;
         smp_sent[smp_b_slot]  <= 1'b0;
+        smp_returned[smp_b_slot] <= 1'b0;
+        smp_failed[smp_b_slot] <= 1'b0;
       end
       if (tex_rd_take) begin
         tex_taken[tex_rd_slot] <= 1'b1;
@@ -282,6 +349,37 @@ module cpt_desc_chk (
   a_smp_free_done :
   assert property (issue && !h_smp_hit |-> smp_slot_done[h_smp_slot] && smp_sent[h_smp_slot]);
 
+  // readiness of the head: ready exactly while both its descriptors are present, from a look-up
+  // hit (held, or being read for a quad ahead) or from the last beat of its own read at an
+  // earlier edge. a head still in stage b has only its look-up result
+  wire head_looked = head_pos != commit_pos;
+  wire tex_present = head_looked ? h_tex_hit || tex_returned[h_tex_slot] : tex_b_hit;
+  wire smp_present = head_looked ? h_smp_hit || smp_returned[h_smp_slot] : smp_b_hit;
+  wire head_ready = head_known && h_tex_ready && h_smp_ready;
+
+  a_head_looked_up :
+  assert property (rq_head_valid |-> head_looked || b_valid);
+  a_head_tex_owner :
+  assert property (rq_head_valid && head_looked && !h_tex_hit |-> tex_owner[h_tex_slot] == issued);
+  a_head_smp_owner :
+  assert property (rq_head_valid && head_looked && !h_smp_hit |-> smp_owner[h_smp_slot] == issued);
+  a_head_ready :
+  assert property (rq_head_valid |-> head_ready == (tex_present && smp_present));
+  a_read_fail_error :
+  assert property (qd_valid && left_failed |-> qd_data[QD_ERR_BIT]);
+
+  // a read transfers on dr within its bound of the look-up that took its slot, while dr_ready
+  // is low for at most one cycle in a row. texture reads go first, so a sampler read can also
+  // wait for the texture reads queued at its look-up and for those of later look-ups
+  for (genvar s = 0; s < SLOTS; s++) begin : g_read_bound
+    a_tex_read_bound :
+    assert property (tex_slot_busy[s] && !tex_sent[s] && tex_calm[s] |->
+        tex_wait[s] <= WAIT_W'(TEX_READ_BOUND));
+    a_smp_read_bound :
+    assert property (smp_slot_busy[s] && !smp_sent[s] && smp_calm[s] |->
+        smp_wait[s] <= WAIT_W'(SMP_READ_BOUND));
+  end
+
   // one read per slot
   a_tex_take_once :
   assert property (tex_rd_take |-> tex_slot_busy[tex_rd_slot] && !tex_taken[tex_rd_slot]);
@@ -350,6 +448,10 @@ module cpt_desc_chk (
   cover property (qd_valid [* 4]);
   c_read_error :
   cover property (err_tex_read);
+  c_ready_on_return :
+  cover property (rq_head_valid && head_looked && !h_tex_hit && !h_smp_hit && head_ready);
+  c_read_fail_leaves :
+  cover property (qd_valid && left_failed);
 
 endmodule
 
@@ -371,6 +473,7 @@ bind cpt_desc cpt_desc_chk u_chk (
     .dd_kind(dd_kind),
     .dd_slot(dd_slot),
     .dd_last(dd_last),
+    .dd_err(dd_err),
     .inv_tex(inv_tex),
     .inv_smp(inv_smp),
     .err_tex_read(err_tex_read),
@@ -394,6 +497,8 @@ bind cpt_desc cpt_desc_chk u_chk (
     .h_smp_hit(h_smp_hit),
     .h_tex_slot(h_tex_slot),
     .h_smp_slot(h_smp_slot),
+    .h_tex_ready(h_tex_ready),
+    .h_smp_ready(h_smp_ready),
     .tex_slot_busy(u_tex.slot_busy_q),
     .smp_slot_busy(u_smp.slot_busy_q),
     .tex_slot_done(u_tex.slot_done_q),
