@@ -173,7 +173,7 @@ module cpt_desc_ready_formal (
       tex_flight_q <= {SLOTS{1'b0}};
       smp_flight_q <= {SLOTS{1'b0}};
       tex_second_q <= {SLOTS{1'b0}};
-      dr_stall_q <= {WAIT_W{1'b0}};
+      dr_stall_q   <= {WAIT_W{1'b0}};
     end else begin
       if (dd_valid && (dd_kind == KIND_TEX)) begin
         tex_second_q[dd_slot[SLOT_W-1:0]] <= !dd_last;
@@ -283,16 +283,16 @@ module cpt_desc_ready_formal (
         track_ahead_q <= held_q - qd_valid;
         track_pos_q <= u_dut.wr_pos_q;
       end else if (track_out) begin
-        track_in_q <= 1'b0;
+        track_in_q   <= 1'b0;
         track_done_q <= 1'b1;
       end else if (qd_valid && track_in_q) begin
         track_ahead_q <= track_ahead_q - 1'b1;
       end
 
       if (track_commit) begin
-        track_looked_q <= 1'b1;
-        track_tex_hit_q <= u_dut.tex_b_hit;
-        track_smp_hit_q <= u_dut.smp_b_hit;
+        track_looked_q   <= 1'b1;
+        track_tex_hit_q  <= u_dut.tex_b_hit;
+        track_smp_hit_q  <= u_dut.smp_b_hit;
         track_tex_slot_q <= u_dut.tex_b_slot[SLOT_W-1:0];
         track_smp_slot_q <= u_dut.smp_b_slot[SLOT_W-1:0];
       end
@@ -520,14 +520,14 @@ module cpt_desc_ready_formal (
         // every looked-up quad that missed owns a busy slot of its own
         for (p = 0; p < CPT_RQ_DEPTH; p = p + 1) begin
           offset_p = p[BUF_W-1:0] - head_pos[BUF_W-1:0];
-          owned_p = ({1'b0, offset_p} < looked) && !hit_flat[k][p];
+          owned_p  = ({1'b0, offset_p} < looked) && !hit_flat[k][p];
           assert (slot_flat[k][p*CPT_DESC_SLOT_W+SLOT_W+:CPT_DESC_SLOT_W-SLOT_W] == {(CPT_DESC_SLOT_W - SLOT_W) {1'b0}});
           if (owned_p) begin
             assert (busy[k*SLOTS+slot_flat[k][p*CPT_DESC_SLOT_W+:SLOT_W]]);
           end
           for (r = p + 1; r < CPT_RQ_DEPTH; r = r + 1) begin
             offset_r = r[BUF_W-1:0] - head_pos[BUF_W-1:0];
-            owned_r = ({1'b0, offset_r} < looked) && !hit_flat[k][r];
+            owned_r  = ({1'b0, offset_r} < looked) && !hit_flat[k][r];
             if (owned_p && owned_r) begin
               assert (slot_flat[k][p*CPT_DESC_SLOT_W+:SLOT_W] != slot_flat[k][r*CPT_DESC_SLOT_W+:SLOT_W]);
             end

@@ -226,11 +226,11 @@ module cpt_desc_chk (
       left <= left + SEQ_W'(qd_valid);
 
       if (dd_valid && dd_kind == KIND_TEX) begin
-        tex_failed[dd_slot] <= tex_failed[dd_slot] || dd_err;
+        tex_failed[dd_slot]   <= tex_failed[dd_slot] || dd_err;
         tex_returned[dd_slot] <= dd_last;
       end
       if (dd_valid && dd_kind == KIND_SMP) begin
-        smp_failed[dd_slot] <= smp_failed[dd_slot] || dd_err;
+        smp_failed[dd_slot]   <= smp_failed[dd_slot] || dd_err;
         smp_returned[dd_slot] <= 1'b1;
       end
       left_failed <= issue && (!h_tex_hit && tex_failed[h_tex_slot] ||
@@ -254,7 +254,7 @@ module cpt_desc_chk (
         tex_wait[tex_b_slot] <= WAIT_W'(1);
         tex_calm[tex_b_slot] <= 1'b1;
         tex_owner[tex_b_slot] <= committed;
-        tex_sent[tex_b_slot]  <= 1'b0;
+        tex_sent[tex_b_slot] <= 1'b0;
         tex_returned[tex_b_slot] <= 1'b0;
         tex_failed[tex_b_slot] <= 1'b0;
       end
@@ -262,7 +262,7 @@ module cpt_desc_chk (
         smp_wait[smp_b_slot] <= WAIT_W'(1);
         smp_calm[smp_b_slot] <= 1'b1;
         smp_owner[smp_b_slot] <= committed;
-        smp_sent[smp_b_slot]  <= 1'b0;
+        smp_sent[smp_b_slot] <= 1'b0;
         smp_returned[smp_b_slot] <= 1'b0;
         smp_failed[smp_b_slot] <= 1'b0;
       end
