@@ -103,25 +103,25 @@ Against the first full-size run, made on the RTL before the R32F extended-float 
 
 ### Layout
 
-`make pnr` runs the OpenROAD flow on ASAP7 from synthesis to the final report, with the RAM macros and the same configuration and constraints as `make synth`, one run at a time. `CPT_FLOW_ARGS` passes a flow setting to one run. Hold is repaired to a margin of 20 ps at clock tree synthesis and again after global routing, because the routed wires take a few picoseconds from paths that were repaired to exactly zero. After routing, the script times the routed design with its extracted parasitics at both corners and counts unrouted signal nets, and `syn/report_pnr.py` reads that report and the detailed router's violation count. It fails on a missing report or section, a line that it cannot parse, an unrouted net, a DRC violation or a negative slack. Recovery and removal at the asynchronous reset pins are not checked, because the constraints leave `rst_n` untimed (see the synthesis section).
+`make pnr` runs the OpenROAD flow on ASAP7 from synthesis to the final report, with the RAM macros and the same configuration and constraints as `make synth`, one run at a time. `CPT_FLOW_ARGS` passes a flow setting to one run. Hold is repaired to a margin of 20 ps at clock tree synthesis and again after global routing, because the routed wires take a few picoseconds from paths that were repaired to exactly zero. After routing, the script times the routed design with its extracted parasitics at both corners and counts unrouted signal nets, and `syn/report_pnr.py` reads that report and the detailed router's violation count. It fails on a missing report or section, a line that it cannot parse, an unrouted net, a DRC violation or a negative slack. The constraints leave the synchronised reset untimed until its tree is built, so the layout timing removes those exceptions on the routed design: through `rst_sync_n` where the design holds the synchroniser, and from `rst_n` where a unit or part is laid out alone, because that port then stands for the synchronised reset and takes the port budgets. The two flops of `cpt_rst_sync` take the raw `rst_n`, which has no timing relation to the clock, and stay untimed. The reset flop of the library (`DFFASRHQNx1_ASAP7_75t_R`) has recovery and removal arcs at both corners, and the script reports the worst recovery and removal slack at each corner with its path. The reader fails on a negative slack, and on any asynchronous reset pin that is not tied off and lacks either check at a corner. Setup and hold are taken over the data path groups only. `make pnr PNR_STA_ONLY=1 PNR_RUNS=...` repeats only this timing and report on a run that is already laid out in `BUILD`, with the constraints that the run was laid out with.
 
 The block is far past 40,000 cells, so it is laid out unit by unit, and `PNR_RUNS` (the default of `make pnr`) holds one run for every unit, smallest first. `cpt_rst_sync`, `cpt_axi` and `cpt_ret` are laid out whole. The other units are past the roughly 30,000 cells that route in an hour on this machine, and none has a size parameter that would bring it under that, so each is laid out as one part of it, with the parameters that the part has inside the unit and its own ports constrained by the same SDC (`unit/module:PARAM=value,...` in `PNR_RUNS`). The part is the one that holds the unit's worst path in synthesis, and its macros where one part holds them: the request queue of `cpt_desc` (30 of its 42 macros), the quad queue of `cpt_probe` (all 32), the pending queue of `cpt_data` (36 of 292), a term of an R32F lane of `cpt_filt`, a stage 1 cross-product block of `cpt_cube`, the probe fold of one lane of `cpt_addr` and one texel decoder of `cpt_fmt`. In `cpt_aniso` the worst path and the 23 macros sit in the shared delay RAM logic, so its run is one of the eight centre dividers, the largest replicated part. `cpt_tag` runs as one of its eight tag banks, and `cpt_req` as one of its twelve fine-difference subtracters, which together are over half of the unit. A part's ports get the block's port budgets (30% of the cycle outside at the slow end), which is more than its neighbours inside the unit take. `cpt_rst_sync` has a fixed 20 x 20 um die, because a core sized by utilization for two flops leaves no room between the tap cells.
 
-| Run | Size | Cells | Macros | Core area | Setup slack WC, BC | Hold slack WC, BC | DRC violations | Flow time, peak memory | Make target |
-|---|---|---|---|---|---|---|---|---|---|
-| `cpt_rst_sync` | whole | 12 | 0 | 249 um2 | +2,360.3 ps, +2,437.5 ps | +74.4 ps, +34.2 ps | 0 (every net routed) | 8.8 min, 1.1 GB | `make pnr PNR_RUNS=cpt_rst_sync` |
-| `cpt_req/cpt_fp32_sub` | one of 12 subtracters | 2,621 | 0 | 673 um2 | +103.8 ps, +1,006.2 ps | +64.6 ps, +41.2 ps | 0 (every net routed) | 27.0 min, 2.0 GB | `make pnr PNR_RUNS=cpt_req/cpt_fp32_sub` |
-| `cpt_axi` | whole | 5,284 | 0 | 1,431 um2 | +667.1 ps, +828.7 ps | +43.0 ps, +27.9 ps | 0 (every net routed) | 92 min, 2.2 GB | `make pnr PNR_RUNS=cpt_axi` |
-| `cpt_ret` | whole | 6,823 | 6 | 3,379 um2 | +743.3 ps, +903.7 ps | +41.2 ps, +14.0 ps | 0 (every net routed) | 38 min, 2.7 GB | `make pnr PNR_RUNS=cpt_ret` |
-| `cpt_filt/cpt_filt_term` (R32F parameters) | one term of an R32F lane | 8,489 | 0 | 2,271 um2 | +273.5 ps, +1,078.1 ps | +40.3 ps, +29.1 ps | 0 (every net routed) | 57.2 min, 3.2 GB | `make pnr PNR_RUNS=cpt_filt/cpt_filt_term:EXP_W=8,MANT_W=23,KEEP_SUBNORMAL=0,LOW_W=17` |
-| `cpt_cube/cpt_cube_cross` | one stage 1 cross-product block | 14,876 | 0 | 3,773 um2 | +192.0 ps, +1,048.6 ps | +65.8 ps, +35.5 ps | 0 (every net routed) | 66.7 min, 4.4 GB | `make pnr PNR_RUNS=cpt_cube/cpt_cube_cross` |
-| `cpt_aniso/cpt_aniso_centre` | one of 8 centre dividers | 14,150 | 0 | 4,067 um2 | +222.8 ps, +1,088.8 ps | +71.3 ps, +38.6 ps | 0 (every net routed) | 18.3 min, 5.7 GB | `make pnr PNR_RUNS=cpt_aniso/cpt_aniso_centre` |
-| `cpt_desc/cpt_fifo_sliced` | request queue | not run | | | | | | | `make pnr PNR_RUNS=cpt_desc/cpt_fifo_sliced:DEPTH=16,WIDTH=1321,SLICES=3` |
-| `cpt_probe/cpt_fifo_ram` | quad queue | not run | | | | | | | `make pnr PNR_RUNS=cpt_probe/cpt_fifo_ram:DEPTH=16,WIDTH=1429` |
-| `cpt_data/cpt_fifo_sliced` | pending queue | not run | | | | | | | `make pnr PNR_RUNS=cpt_data/cpt_fifo_sliced:DEPTH=192,WIDTH=1149,SLICES=3` |
-| `cpt_addr/cpt_addr_probe_fold` | probe fold of one lane | not run | | | | | | | `make pnr PNR_RUNS=cpt_addr/cpt_addr_probe_fold` |
-| `cpt_tag/cpt_tag_bank` | one of 8 tag banks | not run | | | | | | | `make pnr PNR_RUNS=cpt_tag/cpt_tag_bank` |
-| `cpt_fmt/cpt_fmt_texel` | one of 32 texel decoders | 9,816 | 0 | 2,506 um2 | +121.0 ps, +1,014.4 ps | +49.7 ps, +32.7 ps | 0 (every net routed) | 44.1 min, 6.9 GB | `make pnr PNR_RUNS=cpt_fmt/cpt_fmt_texel` |
+| Run | Size | Cells | Macros | Core area | Setup slack WC, BC | Hold slack WC, BC | Recovery, removal slack WC, BC | DRC violations | Flow time, peak memory | Make target |
+|---|---|---|---|---|---|---|---|---|---|---|
+| `cpt_rst_sync` | whole | 12 | 0 | 249 um2 | +2,360.3 ps, +2,437.5 ps | +74.4 ps, +34.2 ps | not timed: both reset pins take the raw `rst_n` | 0 (every net routed) | 5.0 min, 1.1 GB | `make pnr PNR_RUNS=cpt_rst_sync` |
+| `cpt_req/cpt_fp32_sub` | one of 12 subtracters | 2,621 | 0 | 673 um2 | +103.8 ps, +1,006.2 ps | +64.6 ps, +41.2 ps | no asynchronous reset pin in its RTL (laid out before the check) | 0 (every net routed) | 27.0 min, 2.0 GB | `make pnr PNR_RUNS=cpt_req/cpt_fp32_sub` |
+| `cpt_axi` | whole | 5,284 | 0 | 1,431 um2 | +667.1 ps, +828.7 ps | +43.0 ps, +27.9 ps | +1,267.3 ps, +1,527.0 ps; +16.7 ps, +15.1 ps (386 reset pins) | 0 (every net routed) | 24.4 min, 2.8 GB | `make pnr PNR_RUNS=cpt_axi` |
+| `cpt_ret` | whole | 6,823 | 6 | 3,379 um2 | +743.3 ps, +903.7 ps | +41.2 ps, +14.0 ps | +1,593.0 ps, +1,688.7 ps; +26.3 ps, +22.0 ps (30 reset pins) | 0 (every net routed) | 49.7 min, 3.3 GB | `make pnr PNR_RUNS=cpt_ret` |
+| `cpt_filt/cpt_filt_term` (R32F parameters) | one term of an R32F lane | 8,489 | 0 | 2,271 um2 | +273.5 ps, +1,078.1 ps | +40.3 ps, +29.1 ps | no asynchronous reset pin in its RTL (laid out before the check) | 0 (every net routed) | 57.2 min, 3.2 GB | `make pnr PNR_RUNS=cpt_filt/cpt_filt_term:EXP_W=8,MANT_W=23,KEEP_SUBNORMAL=0,LOW_W=17` |
+| `cpt_cube/cpt_cube_cross` | one stage 1 cross-product block | 14,876 | 0 | 3,773 um2 | +192.0 ps, +1,048.6 ps | +65.8 ps, +35.5 ps | no asynchronous reset pin in its RTL (laid out before the check) | 0 (every net routed) | 66.7 min, 4.4 GB | `make pnr PNR_RUNS=cpt_cube/cpt_cube_cross` |
+| `cpt_aniso/cpt_aniso_centre` | one of 8 centre dividers | 14,150 | 0 | 4,067 um2 | +222.8 ps, +1,088.8 ps | +71.3 ps, +38.6 ps | none: no asynchronous reset pin (timed again with `PNR_STA_ONLY=1`) | 0 (every net routed) | 18.3 min, 5.7 GB | `make pnr PNR_RUNS=cpt_aniso/cpt_aniso_centre` |
+| `cpt_desc/cpt_fifo_sliced` | request queue | not run | | | | | | | | `make pnr PNR_RUNS=cpt_desc/cpt_fifo_sliced:DEPTH=16,WIDTH=1321,SLICES=3` |
+| `cpt_probe/cpt_fifo_ram` | quad queue | not run | | | | | | | | `make pnr PNR_RUNS=cpt_probe/cpt_fifo_ram:DEPTH=16,WIDTH=1429` |
+| `cpt_data/cpt_fifo_sliced` | pending queue | not run | | | | | | | | `make pnr PNR_RUNS=cpt_data/cpt_fifo_sliced:DEPTH=192,WIDTH=1149,SLICES=3` |
+| `cpt_addr/cpt_addr_probe_fold` | probe fold of one lane | not run | | | | | | | | `make pnr PNR_RUNS=cpt_addr/cpt_addr_probe_fold` |
+| `cpt_tag/cpt_tag_bank` | one of 8 tag banks | not run | | | | | | | | `make pnr PNR_RUNS=cpt_tag/cpt_tag_bank` |
+| `cpt_fmt/cpt_fmt_texel` | one of 32 texel decoders | 9,816 | 0 | 2,506 um2 | +121.0 ps, +1,014.4 ps | +49.7 ps, +32.7 ps | none: no asynchronous reset pin (timed again with `PNR_STA_ONLY=1`) | 0 (every net routed) | 44.1 min, 6.9 GB | `make pnr PNR_RUNS=cpt_fmt/cpt_fmt_texel` |
 
 Cells are the placed standard cells less fillers, tap cells and decaps, so they include the buffers of layout. The flow time is the sum of the steps' wall-clock times on a machine shared with other jobs (load average between about 15 and 38), except the `cpt_aniso` run, which had the machine to itself with `NUM_CORES=8`, so the times say little about the flow itself. The detailed router's violations fell from 1,005 after its first iteration to none after its fourth in `cpt_axi`, and from 1,200 to none after its sixth in `cpt_ret`. The worst setup path of `cpt_axi` is the combinational path from the input `dr_valid` to the output `fr_ready`, which spends 60% of the cycle in the two port budgets.
 
