@@ -636,11 +636,17 @@ def guards_of(times):
     return guards
 
 
+def note_of(row):
+    """Note at the end of a row's status, kept through every later run of the row."""
+    match = re.search(r"; note: .*$", row["status"])
+    return match.group(0) if match else ""
+
+
 def status_text(row, result, detail):
     operator = operator_of(row)
     if result in ("killed", "equivalent"):
-        return "%s (%s): %s" % (result, operator, detail)
-    return "%s (%s)%s" % (result, operator, ": " + detail if detail else "")
+        return "%s (%s): %s%s" % (result, operator, detail, note_of(row))
+    return "%s (%s)%s%s" % (result, operator, ": " + detail if detail else "", note_of(row))
 
 
 def run(args):
@@ -705,7 +711,7 @@ def run(args):
             new_status = status_text(row, result, detail)
         elif result == "no build":
             # the row leaves the table, and make mutants-refresh draws its replacement
-            new_status = "removed: does not build (%s): %s" % (operator_of(row), detail)
+            new_status = "removed: does not build (%s): %s%s" % (operator_of(row), detail, note_of(row))
             problems.append("%s does not build" % row["id"])
         elif result == "survived" and row["status"].startswith("survived"):
             # a known survivor, listed with the known issues, fails only when its result changes
