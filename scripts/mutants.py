@@ -698,6 +698,7 @@ def run(args):
 
     counts = {}
     known = []
+    outcomes = {}
     for row in chosen:
         result, detail, _ = results[row["id"]]
         counts[result] = counts.get(result, 0) + 1
@@ -724,6 +725,7 @@ def run(args):
         else:
             new_status = status_text(row, result, detail)
             problems.append("%s %s" % (row["id"], result))
+        outcomes[row["id"]] = new_status
         if args.update:
             row["status"] = new_status
         elif new_status.split(" ")[0] != row["status"].split(" ")[0]:
@@ -736,6 +738,19 @@ def run(args):
         ", ".join("%d %s" % (n, k) for k, n in sorted(counts.items())), base_time, total, workers))
     if known:
         print("known survivors, listed as known issues: %s" % " ".join(known))
+
+    # the whole table after this run: every row in force must be decided
+    decided = {}
+    for row in active:
+        kind = outcomes.get(row["id"], row["status"]).split(" ")[0].rstrip(":")
+        if kind not in ("killed", "equivalent", "waived", "survived"):
+            problems.append("%s is not decided, its status is '%s'" % (row["id"], kind))
+            kind = "undecided"
+        decided[kind] = decided.get(kind, 0) + 1
+    print("table: %d rows in force (%s), %d removed, %d rows in all" % (
+        len(active), ", ".join("%d %s" % (decided.get(kind, 0), kind) for kind in
+                                ("killed", "equivalent", "waived", "survived", "undecided")),
+        len(rows) - len(active), len(rows)))
     for problem in problems:
         print("FAIL: %s" % problem)
     return 1 if problems else 0
@@ -744,6 +759,7 @@ def run(args):
 def prove(args):
     rows = read_table()
     failed = False
+    changed = False
     for row in rows:
         if row["id"] not in args.ids.split(","):
             continue
@@ -759,9 +775,18 @@ def prove(args):
         print("%s %s in %.0f s: %s" % (row["id"], result, elapsed, detail))
         if result == "equivalent":
             row["status"] = status_text(row, result, detail)
+            changed = True
         else:
             failed = True
-    write_table(rows)
+    # the table is read again and only the proved rows are written, so that a run of the script
+    # that ended meanwhile keeps its results
+    if changed:
+        proved = {row["id"]: row["status"] for row in rows}
+        current = read_table()
+        for row in current:
+            if row["id"] in args.ids.split(",") and row["id"] in proved:
+                row["status"] = proved[row["id"]]
+        write_table(current)
     return 1 if failed else 0
 
 
