@@ -66,10 +66,11 @@ OPERATORS = [
 TOP_BUILD_OPTIONS = ["ASSERT=1", "RTL_COVERAGE=0", "VERILATOR_OPTS=-fno-inline"]
 
 # hang guard of a row: GUARD_FACTOR times its own step on the unmutated copy in the same run, at least
-# GUARD_FLOOR seconds; a proof has no unmutated run to time and gets PROOF_GUARD
+# GUARD_FLOOR seconds; a proof has no unmutated run to time and gets PROOF_GUARD, which the nine
+# tasks of fill_columns_reset need, two at a time, on a loaded machine
 GUARD_FACTOR = 4
 GUARD_FLOOR = 600
-PROOF_GUARD = 1800
+PROOF_GUARD = 5400
 
 # the build of a mutated copy recompiles the mutated unit, which the compiler cache cannot serve, so its
 # guard is never below the time of an uncached build on two cores
