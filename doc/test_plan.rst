@@ -404,7 +404,7 @@ The test column names the check that must catch the row's fault, in one of the f
 
 ``make mutants`` builds the unmutated copy first, runs every row's test on it and checks that it passes, which also times each step for the hang guards below. Each unit testbench runs there once, with every test case that a row names. It then takes every row on its own copy, side by side on all cores (``MUTANT_ARGS="--jobs N"`` limits them). The synthesis front end (``read_slang`` in Yosys) first elaborates the mutated unit of the copy as its own top (every unit is instantiated in ``cpt_top`` without parameters), and a mutant it refuses does not build. The simulator is then built and the row's test is run. A row is killed when its test fails through the scoreboard, a bound assertion or the testbench's cycle watchdog. A build error, a missing results file or the wall-clock limit is no kill. A row marked equivalent whose test is a simulation test is checked by an ``eqy`` proof of the module of its file against the original, and an ``eqy`` or ``sby`` row by its own proof. For an ``sby`` row the proof directory holds the original sources (``rtl/``, ``rtl/common/``, ``rtl/include/`` and the macro models) and the sources of the mutated copy with every module renamed ``gate_cpt_*``, so that one proof top can instantiate both. The gold and gate designs are read from the same file list, and the RAM macro models are black boxes. Each partition is proved by ``sat`` induction to depth 5, or by ``sby`` with ``smtbmc`` when it holds a memory (a constant table), which ``sat`` does not take. The cut form proves the whole mutated unit equivalent only when the mutated net reaches nothing but the named outputs, because every register input is an output that is not kept. The row's status says what was proved.
 
-The run fails when a row's result differs from its status in the table, when a row does not build or has no result, when more than two rows are waived and when fewer than 30 rows are in force. A row that survives and is recorded as a survivor is reported and listed with the known issues in ``README.md``, like an expected test failure, and fails the run only when its result changes. Every row runs to its result on every run, with no time budget. Each step of a row has a hang guard of four times the same step on the unmutated copy in the same run, and at least 600 s: the synthesis read, the row's top-level test, or the unit testbench with its build. The top-level model of a mutated copy is built before its test under a guard of its own, four times the unmutated build and at least an hour, because the compiler cache cannot serve the mutated unit and the unmutated build may have been served by it (three rows passed a 600 s guard in their builds on two cores). An ``eqy`` proof has no unmutated run to time, so its guard is 1,800 s. A row that reaches its guard fails the run as a check that could not run, never as a kill or a survivor. ``MUTANT_ARGS=--update`` writes the results into the status column, and ``scripts/mutants.py prove --ids m22`` runs the ``eqy`` or ``sby`` proof of a row and marks it equivalent when it holds. ``--miter NAME`` runs the named miter on the row's mutated copy instead and leaves the table as it is, which is how a miter that proves only part of a row's chain is run.
+The run fails when a row's result differs from its status in the table, when a row does not build or has no result, when a row in force is not decided (its status is not killed, equivalent, waived or survived), when more than two rows are waived and when fewer than 30 rows are in force. At its end the run prints the results of the rows it ran and then the counts of the whole table: the rows in force by status (killed, equivalent, waived, survived and undecided), the rows removed and the rows in all. A row that survives and is recorded as a survivor is reported and listed with the known issues in ``README.md``, like an expected test failure, and fails the run only when its result changes. Every row runs to its result on every run, with no time budget. Each step of a row has a hang guard of four times the same step on the unmutated copy in the same run, and at least 600 s: the synthesis read, the row's top-level test, or the unit testbench with its build. The top-level model of a mutated copy is built before its test under a guard of its own, four times the unmutated build and at least an hour, because the compiler cache cannot serve the mutated unit and the unmutated build may have been served by it (three rows passed a 600 s guard in their builds on two cores). A proof has no unmutated run to time, so its guard is 5,400 s, which the nine tasks of ``sby:fill_columns_reset`` need, two at a time, on a loaded machine. A row that reaches its guard fails the run as a check that could not run, never as a kill or a survivor. ``MUTANT_ARGS=--update`` writes the results into the status column, and ``scripts/mutants.py prove --ids m22`` runs the ``eqy`` or ``sby`` proof of a row and marks it equivalent when it holds. ``--miter NAME`` runs the named miter on the row's mutated copy instead and leaves the table as it is, which is how a miter that proves only part of a row's chain is run.
 
 Mutant builds are kept cheap without losing the assertions. Verilator keeps the modules apart (``-fno-inline``), the checkers are read from the worktree rather than the copy, and ``ccache`` compiles only the C++ of the mutated module. The rest comes from the cache filled by the unmutated build. Each mutant is compiled with one job at Verilator's default C++ optimisation, because only one module is recompiled and a model compiled at ``-O0`` simulated about eight times slower.
 
@@ -433,46 +433,46 @@ After the second design of the shared normalizers of ``cpt_fmt`` was merged, ``m
      - ``test_textures.test_wrap_seams_non_tile_multiple``
      - ``test_textures.test_special_coordinates``
      - killed
-   * - m56 (``cpt_data``, reset value of the registered fill write)
-     - ``test_cache.test_cold_footprints_across_tile_corners``
-     - ``test_reset.test_reset_mid_traffic``
-     - survived, listed with the known issues
+   * - m56 (``cpt_data``, reset value of the held fill line of the issue rule)
+     - ``test_cache.test_cold_footprints_across_tile_corners``, ``test_reset.test_reset_mid_traffic``
+     - ``sby:fill_valid_reset``
+     - proved equivalent
    * - m57 (``cpt_data``, width of the zeros above an 8-byte element)
      - ``test_cache.test_cold_footprints_across_tile_corners``
-     - ``eqy`` on the whole of ``cpt_data``
-     - survived, listed with the known issues
+     - the same test, after the ``eqy`` attempts below
+     - waived
    * - m60 (``cpt_fmt_norm``, two extra steps of the leading-zero loop)
      - ``test_constant.test_constant_colour_every_mode``
      - ``test_mutant_kills.test_rg16_small_codes``, new
      - killed
 
-m60 changes a unorm channel only when its value is below 2^-13 of full scale, where the fp16 result is subnormal, so no constant colour of the earlier tests reached it. ``test_mutant_kills.test_rg16_small_codes`` point samples an RG16 texture whose channels hold the codes 0 to 63 and compares each response with the model. It first checks in the model that codes 2 and 3 decode to fp16 subnormals. m56 sets the reset value of the register that holds a fill beat for one cycle before the data banks. The banks then take a write of an unknown row and unknown data while the reset is active and in the first cycle after it. Every line is invalid after a reset, and a fill writes every column of both rows of its line before the line can be read, so no port shows the write. No proof of m56 was tried.
+m60 changes a unorm channel only when its value is below 2^-13 of full scale, where the fp16 result is subnormal, so no constant colour of the earlier tests reached it. ``test_mutant_kills.test_rg16_small_codes`` point samples an RG16 texture whose channels hold the codes 0 to 63 and compares each response with the model. It first checks in the model that codes 2 and 3 decode to fp16 subnormals. m56 sets the reset value of ``data_fill_valid_s1_q``, which holds the line of a fill beat in the write stage for the issue rule. The register drives no bank write (earlier text here said it did, which the RTL does not do), and it reaches only the ``written`` term of the line wait of the head pass. Its proof is described below.
 
-m57 widens the zeros above an 8-byte element, which elaboration cuts to the element width either way. An ``eqy`` proof of the whole of ``cpt_data`` spent 10 minutes on the first of its 1,036 partitions and was stopped. The cut form with ``tx_data`` as the only output (the element reaches no register) ended after 542 s, when the ``sat`` strategy failed on its first partition, which holds the texel select with every bank row as an input. The same cut was run once more by hand with only the ``sby`` strategy (``bitwuzla``, depth 2) and did not finish that partition in 15 minutes. The row stays a survivor.
+m57 widens the zeros above an 8-byte element, which elaboration cuts to the element width either way. An ``eqy`` proof of the whole of ``cpt_data`` spent 10 minutes on the first of its 1,036 partitions and was stopped. The cut form with ``tx_data`` as the only output (the element reaches no register) ended after 542 s, when the ``sat`` strategy failed on its first partition, which holds the texel select with every bank row as an input. The same cut was run once more by hand with only the ``sby`` strategy (``bitwuzla``, depth 2) and did not finish that partition in 15 minutes. The row was then waived, as described below.
 
-When the pass and pending queues became sliced queues, ``make mutants-refresh`` followed m39, m40, m56 and m57 in ``cpt_data`` and drew m61 to m64 for ``cpt_addr`` and ``cpt_data``. These rows and the moved ones were run with ``--ids`` and two workers (1,761 s, of which the unmutated copy took 730 s). m39, m40, m61 and m63 were killed, m56 survived again, and m64 does not build, so m65 was drawn in its place. m62 (whether the first texel of a footprint lies outside the border) survived ``test_textures.test_wrap_seams_non_tile_multiple``, which has no clamp-to-border sampler, and was killed by ``test_border.test_border_footprints_every_format``. m65 does not build either, and m66 was drawn in its place. m66 sets the reset value of the fill columns that each bank registers, so the bank takes a write of every column at an unknown row while the reset is active and in the first cycle after it. It survives ``test_cache.test_cold_footprints_across_tile_corners`` for the same reason as m56, and no proof was tried.
+When the pass and pending queues became sliced queues, ``make mutants-refresh`` followed m39, m40, m56 and m57 in ``cpt_data`` and drew m61 to m64 for ``cpt_addr`` and ``cpt_data``. These rows and the moved ones were run with ``--ids`` and two workers (1,761 s, of which the unmutated copy took 730 s). m39, m40, m61 and m63 were killed, m56 survived again, and m64 does not build, so m65 was drawn in its place. m62 (whether the first texel of a footprint lies outside the border) survived ``test_textures.test_wrap_seams_non_tile_multiple``, which has no clamp-to-border sampler, and was killed by ``test_border.test_border_footprints_every_format``. m65 does not build either, and m66 was drawn in its place. m66 sets the reset value of the fill columns that each bank registers, so the bank takes a write of every column at an unknown row while the reset is active and in the first cycle after it. It survives ``test_cache.test_cold_footprints_across_tile_corners``, and its proof is described below.
 
 .. list-table::
    :header-rows: 1
 
    * - Result
      - Rows
-   * - killed by the row's test
-     - 46
-   * - proved equivalent (m22 by ``eqy`` on ``cpt_req``, m50 by ``eqy`` on the cone of ``qd_data`` in ``cpt_desc``, m48, m28, m02, m16 and m72 by the miters ``sby:filt_single_window``, ``sby:zero_sign``, ``sby:ret_error_reset``, ``sby:fill_row_reset`` and ``sby:desc_entry_reset``)
-     - 7
+   * - killed by the row's test (m77 among them)
+     - 47
+   * - proved equivalent (m22 by ``eqy`` on ``cpt_req``, m50 by ``eqy`` on the cone of ``qd_data`` in ``cpt_desc``, m48, m28, m02, m16, m72, m56 and m66 by the miters ``sby:filt_single_window``, ``sby:zero_sign``, ``sby:ret_error_reset``, ``sby:fill_row_reset``, ``sby:desc_entry_reset``, ``sby:fill_valid_reset`` and ``sby:fill_columns_reset``)
+     - 9
    * - waived (m21, m57)
      - 2
-   * - survived, listed with the known issues (m56, m66)
-     - 2
+   * - survived
+     - 0
    * - removed because the synthesis read refuses them (m05, m19, m20, m30, m59, m64, m65, m71)
      - 8
    * - removed because their line is gone (m03, m08, m11, m12, m24, m25, m31, m32, m35, m58)
      - 10
 
-The counts are those of the status column. Of the 55 rows in force, 27 are on control lines and 28 on data lines.
+The counts are those of the status column. Of the 58 rows in force, 29 are on control lines and 29 on data lines, and the table holds 76 rows in all (m01 to m77 without m07).
 
-Each row runs the shortest test case that kills it. The rows of ``cpt_tag`` and ``cpt_cube`` ran their whole unit testbench, and each now runs the test case of that testbench that failed soonest on its mutated copy. m16 is waived and runs ``test_hit_miss_fill``, whose first fill follows the reset. Every top-level row already ran a single test case, and none was changed. The changed rows were timed with ``--ids`` and two workers, first with the old tests and then with the new ones, on the same machine under the same shared load. A row's time covers the synthesis read, the build of its copy and the test. The unmutated copy of these eight rows took 319 s before and 180 s after, and the eight rows together 845 s before and 405 s after.
+Each row runs the shortest test case that kills it. The rows of ``cpt_tag`` and ``cpt_cube`` ran their whole unit testbench, and each now runs the test case of that testbench that failed soonest on its mutated copy. m16 was then waived and ran ``test_hit_miss_fill``, whose first fill follows the reset, and it now runs its miter (below). Every top-level row already ran a single test case, and none was changed. The changed rows were timed with ``--ids`` and two workers, first with the old tests and then with the new ones, on the same machine under the same shared load. A row's time covers the synthesis read, the build of its copy and the test. The unmutated copy of these eight rows took 319 s before and 180 s after, and the eight rows together 845 s before and 405 s after.
 
 .. list-table::
    :header-rows: 1
@@ -559,9 +559,32 @@ m02 and m16 held the two waivers, and each now has a miter. ``sby:ret_error_rese
 
 m72 changes the reset value of the texture entry that the look-up of ``cpt_desc`` records for a queue position, and it survives ``test_cache.test_descriptor_miss_back_to_back``. The head reads an entry from that table only for a position that the look-up has committed, and the look-up writes the entry when it commits the position. ``sby:desc_entry_reset`` places the mutated ``cpt_desc`` beside the original and proves that every output is the same in every cycle. The relation it proves keeps every register of ``cpt_desc``, its two descriptor caches and its request queue equal, except the texture entries of the positions from the head up to the commit position, counted modulo the queue, which may differ. The read data of the request queue and descriptor macros are one free value for both copies. It passes in 125 s, so the row is equivalent. The same miter run by hand on a copy that records the texture entry of a committed position with its lowest bit inverted fails in its induction step, on the relation of the texture entries.
 
-m56, m57 and m66 have no miter, and their status in the table says why. m57 is waived, because the mutated text elaborates to the same logic by the width rules of the language, and m56 and m66 stay survivors listed with the known issues. For m57 a Yosys equivalence check of the whole ``cpt_data`` against its mutated copy (``equiv_make``, ``equiv_struct`` and ``equiv_simple``, with the macros as black boxes and the other memories mapped to flip-flops) was also tried by hand. Its netlist of about 2.7 million cells per design ran out of memory in ``equiv_make`` after 9 minutes, without a result.
+m57 has no miter and is waived, because the mutated text elaborates to the same logic by the width rules of the language. For m57 a Yosys equivalence check of the whole ``cpt_data`` against its mutated copy (``equiv_make``, ``equiv_struct`` and ``equiv_simple``, with the macros as black boxes and the other memories mapped to flip-flops) was also tried by hand. Its netlist of about 2.7 million cells per design ran out of memory in ``equiv_make`` after 9 minutes, without a result.
+
+m56 sets the reset value of ``data_fill_valid_s1_q`` to 1, which marks the line in the fill write stage as just written, so that a head pass that names it waits. While the reset is active and in the first cycle after it, the pending queue is in its reset state with an empty head, so no pass can issue in either copy. The miter ``sby:fill_valid_reset`` places the mutated ``cpt_data`` beside the original with the same inputs, reset included, and proves that every output is the same in every cycle. The relation it proves keeps every register of the two copies equal (the fill write stage of every bank, the read stage and the registers of the three pending queue slices included), except ``data_fill_valid_s1_q``, which may differ only while the head of the pending queue is empty. The read data of the pending queue and data bank macros are cut to one free value for both copies, because both copies write the same words at the same addresses and read the same addresses. It passes by k-induction at depth 1 with ``bitwuzla`` in 357 s (``scripts/mutants.py run --ids m56,m66 --jobs 1 --update``), so the row is equivalent. The same miter run by hand on a copy whose held line is loaded with 1 instead of ``fw_valid`` fails in its induction step, on the relation of the held line.
+
+m66 sets the reset value of the fill columns that each bank registers (``fill_cols_q``) to all ones, so that while the reset is active and in the first cycle after it every column macro of every bank writes the stale ``fill_row_q`` at the stale ``fill_setway_q``. Whether a port shows that word depends on the line state in ``cpt_tag``. Every line is invalid after a reset, a fill writes every 64-bit cell of both rows of its line (two beats, also for a fill that ends in an error), and ``cpt_data`` reads a row only for a head pass whose line is neither pending nor in the fill write stage. The miter ``sby:fill_columns_reset`` proves this in nine tasks, which share one monitor (``fill_line_cells``). It records which of the eight cells of a picked line the beats on ``fw_*`` have written since the reset ended, and it is cleared while the reset is active. The line is picked by free inputs that are held for the whole trace.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Task
+     - Design and inputs
+     - Proved in every cycle
+   * - ``data``
+     - the mutated ``cpt_data`` beside the original, from any common state, every input free, reset included, except the head assumptions below
+     - every output is the same, ``tx_data`` while ``tx_valid`` is high, and a read of the picked cell of the picked line by the picked read copy finds the same word in both copies, with neither copy writing it in that cycle
+   * - ``tag0`` to ``tag7``
+     - ``cpt_tag`` with its banks and ``cpt_tag_fill`` at full size (96 trackers), from reset, the picked line in the tag bank of the task, the other seven tag banks cut at their outputs to free values. The read channel keeps to AXI4 with two beats a read: a beat only for an ID whose address was taken, and the last beat second
+     - a pass on ``pd_*`` with a valid line entry that names the picked line finds ``line_pend`` of the line set or every cell written, and ``line_pend`` of the line stays set until every cell is written
+
+In the ``data`` task both copies keep every register equal, except ``fill_cols_q``, which differs only while the pending queue head is empty and no cell is counted as written. A model of the picked cell in each copy follows the writes of the bank to that row and column. The cell holds the same word in both copies once it is written, or both copies are about to write it from their fill write stage, whose line the issue rule then waits for. Every macro read of the previous cycle is assumed to return the same word in both copies, which the read assertion proves for each macro and row in turn, because the pick ranges over them all. The head pass is assumed to be as ``cpt_tag`` writes it: every enabled texel names a valid line entry of its lane, the texels of a lane's fine level sit in one level group and those of its coarse level in the other, and a valid entry that names the picked line finds it pending or with every cell written. The tag tasks prove the invariants that make their property inductive: the line was allocated since the reset when it is pending, hit or named by a held or written pass entry, the hits of its set are unique, every occupied input buffer entry keeps the owners, sets and one-hot sets that arrival computed, the registered beat and every tracker that has taken a first beat of the picked line have written that beat's cells, and the fill candidates are the lowest free trackers, one-hot, distinct and in ascending order.
+
+These steps were read and not proved. The head assumption on the picked line follows from the tag tasks, because the cells are kept until a reset, ``line_pend`` stays set until every cell is written, and the pending queue holds passes in order and is emptied by a reset, so every head pass was written by ``cpt_tag`` since the last reset. That order is proved for ``cpt_fifo_ram`` at depths 4 and 6 by ``make formal``, not at 192. The other two head assumptions are properties of the pass record that ``cpt_addr`` writes and ``cpt_tag`` copies. They are asserted by the bound checkers in every top-level test (``a_entries_consistent`` and ``a_groups_consistent`` of ``cpt_addr``, ``a_pass_consistent`` and ``a_levels_in_groups`` of ``cpt_data``) and not proved. ``cpt_top`` connects ``fw_*`` and ``line_pend`` of ``cpt_tag`` to ``cpt_data``, the model of a cell follows the column wrapper, which passes the column's write enable, address and data to its macro with an open mask, and ``cpt_axi`` passes to ``cpt_tag`` the R beats of IDs 0 to 95 that have a read outstanding, in the order they arrive. That the last beat of a read is its second is an assumption on the memory system, which the specification requires to keep to AXI4. Every task closes by k-induction at depth 1 with ``bitwuzla``. In the same run as m56, with two solver processes at a time on a machine under a load of about 20, the row took 2,415 s: each tag task took 5 to 7 minutes and the ``data`` task about 20 minutes. The row is equivalent, with the steps above read and not proved. An earlier form of the tag property with the tag bank free and every bank in the model ran 20 minutes in its induction step without an answer and was replaced by the eight tasks.
 
 A row leaves the table only when its line is gone or it does not build, and new draws only add rows. After RTL changes, ``make mutants-refresh`` follows a line that moved when its old text occurs once in the file, marks rows whose line is gone as removed (kept in the table with the reason, so that ids are never reused) and draws one replacement of the same unit and kind for each. It also draws one control row and one data row for every unit whose files differ (by ``git diff``) from the revision in which the table was last committed, each with a seed named after the unit, the kind and the first new row. ``make mutants-draw MUTANT_UNITS=tag MUTANT_COUNT=2`` adds rows by hand. A survivor gets a test that kills it, added to the test module of its unit or to ``test_mutant_kills``, or a proof by ``eqy`` or by a SymbiYosys miter. At most two rows are waived, each with its reason in the status column.
+
+The history of the table (``git log -p dv/mutants.tsv``) was checked row by row against these rules. No row was drawn again and no fault was rewritten: the file, old text and new text of every row are those of its draw, and only its line number (when the line moved), its test and its status have changed. Every row that was removed for a line that is gone had been killed before its line went (m03, m08, m11, m12, m24, m25, m31, m32, m35, m58), every other removed row does not build (m05, m19, m20, m30, m59, m64, m65, m71, of which m05 had been counted as killed before the synthesis read was added to the run), and no survivor left the table. Each removed row names the row drawn in its place (m03 by m43, m05 by m36, m08 by m44, m11 by m45, m12 by m46, m19 by m33, m20 by m34, m24 by m47, m25 by m48, m30 by m35, m31 by m49, m32 by m50, m35 by m51, m58 by m74, m59 by m60, m64 by m65, m65 by m66, m71 by m73). One row broke the rules. m07 (``rtl/cpt_data.v``, the count update of the pending queue's RAM part, ``if (data_ram_push != data_ram_read) begin`` made ``==``) was taken out of the table without a run and without a status, after the pending queue moved into the shared ``cpt_fifo_ram.v`` and its line was gone, and the two rows drawn in the same change (m31 and m32) are rows of ``cpt_desc``, not a control row of ``cpt_data``. m77 restores it with the same fault on the line that now updates that count (``rtl/common/cpt_fifo_ram.v``, the count of the RAM part changed only when push and read are equal), as a control row of ``cpt_data`` with the test of m07, and its status notes that it restores m07. Because ``cpt_fifo_ram`` also holds the other queues of the design, the copy changes them all, and the row is killed by ``u_data.u_chk.a_count_matches``. A note at the end of a status (``; note: ...``) is kept through later runs of the row.
 
 Deliberate test bugs
 --------------------
