@@ -580,7 +580,7 @@ m66 sets the reset value of the fill columns that each bank registers (``fill_co
 
 In the ``data`` task both copies keep every register equal, except ``fill_cols_q``, which differs only while the pending queue head is empty and no cell is counted as written. A model of the picked cell in each copy follows the writes of the bank to that row and column. The cell holds the same word in both copies once it is written, or both copies are about to write it from their fill write stage, whose line the issue rule then waits for. Every macro read of the previous cycle is assumed to return the same word in both copies, which the read assertion proves for each macro and row in turn, because the pick ranges over them all. The head pass is assumed to be as ``cpt_tag`` writes it: every enabled texel names a valid line entry of its lane, the texels of a lane's fine level sit in one level group and those of its coarse level in the other, and a valid entry that names the picked line finds it pending or with every cell written. The tag tasks prove the invariants that make their property inductive: the line was allocated since the reset when it is pending, hit or named by a held or written pass entry, the hits of its set are unique, every occupied input buffer entry keeps the owners, sets and one-hot sets that arrival computed, the registered beat and every tracker that has taken a first beat of the picked line have written that beat's cells, and the fill candidates are the lowest free trackers, one-hot, distinct and in ascending order.
 
-These steps were read and not proved. The head assumption on the picked line follows from the tag tasks, because the cells are kept until a reset, ``line_pend`` stays set until every cell is written, and the pending queue holds passes in order and is emptied by a reset, so every head pass was written by ``cpt_tag`` since the last reset. That order is proved for ``cpt_fifo_ram`` at depths 4 and 6 by ``make formal``, not at 192. The other two head assumptions are properties of the pass record that ``cpt_addr`` writes and ``cpt_tag`` copies. They are asserted by the bound checkers in every top-level test (``a_entries_consistent`` and ``a_groups_consistent`` of ``cpt_addr``, ``a_pass_consistent`` and ``a_levels_in_groups`` of ``cpt_data``) and not proved. ``cpt_top`` connects ``fw_*`` and ``line_pend`` of ``cpt_tag`` to ``cpt_data``, the model of a cell follows the column wrapper, which passes the column's write enable, address and data to its macro with an open mask, and ``cpt_axi`` passes to ``cpt_tag`` the R beats of IDs 0 to 95 that have a read outstanding, in the order they arrive. That the last beat of a read is its second is an assumption on the memory system, which the specification requires to keep to AXI4. Every task closes by k-induction at depth 1 with ``bitwuzla``. In the same run as m56, with two solver processes at a time on a machine under a load of about 20, the row took 2,415 s: each tag task took 5 to 7 minutes and the ``data`` task about 20 minutes. The row is equivalent, with the steps above read and not proved. An earlier form of the tag property with the tag bank free and every bank in the model ran 20 minutes in its induction step without an answer and was replaced by the eight tasks.
+These steps were read and not proved. The head assumption on the picked line follows from the tag tasks, because the cells are kept until a reset, ``line_pend`` stays set until every cell is written, and the pending queue holds passes in order and is emptied by a reset, so every head pass was written by ``cpt_tag`` since the last reset. That order is proved for ``cpt_fifo_ram`` at depths 4 and 6 by ``make formal``, not at 192. The other two head assumptions are properties of the pass record that ``cpt_addr`` writes and ``cpt_tag`` copies. They are asserted by the bound checkers in every top-level test (``a_entries_consistent`` and ``a_groups_consistent`` of ``cpt_addr``, ``a_pass_consistent`` and ``a_levels_in_groups`` of ``cpt_data``) and not proved. ``cpt_top`` connects ``fw_*`` and ``line_pend`` of ``cpt_tag`` to ``cpt_data``, the model of a cell follows the column wrapper, which passes the column's write enable, address and data to its macro with an open mask, and ``cpt_axi`` passes to ``cpt_tag`` the R beats of IDs 0 to 95 that have a read outstanding, in the order they arrive. That the last beat of a read is its second is an assumption on the memory system, which the specification requires to keep to AXI4. Every task closes by k-induction at depth 1 with ``bitwuzla``. In the same run as m56, with two solver processes at a time on a machine under a load of about 20, the row took 2,415 s: each tag task took 5 to 7 minutes and the ``data`` task about 20 minutes. The row is equivalent, with the steps above read and not proved. An earlier form of the tag property with the tag bank free and every bank in the model ran 20 minutes in its induction step without an answer and was replaced by the eight tasks. The ``data`` task was also run by hand as a bounded check of depth 6 without the head assumption on the picked line, and with the picked cell equal in both copies at the start. It fails at step 1: the mutated copy writes the cell in the first cycle after a reset, and a pass pushed in that cycle reads it in the next, so the miter sees the fault wherever the line state of ``cpt_tag`` does not exclude it.
 
 A row leaves the table only when its line is gone or it does not build, and new draws only add rows. After RTL changes, ``make mutants-refresh`` follows a line that moved when its old text occurs once in the file, marks rows whose line is gone as removed (kept in the table with the reason, so that ids are never reused) and draws one replacement of the same unit and kind for each. It also draws one control row and one data row for every unit whose files differ (by ``git diff``) from the revision in which the table was last committed, each with a seed named after the unit, the kind and the first new row. ``make mutants-draw MUTANT_UNITS=tag MUTANT_COUNT=2`` adds rows by hand. A survivor gets a test that kills it, added to the test module of its unit or to ``test_mutant_kills``, or a proof by ``eqy`` or by a SymbiYosys miter. At most two rows are waived, each with its reason in the status column.
 
