@@ -66,10 +66,11 @@ OPERATORS = [
 TOP_BUILD_OPTIONS = ["ASSERT=1", "RTL_COVERAGE=0", "VERILATOR_OPTS=-fno-inline"]
 
 # hang guard of a row: GUARD_FACTOR times its own step on the unmutated copy in the same run, at least
-# GUARD_FLOOR seconds; a proof has no unmutated run to time and gets PROOF_GUARD
+# GUARD_FLOOR seconds; a proof has no unmutated run to time and gets PROOF_GUARD, which the nine
+# tasks of fill_columns_reset need, two at a time, on a loaded machine
 GUARD_FACTOR = 4
 GUARD_FLOOR = 600
-PROOF_GUARD = 1800
+PROOF_GUARD = 5400
 
 # the build of a mutated copy recompiles the mutated unit, which the compiler cache cannot serve, so its
 # guard is never below the time of an uncached build on two cores
@@ -636,11 +637,17 @@ def guards_of(times):
     return guards
 
 
+def note_of(row):
+    """Note at the end of a row's status, kept through every later run of the row."""
+    match = re.search(r"; note: .*$", row["status"])
+    return match.group(0) if match else ""
+
+
 def status_text(row, result, detail):
     operator = operator_of(row)
     if result in ("killed", "equivalent"):
-        return "%s (%s): %s" % (result, operator, detail)
-    return "%s (%s)%s" % (result, operator, ": " + detail if detail else "")
+        return "%s (%s): %s%s" % (result, operator, detail, note_of(row))
+    return "%s (%s)%s%s" % (result, operator, ": " + detail if detail else "", note_of(row))
 
 
 def run(args):
@@ -692,6 +699,7 @@ def run(args):
 
     counts = {}
     known = []
+    outcomes = {}
     for row in chosen:
         result, detail, _ = results[row["id"]]
         counts[result] = counts.get(result, 0) + 1
@@ -705,7 +713,7 @@ def run(args):
             new_status = status_text(row, result, detail)
         elif result == "no build":
             # the row leaves the table, and make mutants-refresh draws its replacement
-            new_status = "removed: does not build (%s): %s" % (operator_of(row), detail)
+            new_status = "removed: does not build (%s): %s%s" % (operator_of(row), detail, note_of(row))
             problems.append("%s does not build" % row["id"])
         elif result == "survived" and row["status"].startswith("survived"):
             # a known survivor, listed with the known issues, fails only when its result changes
@@ -718,6 +726,7 @@ def run(args):
         else:
             new_status = status_text(row, result, detail)
             problems.append("%s %s" % (row["id"], result))
+        outcomes[row["id"]] = new_status
         if args.update:
             row["status"] = new_status
         elif new_status.split(" ")[0] != row["status"].split(" ")[0]:
@@ -730,6 +739,19 @@ def run(args):
         ", ".join("%d %s" % (n, k) for k, n in sorted(counts.items())), base_time, total, workers))
     if known:
         print("known survivors, listed as known issues: %s" % " ".join(known))
+
+    # the whole table after this run: every row in force must be decided
+    decided = {}
+    for row in active:
+        kind = outcomes.get(row["id"], row["status"]).split(" ")[0].rstrip(":")
+        if kind not in ("killed", "equivalent", "waived", "survived"):
+            problems.append("%s is not decided, its status is '%s'" % (row["id"], kind))
+            kind = "undecided"
+        decided[kind] = decided.get(kind, 0) + 1
+    print("table: %d rows in force (%s), %d removed, %d rows in all" % (
+        len(active), ", ".join("%d %s" % (decided.get(kind, 0), kind) for kind in
+                                ("killed", "equivalent", "waived", "survived", "undecided")),
+        len(rows) - len(active), len(rows)))
     for problem in problems:
         print("FAIL: %s" % problem)
     return 1 if problems else 0
@@ -738,6 +760,7 @@ def run(args):
 def prove(args):
     rows = read_table()
     failed = False
+    changed = False
     for row in rows:
         if row["id"] not in args.ids.split(","):
             continue
@@ -753,9 +776,18 @@ def prove(args):
         print("%s %s in %.0f s: %s" % (row["id"], result, elapsed, detail))
         if result == "equivalent":
             row["status"] = status_text(row, result, detail)
+            changed = True
         else:
             failed = True
-    write_table(rows)
+    # the table is read again and only the proved rows are written, so that a run of the script
+    # that ended meanwhile keeps its results
+    if changed:
+        proved = {row["id"]: row["status"] for row in rows}
+        current = read_table()
+        for row in current:
+            if row["id"] in args.ids.split(",") and row["id"] in proved:
+                row["status"] = proved[row["id"]]
+        write_table(current)
     return 1 if failed else 0
 
 
