@@ -1,7 +1,7 @@
 Test plan
 =========
 
-The block is verified at the top level against the Python reference model (``dv/model``), which predicts every response bit from the specification. The cocotb testbench (``dv/tests``) drives requests with random gaps, applies random response backpressure, serves memory through an AXI read model with a fixed latency, any-order returns and error injection by address and beat, and scores every response in order. Every test runs with the bound assertion checkers on and from random initial state. ``cpt_tag``, the hardest unit, has its own testbench (``dv/units/tag``) against a cycle-exact model of the cache protocol, and the protocol itself is model-checked in Murphi (``make model``). ``cpt_cube``, the centre divider of ``cpt_aniso`` and ``cpt_addr`` have testbenches of their own for the cube arithmetic and folding (``dv/units/cube``, ``dv/units/centre``, ``dv/units/cubefold``), and ``cpt_aniso`` has one for the whole setup (``dv/units/aniso``).
+The block is verified at the top level against the Python reference model (``dv/model``), which predicts every response bit from the specification. The cocotb testbench (``dv/tests``) drives requests with random gaps, applies random response backpressure, serves memory through an AXI read model with a fixed latency, any-order returns and error injection by address and beat, and scores every response in order. Every test runs with the bound assertion checkers on and from random initial state. ``cpt_tag``, the hardest unit, has its own testbench (``dv/units/tag``) against a cycle-exact model of the cache protocol, and the protocol itself is model-checked in Murphi (``make model``). ``cpt_cube``, the centre divider of ``cpt_aniso`` and ``cpt_addr`` have testbenches of their own for the cube arithmetic and folding (``dv/units/cube``, ``dv/units/centre``, ``dv/units/cubefold``), and ``cpt_aniso`` has one for the whole setup (``dv/units/aniso``). ``cpt_data`` has a testbench of its own (``dv/units/data``) against a cycle-level model of its ports written from the cache chapters, driven by a model of the tag side that keeps ``pend`` from allocation to the edge that loads a line's last beat into the fill write stage. It compares every ``tx_*`` record, every release and every ``pd_credit`` with its model in every cycle. Its directed tests read every element of every class after interleaved beats, check the issue cycle of a pass whose last beat arrives in cycle F (F + 2 for every parity it reads, whichever beat was last) and of a pass beside a neighbour line in the fill write stage, and check return credits, failed fills and lanes whose fine level reads nothing. Its random tests run mixed traffic, mostly hits with short fills, a pending queue held full for over 1,000 cycles and six resets in traffic. Where the specification leaves a timing open, the model assumes that ``pd_credit`` follows an issue by one cycle and that a returned credit can be spent in the next cycle, and the unit agrees.
 
 Built features
 --------------

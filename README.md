@@ -162,7 +162,7 @@ Each line is a failing or missing check, with its reason.
 - The high-quality preset with bilinear probes misses its cube EWA error bound on corners: 0.0204 on green and 0.0207 on blue against 0.02 (`make test`, `test_ewa_cube.test_cube_mean_error_against_ewa`, an expected failure). In a scratch run of the same test that split the footprints by what the model did with them, those that neither fold a probe past two edges nor clamp a corner texel had the highest error (0.0231 on blue, 81 of the 160), so the miss has not been traced to the corner rules of the fold. The other places and probe filters are within their bounds with the projective fold, where the linear fold missed on edges (0.0208), far along edges (0.0216) and on corners (0.0280 with bilinear, 0.0262 with Gaussian probes). The cube comparison uses the two presets only, maxProbes 16 and 64-texel faces.
 - The 2D EWA comparison (`make test`, `dv/model/tests/test_ewa.py`, each miss an expected failure) misses the 0.02 bound of the high-quality preset at maxProbes 16 with bilinear probes under repeat (0.0201 on blue) and with both probe filters under clamp to edge (0.0233 and 0.0228), and at maxProbes 8 and 4 with both probe filters in every wrap mode (0.0221 to 0.0305). At maxProbes 4 under clamp to edge it misses the 0.03 bound of the high-efficiency preset with Gaussian probes (0.0300, above the bound in the fifth decimal) and of the custom ceiling-rule set with both probe filters (0.0310). One attempt at the 0.0201 miss raised the precision of the arithmetic in a scratch copy of the model and its EWA test, which is not in the repository and has no make target. Against 0.02013 before the change, the step from the full 24-bit significand of the major component gave 0.02016, K with 8 more fraction bits and an exact 1/(iProbes - 1) 0.02013, probe weights with 8 more bits 0.02015, texel fractions with 6 more bits 0.02013, the weight row from fProbes with 9 fraction bits 0.02013, and all of them together 0.02018. Feline in double precision (`float_setup` of `dv/model/feline.py`, with exact lengths, probe positions, weights and LOD, and a float trilinear filter) gives 0.0202 on blue (`make test`, `test_ewa.test_double_precision_feline_against_ewa`, an expected failure), so the miss does not come from the precision of the arithmetic, and no change was made.
 - The two-part length approximation exceeds the 1.2% error stated in the Feline paper by a little: its worst error is +1.213% at b = 5a/32. The model test `test_length_within_stated_bound` is an expected failure.
-- Mutants (`dv/mutants.tsv`, each applied to a copy of the RTL, run by `make mutants` in CI): of the 57 rows in force (28 on control lines, 29 on data lines), 46 are killed, m22 and m50 are proved equivalent by `eqy`, and m48, m28, m02, m16 and m72 by SymbiYosys miters of `dv/mutant_proofs/` (`sby:filt_single_window`, `sby:zero_sign`, `sby:ret_error_reset`, `sby:fill_row_reset`, `sby:desc_entry_reset`). The m28 proof is in three parts (the subtract in `cpt_req`, the request queue of `cpt_desc` and the Feline lane), with the multipliers of the lane cut to free values that agree when their operands agree, and the register of `cpt_desc` that holds the record between the queue and the lane was read, not proved. m21 and m57 take the two waivers. m21 gives a finished lane a wrong probe offset, and the miter `masked_lane` proves that the mutated `cpt_probe` differs only in the positions of lanes that the lane mask clears, but no proof covers `cpt_addr`, the queues, `cpt_tag`, `cpt_data` and `cpt_fmt`, which carry those positions as texel fractions until `cpt_fmt` clears them with the lane mask. m57 widens the zeros above an 8-byte element in `cpt_data`, which elaboration cuts to the element width either way, and neither `eqy` nor a Yosys equivalence check of the whole unit finished. m56 and m66 survive. They change the reset values of the registered fill write of `cpt_data` (its valid bit, and a bank's write columns), so the data banks take a write of an unknown row while the reset is active and in the cycle after it. Every line is invalid after a reset and a fill writes both rows of its line before the line can be read, so no port shows it, and no proof was tried, because whether the write is ever read depends on the line state in `cpt_tag`.
+- Mutants (`dv/mutants.tsv`, each applied to a copy of the RTL, run by `make mutants` in CI): of the 58 rows in force (29 on control lines, 29 on data lines, 76 rows in all), 47 are killed, m22 and m50 are proved equivalent by `eqy`, and m48, m28, m02, m16, m72, m56 and m66 by SymbiYosys miters of `dv/mutant_proofs/` (`sby:filt_single_window`, `sby:zero_sign`, `sby:ret_error_reset`, `sby:fill_row_reset`, `sby:desc_entry_reset`, `sby:fill_valid_reset`, `sby:fill_columns_reset`). No row survives. Two proofs have steps that were read, not proved. In m28 (three parts: the subtract in `cpt_req`, the request queue of `cpt_desc` and the Feline lane, with the lane's multipliers cut to free values that agree when their operands agree) it is the register of `cpt_desc` between the queue and the lane. In m66 (a `cpt_data` miter and one `cpt_tag` task per tag bank, the other banks cut to free values) it is the carry of the line state from the passes that `cpt_tag` writes to the head of the pending queue, which rests on the queue order that `make formal` proves for `cpt_fifo_ram` only at depths 4 and 6, and the consistency of the head pass record (texels and level groups), which the bound checkers assert in every top-level test. The rule that the last beat of an AXI read is its second is an assumption on the memory. m21 and m57 take the two waivers. m21 gives a finished lane a wrong probe offset, and the miter `masked_lane` proves that the mutated `cpt_probe` differs only in the positions of lanes that the lane mask clears, but no proof covers `cpt_addr`, the queues, `cpt_tag`, `cpt_data` and `cpt_fmt`, which carry those positions as texel fractions until `cpt_fmt` clears them with the lane mask. m57 widens the zeros above an 8-byte element in `cpt_data`, which elaboration cuts to the element width either way, and neither `eqy` nor a Yosys equivalence check of the whole unit finished. m77 restores m07, which was taken out of the table without a run in an early change, and it is killed. The `sby:fill_columns_reset` check took 2,415 s in `make mutants` (`scripts/mutants.py run --ids m56,m66 --jobs 1`) on a loaded machine, nine tasks with two solver processes at a time.
 - `make synth` (unplaced, before any hold repair) misses hold at the fast corner by 1.9 ps, from `record_r_q` of `cpt_desc` to the write data of a delay RAM macro of `cpt_aniso` (50 ps macro hold). Units timed alone against their own port delays miss hold the same way where a port or flop drives a macro's data pin with no gate between: `cpt_data` -15.6 ps (`make synth-unit UNIT=cpt_data`), `cpt_addr` -1.9 ps and `cpt_cube` -1.4 ps. Hold is repaired in layout, which only `cpt_axi` and `cpt_ret` have had. `cpt_addr` meets setup by only 95.6 ps.
 - `make synth` fits in two hours only with the flow's area mapping script. The timing script did not finish `cpt_tag` or `cpt_filt` in 90 minutes on a shared machine, so no slack of the timing mapping exists for the whole block.
 - The reuse key of a unit in `make synth` covers the files that a text scan of module instantiations finds under the unit, the include files, the configuration and the constraints. A source that a unit reads some other way would not change its key.
@@ -181,7 +181,7 @@ Each line is a failing or missing check, with its reason.
 - The `cpt_aniso` testbench checks the record of an error quad only for its order, slot and error flag, because the specification gives an error quad no probe, level or coordinate.
 - The Feline setup forms the LOD of the widened minor radius from log tables and the step length from a reciprocal table, as the specification states, so near a tie of the ceiling rule the two can take different branches.
 - The Murphi cycle model of `cpt_tag` was cut to stay under five minutes (no fill errors, two tag banks with two trackers, one lane per tag bank, and only the last beat of a fill passing through the fill write stage of `cpt_data`, with no address), as the cache protocol chapter states. It took 242 s for 367,132 states at a load of about 15 to 20, so it may pass five minutes on a busier machine. A fill error that meets the fill write stage is covered only by simulation (`test_fill_timing`, `test_errors.test_random_fill_errors`).
-- `cpt_data` has no testbench of its own. It is covered by the top-level tests and its bound checker.
+- The `cpt_data` unit testbench takes about 3 minutes from a cold compiler cache on one core (its build 2.5 minutes), above the two minutes aimed at for a unit testbench. With a warm cache it takes about 30 s. It does not check the data of disabled texels or the data bank contents across a reset.
 - `cpt_ram_sp` and the `fakeram7_64x256` model are no longer instantiated by any unit.
 
 ## Layout
@@ -191,7 +191,7 @@ Each line is a failing or missing check, with its reason.
 | `rtl/` | units (`cpt_*.v`), `include/` record and parameter files, `common/` RAM wrappers, the RAM-backed FIFO and the reset synchroniser, `sim/` macro simulation models, `checkers/` bound assertion checkers and cover points, file lists `cpt_top.f` (synthesis) and `cpt_sim.f` (simulation) |
 | `dv/model/` | Python and NumPy reference model and the float EWA reference |
 | `dv/tests/` | cocotb top-level testbench and tests, `cases/` generated test inputs |
-| `dv/units/` | unit testbenches of `cpt_tag`, `cpt_desc`, `cpt_aniso`, `cpt_cube`, the centre divider, the `cpt_addr` folding and address path, `cpt_fmt` and `cpt_filt` |
+| `dv/units/` | unit testbenches of `cpt_tag`, `cpt_data`, `cpt_desc`, `cpt_aniso`, `cpt_cube`, the centre divider, the `cpt_addr` folding and address path, `cpt_fmt` and `cpt_filt` |
 | `dv/mutants.tsv`, `dv/planted_bugs.tsv` | the mutant table and the table of deliberate test bugs |
 | `dv/coverage_exclusions.tsv`, `dv/coverage_misses.tsv` | coverage exclusions with their reasons, and the known coverage misses |
 | `doc/` | `interface.rst` (specification), `architecture.rst`, `cache_protocol.rst`, `design_review.rst`, `test_plan.rst` |
