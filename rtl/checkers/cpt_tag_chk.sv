@@ -30,7 +30,13 @@ module cpt_tag_chk (
     trk_cand,
     trk_cand_any,
     buf_rd,
-    buf_rd_entry
+    buf_rd_entry,
+    line_hit,
+    line_tag,
+    held,
+    all_held,
+    need,
+    bank_alloc
 );
 
   // verilator lint_off UNUSEDPARAM
@@ -43,6 +49,9 @@ module cpt_tag_chk (
   localparam int LINES_PER_TB = CPT_SETS * CPT_WAYS;
   localparam int ORDER_DEPTH = 4;
   localparam int REF_LIMIT = CPT_PEND_DEPTH + 1;
+  localparam int TAG_W = CPT_ECLASS_W + CPT_LINE_ADDR_W;
+  localparam int ENTRIES = CPT_PASS_LINES;
+  localparam int FIELDS_W = CPT_ECLASS_W + 1 + ENTRIES * LE_W;
 
   input logic clk;
   input logic rst_n;
@@ -76,6 +85,12 @@ module cpt_tag_chk (
   input logic [CPT_FILLS_PER_CYCLE-1:0] trk_cand_any;
   input logic buf_rd;
   input logic [CPT_PASS_LINES-1:0] buf_rd_entry;
+  input logic [LINES-1:0] line_hit;
+  input logic [LINES*TAG_W-1:0] line_tag;
+  input logic [CPT_PASS_LINES-1:0] held;
+  input logic all_held;
+  input logic [CPT_PASS_LINES-1:0] need;
+  input logic [CPT_TBANKS-1:0] bank_alloc;
 
   // rst_n is used only as an asynchronous reset, so assertions are gated by a flop it clears
   logic out_of_reset;
@@ -121,6 +136,10 @@ module cpt_tag_chk (
 
   // pass order: slot and flags of every accepted pass, in order
   logic [ORDER_W-1:0] order_q[ORDER_DEPTH];
+  logic [FIELDS_W-1:0] fields_q[ORDER_DEPTH];
+  wire [FIELDS_W-1:0] fields_in = {
+    ps_data[PS_ECLASS_LSB+:CPT_ECLASS_W], ps_data[PS_ERR_BIT], ps_data[PS_LINE_LSB+:ENTRIES*LE_W]
+  };
   logic [1:0] order_wr;
   logic [1:0] order_rd;
   logic [2:0] order_count;
@@ -140,6 +159,7 @@ module cpt_tag_chk (
     end else begin
       if (ps_fire) begin
         order_q[order_wr] <= order_in;
+        fields_q[order_wr] <= fields_in;
         order_wr <= order_wr + 2'd1;
       end
       if (pd_valid) begin
@@ -281,6 +301,131 @@ module cpt_tag_chk (
   a_cand_lowest_free :
   assert property (@(posedge clk) disable iff (!active) cand_match);
 
+  // lookup pass: the oldest accepted pass not yet on pd, new when the one before it left at the
+  // last edge or the lookup stage was empty
+  logic lookup_seen;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lookup_seen <= 1'b0;
+    end else begin
+      lookup_seen <= order_count != 3'(pd_valid);
+    end
+  end
+
+  wire lookup = order_count != 3'(pd_valid);
+  wire lookup_first = lookup && (pd_valid || !lookup_seen);
+  wire [1:0] head_index = order_rd + 2'(pd_valid);
+  wire [FIELDS_W-1:0] head = fields_q[head_index];
+  wire [CPT_ECLASS_W-1:0] head_eclass = head[FIELDS_W-1-:CPT_ECLASS_W];
+  wire head_err = head[ENTRIES*LE_W];
+
+  // the placement rule on the lookup pass: an entry reads the line of its address and element
+  // size in its own tag bank and set, the lowest lane naming a line in a tag bank owns it, and a
+  // miss has a victim in a way of its set with a zero count, no pend and no match by this pass
+  logic [ENTRIES-1:0] head_valid;
+  logic [ENTRIES-1:0] head_own;
+  logic [ENTRIES-1:0] head_hit;
+  logic [ENTRIES*CPT_WAYS-1:0] head_way_hit;
+  logic [ENTRIES-1:0] head_unheld;
+  logic [ENTRIES-1:0] head_need;
+  logic [CPT_TBANKS-1:0] head_offer;
+  always_comb begin
+    for (int e = 0; e < ENTRIES; e++) begin
+      automatic int t = e % CPT_TBANKS;
+      automatic logic [CPT_LINE_ADDR_W-1:0] address = head[e*LE_W+LE_ADDR_LSB+:CPT_LINE_ADDR_W];
+      automatic logic [CPT_SET_W-1:0] set = head[e*LE_W+LE_SET_LSB+:CPT_SET_W];
+      head_valid[e] = head[e*LE_W+LE_VALID_BIT] && !head_err;
+      head_own[e] = head_valid[e];
+      for (int m = t; m < e; m += CPT_TBANKS) begin
+        if (head[m*LE_W+LE_VALID_BIT] && head[m*LE_W+LE_ADDR_LSB+:CPT_LINE_ADDR_W] == address &&
+            head[m*LE_W+LE_SET_LSB+:CPT_SET_W] == set) begin
+          head_own[e] = 1'b0;
+        end
+      end
+      for (int w = 0; w < CPT_WAYS; w++) begin
+        automatic int line = (t * CPT_SETS + int'(set)) * CPT_WAYS + w;
+        head_way_hit[e*CPT_WAYS+w] = head_valid[e] && line_hit[line] &&
+            line_tag[line*TAG_W+:TAG_W] == {head_eclass, address};
+      end
+      head_hit[e] = |head_way_hit[e*CPT_WAYS+:CPT_WAYS];
+    end
+    head_unheld = head_own & ~held & {ENTRIES{lookup}};
+    for (int e = 0; e < ENTRIES; e++) begin
+      automatic int t = e % CPT_TBANKS;
+      automatic logic [CPT_SET_W-1:0] set = head[e*LE_W+LE_SET_LSB+:CPT_SET_W];
+      automatic logic victim = 1'b0;
+      for (int w = 0; w < CPT_WAYS; w++) begin
+        automatic int line = (t * CPT_SETS + int'(set)) * CPT_WAYS + w;
+        automatic logic matched = 1'b0;
+        for (int m = t; m < ENTRIES; m += CPT_TBANKS) begin
+          if (head_unheld[m] && head_way_hit[m*CPT_WAYS+w] && head[m*LE_W+LE_SET_LSB+:CPT_SET_W] == set) begin
+            matched = 1'b1;
+          end
+        end
+        if (cnt_zero[line] && !line_pend[line] && !matched) victim = 1'b1;
+      end
+      head_need[e] = head_unheld[e] && !head_hit[e] && victim;
+    end
+    for (int t = 0; t < CPT_TBANKS; t++) begin
+      head_offer[t] = 1'b0;
+      for (int e = t; e < ENTRIES; e += CPT_TBANKS) head_offer[t] |= head_need[e];
+    end
+  end
+
+  wire head_all_hit = &(~head_valid | head_hit);
+  wire [7:0] free_trackers = 8'($countones(~trk_busy));
+  wire [7:0] offers = 8'($countones(head_offer));
+  wire [7:0] grant_limit = free_trackers < 8'(CPT_FILLS_PER_CYCLE) ? free_trackers : 8'(CPT_FILLS_PER_CYCLE);
+  wire [7:0] grants_expected = offers < grant_limit ? offers : grant_limit;
+
+  // a pass whose lines all hit is all-held in its first lookup cycle; a miss with a victim is
+  // offered in its own cycle, and each cycle allocates in as many offering tag banks as there are
+  // free trackers, at most four
+  a_hit_held_first :
+  assert property (@(posedge clk) disable iff (!active) lookup_first && head_all_hit |-> all_held);
+  a_need_victim :
+  assert property (@(posedge clk) disable iff (!active) need == head_need);
+  a_grant_count :
+  assert property (@(posedge clk) disable iff (!active) 8'($countones(bank_alloc)) == grants_expected);
+
+  // pend of a line: set at the edge of its allocation, cleared exactly at the edge after the last
+  // beat of its fill is on fw, when both beats of the fill have been written
+  logic [LINES*2-1:0] beats_written;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      beats_written <= '0;
+    end else begin
+      for (int i = 0; i < LINES; i++) begin
+        if (line_alloc[i]) begin
+          beats_written[i*2+:2] <= 2'd0;
+        end else if (fw_valid && {fw_tbank, fw_setway} == 9'(i) && beats_written[i*2+:2] != 2'd3) begin
+          beats_written[i*2+:2] <= beats_written[i*2+:2] + 2'd1;
+        end
+      end
+    end
+  end
+
+  a_pend_set_at_alloc :
+  assert property (@(posedge clk) disable iff (!active) ($past(
+      line_alloc
+  ) & ~line_pend) == '0 && (line_pend & ~$past(
+      line_pend
+  ) & ~$past(
+      line_alloc
+  )) == '0);
+  a_pend_clear_after_last :
+  assert property (@(posedge clk) disable iff (!active) ($past(
+      pend_may_clear
+  ) & line_pend) == '0);
+  a_pend_whole_fill :
+  assert property (@(posedge clk) disable iff (!active)
+    fw_valid && fw_beat |-> beats_written[{fw_tbank, fw_setway}*2+:2] == 2'd1);
+
+  c_hit_held_first :
+  cover property (@(posedge clk) disable iff (!active) lookup_first && head_all_hit && head_valid != '0);
+  c_grant_limited :
+  cover property (@(posedge clk) disable iff (!active) offers > grants_expected);
+
   // copies of the input buffer read pointer
   a_rd_copies :
   assert property (@(posedge clk) disable iff (!active) buf_rd_entry == {CPT_PASS_LINES{buf_rd}});
@@ -355,5 +500,29 @@ bind cpt_tag cpt_tag_chk u_chk (
     .trk_cand(u_fill.tag_cand_q),
     .trk_cand_any(u_fill.tag_cand_any_q),
     .buf_rd(tag_buf_rd_q),
-    .buf_rd_entry(tag_buf_rd_entry_q)
+    .buf_rd_entry(tag_buf_rd_entry_q),
+    .line_hit({
+      gen_bank[7].u_bank.tag_hit_q,
+      gen_bank[6].u_bank.tag_hit_q,
+      gen_bank[5].u_bank.tag_hit_q,
+      gen_bank[4].u_bank.tag_hit_q,
+      gen_bank[3].u_bank.tag_hit_q,
+      gen_bank[2].u_bank.tag_hit_q,
+      gen_bank[1].u_bank.tag_hit_q,
+      gen_bank[0].u_bank.tag_hit_q
+    }),
+    .line_tag({
+      gen_bank[7].u_bank.tag_tags_q,
+      gen_bank[6].u_bank.tag_tags_q,
+      gen_bank[5].u_bank.tag_tags_q,
+      gen_bank[4].u_bank.tag_tags_q,
+      gen_bank[3].u_bank.tag_tags_q,
+      gen_bank[2].u_bank.tag_tags_q,
+      gen_bank[1].u_bank.tag_tags_q,
+      gen_bank[0].u_bank.tag_tags_q
+    }),
+    .held(tag_held_q),
+    .all_held(tag_all_held_s1),
+    .need(tag_need_s1),
+    .bank_alloc(tag_bank_al_s1)
 );
