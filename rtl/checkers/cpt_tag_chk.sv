@@ -355,7 +355,7 @@ module cpt_tag_chk (
       automatic logic [CPT_SET_W-1:0] set = head[e*LE_W+LE_SET_LSB+:CPT_SET_W];
       automatic logic victim = 1'b0;
       for (int w = 0; w < CPT_WAYS; w++) begin
-        automatic int line = (t * CPT_SETS + int'(set)) * CPT_WAYS + w;
+        automatic logic [8:0] line = 9'((t * CPT_SETS + int'(set)) * CPT_WAYS + w);
         automatic logic matched = 1'b0;
         for (int m = t; m < ENTRIES; m += CPT_TBANKS) begin
           if (head_unheld[m] && head_way_hit[m*CPT_WAYS+w] && head[m*LE_W+LE_SET_LSB+:CPT_SET_W] == set) begin
