@@ -335,7 +335,7 @@ module cpt_tag_chk (
       automatic logic [CPT_LINE_ADDR_W-1:0] address = head[e*LE_W+LE_ADDR_LSB+:CPT_LINE_ADDR_W];
       automatic logic [CPT_SET_W-1:0] set = head[e*LE_W+LE_SET_LSB+:CPT_SET_W];
       head_valid[e] = head[e*LE_W+LE_VALID_BIT] && !head_err;
-      head_own[e] = head_valid[e];
+      head_own[e]   = head_valid[e];
       for (int m = t; m < e; m += CPT_TBANKS) begin
         if (head[m*LE_W+LE_VALID_BIT] && head[m*LE_W+LE_ADDR_LSB+:CPT_LINE_ADDR_W] == address &&
             head[m*LE_W+LE_SET_LSB+:CPT_SET_W] == set) begin
@@ -386,7 +386,9 @@ module cpt_tag_chk (
   a_need_victim :
   assert property (@(posedge clk) disable iff (!active) need == head_need);
   a_grant_count :
-  assert property (@(posedge clk) disable iff (!active) 8'($countones(bank_alloc)) == grants_expected);
+  assert property (@(posedge clk) disable iff (!active) 8'($countones(
+      bank_alloc
+  )) == grants_expected);
 
   // pend of a line: set at the edge of its allocation, cleared exactly at the edge after the last
   // beat of its fill is on fw, when both beats of the fill have been written
@@ -414,9 +416,7 @@ module cpt_tag_chk (
       line_alloc
   )) == '0);
   a_pend_clear_after_last :
-  assert property (@(posedge clk) disable iff (!active) ($past(
-      pend_may_clear
-  ) & line_pend) == '0);
+  assert property (@(posedge clk) disable iff (!active) ($past(pend_may_clear) & line_pend) == '0);
   a_pend_whole_fill :
   assert property (@(posedge clk) disable iff (!active)
     fw_valid && fw_beat |-> beats_written[{fw_tbank, fw_setway}*2+:2] == 2'd1);
