@@ -25,7 +25,7 @@ alloc: depth 1
 pend: mode prove
 pend: depth 1
 hit_bmc: mode bmc
-hit_bmc: depth 5
+hit_bmc: depth 6
 alloc_bmc: mode bmc
 alloc_bmc: depth 8
 pend_bmc: mode bmc
