@@ -815,9 +815,9 @@ The bound on a whole quad is built as a chain of per-unit proofs. Each unit is p
      - ``cpt_req:prove``
      - none
    * - request queue of ``cpt_desc``
-     - leaves on ``qd`` in push order, one cycle after the first cycle in which it is at the head with both descriptors ready and a quad queue credit held, so two cycles after its push when all of that holds at once
-     - ``cpt_desc:prove`` (bounded, 15 cycles)
-     - descriptors ready at the head: proved only for the read slots (``cpt_desc_cache:texture``, ``sampler``, safety). When a look-ahead hit or a returned read makes the head ready is not proved, because the readiness signals are cut points of ``cpt_desc:prove``. A quad queue credit: returned by ``cpt_probe`` (``cpt_probe:prove``), with no proved bound.
+     - leaves on ``qd`` in push order, one cycle after the first cycle in which it is at the head with both descriptors ready and a quad queue credit held. A quad whose two look-ups hit (index held, or merged onto a read of a quad ahead) is ready in its first cycle at the head, so it leaves two cycles after its push when it has no quad ahead and a credit is held. A quad with a read of its own is ready in the cycle after the last beat of that read is on ``dd``, and never earlier, and leaves as an error quad when a beat of the read failed
+     - ``cpt_desc:prove`` (bounded, 15 cycles) with ``cpt_desc_ready:ready`` (unbounded, both descriptor caches at four entries and four read slots)
+     - a quad queue credit: returned by ``cpt_probe`` (``cpt_probe:prove``), with no proved bound. For a quad with a miss, its read is on ``dr`` within 10 (texture) or 26 (sampler) cycles of the look-up that took its slot, while ``dr_ready`` is never low two cycles in a row (``cpt_desc_ready:read_texture``, ``read_sampler``, four read slots), and memory answers it, with no proved bound. How long a look-up waits for a free read slot is not proved, because a slot is freed only when its quad leaves the head.
    * - ``cpt_aniso``
      - exactly nine cycles
      - ``cpt_pipe:aniso``
@@ -835,9 +835,9 @@ The bound on a whole quad is built as a chain of per-unit proofs. Each unit is p
      - ``cpt_tag:prove``
      - all lines held: not proved. The tag banks and fill trackers are cut away, so neither that a pass whose lines all hit is all-held in its first lookup cycle nor how long a miss waits for a victim way or a tracker is proved. A tracker is freed by every fill completion within 20 cycles of its allocation at the small size with the descriptor port idle (``cpt_fill:progress``). A pending queue credit: returned by ``cpt_data`` one cycle after each pass leaves its queue (``cpt_data:prove``).
    * - pending queue of ``cpt_data``
-     - on ``tx`` one cycle after the first cycle at the head in which none of its lines waits and, for a quad's first pass, a return credit is held, so two cycles after its push when that holds at once
-     - ``cpt_data:prove`` (four queue entries, order unbounded) and ``cpt_data:progress`` (bounded, 14 cycles)
-     - no line waiting: the line wait vector is a cut point, so that a line waits exactly while its ``pend`` bit is set or its fill is in the write stage is checked in simulation only (``a_issue_when_ready``, ``a_issue_lines_present``). When ``cpt_tag`` clears ``pend`` after a fill's last beat is not proved. A fill completes on ``cmp_*`` in the cycle after its last beat reaches ``fb_*`` (``cpt_fill:prove``). A return credit: returned by ``cpt_ret`` with every response (``cpt_ret:prove``).
+     - on ``tx`` one cycle after the first cycle at the head in which none of its lines waits and, for a quad's first pass, a return credit is held, so two cycles after its push when that holds at once. A line waits exactly while its ``pend`` bit is set or its beat is in the fill write stage, so a pass whose last line's last beat is on ``fw_*`` in cycle t issues in t + 2 at the earliest
+     - ``cpt_data:prove`` (four queue entries, order unbounded), ``cpt_data:progress`` (bounded, 14 cycles), ``cpt_data_line:prove`` (the line wait and the issue rule for any head, unbounded) and ``cpt_data:link`` (the two joined with no cut point, bounded, 14 cycles, outside CI)
+     - ``pend`` cleared: see the lookup row. A fill completes on ``cmp_*`` in the cycle after its last beat reaches ``fb_*`` (``cpt_fill:prove``). A return credit: returned by ``cpt_ret`` with every response (``cpt_ret:prove``). That the head is the tracked pass with its own line fields is proved only to 14 cycles (``cpt_data:link``), and for its slot and flags without a bound (``cpt_data:prove``).
    * - ``cpt_fmt``
      - exactly two cycles per pass
      - ``cpt_pipe:fmt``
@@ -847,9 +847,9 @@ The bound on a whole quad is built as a chain of per-unit proofs. Each unit is p
      - ``cpt_pipe:filt``
      - none
    * - return in ``cpt_ret``
-     - leaves within 16 cycles with ``resp_ready`` high
+     - offered on ``resp_*`` in the cycle after its last result arrives when no quad is held ahead of it. With k quads ahead it leaves in exactly the (k + 1)-th cycle with ``resp_ready`` high, so within 16 such cycles
      - ``cpt_ret:prove``
-     - none. The single cycle through an empty return queue is measured, not proved.
+     - none
 
 For a quad whose descriptors and texels all hit, with no quad ahead of it, the proved bounds add up to 2 (``cpt_req``) + 2 (``cpt_desc``) + 9 + 2 + (Nmax - 1) + 5 + 2 (``cpt_tag``) + 2 (``cpt_data``) + 2 + 5 = 31 + (Nmax - 1) cycles from the request handshake to the quad's entry into ``cpt_ret``, and ``cpt_ret:prove`` adds at most 16, so the bound that the proofs give is 47 + (Nmax - 1) cycles. With the single cycle through the empty return queue it is the 32 + (Nmax - 1) cycles of the specification, which ``test_perf.test_hit_latency`` and ``test_perf.test_aniso_hit_latency`` measure. The sum rests on the conditions of the table that are not proved: the head of the request queue ready in its first cycle there, every line of every pass held in its first lookup cycle, and no line waiting at the head of the pending queue. A quad behind others waits for them at each queue, which the bounds of the table express as the cycle after the work ahead has left. With misses, the lookup waits for trackers and victim ways and the pending queue head waits for ``pend`` to clear and for return credits, and no proof bounds these waits, so progress of a whole quad with misses is not proved. At full size it is checked only against the 16,384-cycle limit of ``a_response_progress``.
 
