@@ -612,7 +612,7 @@ Deliberate test bugs
 Formal
 ------
 
-``make formal`` runs the SymbiYosys proofs in ``formal/`` except those listed in ``formal/long.txt``, which ``make formal-long`` runs outside CI (``cpt_data:prove``, ``cpt_addr:prove`` and ``cpt_addr:cover``, each 6 to 26 minutes on a loaded machine, which together would take the CI run on two cores past its 120 minutes). Both run two proofs at a time and prints one line per proof with its result, wall-clock time, engine and depth, then the total time. Any result other than a pass fails the target: a counterexample, an error, an induction that does not close, a cover statement that is not reached, or a proof stopped after ``FORMAL_TIMEOUT`` seconds (5,400 by default, nearly three times the longest time of ``cpt_fill:prove`` on a heavily loaded machine, a guard against a hung solver rather than a time budget). Every harness starts in reset and constrains only the protocol of the unit's neighbours. Each property is written again as a concurrent assertion in a bound checker (``rtl/checkers/cpt_fifo_ram_formal_chk.sv``, ``cpt_ret_formal_chk.sv``, ``cpt_req_formal_chk.sv``, ``cpt_axi_formal_chk.sv``, ``cpt_tag_fill_formal_chk.sv``, ``cpt_desc_cache_formal_chk.sv``, ``cpt_addr_formal_chk.sv`` and ``cpt_tag_formal_chk.sv``, or the unit checkers named below), so that Verilator checks it at full size in every top-level test, and ``cpt_top_formal_chk.sv`` checks the order of responses at the ports of ``cpt_top``. The checkers keep a full reference queue or per-tracker and per-slot state.
+``make formal`` runs the SymbiYosys proofs in ``formal/`` except those listed in ``formal/long.txt``, which ``make formal-long`` runs outside CI (``cpt_data:prove``, ``cpt_addr:prove``, ``cpt_addr:cover`` and ``cpt_data:link``, each 10 to 30 minutes on a loaded machine, which together would take the CI run on two cores past its 120 minutes, and the nine tasks of ``cpt_tag_link``, which have not passed in full). Both run two proofs at a time and prints one line per proof with its result, wall-clock time, engine and depth, then the total time. Any result other than a pass fails the target: a counterexample, an error, an induction that does not close, a cover statement that is not reached, or a proof stopped after ``FORMAL_TIMEOUT`` seconds (5,400 by default, nearly three times the longest time of ``cpt_fill:prove`` on a heavily loaded machine, a guard against a hung solver rather than a time budget). Every harness starts in reset and constrains only the protocol of the unit's neighbours. Each property is written again as a concurrent assertion in a bound checker (``rtl/checkers/cpt_fifo_ram_formal_chk.sv``, ``cpt_ret_formal_chk.sv``, ``cpt_req_formal_chk.sv``, ``cpt_axi_formal_chk.sv``, ``cpt_tag_fill_formal_chk.sv``, ``cpt_desc_cache_formal_chk.sv``, ``cpt_addr_formal_chk.sv`` and ``cpt_tag_formal_chk.sv``, or the unit checkers named below), so that Verilator checks it at full size in every top-level test, and ``cpt_top_formal_chk.sv`` checks the order of responses at the ports of ``cpt_top``. The checkers keep a full reference queue or per-tracker and per-slot state.
 
 The fill proofs take ``cpt_axi`` and ``cpt_tag_fill`` at a small size, set through their module parameters: four trackers, eight AXI ids (fill ids 0 to 3, descriptor ids 6 and 7), one tag bank bit and two set and way bits (eight rows), and 2-bit line addresses and data. The descriptor proofs take ``cpt_desc_cache`` with four read slots, four look-ahead entries, 2-bit descriptor indices and 2-bit beats. The parameters default to the values of ``cpt_defs.vh``, so the full-size design is unchanged. The fill harness shadows every tracker and every row, and it names the tracker that an allocation takes by the rule at the port of ``cpt_tag_fill`` (the k-th allocation of a cycle takes the k-th lowest free tracker), so the row, line and element class allocated to each tracker are known to the properties. The descriptor harness shadows every read slot.
 
@@ -636,7 +636,7 @@ The path proofs take the units between ``cpt_req`` and ``cpt_ret`` one at a time
    * - ``cpt_ret:prove``
      - ``cpt_ret`` at full size (16-entry return queue, 192 slots)
      - ``smtbmc`` with yices, k-induction with k = 4, unbounded
-     - Every response carries the slot at the head of the slot table, so responses leave in the order the requests were accepted. ``resp_valid`` is high exactly while the return path holds a finished quad. A quad picked at any finish leaves once, after the quads ahead of it, with its own slot and error flag, and at the latest in its 16th cycle with ``resp_ready`` high (a counter of those cycles since it finished). Every response releases one slot and returns one credit.
+     - Every response carries the slot at the head of the slot table, so responses leave in the order the requests were accepted. ``resp_valid`` is high exactly while the return path holds a finished quad. A quad picked at any finish leaves once, after the quads ahead of it, with its own slot and error flag, in exactly the (k + 1)-th cycle with ``resp_ready`` high after its finish cycle, where k is the number of quads still held ahead of it after that cycle (at most 15). A quad that finishes with none held ahead is offered on ``resp_*`` in the next cycle. Every response releases one slot and returns one credit.
    * - ``cpt_fill:prove``
      - ``cpt_axi`` and ``cpt_tag_fill`` joined as in ``cpt_top``, small size
      - ``abc pdr``, unbounded
@@ -693,6 +693,22 @@ The path proofs take the units between ``cpt_req`` and ``cpt_ret`` one at a time
      - ``cpt_data`` with its pending queue at four entries and the 16 return credits, with the line wait vector of the head as a cut point
      - ``abc pdr``, unbounded, and ``cpt_data:progress`` with ``abc bmc3``, bounded, 14 cycles from reset
      - Passes leave on ``tx`` in push order, each once, with their slot and quad-last flag, and a pass pushed with its error flag set leaves with it set (``prove``). The head pass issues in the first cycle in which none of its lines waits and, for a quad's first pass, a return credit is held, and it is on ``tx`` in the next cycle (``progress``). At most 16 quads are started on ``tx`` without their return credit back, and a pending queue credit goes back in the cycle after each pass leaves the queue.
+   * - ``cpt_data_line:prove``
+     - ``cpt_data`` at full size, with the head of the pending queue (``data_head_s0`` and its valid) as a cut point, so the queue drops out and any head pass is allowed in any cycle
+     - ``smtbmc`` with yices, k-induction with k = 3, unbounded
+     - A line of the head pass waits exactly while it is valid and its ``pend`` bit is set or a beat of it is in the fill write stage, which holds the beat taken on ``fw_*`` in the cycle before. The head issues in every cycle in which it is valid, no line waits and, for a quad's first pass, a return credit is held, and only then, with ``tx_valid`` and a pending queue credit in the next cycle. No pass issues while a beat of one of its lines is on ``fw_*`` or in the stage, and every bank read is of a valid line with ``pend`` clear. At each of the 256 column macros of the data banks a write is of the row of the beat in the stage and no read at the same edge names that row.
+   * - ``cpt_data:link``
+     - as ``cpt_data:prove`` (four queue entries) with no cut point
+     - ``smtbmc`` with bitwuzla, memories unmapped, bounded, 14 cycles from reset (``make formal-long``)
+     - The tracked pass issues in the first cycle at the head in which no valid line of it, by the line fields it was pushed with, has ``pend`` set or a beat in the fill write stage and, for a quad's first pass, a return credit is held. It is on ``tx`` in the next cycle, and never otherwise.
+   * - ``cpt_desc_ready:ready``, ``read_texture``, ``read_sampler``
+     - ``cpt_desc`` at full size (16-entry request queue, 16 quad queue credits) with both descriptor caches at four entries, four read slots and 3-bit indices, set through the module parameters of ``cpt_desc_cache``
+     - ``smtbmc``, k-induction, unbounded (yices with k = 3, yices with k = 1, bitwuzla with k = 1)
+     - A quad at the head has been looked up or is in its look-up stage. It is ready exactly while both of its descriptors are present, each from a look-up hit or from the last beat of its own read on ``dd`` in an earlier cycle. A quad whose own read failed on any beat leaves with its error flag set. With ``dr_ready`` never low two cycles in a row, the texture read of a quad is on ``dr`` at most 2 x 4 + 2 cycles after the look-up that took its slot and its sampler read at most 6 x 4 + 2 cycles after it, because texture reads go first.
+   * - ``cpt_tag_link:hit``, ``alloc``, ``pend`` and their ``_bmc`` and ``_cover`` forms
+     - ``cpt_tag`` at full size without the all-held cut point (8 tag banks of 16 sets and 4 ways, 96 trackers, 192 pending queue credits), with a model of the lookup compare and owner rule in the harness
+     - ``smtbmc``, k-induction (``hit``, ``alloc``, ``pend``) and BMC (``hit_bmc`` 6 cycles, ``pend_bmc`` 8 cycles), all in ``make formal-long``, none passed in full
+     - A pass whose lines all hit is all-held in its first lookup cycle (``hit``). A missing line is offered for allocation exactly when its set has a way with a zero count, ``pend`` clear and no match by the same pass, and each lookup cycle allocates in min(4, free trackers, offering tag banks) tag banks (``alloc``). ``pend`` is set at allocation and clears at the edge after the last beat of the fill is on ``fw_*``, only after both beats (``pend``). The k-induction tasks of ``hit`` and ``pend`` ran 7 to 13 minutes without a result, because of the proof that the harness's compare matches the design's. ``hit_bmc`` found no counterexample in a run that finished 5 cycles after reset in 26 minutes, with line addresses held to their two lowest bits, and ``pend_bmc`` ends before any fill can complete. ``alloc``, ``alloc_bmc`` and the cover tasks have not been run on the design. ``make formal-long`` therefore fails on these tasks.
 
 Five of the path proofs are bounded. Under ``abc pdr`` on the shared machine (load 25 to 37), ``cpt_addr:prove`` and ``cpt_desc:prove`` had proved four and two of their assertions when they were stopped at 30 minutes, ``cpt_probe:prove`` had proved one after 20 minutes, and the two progress assertions of ``cpt_data`` had not closed after 30 minutes, while the same harness without them closed, in 5 minutes in one run and 27 minutes in the run of ``make formal`` below, which is why ``cpt_data`` has two tasks. k-induction would need invariants that place the tracked item in the queue RAM, as those of ``cpt_ret:prove`` do, and they have not been written. The depths are what ``abc bmc3`` reached in two to seven minutes on that machine. They check every behaviour of the first 15 or 16 cycles after reset, which fills the pass queue of ``cpt_addr`` (eight entries behind five pipeline stages) but cannot fill the 16-entry queues of ``cpt_desc`` and ``cpt_probe``, which take at most one quad per cycle, so those two units at a full queue are checked only in simulation. ``cpt_data:progress`` at 14 cycles fills its four-entry queue. ``cpt_pipe:aniso``, ``fmt`` and ``filt``, ``cpt_tag:prove`` and ``cpt_data:prove`` are unbounded.
 
@@ -721,7 +737,7 @@ The harnesses assume the following of the environment:
 
 The simulation checkers add, at full size: ``a_offer_free_tracker``, ``a_request_once``, ``a_beat_waiting``, ``a_write_alloc_row`` and ``a_complete_alloc_row`` in ``cpt_tag_fill_formal_chk.sv`` for the properties of ``cpt_fill:prove``, ``a_request_fair`` and ``a_request_open`` for those of ``cpt_fill:fair`` (at most 95 requests of others and 96 open cycles), ``a_fill_progress`` (no fill stays open for 4,096 cycles), ``a_alloc_slot_free``, ``a_read_offered``, ``a_read_once``, ``a_read_order``, ``a_read_index`` and ``a_head_after_read`` in ``cpt_desc_cache_formal_chk.sv`` for the descriptor proofs, ``a_leave_within_ready`` in ``cpt_ret_formal_chk.sv``, ``a_accept_slot``, ``a_accept_queue_room``, ``a_push_accepted``, ``a_push_order``, ``a_push_latency``, ``a_head_oldest`` and ``a_tag_held`` in ``cpt_req_formal_chk.sv`` for ``cpt_req:prove``, and ``a_accept_slot_free``, ``a_response_open``, ``a_response_order`` and ``a_response_progress`` in ``cpt_top_formal_chk.sv``, which keep the tags of accepted requests in a queue and check every response against the oldest. ``a_response_progress`` (no accepted request waits for 16,384 cycles with ``resp_ready`` high) guards against a hang like ``a_fill_progress`` and is not a proved bound, because the testbench memory has no latency bound that a proof could use. The 20-cycle bound of ``cpt_fill:progress`` holds only for the memory and descriptor traffic of that proof, and the testbench memory is slower, so at full size the completion of a fill is checked only against the 4,096-cycle limit.
 
-The path proofs have the same properties in the unit checkers, at full size: ``a_latency``, ``a_no_spurious``, ``a_slot``, ``a_error`` and ``a_cube_pop`` in ``cpt_aniso_chk.sv`` for ``cpt_pipe:aniso``, ``a_latency``, ``a_no_spurious`` and ``a_fields`` in ``cpt_fmt_chk.sv`` for ``cpt_pipe:fmt``, ``a_response``, ``a_no_early``, ``a_order`` and ``a_error`` in ``cpt_filt_chk.sv`` for ``cpt_pipe:filt``, ``a_slot_order``, ``a_issue_latency``, ``a_qq_needs_credit``, ``a_issue_needs_credit`` and ``a_credit_follows_pop`` in ``cpt_desc_chk.sv`` for ``cpt_desc:prove``, ``a_quad_identity``, ``a_first_frames``, ``a_probe_count``, ``a_pc_credit``, ``a_pq_credit_bound``, ``a_empty_latency`` and ``a_no_bubble`` in ``cpt_probe_chk.sv`` for the two proofs of ``cpt_probe``, ``a_pass_in_order`` and ``a_credit_per_pass`` in ``cpt_addr_chk.sv`` with ``a_offer_within`` and ``a_offer_not_early`` in ``cpt_addr_formal_chk.sv`` for ``cpt_addr:prove``, ``a_order`` and ``a_pd_credit`` in ``cpt_tag_chk.sv`` with ``a_pending_bound``, ``a_ready_room``, ``a_ready_when_room``, ``a_leave_when_held`` and ``a_leave_only_when_held`` in ``cpt_tag_formal_chk.sv`` for ``cpt_tag:prove``, and ``a_head_in_order``, ``a_tx_in_order``, ``a_tx_error``, ``a_tx_per_pass``, ``a_issue_when_ready``, ``a_issue_lines_present``, ``a_issue_credit_held``, ``a_credits_bounded`` and ``a_pd_credit_per_pass`` in ``cpt_data_chk.sv`` for ``cpt_data:prove``. The unit checkers state some of these on the unit's own flops rather than on a tracked item at the ports: ``a_no_bubble`` and ``a_empty_latency`` of ``cpt_probe`` hold while the unit holds a pass queue credit, which ``cpt_probe:progress`` derives from the credit timing at its ports, and the issue rules of ``cpt_desc`` and ``cpt_data`` are checked on the head of their queues. The checkers of ``cpt_data`` also decode the line wait of the head pass themselves, which is the cut point of ``cpt_data:prove``.
+The path proofs have the same properties in the unit checkers, at full size: ``a_latency``, ``a_no_spurious``, ``a_slot``, ``a_error`` and ``a_cube_pop`` in ``cpt_aniso_chk.sv`` for ``cpt_pipe:aniso``, ``a_latency``, ``a_no_spurious`` and ``a_fields`` in ``cpt_fmt_chk.sv`` for ``cpt_pipe:fmt``, ``a_response``, ``a_no_early``, ``a_order`` and ``a_error`` in ``cpt_filt_chk.sv`` for ``cpt_pipe:filt``, ``a_slot_order``, ``a_issue_latency``, ``a_qq_needs_credit``, ``a_issue_needs_credit`` and ``a_credit_follows_pop`` in ``cpt_desc_chk.sv`` for ``cpt_desc:prove``, ``a_quad_identity``, ``a_first_frames``, ``a_probe_count``, ``a_pc_credit``, ``a_pq_credit_bound``, ``a_empty_latency`` and ``a_no_bubble`` in ``cpt_probe_chk.sv`` for the two proofs of ``cpt_probe``, ``a_pass_in_order`` and ``a_credit_per_pass`` in ``cpt_addr_chk.sv`` with ``a_offer_within`` and ``a_offer_not_early`` in ``cpt_addr_formal_chk.sv`` for ``cpt_addr:prove``, ``a_order`` and ``a_pd_credit`` in ``cpt_tag_chk.sv`` with ``a_pending_bound``, ``a_ready_room``, ``a_ready_when_room``, ``a_leave_when_held`` and ``a_leave_only_when_held`` in ``cpt_tag_formal_chk.sv`` for ``cpt_tag:prove``, and ``a_head_in_order``, ``a_tx_in_order``, ``a_tx_error``, ``a_tx_per_pass``, ``a_issue_when_ready``, ``a_issue_lines_present``, ``a_issue_credit_held``, ``a_credits_bounded`` and ``a_pd_credit_per_pass`` in ``cpt_data_chk.sv`` for ``cpt_data:prove``. The unit checkers state some of these on the unit's own flops rather than on a tracked item at the ports: ``a_no_bubble`` and ``a_empty_latency`` of ``cpt_probe`` hold while the unit holds a pass queue credit, which ``cpt_probe:progress`` derives from the credit timing at its ports, and the issue rules of ``cpt_desc`` and ``cpt_data`` are checked on the head of their queues. The checkers of ``cpt_data`` also decode the line wait of the head pass themselves, which is the cut point of ``cpt_data:prove``. The new proofs have theirs too: ``a_line_wait_exact``, ``a_issue_exact``, ``a_credits_match``, ``a_stage_holds_beat`` and ``a_read_not_written`` in ``cpt_data_chk.sv`` for ``cpt_data_line:prove`` (``a_read_not_written`` in its bank-level form, the stage's row against the read rows of its bank), ``a_leave_exact_ready`` and ``a_empty_next_cycle`` in ``cpt_ret_formal_chk.sv`` for ``cpt_ret:prove``, ``a_head_looked_up``, ``a_head_ready``, ``a_read_fail_error``, ``a_tex_read_bound`` and ``a_smp_read_bound`` in ``cpt_desc_chk.sv`` for ``cpt_desc_ready`` (the read bounds at 16 slots, 34 and 98 cycles, checked only for reads during whose wait ``dr_ready`` was never low two cycles in a row), and ``a_hit_held_first``, ``a_need_victim``, ``a_grant_count``, ``a_pend_set_at_alloc``, ``a_pend_clear_after_last`` and ``a_pend_whole_fill`` in ``cpt_tag_chk.sv`` for ``cpt_tag_link``.
 
 ``make formal`` passed all 18 proofs in 329 s of wall-clock time, two at a time, on a shared 8-core machine under a load of about 25:
 
@@ -833,7 +849,7 @@ The bound on a whole quad is built as a chain of per-unit proofs. Each unit is p
    * - lookup in ``cpt_tag``
      - leaves on ``pd`` one cycle after the first cycle at the lookup stage in which every line it needs is held, hit or allocated and a pending queue credit is free, so two cycles after it is taken when that holds at once
      - ``cpt_tag:prove``
-     - all lines held: not proved. The tag banks and fill trackers are cut away, so neither that a pass whose lines all hit is all-held in its first lookup cycle nor how long a miss waits for a victim way or a tracker is proved. A tracker is freed by every fill completion within 20 cycles of its allocation at the small size with the descriptor port idle (``cpt_fill:progress``). A pending queue credit: returned by ``cpt_data`` one cycle after each pass leaves its queue (``cpt_data:prove``).
+     - all lines held: not proved. A pass whose lines all hit by the placement rule is all-held in its first lookup cycle, and in every lookup cycle a missing line is offered for allocation exactly when its set has a way with a zero count, ``pend`` clear and no match by a lookup of the same pass, and as many tag banks allocate as there are offering tag banks and free trackers, at most four. ``a_hit_held_first``, ``a_need_victim`` and ``a_grant_count`` of ``cpt_tag_chk.sv`` check this at full size in every unit and top-level test. ``cpt_tag_link:hit_bmc`` checks the first rule for any line state only to 6 cycles after reset, with line addresses held to their two lowest bits, and the k-induction tasks of ``cpt_tag_link`` have not closed (all outside CI). The total wait of a miss is not proved. With every fill completing within F cycles of its allocation and every reference released within R cycles of its pass leaving on ``pd``, the two rules give all-held by max(F, R) + 8 cycles after the first lookup cycle, because a pass holds at most four lines of a set and takes at most one line per tag bank and four per cycle, but this is derived, not proved. A tracker is freed by every fill completion within 20 cycles of its allocation at the small size with the descriptor port idle (``cpt_fill:progress``). ``pend``: ``cpt_tag`` sets it at the edge of the allocation and clears it at the edge after the last beat of the fill is on ``fw_*``, which loads that beat into the fill write stage, only after both beats have been written (``a_pend_set_at_alloc``, ``a_pend_clear_after_last``, ``a_pend_whole_fill`` and ``a_pend_clear_at_write`` in every test). ``cpt_tag_link:pend`` has not closed, and ``cpt_tag_link:pend_bmc`` (8 cycles) ends before any fill can complete. A pending queue credit: returned by ``cpt_data`` one cycle after each pass leaves its queue (``cpt_data:prove``).
    * - pending queue of ``cpt_data``
      - on ``tx`` one cycle after the first cycle at the head in which none of its lines waits and, for a quad's first pass, a return credit is held, so two cycles after its push when that holds at once. A line waits exactly while its ``pend`` bit is set or its beat is in the fill write stage, so a pass whose last line's last beat is on ``fw_*`` in cycle t issues in t + 2 at the earliest
      - ``cpt_data:prove`` (four queue entries, order unbounded), ``cpt_data:progress`` (bounded, 14 cycles), ``cpt_data_line:prove`` (the line wait and the issue rule for any head, unbounded) and ``cpt_data:link`` (the two joined with no cut point, bounded, 14 cycles, outside CI)
@@ -851,7 +867,7 @@ The bound on a whole quad is built as a chain of per-unit proofs. Each unit is p
      - ``cpt_ret:prove``
      - none
 
-For a quad whose descriptors and texels all hit, with no quad ahead of it, the proved bounds add up to 2 (``cpt_req``) + 2 (``cpt_desc``) + 9 + 2 + (Nmax - 1) + 5 + 2 (``cpt_tag``) + 2 (``cpt_data``) + 2 + 5 = 31 + (Nmax - 1) cycles from the request handshake to the quad's entry into ``cpt_ret``, and ``cpt_ret:prove`` adds at most 16, so the bound that the proofs give is 47 + (Nmax - 1) cycles. With the single cycle through the empty return queue it is the 32 + (Nmax - 1) cycles of the specification, which ``test_perf.test_hit_latency`` and ``test_perf.test_aniso_hit_latency`` measure. The sum rests on the conditions of the table that are not proved: the head of the request queue ready in its first cycle there, every line of every pass held in its first lookup cycle, and no line waiting at the head of the pending queue. A quad behind others waits for them at each queue, which the bounds of the table express as the cycle after the work ahead has left. With misses, the lookup waits for trackers and victim ways and the pending queue head waits for ``pend`` to clear and for return credits, and no proof bounds these waits, so progress of a whole quad with misses is not proved. At full size it is checked only against the 16,384-cycle limit of ``a_response_progress``.
+For a quad whose descriptors and texels all hit, with no quad ahead of it, the proved bounds add up to 2 (``cpt_req``) + 2 (``cpt_desc``) + 9 + 2 + (Nmax - 1) + 5 + 2 (``cpt_tag``) + 2 (``cpt_data``) + 2 + 5 = 31 + (Nmax - 1) cycles from the request handshake to the quad's entry into ``cpt_ret``, and ``cpt_ret:prove`` adds exactly one cycle when no quad is held ahead in the return queue, so the bound that the proofs give is the 32 + (Nmax - 1) cycles of the specification, which ``test_perf.test_hit_latency`` and ``test_perf.test_aniso_hit_latency`` also measure. The sum rests on two conditions that no proof covers in full: every line of every pass held in its first lookup cycle (checked in every test and by a BMC of 6 cycles), and the ``pend`` bits of a hitting pass's lines clear when it reaches the head of the pending queue. That the head of the request queue is ready in its first cycle there when both look-ups hit is proved at four read slots (``cpt_desc_ready:ready``), and that a line of the head pass of ``cpt_data`` waits only while its ``pend`` bit is set or its beat is in the fill write stage is proved for any head (``cpt_data_line:prove``). A quad behind others waits for them at each queue, which the bounds of the table express as the cycle after the work ahead has left. With misses, the lookup waits for trackers and victim ways and the pending queue head waits for ``pend`` to clear and for return credits. No proof bounds the lookup's waits or the wait for a free descriptor read slot, so progress of a whole quad with misses is not proved. At full size it is checked only against the 16,384-cycle limit of ``a_response_progress``.
 
 Request order across the path follows from the same proofs. ``cpt_req:prove`` puts accepted requests on the ring slots in request order. ``cpt_desc:prove``, ``cpt_pipe:aniso``, ``cpt_probe:prove``, ``cpt_addr:prove``, ``cpt_tag:prove``, ``cpt_data:prove``, ``cpt_pipe:fmt`` and ``cpt_pipe:filt`` each show that work leaves in the order in which it arrived, each item once and with its own slot, and ``cpt_probe:prove`` shows that each quad becomes one run of probe cycles marked first and last, which ``cpt_data:prove`` and ``cpt_pipe:filt`` take as given. Quads therefore reach ``cpt_ret`` in slot order, which is what ``cpt_ret:prove`` assumes. Its other two assumptions hold as well: every slot that reaches it was allocated by ``cpt_req``, and ``cpt_data:prove`` shows that at most 16 quads are started on ``tx`` without their return credit back, which bounds the quads in ``cpt_fmt``, ``cpt_filt`` and the return queue together. One link is proved at a reduced size. The pending queue of ``cpt_data`` holds four entries in its proof against 192 in the design, and the queue itself (``cpt_fifo_sliced`` over ``cpt_fifo_ram``) is proved only at depths 4 and 6 (``cpt_fifo_ram:depth4``, ``depth6``) and checked at 192 entries in simulation (``a_head_in_order`` and ``a_tx_in_order`` of ``cpt_data_chk.sv``). The cube queue between ``cpt_cube`` and ``cpt_aniso`` decides only which cube record a quad reads, not its order, and ``cpt_pipe:aniso`` proves only that it is popped once per quad. ``cpt_top_formal_chk.sv`` still checks the order of responses at the ports in every top-level test. A proof of ``cpt_req`` and ``cpt_ret`` joined in one harness at full size, under ``abc pdr`` and without invariants, had not closed after 12 minutes on a machine under a load of about 30 and was stopped.
 
@@ -914,5 +930,47 @@ Each proof was run once on a copy of the RTL with a deliberate test bug, which i
    * - ``cpt_addr:prove``
      - the pass queue credit is returned when a pass enters the queue instead of when it leaves
      - fails at step 5, a credit returned in a cycle in which no pass is taken
+   * - ``cpt_data_line:prove``
+     - the fill write stage left out of the line wait
+     - fails at step 2 on the line wait, the issue rule, the read of a waiting line and a column macro read of the row written at the same edge
+   * - ``cpt_data_line:prove``
+     - the column macros written at the row of the beat on ``fw_*`` instead of the row in the stage
+     - fails at step 2, a macro write of a row other than the stage's, read at the same edge
+   * - ``cpt_data_line:prove``
+     - a quad's first pass issues with no return credit held
+     - fails at step 17 (``abc bmc3``), a pass issued while not ready, once the 16 credits are used up
+   * - ``cpt_data:link``
+     - the fill write stage left out of the line wait
+     - fails at step 3, a pass on ``tx`` before it was ready
+   * - ``cpt_ret:prove`` (latency)
+     - the bypass taken only while the output register is empty, not while it is handed over
+     - fails at step 4, a quad finished behind an empty queue and not offered in the next cycle
+   * - ``cpt_desc_ready:ready``
+     - the head's readiness loses the bypass of a look-up in stage b
+     - fails at step 9 on the readiness assertion
+   * - ``cpt_desc_ready:ready``
+     - the head's texture hit ignores the recorded hit
+     - fails at step 9 on the readiness assertion
+   * - ``cpt_desc_ready:ready``
+     - a read slot is marked done on every beat, not only the last
+     - fails at step 7, ready after the first texture beat
+   * - ``cpt_desc_ready:ready``
+     - the beat error of an earlier beat is forgotten
+     - fails at step 9 on the error assertion
+   * - ``cpt_desc_ready:read_texture``
+     - the ``dr`` register reloads only when empty
+     - fails at step 14 on the texture read bound
+   * - ``cpt_desc_ready:read_sampler``
+     - reads are held back while beats return
+     - fails at step 15, but on the texture read bound, which the task also asserts, so no fault was shown to break the sampler bound itself
+   * - ``cpt_tag_link:hit_bmc``
+     - the all-held signal ignores the lines taken in the current cycle
+     - fails in cycle 3
+   * - ``cpt_tag_link:alloc_bmc``
+     - a way matched by the same pass can be the victim
+     - fails in cycle 3
+   * - ``cpt_tag_link:pend_bmc``
+     - a fill completes, and ``pend`` clears, on its first beat
+     - fails in cycle 8 of a run to 16 cycles, so the committed depth of 8 would miss it
 
-The bypass fault was also run in simulation on a copy. ``test_cache.test_output_backpressure`` stops on ``a_bypass_only_empty`` of ``cpt_ret_chk.sv``, and with that checker removed from the copy it stops on ``a_oldest_first`` of ``cpt_ret_formal_chk.sv``. The tag fault of ``cpt_req:prove`` was also run in simulation on a copy. ``test_cache.test_hit_under_miss`` stops on ``a_tag_held`` of ``cpt_req_formal_chk.sv`` at 956 ns, and with that checker and ``cpt_req_chk.sv`` removed from the copy it stops on ``a_response_order`` of ``cpt_top_formal_chk.sv`` at 959 ns. The proofs of ``cpt_probe`` and ``cpt_desc`` have not been run against a deliberate fault. A deliberate test bug for ``cpt_tag_formal_chk.sv`` was run in simulation on a copy, in which the lookup pass of ``cpt_tag`` also waits in every cycle in which a new pass is taken: ``test_cache.test_output_backpressure`` stops on ``a_leave_when_held`` at 269 ns. ``cpt_addr_formal_chk.sv`` and the other formal checkers were not run against a deliberate fault in simulation.
+The bypass fault was also run in simulation on a copy. ``test_cache.test_output_backpressure`` stops on ``a_bypass_only_empty`` of ``cpt_ret_chk.sv``, and with that checker removed from the copy it stops on ``a_oldest_first`` of ``cpt_ret_formal_chk.sv``. The tag fault of ``cpt_req:prove`` was also run in simulation on a copy. ``test_cache.test_hit_under_miss`` stops on ``a_tag_held`` of ``cpt_req_formal_chk.sv`` at 956 ns, and with that checker and ``cpt_req_chk.sv`` removed from the copy it stops on ``a_response_order`` of ``cpt_top_formal_chk.sv`` at 959 ns. The proofs of ``cpt_probe`` and ``cpt_desc:prove`` have not been run against a deliberate fault. The readiness fault of ``cpt_desc_ready`` stops ``test_descriptors.test_all_ids_outstanding`` on ``a_head_ready`` at 8,865 ns, and the ``dr`` reload fault stops ``test_descriptors.test_head_and_look_ahead_on_one_quad`` on the older ``a_tex_send_once``, so ``a_tex_read_bound``, ``a_smp_read_bound`` and ``a_read_fail_error`` were not shown to fire in simulation. The fault of the line wait of ``cpt_data`` stops ``test_fill_timing.test_pass_waits_for_fill_write`` on ``a_issue_exact`` at 334 ns, on ``a_line_wait_exact`` with that one removed, and on ``a_read_not_written`` with those two, ``a_issue_after_write`` and ``a_read_present_row`` removed. The bypass fault of the ``cpt_ret`` latency stops ``test_perf.test_hit_throughput`` on ``a_leave_exact_ready`` at 1,021 ns with ``a_held_count``, ``a_bypass_latency`` and ``a_offered_while_held`` removed from the copy. In the unit testbench of ``cpt_tag``, ``a_hit_held_first``, ``a_need_victim``, ``a_grant_count`` and ``a_pend_set_at_alloc`` each fired on a fault of a copy, and ``a_pend_clear_after_last`` and ``a_pend_whole_fill`` have not been shown to fire on a fault of their own. A deliberate test bug for ``cpt_tag_formal_chk.sv`` was run in simulation on a copy, in which the lookup pass of ``cpt_tag`` also waits in every cycle in which a new pass is taken: ``test_cache.test_output_backpressure`` stops on ``a_leave_when_held`` at 269 ns. ``cpt_addr_formal_chk.sv`` and the other formal checkers were not run against a deliberate fault in simulation.
