@@ -707,7 +707,7 @@ The path proofs take the units between ``cpt_req`` and ``cpt_ret`` one at a time
      - A quad at the head has been looked up or is in its look-up stage. It is ready exactly while both of its descriptors are present, each from a look-up hit or from the last beat of its own read on ``dd`` in an earlier cycle. A quad whose own read failed on any beat leaves with its error flag set. With ``dr_ready`` never low two cycles in a row, the texture read of a quad is on ``dr`` at most 2 x 4 + 2 cycles after the look-up that took its slot and its sampler read at most 6 x 4 + 2 cycles after it, because texture reads go first.
    * - ``cpt_tag_link:hit``, ``alloc``, ``pend`` and their ``_bmc`` and ``_cover`` forms
      - ``cpt_tag`` at full size without the all-held cut point (8 tag banks of 16 sets and 4 ways, 96 trackers, 192 pending queue credits), with a model of the lookup compare and owner rule in the harness
-     - ``smtbmc``, k-induction (``hit``, ``alloc``, ``pend``) and BMC (``hit_bmc`` 6 cycles, ``pend_bmc`` 8 cycles), all in ``make formal-long``, none passed in full
+     - ``smtbmc``, k-induction (``hit``, ``alloc``, ``pend``) and BMC (``hit_bmc`` set to 6 cycles and run to 5, ``pend_bmc`` 8 cycles), all in ``make formal-long``, none passed in full
      - A pass whose lines all hit is all-held in its first lookup cycle (``hit``). A missing line is offered for allocation exactly when its set has a way with a zero count, ``pend`` clear and no match by the same pass, and each lookup cycle allocates in min(4, free trackers, offering tag banks) tag banks (``alloc``). ``pend`` is set at allocation and clears at the edge after the last beat of the fill is on ``fw_*``, only after both beats (``pend``). The k-induction tasks of ``hit`` and ``pend`` ran 7 to 13 minutes without a result, because of the proof that the harness's compare matches the design's. ``hit_bmc`` found no counterexample in a run that finished 5 cycles after reset in 26 minutes, with line addresses held to their two lowest bits, and ``pend_bmc`` ends before any fill can complete. ``alloc``, ``alloc_bmc`` and the cover tasks have not been run on the design. ``make formal-long`` therefore fails on these tasks.
 
 Five of the path proofs are bounded. Under ``abc pdr`` on the shared machine (load 25 to 37), ``cpt_addr:prove`` and ``cpt_desc:prove`` had proved four and two of their assertions when they were stopped at 30 minutes, ``cpt_probe:prove`` had proved one after 20 minutes, and the two progress assertions of ``cpt_data`` had not closed after 30 minutes, while the same harness without them closed, in 5 minutes in one run and 27 minutes in the run of ``make formal`` below, which is why ``cpt_data`` has two tasks. k-induction would need invariants that place the tracked item in the queue RAM, as those of ``cpt_ret:prove`` do, and they have not been written. The depths are what ``abc bmc3`` reached in two to seven minutes on that machine. They check every behaviour of the first 15 or 16 cycles after reset, which fills the pass queue of ``cpt_addr`` (eight entries behind five pipeline stages) but cannot fill the 16-entry queues of ``cpt_desc`` and ``cpt_probe``, which take at most one quad per cycle, so those two units at a full queue are checked only in simulation. ``cpt_data:progress`` at 14 cycles fills its four-entry queue. ``cpt_pipe:aniso``, ``fmt`` and ``filt``, ``cpt_tag:prove`` and ``cpt_data:prove`` are unbounded.
@@ -849,7 +849,7 @@ The bound on a whole quad is built as a chain of per-unit proofs. Each unit is p
    * - lookup in ``cpt_tag``
      - leaves on ``pd`` one cycle after the first cycle at the lookup stage in which every line it needs is held, hit or allocated and a pending queue credit is free, so two cycles after it is taken when that holds at once
      - ``cpt_tag:prove``
-     - all lines held: not proved. A pass whose lines all hit by the placement rule is all-held in its first lookup cycle, and in every lookup cycle a missing line is offered for allocation exactly when its set has a way with a zero count, ``pend`` clear and no match by a lookup of the same pass, and as many tag banks allocate as there are offering tag banks and free trackers, at most four. ``a_hit_held_first``, ``a_need_victim`` and ``a_grant_count`` of ``cpt_tag_chk.sv`` check this at full size in every unit and top-level test. ``cpt_tag_link:hit_bmc`` checks the first rule for any line state only to 6 cycles after reset, with line addresses held to their two lowest bits, and the k-induction tasks of ``cpt_tag_link`` have not closed (all outside CI). The total wait of a miss is not proved. With every fill completing within F cycles of its allocation and every reference released within R cycles of its pass leaving on ``pd``, the two rules give all-held by max(F, R) + 8 cycles after the first lookup cycle, because a pass holds at most four lines of a set and takes at most one line per tag bank and four per cycle, but this is derived, not proved. A tracker is freed by every fill completion within 20 cycles of its allocation at the small size with the descriptor port idle (``cpt_fill:progress``). ``pend``: ``cpt_tag`` sets it at the edge of the allocation and clears it at the edge after the last beat of the fill is on ``fw_*``, which loads that beat into the fill write stage, only after both beats have been written (``a_pend_set_at_alloc``, ``a_pend_clear_after_last``, ``a_pend_whole_fill`` and ``a_pend_clear_at_write`` in every test). ``cpt_tag_link:pend`` has not closed, and ``cpt_tag_link:pend_bmc`` (8 cycles) ends before any fill can complete. A pending queue credit: returned by ``cpt_data`` one cycle after each pass leaves its queue (``cpt_data:prove``).
+     - all lines held: not proved. A pass whose lines all hit by the placement rule is all-held in its first lookup cycle, and in every lookup cycle a missing line is offered for allocation exactly when its set has a way with a zero count, ``pend`` clear and no match by a lookup of the same pass, and as many tag banks allocate as there are offering tag banks and free trackers, at most four. ``a_hit_held_first``, ``a_need_victim`` and ``a_grant_count`` of ``cpt_tag_chk.sv`` check this at full size in every unit and top-level test. ``cpt_tag_link:hit_bmc`` checks the first rule for any line state only to 5 cycles after reset, with line addresses held to their two lowest bits, and the k-induction tasks of ``cpt_tag_link`` have not closed (all outside CI). The total wait of a miss is not proved. With every fill completing within F cycles of its allocation and every reference released within R cycles of its pass leaving on ``pd``, the two rules give all-held by max(F, R) + 8 cycles after the first lookup cycle, because a pass holds at most four lines of a set and takes at most one line per tag bank and four per cycle, but this is derived, not proved. A tracker is freed by every fill completion within 20 cycles of its allocation at the small size with the descriptor port idle (``cpt_fill:progress``). ``pend``: ``cpt_tag`` sets it at the edge of the allocation and clears it at the edge after the last beat of the fill is on ``fw_*``, which loads that beat into the fill write stage, only after both beats have been written (``a_pend_set_at_alloc``, ``a_pend_clear_after_last``, ``a_pend_whole_fill`` and ``a_pend_clear_at_write`` in every test). ``cpt_tag_link:pend`` has not closed, and ``cpt_tag_link:pend_bmc`` (8 cycles) ends before any fill can complete. A pending queue credit: returned by ``cpt_data`` one cycle after each pass leaves its queue (``cpt_data:prove``).
    * - pending queue of ``cpt_data``
      - on ``tx`` one cycle after the first cycle at the head in which none of its lines waits and, for a quad's first pass, a return credit is held, so two cycles after its push when that holds at once. A line waits exactly while its ``pend`` bit is set or its beat is in the fill write stage, so a pass whose last line's last beat is on ``fw_*`` in cycle t issues in t + 2 at the earliest
      - ``cpt_data:prove`` (four queue entries, order unbounded), ``cpt_data:progress`` (bounded, 14 cycles), ``cpt_data_line:prove`` (the line wait and the issue rule for any head, unbounded) and ``cpt_data:link`` (the two joined with no cut point, bounded, 14 cycles, outside CI)
