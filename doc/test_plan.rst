@@ -867,7 +867,7 @@ The bound on a whole quad is built as a chain of per-unit proofs. Each unit is p
      - ``cpt_ret:prove``
      - none
 
-For a quad whose descriptors and texels all hit, with no quad ahead of it, the proved bounds add up to 2 (``cpt_req``) + 2 (``cpt_desc``) + 9 + 2 + (Nmax - 1) + 5 + 2 (``cpt_tag``) + 2 (``cpt_data``) + 2 + 5 = 31 + (Nmax - 1) cycles from the request handshake to the quad's entry into ``cpt_ret``, and ``cpt_ret:prove`` adds exactly one cycle when no quad is held ahead in the return queue, so the bound that the proofs give is the 32 + (Nmax - 1) cycles of the specification, which ``test_perf.test_hit_latency`` and ``test_perf.test_aniso_hit_latency`` also measure. The sum rests on two conditions that no proof covers in full: every line of every pass held in its first lookup cycle (checked in every test and by a BMC of 6 cycles), and the ``pend`` bits of a hitting pass's lines clear when it reaches the head of the pending queue. That the head of the request queue is ready in its first cycle there when both look-ups hit is proved at four read slots (``cpt_desc_ready:ready``), and that a line of the head pass of ``cpt_data`` waits only while its ``pend`` bit is set or its beat is in the fill write stage is proved for any head (``cpt_data_line:prove``). A quad behind others waits for them at each queue, which the bounds of the table express as the cycle after the work ahead has left. With misses, the lookup waits for trackers and victim ways and the pending queue head waits for ``pend`` to clear and for return credits. No proof bounds the lookup's waits or the wait for a free descriptor read slot, so progress of a whole quad with misses is not proved. At full size it is checked only against the 16,384-cycle limit of ``a_response_progress``.
+For a quad whose descriptors and texels all hit, with no quad ahead of it, the proved bounds add up to 2 (``cpt_req``) + 2 (``cpt_desc``) + 9 + 2 + (Nmax - 1) + 5 + 2 (``cpt_tag``) + 2 (``cpt_data``) + 2 + 5 = 31 + (Nmax - 1) cycles from the request handshake to the quad's entry into ``cpt_ret``, and ``cpt_ret:prove`` adds exactly one cycle when no quad is held ahead in the return queue, so the bound that the proofs give is the 32 + (Nmax - 1) cycles of the specification, which ``test_perf.test_hit_latency`` and ``test_perf.test_aniso_hit_latency`` also measure. The sum rests on two conditions that no proof covers in full: every line of every pass held in its first lookup cycle (checked in every test and by a BMC that reached 5 cycles), and the ``pend`` bits of a hitting pass's lines clear when it reaches the head of the pending queue. That the head of the request queue is ready in its first cycle there when both look-ups hit is proved at four read slots (``cpt_desc_ready:ready``), and that a line of the head pass of ``cpt_data`` waits only while its ``pend`` bit is set or its beat is in the fill write stage is proved for any head (``cpt_data_line:prove``). A quad behind others waits for them at each queue, which the bounds of the table express as the cycle after the work ahead has left. With misses, the lookup waits for trackers and victim ways and the pending queue head waits for ``pend`` to clear and for return credits. No proof bounds the lookup's waits or the wait for a free descriptor read slot, so progress of a whole quad with misses is not proved. At full size it is checked only against the 16,384-cycle limit of ``a_response_progress``.
 
 Request order across the path follows from the same proofs. ``cpt_req:prove`` puts accepted requests on the ring slots in request order. ``cpt_desc:prove``, ``cpt_pipe:aniso``, ``cpt_probe:prove``, ``cpt_addr:prove``, ``cpt_tag:prove``, ``cpt_data:prove``, ``cpt_pipe:fmt`` and ``cpt_pipe:filt`` each show that work leaves in the order in which it arrived, each item once and with its own slot, and ``cpt_probe:prove`` shows that each quad becomes one run of probe cycles marked first and last, which ``cpt_data:prove`` and ``cpt_pipe:filt`` take as given. Quads therefore reach ``cpt_ret`` in slot order, which is what ``cpt_ret:prove`` assumes. Its other two assumptions hold as well: every slot that reaches it was allocated by ``cpt_req``, and ``cpt_data:prove`` shows that at most 16 quads are started on ``tx`` without their return credit back, which bounds the quads in ``cpt_fmt``, ``cpt_filt`` and the return queue together. One link is proved at a reduced size. The pending queue of ``cpt_data`` holds four entries in its proof against 192 in the design, and the queue itself (``cpt_fifo_sliced`` over ``cpt_fifo_ram``) is proved only at depths 4 and 6 (``cpt_fifo_ram:depth4``, ``depth6``) and checked at 192 entries in simulation (``a_head_in_order`` and ``a_tx_in_order`` of ``cpt_data_chk.sv``). The cube queue between ``cpt_cube`` and ``cpt_aniso`` decides only which cube record a quad reads, not its order, and ``cpt_pipe:aniso`` proves only that it is popped once per quad. ``cpt_top_formal_chk.sv`` still checks the order of responses at the ports in every top-level test. A proof of ``cpt_req`` and ``cpt_ret`` joined in one harness at full size, under ``abc pdr`` and without invariants, had not closed after 12 minutes on a machine under a load of about 30 and was stopped.
 
