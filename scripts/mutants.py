@@ -760,7 +760,7 @@ def run(args):
 def prove(args):
     rows = read_table()
     failed = False
-    changed = False
+    proved = {}
     for row in rows:
         if row["id"] not in args.ids.split(","):
             continue
@@ -775,17 +775,15 @@ def prove(args):
         _, result, detail, elapsed = prove_one(row, args.timeout)
         print("%s %s in %.0f s: %s" % (row["id"], result, elapsed, detail))
         if result == "equivalent":
-            row["status"] = status_text(row, result, detail)
-            changed = True
+            proved[row["id"]] = status_text(row, result, detail)
         else:
             failed = True
     # the table is read again and only the proved rows are written, so that a run of the script
     # that ended meanwhile keeps its results
-    if changed:
-        proved = {row["id"]: row["status"] for row in rows}
+    if proved:
         current = read_table()
         for row in current:
-            if row["id"] in args.ids.split(",") and row["id"] in proved:
+            if row["id"] in proved:
                 row["status"] = proved[row["id"]]
         write_table(current)
     return 1 if failed else 0
