@@ -3,6 +3,7 @@
 import argparse
 import concurrent.futures
 import csv
+import fcntl
 import hashlib
 import os
 import re
@@ -10,6 +11,7 @@ import shutil
 import signal
 import subprocess
 import sys
+import threading
 import time
 import xml.etree.ElementTree as ElementTree
 
@@ -71,6 +73,7 @@ TOP_BUILD_OPTIONS = ["ASSERT=1", "RTL_COVERAGE=0", "VERILATOR_OPTS=-fno-inline"]
 GUARD_FACTOR = 4
 GUARD_FLOOR = 600
 PROOF_GUARD = 5400
+PROOF_JOBS = int(os.environ.get("MUTANT_PROOF_JOBS", "2"))
 
 # the build of a mutated copy recompiles the mutated unit, which the compiler cache cannot serve, so its
 # guard is never below the time of an uncached build on two cores
@@ -406,6 +409,17 @@ def is_proof(row):
 
 PROOF_TOPS = os.path.join(ROOT, "dv", "mutant_proofs")
 
+# a proved row is not proved again while its inputs match the record of the run that proved it: the
+# files the proof reads as they stand in its work directory (the mutated copy included), its
+# configuration and the tool versions. The nine tasks of fill_columns_reset alone take over an hour
+# of solver time, which would take the CI run on two cores past its 120 minutes
+RECORDS = os.path.join(PROOF_TOPS, "records.tsv")
+RECORD_FIELDS = ["id", "key", "seconds"]
+RECORD_TITLE = "# written by scripts/mutants.py: the proofs that passed, keyed on their inputs\n"
+TOOLS = [["yosys", "-V"], ["sby", "--version"], ["eqy", "--version"], ["yices-smt2", "--version"],
+         ["bitwuzla", "--version"]]
+RECORDS_LOCK = threading.Lock()
+
 
 def proof_setup(row):
     """(top, wrapper file or None, outputs kept or None, description) of a row's eqy proof.
@@ -429,7 +443,65 @@ def gate_module(match):
     return "gate_" + match.group(0)
 
 
-def prove_sby(row, tree, timeout):
+def read_records():
+    if not os.path.exists(RECORDS):
+        return {}
+    with open(RECORDS) as handle:
+        lines = [line for line in handle if not line.startswith("#")]
+    return {record["id"]: record for record in csv.DictReader(lines, delimiter="\t")}
+
+
+def write_record(row, key, seconds):
+    # the lock file keeps two runs of the script from losing each other's records
+    with RECORDS_LOCK, open(RECORDS + ".lock", "w") as lock:
+        fcntl.flock(lock, fcntl.LOCK_EX)
+        records = read_records()
+        records[row["id"]] = {"id": row["id"], "key": key, "seconds": "%.0f" % seconds}
+        with open(RECORDS, "w") as handle:
+            handle.write(RECORD_TITLE)
+            writer = csv.DictWriter(handle, fieldnames=RECORD_FIELDS, delimiter="\t", lineterminator="\n")
+            writer.writeheader()
+            for name in sorted(records, key=lambda name: int(name[1:])):
+                writer.writerow(records[name])
+
+
+def tool_versions():
+    """Version lines of the proof tools. A tool that cannot report one fails the key, so no record can match."""
+    lines = []
+    for cmd in TOOLS:
+        try:
+            text = subprocess.run(cmd, capture_output=True, text=True, timeout=60).stdout.strip()
+        except (OSError, subprocess.TimeoutExpired):
+            return None
+        if not text:
+            return None
+        lines.append(text.splitlines()[0])
+    return "\n".join(lines)
+
+
+def proof_key(row, config, files):
+    """Hash of a proof's inputs: the row, its configuration text, every file it reads and the tool versions."""
+    versions = tool_versions()
+    if versions is None:
+        return None
+    digest = hashlib.sha256()
+    for part in [versions] + [row[field] for field in ("file", "line", "old", "new", "test")] + [config]:
+        digest.update(part.encode() + b"\0")
+    for name, path in sorted(files):
+        with open(path, "rb") as handle:
+            digest.update(name.encode() + b"\0" + hashlib.sha256(handle.read()).digest())
+    return digest.hexdigest()
+
+
+def recorded(row, key):
+    """Seconds of the recorded run whose inputs match key, or None."""
+    record = read_records().get(row["id"])
+    if key is None or record is None or record["key"] != key:
+        return None
+    return float(record["seconds"])
+
+
+def prove_sby(row, tree, timeout, use_records=True, record=True):
     """Run the row's miter of dv/mutant_proofs with SymbiYosys. The proof directory holds the original sources
     under their own names and the mutated copy's sources with every module renamed gate_cpt_*, so that the miter
     instantiates both side by side."""
@@ -461,13 +533,27 @@ def prove_sby(row, tree, timeout):
     expected = len(tasks.group(1).split()) if tasks else 1
     comment = re.search(r"^# (.*)", config, re.M)
     description = "sby miter %s of dv/mutant_proofs%s" % (name, " (%s)" % comment.group(1) if comment else "")
+    # sby copies only the files of its [files] section, so those are what the proof reads
+    listed = re.search(r"^\[files\]\n((?:[^\[\n][^\n]*\n?)*)", config, re.M)
+    names = [line.strip() for line in listed.group(1).splitlines()
+             if line.strip() and not line.strip().startswith("#")] if listed else []
+    missing = [entry for entry in names if not os.path.exists(os.path.join(work, entry))]
+    if not names or missing:
+        return row, "no result", "%s lists no file or a file that is not there: %s" % (
+            description, " ".join(missing)), 0.0
+    key = proof_key(row, config, [(entry, os.path.join(work, entry)) for entry in names])
+    seconds = recorded(row, key) if use_records else None
+    if seconds is not None:
+        return row, "equivalent", "proved by %s" % description, 0.0, seconds
     log = os.path.join(tree, "sby.log")
-    timed_out, elapsed = execute(["sby", "-j", "2", "-f", name + ".sby"], tree, log, timeout, work)
+    timed_out, elapsed = execute(["sby", "-j", str(PROOF_JOBS), "-f", name + ".sby"], tree, log, timeout, work)
     with open(log) as handle:
         results = re.findall(r"DONE \((\w+)", handle.read())
     if timed_out:
         return row, "timed out", "sby reached the hang guard of %.0f s" % timeout, elapsed
     if len(results) == expected and all(result == "PASS" for result in results):
+        if record and key is not None:
+            write_record(row, key, elapsed)
         return row, "equivalent", "proved by %s" % description, elapsed
     if "FAIL" in results:
         return row, "not proved", "%s fails, see %s" % (description, os.path.relpath(log, ROOT)), elapsed
@@ -475,15 +561,18 @@ def prove_sby(row, tree, timeout):
         description, " ".join(results) or "none", expected, os.path.relpath(log, ROOT)), elapsed
 
 
-def prove_one(row, timeout):
+def prove_one(row, timeout, use_records=True, record=True):
     """Prove the mutated copy equivalent to the original with eqy, both read from the same file list, or with the
-    row's own SymbiYosys miter."""
+    row's own SymbiYosys miter. A result that comes from the record of an earlier run has the seconds of that run
+    as a fifth item. record=False leaves the records as they are, for a trial miter that is not the row's own."""
     tree = make_tree(row["id"], row)
     if tree is None:
         return row, "line gone", "old text not at line %s, run make mutants-refresh" % row["line"], 0.0
     if row["test"].startswith("sby:"):
-        return prove_sby(row, tree, timeout)
+        return prove_sby(row, tree, timeout, use_records, record)
     top, wrapper, outputs, description = proof_setup(row)
+
+    read_files = []
 
     def read(root):
         files = sorted(os.path.join(root, "rtl", name) for name in os.listdir(os.path.join(root, "rtl"))
@@ -492,8 +581,12 @@ def prove_one(row, timeout):
         files += [wrapper] if wrapper else []
         # the macro models stand as black boxes, so a proof never looks inside a RAM
         macros = sorted(os.path.join(root, "rtl", "sim", name) for name in os.listdir(os.path.join(root, "rtl", "sim")))
+        include = os.path.join(root, "rtl", "include")
+        label = "gold" if root == ROOT else "gate"
+        for path in files + macros + sorted(os.path.join(include, name) for name in os.listdir(include)):
+            read_files.append(("%s:%s" % (label, os.path.relpath(path, root)), path))
         script = "read_verilog -lib %s\nread_verilog -I %s %s\nprep -top %s\n" % (
-            " ".join(macros), os.path.join(root, "rtl", "include"), " ".join(files), top)
+            " ".join(macros), include, " ".join(files), top)
         if outputs:
             # every register becomes an input and an output, and only the named outputs and their cones stay
             script += "flatten\nexpose -evert-dff\nselect -set others o:* %s %%d\ndelete -port @others\nopt_clean\n" % (
@@ -501,10 +594,16 @@ def prove_one(row, timeout):
         return script
 
     config = os.path.join(tree, "equiv.eqy")
+    # the sat strategy takes no memory, so a partition with a constant table goes to sby
+    text = ("[gold]\n%s\n[gate]\n%s\n[collect *]\ngroup *\n\n[strategy sat]\nuse sat\ndepth 5\n\n"
+            "[strategy sby]\nuse sby\ndepth 5\nengine smtbmc yices\n" % (read(ROOT), read(tree)))
     with open(config, "w") as handle:
-        # the sat strategy takes no memory, so a partition with a constant table goes to sby
-        handle.write("[gold]\n%s\n[gate]\n%s\n[collect *]\ngroup *\n\n[strategy sat]\nuse sat\ndepth 5\n\n"
-                     "[strategy sby]\nuse sby\ndepth 5\nengine smtbmc yices\n" % (read(ROOT), read(tree)))
+        handle.write(text)
+    # the key reads the configuration with the two trees' paths taken out, so that it holds in any clone
+    key = proof_key(row, text.replace(tree, "<gate>").replace(ROOT, "<gold>"), read_files)
+    seconds = recorded(row, key) if use_records else None
+    if seconds is not None:
+        return row, "equivalent", "proved by %s" % description, 0.0, seconds
     log = os.path.join(tree, "eqy.log")
     timed_out, elapsed = execute(["eqy", "--force", "-j", "1", "-d", os.path.join(tree, "eqy"), config], tree, log, timeout)
     with open(log) as handle:
@@ -512,14 +611,16 @@ def prove_one(row, timeout):
     if timed_out:
         return row, "timed out", "eqy reached the hang guard of %.0f s" % timeout, elapsed
     if "Successfully proved designs equivalent" in text and "DONE (PASS" in text:
+        if record and key is not None:
+            write_record(row, key, elapsed)
         return row, "equivalent", "proved by %s" % description, elapsed
     return row, "not proved", "%s, see %s" % (description, os.path.relpath(log, ROOT)), elapsed
 
 
-def run_one(row, jobs, guards):
+def run_one(row, jobs, guards, use_records=True):
     """Result of one row. guards holds the hang guard of each step: read, build and test."""
     if is_proof(row):
-        return prove_one(row, PROOF_GUARD)
+        return prove_one(row, PROOF_GUARD, use_records)
     tree = make_tree(row["id"], row)
     if tree is None:
         return row, "line gone", "old text not at line %s, run make mutants-refresh" % row["line"], 0.0
@@ -689,11 +790,16 @@ def run(args):
 
     chosen.sort(key=lambda row: (-expected(row), row["id"]))
     results = {}
+    reused = []
     with concurrent.futures.ThreadPoolExecutor(max_workers=workers) as pool:
-        futures = [pool.submit(run_one, row, 1, guards) for row in chosen]
+        futures = [pool.submit(run_one, row, 1, guards, not args.reprove) for row in chosen]
         for future in concurrent.futures.as_completed(futures):
-            row, result, detail, elapsed = future.result()
+            row, result, detail, elapsed = future.result()[:4]
             results[row["id"]] = (result, detail, elapsed)
+            if len(future.result()) > 4:
+                reused.append(row["id"])
+                detail += "; not run again, because its inputs match the record of its passing run of %.0f s" % (
+                    future.result()[4])
             print("%s %-5s %-8s %-9s %4.0f s %s" % (row["id"], row["unit"], row["kind"], result, elapsed, detail),
                   flush=True)
 
@@ -739,6 +845,9 @@ def run(args):
         ", ".join("%d %s" % (n, k) for k, n in sorted(counts.items())), base_time, total, workers))
     if known:
         print("known survivors, listed as known issues: %s" % " ".join(known))
+    if reused:
+        print("proofs taken from their records, not run again (MUTANT_ARGS=--reprove runs them): %s" % " ".join(
+            sorted(reused, key=lambda name: int(name[1:]))))
 
     # the whole table after this run: every row in force must be decided
     decided = {}
@@ -768,11 +877,11 @@ def prove(args):
             # a miter that proves only part of a row's chain is run on the row's mutated copy,
             # and the row keeps its status
             trial = dict(row, test="sby:%s" % args.miter)
-            _, result, detail, elapsed = prove_one(trial, args.timeout)
+            _, result, detail, elapsed = prove_one(trial, args.timeout, False, False)[:4]
             print("%s %s in %.0f s: %s" % (row["id"], result, elapsed, detail))
             failed = failed or result != "equivalent"
             continue
-        _, result, detail, elapsed = prove_one(row, args.timeout)
+        _, result, detail, elapsed = prove_one(row, args.timeout, False)[:4]
         print("%s %s in %.0f s: %s" % (row["id"], result, elapsed, detail))
         if result == "equivalent":
             proved[row["id"]] = status_text(row, result, detail)
@@ -807,6 +916,8 @@ def main():
     run_parser.add_argument("--ids", default="")
     run_parser.add_argument("--jobs", type=int, default=0)
     run_parser.add_argument("--update", action="store_true", help="write the results into the status column")
+    run_parser.add_argument("--reprove", action="store_true", help="run every proof, also those whose inputs match "
+                            "the record of a passing run")
     args = parser.parse_args()
     return {"draw": draw, "refresh": refresh, "run": run, "prove": prove}[args.command](args)
 
