@@ -21,7 +21,7 @@ Every unit is built and wired, and every filter mode runs end to end through the
 Features that work:
 - point, bilinear, trilinear and anisotropic filtering with implicit or explicit derivatives, LOD bias, explicit LOD and sampler LOD clamps
 - anisotropic filtering by the Feline algorithm: longer-vector major and shortest side-or-diagonal minor radius, two-part length approximation, radii clamped to one texel, lengthFactor, round-to-nearest or ceiling probe counts with widening, 1 to 16 probes, a single probe at the 1x1 level, a stepping vector from a 1/(N-1) table, symmetric probe patterns and a normalised Gaussian weight table
-- bilinear or mip-mapped Gaussian 2x2 probes per sampler, and four parameter sets (high-quality and high-efficiency presets from reset, two programmable)
+- bilinear or mip-mapped Gaussian 2x2 probes per sampler, and four writable parameter sets, of which sets 0 and 1 reset to the high-quality and high-efficiency presets
 - 2D textures, 2D arrays and cube maps, up to 16384 texels on a side with 15 levels
 - cube maps with face selection per lane, the face coordinates rounded exactly, face-space derivatives by the quotient rule with exact products (from the quad's directions or from explicit 3-component vectors), probes stepped in face coordinates, a probe that leaves its face folded projectively onto the adjacent face (depth past the edge and offset along it scaled by 1/(1+d) through an interpolated reciprocal table, a corner probe across its deeper edge) and texels folded across edges and corners, at the hit latency and rate of 2D textures
 - RGBA8 unorm, snorm and sRGB, RGB10A2, RG16, RGBA16F, R32F (accumulated in an extended float with a 64-bit window and rounded once to fp32), BC1, BC3, BC4 and BC5
@@ -105,7 +105,7 @@ Against the first full-size run, made on the RTL before the R32F extended-float 
 
 `make pnr` runs the OpenROAD flow on ASAP7 from synthesis to the final report, with the RAM macros and the same configuration and constraints as `make synth`, one run at a time. `CPT_FLOW_ARGS` passes a flow setting to one run. Hold is repaired to a margin of 20 ps at clock tree synthesis and again after global routing, because the routed wires take a few picoseconds from paths that were repaired to exactly zero. After routing, the script times the routed design with its extracted parasitics at both corners and counts unrouted signal nets, and `syn/report_pnr.py` reads that report and the detailed router's violation count. It fails on a missing report or section, a line that it cannot parse, an unrouted net, a DRC violation or a negative slack. The constraints leave the synchronised reset untimed until its tree is built, so the layout timing removes those exceptions on the routed design: through `rst_sync_n` where the design holds the synchroniser, and from `rst_n` where a unit or part is laid out alone, because that port then stands for the synchronised reset and takes the port budgets. The two flops of `cpt_rst_sync` take the raw `rst_n`, which has no timing relation to the clock, and stay untimed. The reset flop of the library (`DFFASRHQNx1_ASAP7_75t_R`) has recovery and removal arcs at both corners, and the script reports the worst recovery and removal slack at each corner with its path. The reader fails on a negative slack, and on any asynchronous reset pin that is not tied off and lacks either check at a corner. Setup and hold are taken over the data path groups only. `make pnr PNR_STA_ONLY=1 PNR_RUNS=...` repeats only this timing and report on a run that is already laid out in `BUILD`, with the constraints that the run was laid out with.
 
-The block is far past 40,000 cells, so it is laid out unit by unit, and `PNR_RUNS` (the default of `make pnr`) holds one run for every unit, smallest first. `cpt_rst_sync`, `cpt_axi` and `cpt_ret` are laid out whole. The other units are past the roughly 30,000 cells that route in an hour on this machine, and none has a size parameter that would bring it under that, so each is laid out as one part of it, with the parameters that the part has inside the unit and its own ports constrained by the same SDC (`unit/module:PARAM=value,...` in `PNR_RUNS`). The part is the one that holds the unit's worst path in synthesis, and its macros where one part holds them: the request queue of `cpt_desc` (30 of its 42 macros), the quad queue of `cpt_probe` (all 32), the pending queue of `cpt_data` (36 of 292), a term of an R32F lane of `cpt_filt`, a stage 1 cross-product block of `cpt_cube`, the probe fold of one lane of `cpt_addr` and one texel decoder of `cpt_fmt`. In `cpt_aniso` the worst path and the 23 macros sit in the shared delay RAM logic, so its run is one of the eight centre dividers, the largest replicated part. `cpt_tag` runs as one of its eight tag banks, and `cpt_req` as one of its twelve fine-difference subtracters, which together are over half of the unit. A part's ports get the block's port budgets (30% of the cycle outside at the slow end), which is more than its neighbours inside the unit take. `cpt_rst_sync` has a fixed 20 x 20 um die, because a core sized by utilization for two flops leaves no room between the tap cells.
+The block is far past 40,000 cells, so it is laid out unit by unit, and `PNR_RUNS` (the default of `make pnr`) holds one run for every unit. `cpt_rst_sync`, `cpt_axi` and `cpt_ret` are laid out whole. The other units are past the roughly 30,000 cells that route in an hour on this machine, and none has a size parameter that would bring it under that, so each is laid out as one part of it, with the parameters that the part has inside the unit and its own ports constrained by the same SDC (`unit/module:PARAM=value,...` in `PNR_RUNS`). The part is the one that holds the unit's worst path in synthesis, and its macros where one part holds them: the request queue of `cpt_desc` (30 of its 42 macros), the quad queue of `cpt_probe` (all 32), the pending queue of `cpt_data` (36 of 292), a term of an R32F lane of `cpt_filt`, a stage 1 cross-product block of `cpt_cube`, the probe fold of one lane of `cpt_addr` and one texel decoder of `cpt_fmt`. In `cpt_aniso` the worst path and the 23 macros sit in the shared delay RAM logic, so its run is one of the eight centre dividers, the largest replicated part. `cpt_tag` runs as one of its eight tag banks, and `cpt_req` as one of its twelve fine-difference subtracters, which together are over half of the unit. A part's ports get the block's port budgets (30% of the cycle outside at the slow end), which is more than its neighbours inside the unit take. `cpt_rst_sync` has a fixed 20 x 20 um die, because a core sized by utilization for two flops leaves no room between the tap cells.
 
 | Run | Size | Cells | Macros | Core area | Setup slack WC, BC | Hold slack WC, BC | Recovery, removal slack WC, BC | DRC violations | Flow time, peak memory | Make target |
 |---|---|---|---|---|---|---|---|---|---|---|
@@ -161,10 +161,10 @@ Each line is a failing or missing check, with its reason.
 
 - The high-quality preset with bilinear probes misses its cube EWA error bound on corners: 0.0204 on green and 0.0207 on blue against 0.02 (`make test`, `test_ewa_cube.test_cube_mean_error_against_ewa`, an expected failure). In a scratch run of the same test that split the footprints by what the model did with them, those that neither fold a probe past two edges nor clamp a corner texel had the highest error (0.0231 on blue, 81 of the 160), so the miss has not been traced to the corner rules of the fold. The other places and probe filters are within their bounds with the projective fold, where the linear fold missed on edges (0.0208), far along edges (0.0216) and on corners (0.0280 with bilinear, 0.0262 with Gaussian probes). The cube comparison uses the two presets only, maxProbes 16 and 64-texel faces.
 - The 2D EWA comparison (`make test`, `dv/model/tests/test_ewa.py`, each miss an expected failure) misses the 0.02 bound of the high-quality preset at maxProbes 16 with bilinear probes under repeat (0.0201 on blue) and with both probe filters under clamp to edge (0.0233 and 0.0228), and at maxProbes 8 and 4 with both probe filters in every wrap mode (0.0221 to 0.0305). At maxProbes 4 under clamp to edge it misses the 0.03 bound of the high-efficiency preset with Gaussian probes (0.0300, above the bound in the fifth decimal) and of the custom ceiling-rule set with both probe filters (0.0310). One attempt at the 0.0201 miss raised the precision of the arithmetic in a scratch copy of the model and its EWA test, which is not in the repository and has no make target. Against 0.02013 before the change, the step from the full 24-bit significand of the major component gave 0.02016, K with 8 more fraction bits and an exact 1/(iProbes - 1) 0.02013, probe weights with 8 more bits 0.02015, texel fractions with 6 more bits 0.02013, the weight row from fProbes with 9 fraction bits 0.02013, and all of them together 0.02018. Feline in double precision (`float_setup` of `dv/model/feline.py`, with exact lengths, probe positions, weights and LOD, and a float trilinear filter) gives 0.0202 on blue (`make test`, `test_ewa.test_double_precision_feline_against_ewa`, an expected failure), so the miss does not come from the precision of the arithmetic, and no change was made.
-- The two-part length approximation exceeds the 1.2% error stated in the Feline paper by a little: its worst error is +1.213% at b = 5a/32. The model test `test_length_within_stated_bound` is an expected failure.
+- The two-part length approximation exceeds its stated 1.2% error bound (Feline: Fast Elliptical Lines for Anisotropic Texture Mapping) by a little: its worst error is +1.213% at b = 5a/32. The model test `test_length_within_stated_bound` is an expected failure.
 - CI takes 88 minutes on 8 cores (5,308 s, clean clone of this revision, beside layout runs), against an aim of about 30, and a 2-core run is estimated at 150 to 160 minutes, past the 120 minutes CI allows, because the two new mutant miters (`sby:fill_columns_reset` for m66, 2,732 s with two solvers, and `sby:fill_valid_reset` for m56, 338 s) and the new proofs of `make formal` run in every CI run. `scripts/mutants.py` runs each miter with two solvers, so on 8 cores m66 alone sets the length of the mutant step.
 - Mutants (`dv/mutants.tsv`, each applied to a copy of the RTL, run by `make mutants` in CI): of the 58 rows in force (29 on control lines, 29 on data lines, 76 rows in all), 47 are killed, m22 and m50 are proved equivalent by `eqy`, and m48, m28, m02, m16, m72, m56 and m66 by SymbiYosys miters of `dv/mutant_proofs/` (`sby:filt_single_window`, `sby:zero_sign`, `sby:ret_error_reset`, `sby:fill_row_reset`, `sby:desc_entry_reset`, `sby:fill_valid_reset`, `sby:fill_columns_reset`). No row survives. Two proofs have steps that were read, not proved. In m28 (three parts: the subtract in `cpt_req`, the request queue of `cpt_desc` and the Feline lane, with the lane's multipliers cut to free values that agree when their operands agree) it is the register of `cpt_desc` between the queue and the lane. In m66 (a `cpt_data` miter and one `cpt_tag` task per tag bank, the other banks cut to free values) it is the carry of the line state from the passes that `cpt_tag` writes to the head of the pending queue, which rests on the queue order that `make formal` proves for `cpt_fifo_ram` only at depths 4 and 6, and the consistency of the head pass record (texels and level groups), which the bound checkers assert in every top-level test. The rule that the last beat of an AXI read is its second is an assumption on the memory. m21 and m57 take the two waivers. m21 gives a finished lane a wrong probe offset, and the miter `masked_lane` proves that the mutated `cpt_probe` differs only in the positions of lanes that the lane mask clears, but no proof covers `cpt_addr`, the queues, `cpt_tag`, `cpt_data` and `cpt_fmt`, which carry those positions as texel fractions until `cpt_fmt` clears them with the lane mask. m57 widens the zeros above an 8-byte element in `cpt_data`, which elaboration cuts to the element width either way, and neither `eqy` nor a Yosys equivalence check of the whole unit finished. m77 restores m07, which was taken out of the table without a run in an early change, and it is killed. The `sby:fill_columns_reset` check, nine tasks with two solver processes at a time, took 2,415 s in a run of the two rows alone (`scripts/mutants.py run --ids m56,m66 --jobs 1`) and 2,732 s in the CI run of this revision, both on a loaded machine.
-- `make synth` (unplaced, before any hold repair) misses hold at the fast corner by 1.9 ps, from `record_r_q` of `cpt_desc` to the write data of a delay RAM macro of `cpt_aniso` (50 ps macro hold). Units timed alone against their own port delays miss hold the same way where a port or flop drives a macro's data pin with no gate between: `cpt_data` -15.6 ps (`make synth-unit UNIT=cpt_data`), `cpt_addr` -1.9 ps and `cpt_cube` -1.4 ps. Hold is repaired in layout, which only `cpt_axi` and `cpt_ret` have had. `cpt_addr` meets setup by only 95.6 ps.
+- `make synth` (unplaced, before any hold repair) misses hold at the fast corner by 1.9 ps, from `record_r_q` of `cpt_desc` to the write data of a delay RAM macro of `cpt_aniso` (50 ps macro hold). Units timed alone against their own port delays miss hold the same way where a port or flop drives a macro's data pin with no gate between: `cpt_data` -15.6 ps (`make synth-unit UNIT=cpt_data`), `cpt_addr` -1.9 ps and `cpt_cube` -1.4 ps. Hold is repaired in layout, which has laid out `cpt_rst_sync`, `cpt_axi` and `cpt_ret` whole and one part each of other units, none of which holds the paths above. `cpt_addr` meets setup by only 95.6 ps.
 - `make synth` fits in two hours only with the flow's area mapping script. The timing script did not finish `cpt_tag` or `cpt_filt` in 90 minutes on a shared machine, so no slack of the timing mapping exists for the whole block.
 - The reuse key of a unit in `make synth` covers the files that a text scan of module instantiations finds under the unit, the include files, the configuration and the constraints. A source that a unit reads some other way would not change its key.
 - `cpt_aniso` with its eight exact centre dividers is 346,811 cells (`make synth`). The 32 texel decoders of `cpt_fmt` share one normalizer per channel across formats, but the unit is only 1,891 cells smaller (457,699, `make synth`), because most of it is the BC decoders, the sRGB tables and the weight products, not normalizers. A first design of the sharing was reverted: its decoder missed by 138.4 ps through the BC interpolation (`make synth-unit UNIT=cpt_fmt_texel`), and three runs of `make synth` stopped with "ABC failed with status B" (a segmentation fault of ABC) while mapping one decoder. The present design mapped in both of its runs, and its decoder alone meets setup by 352.8 ps (`make synth-unit UNIT=cpt_fmt_texel`), but why ABC crashed on the first design is not known.
@@ -177,15 +177,15 @@ Each line is a failing or missing check, with its reason.
 - The replay of the texel cache (`dv/tests/cache_replay.py`), which checks the fills and error flags of `test_cache.test_long_random_stream_with_evictions` and `test_errors.test_random_fill_errors`, bounds the read of a pass only by the fills that the pass found, because the specification does not say that passes read in request order, and where the sets of a pass are replayed apart it takes the least bound over the outcomes of each group of sets. It can therefore still accept a way reused before its holder read. The Cache placement section gives neither the number of ways nor a victim rule, so the replay and the placement model take four ways from the architecture.
 - `test_cube.test_cube_fill_error_per_copy` leaves out a quad that would raise the victim outcomes of its burst past 64 (7 quads in the last run, beside the 96 sent), because following more outcomes quadruples its run time for two more quads.
 - The descriptor model replaces the least recently used entry once 64 indices are held, one of the outcomes that the specification allows, so read counts are checked exactly only up to 64 distinct indices. Which quads are merged onto a failed read depends on timing and is not modelled; the tests accept any leading run of error responses, as the specification allows.
-- A run of 32 quads that each use a texture and a sampler not cached, after an invalidate, takes 446 cycles (`test_perf.test_descriptor_miss_run`), about two memory latencies, where one memory latency plus issue would be 304 cycles. The request queue holds 16 quads and each kind has 16 read slots, so the look-ahead reaches only 16 new descriptors of a kind per memory latency, as the specification states. Sixteen such quads take 244 cycles, within one latency plus issue.
+- A run of 32 quads that each use a texture and a sampler not cached, after an invalidate, takes 446 cycles (`test_perf.test_descriptor_miss_run`), about two memory latencies, where one memory latency plus issue would be 304 cycles. The request queue holds 16 quads and each kind has 16 read slots, so the look-ahead reaches only 16 new descriptors of a kind per memory latency, as the specification states. Sixteen such quads take 244 cycles, within one latency plus issue. The test asserts ceil(quads / 16) memory latencies plus issue (480 cycles for the 32-quad run), so no check fails on the missed figure.
 - The victim of `cpt_desc` is a not-recently-used approximation, not the least recently used entry, so after its used bits are cleared an entry used two quads earlier can be replaced (the specification only forbids the previous quad's). Texture descriptor reads go ahead of sampler reads on AR, and a sampler read's wait is bounded only because every read slot belongs to a quad in the request queue.
 - The `cpt_aniso` testbench checks the record of an error quad only for its order, slot and error flag, because the specification gives an error quad no probe, level or coordinate.
 - The Feline setup forms the LOD of the widened minor radius from log tables and the step length from a reciprocal table, as the specification states, so near a tie of the ceiling rule the two can take different branches.
-- The Murphi cycle model of `cpt_tag` was cut to stay under five minutes (no fill errors, two tag banks with two trackers, one lane per tag bank, and only the last beat of a fill passing through the fill write stage of `cpt_data`, with no address), as the cache protocol chapter states. It took 242 s for 367,132 states at a load of about 15 to 20, so it may pass five minutes on a busier machine. A fill error that meets the fill write stage is covered only by simulation (`test_fill_timing`, `test_errors.test_random_fill_errors`).
-- The `cpt_data` unit testbench takes about 3 minutes from a cold compiler cache on one core (its build 2.5 minutes), above the two minutes aimed at for a unit testbench. With a warm cache it takes about 30 s. It does not check the data of disabled texels or the data bank contents across a reset.
+- The Murphi cycle model of `cpt_tag` was cut to stay under five minutes (no fill errors, two tag banks with two trackers, one lane per tag bank, and only the last beat of a fill passing through the fill write stage of `cpt_data`, with no address), as the cache protocol chapter states. It took 242 s for 367,132 states (`make model`) at a load of about 15 to 20, so it may take longer than five minutes on a busier machine. A fill error that meets the fill write stage is covered only by simulation (`test_fill_timing`, `test_errors.test_random_fill_errors`).
+- The `cpt_data` unit testbench (`make -C dv/units UNITS=data`) takes about 3 minutes from a cold compiler cache on one core (its build 2.5 minutes), above the two minutes aimed at for a unit testbench. With a warm cache it takes about 30 s. It does not check the data of disabled texels or the data bank contents across a reset.
 - `cpt_ram_sp` and the `fakeram7_64x256` model are no longer instantiated by any unit.
 
-## Layout
+## Repository
 
 | Path | Contents |
 |---|---|
@@ -203,18 +203,18 @@ Each line is a failing or missing check, with its reason.
 
 ## Running
 
-The test command is `make test`. CI runs `.ci/run`, which installs `ccache` (with `apt-get`, when it is missing) and the pinned Python packages into `build/venv`, then runs `make lint elab formal`, `make test`, `make coverage-report` on the counts of those test runs, and `make mutants`. On four or more cores, lint, elab and formal run beside the tests. Every step runs to its end, and the run fails at the end if any step failed. There is no time budget, so every mutant row runs to its result on every run. One compiler cache (`build/ccache`) serves every Verilator build of the run. The run prints the time of each step and the total.
+The test command is `make test`. CI runs `.ci/run`, which installs `ccache` (with `apt-get`, when it is missing) and the pinned Python packages into `build/venv`, then runs `make lint elab formal`, `make -k test`, `make coverage-report` on the counts of those test runs, and `make mutants`. On four or more cores, lint, elab and formal run beside the tests. Every step runs to its end, and the run fails at the end if any step failed. There is no time budget, so every mutant row runs to its result on every run. One compiler cache (`build/ccache`) serves every Verilator build of the run. The run prints the time of each step and the total.
 
 | Target | What it does |
 |---|---|
-| `make lint` | Verilator `-Wall` and slang on the simulation build, with the bound checkers |
+| `make lint` | Verilator `-Wall` on the simulation build with and without the bound checkers, and slang on the simulation build |
 | `make test` | model unit tests, unit testbenches, the cocotb top-level tests, and four top-level modules again on three named random initial states (`make test-init-seeds`) |
 | `make coverage` | every test as `make test` does, then `make coverage-report`: line and branch coverage of the shipped RTL per unit and for the block, and the count of every cover point, against the 90% target |
 | `make mutants` | every row of `dv/mutants.tsv` against its test or proof, on a copy of the RTL each (`make mutants-refresh` follows moved lines, replaces rows whose line is gone and draws one control and one data row for each unit whose files changed since the table was last committed) |
 | `make elab` | Yosys reads the whole design and checks for latches, loops, undriven and multiply driven nets |
 | `make model` | the Murphi models (outside CI, installs `rumur`) |
 | `make formal` | the SymbiYosys proofs in `formal/` (FIFO order, request intake and the slot table, in-order return and its progress, fill ownership, fill fairness and fill progress at a small size, descriptor read slots at a small size, the per-unit order and progress bounds of the quad path) except those of `formal/long.txt`, one line per proof with its time, failing on any result but a pass |
-| `make formal-long` | the proofs of `formal/long.txt` (the order and credits of `cpt_data`, the order and offer bound of `cpt_addr`, the issue of a tracked pass of `cpt_data` with no cut point, and the lookup links of `cpt_tag`, which have not passed), too long for CI (outside CI) |
+| `make formal-long` | the proofs of `formal/long.txt` (the order and credits of `cpt_data`, the order and offer bound of `cpt_addr` and its covers, the issue of a tracked pass of `cpt_data` with no cut point, and the lookup links of `cpt_tag`, which have not passed), too long for CI (outside CI) |
 | `make synth` | every unit by the OpenROAD flow's synthesis for ASAP7, the top with the units as black boxes, and OpenSTA on the linked netlist at the slow and fast corners (outside CI) |
 | `make synth-unit UNIT=cpt_tag` | the same flow with one unit as the top, with the project's constraints on its ports (outside CI) |
 | `make pnr` | the OpenROAD flow from synthesis to routing, one unit per run (`PNR_RUNS`), with slack at both corners, DRC and unrouted nets read from the routed design (outside CI) |
@@ -222,4 +222,4 @@ The test command is `make test`. CI runs `.ci/run`, which installs `ccache` (wit
 | `make gl-test GL_UNIT=cpt_ret` | `test_gl_stream` in Icarus with one unit's netlist in place of its RTL, or the whole netlist with `GL_UNIT=cpt_top` (outside CI) |
 | `python3 scripts/planted_bugs.py` | each deliberate test bug of `dv/planted_bugs.tsv` on a copy of the RTL against its test (outside CI) |
 
-Verilator 5.052, slang, Yosys 0.69 and the OpenROAD flow are expected on `PATH` (and `FLOW_HOME` for synthesis).
+Verilator 5.052 (with `verilator_coverage`), slang, Yosys 0.69 with `yosys-smtbmc` and `yosys-abc`, SymbiYosys (`sby`), `eqy`, `yices-smt2`, `bitwuzla`, `make`, `g++`, `python3`, `shuf` and `cksum` are expected on `PATH`, and `.ci/run` stops when one is missing. `ccache` is installed by `.ci/run` when it runs as root. Synthesis and layout need the OpenROAD flow (`FLOW_HOME`), and the gate-level checks need Icarus Verilog.
