@@ -14,7 +14,7 @@ Built features
    * - Filtering and numerics
      - ``test_constant`` (constant colour in every format, filter, wrap, size and layer, with the border colour equal to the constant, and a separate anisotropic case), ``test_textures`` (checkerboard, curved lines, bricks, text, odd sizes, magnification, mirror corner, seams, LOD controls, array layers, special coordinates, formats), ``test_edges`` (LOD edge values, large textures, address wrap)
    * - R32F filtering
-     - ``test_r32f`` (every filter mode with 1, 2, 4, 8 and 16 probes and both probe filters on spread, full-range and special texels; cancelling sums; opposite texels that cancel beside a survivor in the low bits of the window and a texel truncated into the sticky bit, picked so that the window's result differs from the exact sum rounded once; zero-weight FLT_MAX, -FLT_MAX, +inf and NaN beside a weighted 5.0 at texel centres and whole LODs; constant +inf, -inf, NaN, -0.0, the largest finite and the smallest normal values at 1 and 16 probes, both cases of the design review), model tests in ``dv/model/tests/test_r32f_filter.py`` (exact results where every term has one exponent, the window's error bound, order and scaling properties for mixed exponents, hand-worked sticky, truncation and probe-order cases, subnormals, signed zeros, NaN and infinities, constants in every mode, and depth compare)
+     - ``test_r32f`` (every filter mode with 1, 2, 4, 8 and 16 probes and both probe filters on spread, full-range and special texels; cancelling sums; opposite texels that cancel beside a survivor in the low bits of the window and a texel truncated into the sticky bit, picked so that the window's result differs from the exact sum rounded once; zero-weight FLT_MAX, -FLT_MAX, +inf and NaN beside a weighted 5.0 at texel centres and whole LODs; constant +inf, -inf, NaN, -0.0, the largest finite and the smallest normal values at 1 and 16 probes, both R32F cases of the design review), model tests in ``dv/model/tests/test_r32f_filter.py`` (exact results where every term has one exponent, the window's error bound, order and scaling properties for mixed exponents, hand-worked sticky, truncation and probe-order cases, subnormals, signed zeros, NaN and infinities, constants in every mode, and depth compare)
    * - Formats
      - ``test_formats`` (random traffic in all eleven formats for 2D and array textures under gaps, backpressure, reordered and interleaved fills, persistent fill errors and texel invalidation with a rewritten beat; point samples at every texel of BC1, BC3, BC4 and BC5 blocks in both palette modes, BC1 transparent texels included; R32F NaN, infinities, subnormals, signed zeros and extreme values), model tests in ``dv/model/tests/test_formats.py`` against an independent float decoder
    * - Clamp to border
@@ -38,7 +38,7 @@ Built features
    * - Cube maps
      - ``test_cube`` (quads straddling each of the 12 edges and 8 corners in point, bilinear, trilinear and anisotropic filtering with implicit and explicit derivatives, in RGBA8, RGBA16F and BC3; the anisotropic probe 88 texels past the edge of a 64-texel face; derivatives parallel to the direction; degenerate directions and face-selection ties; aliasing implicit pairs; directions and derivatives scaled by powers of two up to 2^100; fill errors on one copy of an edge line, checked with every outcome of the victim choice among the ways of failed fills and the lines of earlier bursts, where a quad that would raise the outcomes of its burst past 64 is left out and counted, and so is one whose miss could wait for a fill of its own burst (7 and none in the last run, beside 96 quads sent); constant colours in every format and filter mode; random traffic in RGBA8, RGBA16F, R32F, BC1 and BC3 with gaps, backpressure, fill errors and invalidates), ``test_invalidate.test_invalidate_cube_and_block_quads_in_flight``, ``test_perf.test_cube_hit_latency`` and ``test_perf.test_cube_hit_throughput``. The unit testbenches of ``cpt_cube`` (``dv/units/cube``), of the centre divider (``dv/units/centre``) and of the ``cpt_addr`` folding (``dv/units/cubefold``) check every output against exact Python implementations of the specification written in the tests, and the model tests (``dv/model/tests/test_cube.py``) check the model's edge table against the geometry of the faces.
    * - Descriptor look-ahead
-     - ``test_descriptors`` (one quad with new descriptors on an empty block, indices 5, 69, 133 and 197 interleaved while their reads are in flight, 24 quads with new descriptors against the 16 read slots of each kind and the 16-quad request queue, 96 fills and 32 descriptor reads outstanding together on the AR channel, failed reads with quads merged onto them followed by a quad that reads again, reset with 32 descriptor reads in flight), ``test_invalidate`` (an invalidate between a miss and its return, with the descriptor rewritten, and between a failed read and the head of the request queue), ``test_perf`` (runs of 16 and 32 quads with new textures and samplers after an invalidate, and the cases of design review D1: indices 5, 69, 133 and 197 alternated, and 64 distinct indices then a 65th, at the hit latency and rate), model tests ``dv/model/tests/test_descriptor_cache.py``. Every descriptor read of these tests is checked against the ID table of the specification.
+     - ``test_descriptors`` (one quad with new descriptors on an empty block, indices 5, 69, 133 and 197 interleaved while their reads are in flight, 24 quads with new descriptors against the 16 read slots of each kind and the 16-quad request queue, 96 fills and 32 descriptor reads outstanding together on the AR channel, failed reads with quads merged onto them followed by a quad that reads again, reset with 32 descriptor reads in flight), ``test_invalidate`` (an invalidate between a miss and its return, with the descriptor rewritten, and between a failed read and the head of the request queue), ``test_perf`` (runs of 16 and 32 quads with new textures and samplers after an invalidate, and the cases of the design review in which textures 5 and 69 share one entry of a direct-mapped cache: indices 5, 69, 133 and 197 alternated, and 64 distinct indices then a 65th, at the hit latency and rate), model tests ``dv/model/tests/test_descriptor_cache.py``. Every descriptor read of these tests is checked against the ID table of the specification.
    * - Anisotropic setup unit
      - ``dv/units/aniso`` compares every field of the ``cpt_aniso`` output record (centre, stepping vector, layer, face, level, blend fraction, probe count, weight row, reference, slot, error flag and the descriptor copies) with the model's LOD, Feline and cube functions, on random 2D, array and cube quads under the reset and random parameter sets, zero, infinite, NaN, subnormal and extreme derivatives, ratios on the ties of both probe-count rules, explicit LODs at and one step either side of the 1x1 level, and cube records from directions and from raw face operands. Records are matched to quads by ``qa_valid`` in input order, because the unit has no ready signal and its latency is the architecture's, not the specification's. Each record must leave within 32 cycles, the hit latency of the whole block, and each cube record must be popped once per quad. A 2D centre is expected exactly as given, subnormal too, because the Probe positions section reads a subnormal centre as zero where the positions are formed, and the model does the same. Error quads are checked for what the specification gives them, one record each in request order with its slot and the error flag, and half of them carry random descriptor copies and lanes, as a quad that failed in the descriptor stage can (``test_error_quads`` puts 30% of them, and runs of up to 12, among good quads sent back to back). The other fields of an error quad's record are not checked, because the specification gives an error quad no probe, level or coordinate.
    * - Anisotropic filtering and probe filters
@@ -230,7 +230,7 @@ The float EWA reference (``dv/model/ewa.py``) filters with the Gaussian exp(-2 d
 
 The high-quality preset is within its bound only at maxProbes 16, with Gaussian probes under repeat and mirror and with bilinear probes under mirror. The 0.0201 of bilinear probes under repeat does not come from the precision of the arithmetic. In a scratch copy of the model, wider steps, probe weights, texel fractions and weight rows gave 0.0201 to 0.0202. Feline evaluated in double precision (``float_setup`` with exact probe positions and weights and a float trilinear filter) gives 0.0202 with bilinear and 0.0195 with Gaussian probes, measured by ``make test`` (``test_ewa.test_double_precision_feline_against_ewa``, an expected failure with bilinear probes).
 
-Cube maps are compared with a float EWA reference of the cube (``ewa_cube_sample`` in ``dv/model/ewa.py``), built from the same equations. The pixel's ellipse lies in the plane of the face that its direction selects, with the face-space derivatives of the projection, and every texel of every face of the chosen level is weighted at its central projection onto that plane, by the Gaussian of its position in the ellipse times its projected area (its area on its own face over A^3, with A the major component of its direction on the pixel's face). Inside a face this is the 2D reference. The cube maps are made from the same four patterns, each face turned and shifted so that the seams differ, at 64 texels per face with box-filtered chains. Each place has 160 footprints (four angles, anisotropy ratios 1 to 16, minor radii of 1 and 2.5 texels, random faces): inside faces, within three texels of an edge at an along-edge position between 0.3 and 0.7, the same past 0.75 of the half face from the face centre (where the linear fold erred most, design review case D2), and within three texels of a corner. The custom sets are measured on 2D textures only, to keep the run short. Every footprint is folded by the projective fold of the specification. The figures below were measured by ``make test`` (``dv/model/tests/test_ewa_cube.py``).
+Cube maps are compared with a float EWA reference of the cube (``ewa_cube_sample`` in ``dv/model/ewa.py``), built from the same equations. The pixel's ellipse lies in the plane of the face that its direction selects, with the face-space derivatives of the projection, and every texel of every face of the chosen level is weighted at its central projection onto that plane, by the Gaussian of its position in the ellipse times its projected area (its area on its own face over A^3, with A the major component of its direction on the pixel's face). Inside a face this is the 2D reference. The cube maps are made from the same four patterns, each face turned and shifted so that the seams differ, at 64 texels per face with box-filtered chains. Each place has 160 footprints (four angles, anisotropy ratios 1 to 16, minor radii of 1 and 2.5 texels, random faces): inside faces, within three texels of an edge at an along-edge position between 0.3 and 0.7, the same past 0.75 of the half face from the face centre (where the linear fold erred most, as the design review case of a probe 8 texels past an edge of +X shows), and within three texels of a corner. The custom sets are measured on 2D textures only, to keep the run short. Every footprint is folded by the projective fold of the specification. The figures below were measured by ``make test`` (``dv/model/tests/test_ewa_cube.py``).
 
 .. list-table::
    :header-rows: 1
@@ -321,12 +321,12 @@ Cube maps are compared with a float EWA reference of the cube (``ewa_cube_sample
      - 0.0200, 0.0228, 0.0230, 0.0003
      - 0.03
 
-With the projective fold the high-quality preset misses its bound only at corners with bilinear probes, on G and B. With the linear fold it had missed on edges (0.0208), far along edges (0.0216) and at corners (0.0280 with bilinear and 0.0262 with Gaussian probes). The high-efficiency preset stays within its bound everywhere, with 0.0237 at corners. The point of design review case D2 (8 texels past edge s1 of +X on a 256-texel level, 0.9 of the half face along the edge), which the reference places at depth 7.53 and along-edge position 0.847 (``test_d2_projection_figures``), is folded within 1/64 texel of its projection on both axes (``test_d2_projective_fold_against_projection``), where the linear fold put it 6.8 texels along the edge from it.
+With the projective fold the high-quality preset misses its bound only at corners with bilinear probes, on G and B. With the linear fold it had missed on edges (0.0208), far along edges (0.0216) and at corners (0.0280 with bilinear and 0.0262 with Gaussian probes). The high-efficiency preset stays within its bound everywhere, with 0.0237 at corners. The point of that design review case (8 texels past edge s1 of +X on a 256-texel level, 0.9 of the half face along the edge), which the reference places at depth 7.53 and along-edge position 0.847 (``test_d2_projection_figures``), is folded within 1/64 texel of its projection on both axes (``test_d2_projective_fold_against_projection``), where the linear fold put it 6.8 texels along the edge from it.
 
 Random initial state
 --------------------
 
-Every simulator build uses ``--x-initial unique --x-assign unique``, and every run starts with ``+verilator+rand+reset+2``, so flops and RAMs come up random. ``make test-top`` runs every module on the default seed. ``make test-init-seeds`` runs ``test_reset``, ``test_registers``, ``test_errors`` and ``test_mix`` again on three named seeds (``libeccio``, ``maestrale`` and ``scirocco``), each turned into a Verilator seed by its checksum. These modules cover reset release on every port, reset in mid-traffic, register reset values, the error paths and the long random mix. The other modules run on the default seed only, to keep CI within its time budget.
+Every simulator build uses ``--x-initial unique --x-assign unique``, and every run starts with ``+verilator+rand+reset+2``, so flops and RAMs come up random. ``make test-top`` runs every module on the default seed. ``make test-init-seeds`` runs ``test_reset``, ``test_registers``, ``test_errors`` and ``test_mix`` again on three named seeds (``libeccio``, ``maestrale`` and ``scirocco``), each turned into a Verilator seed by its checksum. These modules cover reset release on every port, reset in mid-traffic, register reset values, the error paths and the long random mix. The other modules run on the default seed only, to keep the CI run shorter.
 
 Verilator models an asynchronous clear as an edge on the reset. The reset synchroniser comes up random like every other flop, and when its output starts low no unit flop or checker sees a falling reset, so the checkers that are disabled through a flop cleared by reset fired at the first clock edge. The testbench therefore sets the two synchroniser flops high at time zero, before ``rst_n`` falls. The synchronised reset then falls and clears every unit flop at once, as the asynchronous clear does in silicon. No other state is set by the testbench.
 
@@ -404,7 +404,7 @@ The test column names the check that must catch the row's fault, in one of the f
 
 ``make mutants`` builds the unmutated copy first, runs every row's test on it and checks that it passes, which also times each step for the hang guards below. Each unit testbench runs there once, with every test case that a row names. It then takes every row on its own copy, side by side on all cores (``MUTANT_ARGS="--jobs N"`` limits them). The synthesis front end (``read_slang`` in Yosys) first elaborates the mutated unit of the copy as its own top (every unit is instantiated in ``cpt_top`` without parameters), and a mutant it refuses does not build. The simulator is then built and the row's test is run. A row is killed when its test fails through the scoreboard, a bound assertion or the testbench's cycle watchdog. A build error, a missing results file or the wall-clock limit is no kill. A row marked equivalent whose test is a simulation test is checked by an ``eqy`` proof of the module of its file against the original, and an ``eqy`` or ``sby`` row by its own proof. For an ``sby`` row the proof directory holds the original sources (``rtl/``, ``rtl/common/``, ``rtl/include/`` and the macro models) and the sources of the mutated copy with every module renamed ``gate_cpt_*``, so that one proof top can instantiate both. The gold and gate designs are read from the same file list, and the RAM macro models are black boxes. Each partition is proved by ``sat`` induction to depth 5, or by ``sby`` with ``smtbmc`` when it holds a memory (a constant table), which ``sat`` does not take. The cut form proves the whole mutated unit equivalent only when the mutated net reaches nothing but the named outputs, because every register input is an output that is not kept. The row's status says what was proved.
 
-The run fails when a row's result differs from its status in the table, when a row does not build or has no result, when a row in force is not decided (its status is not killed, equivalent, waived or survived), when more than two rows are waived and when fewer than 30 rows are in force. At its end the run prints the results of the rows it ran and then the counts of the whole table: the rows in force by status (killed, equivalent, waived, survived and undecided), the rows removed and the rows in all. A row that survives and is recorded as a survivor is reported and listed with the known issues in ``README.md``, like an expected test failure, and fails the run only when its result changes. Every row runs to its result on every run, with no time budget. Each step of a row has a hang guard of four times the same step on the unmutated copy in the same run, and at least 600 s: the synthesis read, the row's top-level test, or the unit testbench with its build. The top-level model of a mutated copy is built before its test under a guard of its own, four times the unmutated build and at least an hour, because the compiler cache cannot serve the mutated unit and the unmutated build may have been served by it (three rows passed a 600 s guard in their builds on two cores). A proof has no unmutated run to time, so its guard is 5,400 s, which the nine tasks of ``sby:fill_columns_reset`` need, two at a time, on a loaded machine. A row that reaches its guard fails the run as a check that could not run, never as a kill or a survivor. ``MUTANT_ARGS=--update`` writes the results into the status column, and ``scripts/mutants.py prove --ids m22`` runs the ``eqy`` or ``sby`` proof of a row and marks it equivalent when it holds. ``--miter NAME`` runs the named miter on the row's mutated copy instead and leaves the table as it is, which is how a miter that proves only part of a row's chain is run.
+The run fails when a row's result differs from its status in the table, when a row does not build or has no result, when a row in force is not decided (its status is not killed, equivalent, waived or survived), when more than two rows are waived and when fewer than 30 rows are in force. At its end the run prints the results of the rows it ran and then the counts of the whole table: the rows in force by status (killed, equivalent, waived, survived and undecided), the rows removed and the rows in all. A row that survives and is recorded as a survivor is reported and listed with the known issues in ``README.md``, like an expected test failure, and fails the run only when its result changes. Every row runs to its result on every run, with no time budget. Each step of a row has a hang guard of four times the same step on the unmutated copy in the same run, and at least 600 s: the synthesis read, the row's top-level test, or the unit testbench with its build. The top-level model of a mutated copy is built before its test under a guard of its own, four times the unmutated build and at least an hour, because the compiler cache cannot serve the mutated unit and the unmutated build may have been served by it (three rows passed a 600 s guard in their builds on two cores). A proof has no unmutated run to time, so its guard is 5,400 s, about twice the 2,732 s that the nine tasks of ``sby:fill_columns_reset`` took, two at a time, in the CI run of this revision on a loaded machine. A row that reaches its guard fails the run as a check that could not run, never as a kill or a survivor. ``MUTANT_ARGS=--update`` writes the results into the status column, and ``scripts/mutants.py prove --ids m22`` runs the ``eqy`` or ``sby`` proof of a row and marks it equivalent when it holds. ``--miter NAME`` runs the named miter on the row's mutated copy instead and leaves the table as it is, which is how a miter that proves only part of a row's chain is run.
 
 Mutant builds are kept cheap without losing the assertions. Verilator keeps the modules apart (``-fno-inline``), the checkers are read from the worktree rather than the copy, and ``ccache`` compiles only the C++ of the mutated module. The rest comes from the cache filled by the unmutated build. Each mutant is compiled with one job at Verilator's default C++ optimisation, because only one module is recompiled and a model compiled at ``-O0`` simulated about eight times slower.
 
@@ -492,7 +492,7 @@ Each row runs the shortest test case that kills it. The rows of ``cpt_tag`` and 
      - ``unit:tag.test_fill_errors``
      - 246 s
      - 69 s
-   * - m16 (waived)
+   * - m16 (waived then, now proved equivalent)
      - ``unit:tag``
      - ``unit:tag.test_hit_miss_fill``
      - 261 s
@@ -555,7 +555,7 @@ In the lane task no sign reaches the probe count unit (``cpt_aniso_count``), who
 
 For m21 only the first step of the chain is proved. The miter ``masked_lane`` places the mutated ``cpt_probe`` beside the original and proves that every output is the same, except the two positions of a lane that the probe cycle's lane mask clears. It passes in 504 s. The pass record of ``cpt_addr`` then differs in the texel fractions and block sub-texels of that lane, which ``cpt_fmt`` turns into weights and decoded texels and then clears with the lane mask. A proof with two copies of ``cpt_fmt``, the second fed with other fractions and sub-texels in every masked lane, was run twice, the second time with its weight products cut as above. Neither run finished in 10 minutes, so that proof is not part of the file. ``cpt_addr``, which carries the positions to the fractions through its lane pipeline, and the pass and pending queues with ``cpt_tag`` and ``cpt_data``, which carry the sideband, have no proof. The row is waived with that reason and still runs its simulation tests, which it must survive. ``scripts/mutants.py prove --ids m21 --miter masked_lane`` runs the proved step on the row's mutated copy.
 
-m02 and m16 held the two waivers, and each now has a miter. ``sby:ret_error_reset`` places the mutated ``cpt_ret`` beside the original and proves that every output is the same in every cycle, and ``resp_error`` whenever ``resp_valid`` is high. The relation it proves keeps every register equal except ``resp_error_q``, which may differ only while ``resp_valid_q`` is low. ``sby:fill_row_reset`` does the same for ``cpt_tag_fill`` at its full size of 96 trackers. The bank write row (``fw_tbank``, ``fw_setway``) is compared while ``fw_valid`` is high, and the completion row and error while ``cmp_valid`` is high, which is where ``cpt_data`` and ``cpt_tag`` read them (read in the RTL). The relation keeps the row register equal whenever a beat is held, and also proves that a held beat names a tracker below 96, because the completion error reads that tracker's error bit. The two miters pass in 5 s and 173 s, so both rows are equivalent and no row is waived. Each was also run by hand on a copy with a fault that the port shows (``resp_error`` loaded inverted, the bank write row loaded inverted), and each fails in its induction step, ``ret_error_reset`` on the assertion of ``resp_error`` itself.
+m02 and m16 held the two waivers, and each now has a miter. ``sby:ret_error_reset`` places the mutated ``cpt_ret`` beside the original and proves that every output is the same in every cycle, and ``resp_error`` whenever ``resp_valid`` is high. The relation it proves keeps every register equal except ``resp_error_q``, which may differ only while ``resp_valid_q`` is low. ``sby:fill_row_reset`` does the same for ``cpt_tag_fill`` at its full size of 96 trackers. The bank write row (``fw_tbank``, ``fw_setway``) is compared while ``fw_valid`` is high, and the completion row and error while ``cmp_valid`` is high, which is where ``cpt_data`` and ``cpt_tag`` read them (read in the RTL). The relation keeps the row register equal whenever a beat is held, and also proves that a held beat names a tracker below 96, because the completion error reads that tracker's error bit. The two miters pass in 5 s and 173 s, so both rows are equivalent and neither holds a waiver. The two waivers are now held by m21 (above) and m57 (below). Each was also run by hand on a copy with a fault that the port shows (``resp_error`` loaded inverted, the bank write row loaded inverted), and each fails in its induction step, ``ret_error_reset`` on the assertion of ``resp_error`` itself.
 
 m72 changes the reset value of the texture entry that the look-up of ``cpt_desc`` records for a queue position, and it survives ``test_cache.test_descriptor_miss_back_to_back``. The head reads an entry from that table only for a position that the look-up has committed, and the look-up writes the entry when it commits the position. ``sby:desc_entry_reset`` places the mutated ``cpt_desc`` beside the original and proves that every output is the same in every cycle. The relation it proves keeps every register of ``cpt_desc``, its two descriptor caches and its request queue equal, except the texture entries of the positions from the head up to the commit position, counted modulo the queue, which may differ. The read data of the request queue and descriptor macros are one free value for both copies. It passes in 125 s, so the row is equivalent. The same miter run by hand on a copy that records the texture entry of a committed position with its lowest bit inverted fails in its induction step, on the relation of the texture entries.
 
@@ -589,7 +589,7 @@ The history of the table (``git log -p dv/mutants.tsv``) was checked row by row 
 Deliberate test bugs
 --------------------
 
-``dv/planted_bugs.tsv`` lists deliberate test bugs, each a text change that shows a test can catch the fault it was written for. Each row gives the file, the old and the new text, the test, the bound assertions taken out of the copy's checkers (``left_out``, by label) and the result. ``scripts/planted_bugs.py`` applies each row to its own copy of ``rtl/`` under ``build/planted`` and runs the row's test there, never on the design, and it fails when a result differs from the table (``--ids`` picks rows). A row is caught when its test fails through the scoreboard, a bound assertion or the cycle watchdog. A build error, a missing result or the wall-clock limit is no catch.
+``dv/planted_bugs.tsv`` lists deliberate test bugs, each a text change that shows a test can catch the fault it was written for. Each row gives the file, the old and the new text, the test, the bound assertions taken out of the copy's checkers (``left_out``, by label), the expected result and the result of the last run. ``scripts/planted_bugs.py`` applies each row to its own copy of ``rtl/`` under ``build/planted`` and runs the row's test there, never on the design, and it fails when a result differs from the table (``--ids`` picks rows). A row is caught when its test fails through the scoreboard, a bound assertion or the cycle watchdog. A build error, a missing result or the wall-clock limit is no catch.
 
 .. list-table::
    :header-rows: 1
@@ -612,7 +612,7 @@ Deliberate test bugs
 Formal
 ------
 
-``make formal`` runs the SymbiYosys proofs in ``formal/`` except those listed in ``formal/long.txt``, which ``make formal-long`` runs outside CI (``cpt_data:prove``, ``cpt_addr:prove``, ``cpt_addr:cover`` and ``cpt_data:link``, each 10 to 30 minutes on a loaded machine, which together would take the CI run on two cores past its 120 minutes, and the nine tasks of ``cpt_tag_link``, which have not passed in full). Both run two proofs at a time and prints one line per proof with its result, wall-clock time, engine and depth, then the total time. Any result other than a pass fails the target: a counterexample, an error, an induction that does not close, a cover statement that is not reached, or a proof stopped after ``FORMAL_TIMEOUT`` seconds (5,400 by default, nearly three times the longest time of ``cpt_fill:prove`` on a heavily loaded machine, a guard against a hung solver rather than a time budget). Every harness starts in reset and constrains only the protocol of the unit's neighbours. Each property is written again as a concurrent assertion in a bound checker (``rtl/checkers/cpt_fifo_ram_formal_chk.sv``, ``cpt_ret_formal_chk.sv``, ``cpt_req_formal_chk.sv``, ``cpt_axi_formal_chk.sv``, ``cpt_tag_fill_formal_chk.sv``, ``cpt_desc_cache_formal_chk.sv``, ``cpt_addr_formal_chk.sv`` and ``cpt_tag_formal_chk.sv``, or the unit checkers named below), so that Verilator checks it at full size in every top-level test, and ``cpt_top_formal_chk.sv`` checks the order of responses at the ports of ``cpt_top``. The checkers keep a full reference queue or per-tracker and per-slot state.
+``make formal`` runs the SymbiYosys proofs in ``formal/`` except those listed in ``formal/long.txt``, which ``make formal-long`` runs outside CI (``cpt_data:prove``, ``cpt_addr:prove``, ``cpt_addr:cover`` and ``cpt_data:link``, which took 6 to 27 minutes each and 3,793 s together in one run each on a loaded machine, and the nine tasks of ``cpt_tag_link``, which have not passed in full). Both run two proofs at a time and print one line per proof with its result, wall-clock time, engine and depth, then the total time. Any result other than a pass fails the target: a counterexample, an error, an induction that does not close, a cover statement that is not reached, or a proof stopped after ``FORMAL_TIMEOUT`` seconds (5,400 by default, about 2.3 times the longest time of ``cpt_fill:prove``, 2,337 s on a heavily loaded machine, a guard against a hung solver rather than a time budget). Every harness starts in reset and constrains only the protocol of the unit's neighbours. Each property is written again as a concurrent assertion in a bound checker (``rtl/checkers/cpt_fifo_ram_formal_chk.sv``, ``cpt_ret_formal_chk.sv``, ``cpt_req_formal_chk.sv``, ``cpt_axi_formal_chk.sv``, ``cpt_tag_fill_formal_chk.sv``, ``cpt_desc_cache_formal_chk.sv``, ``cpt_addr_formal_chk.sv`` and ``cpt_tag_formal_chk.sv``, or the unit checkers named below), so that Verilator checks it at full size in every top-level test, and ``cpt_top_formal_chk.sv`` checks the order of responses at the ports of ``cpt_top``. The checkers keep a full reference queue or per-tracker and per-slot state.
 
 The fill proofs take ``cpt_axi`` and ``cpt_tag_fill`` at a small size, set through their module parameters: four trackers, eight AXI ids (fill ids 0 to 3, descriptor ids 6 and 7), one tag bank bit and two set and way bits (eight rows), and 2-bit line addresses and data. The descriptor proofs take ``cpt_desc_cache`` with four read slots, four look-ahead entries, 2-bit descriptor indices and 2-bit beats. The parameters default to the values of ``cpt_defs.vh``, so the full-size design is unchanged. The fill harness shadows every tracker and every row, and it names the tracker that an allocation takes by the rule at the port of ``cpt_tag_fill`` (the k-th allocation of a cycle takes the k-th lowest free tracker), so the row, line and element class allocated to each tracker are known to the properties. The descriptor harness shadows every read slot.
 
@@ -707,10 +707,10 @@ The path proofs take the units between ``cpt_req`` and ``cpt_ret`` one at a time
      - A quad at the head has been looked up or is in its look-up stage. It is ready exactly while both of its descriptors are present, each from a look-up hit or from the last beat of its own read on ``dd`` in an earlier cycle. A quad whose own read failed on any beat leaves with its error flag set. With ``dr_ready`` never low two cycles in a row, the texture read of a quad is on ``dr`` at most 2 x 4 + 2 cycles after the look-up that took its slot and its sampler read at most 6 x 4 + 2 cycles after it, because texture reads go first.
    * - ``cpt_tag_link:hit``, ``alloc``, ``pend`` and their ``_bmc`` and ``_cover`` forms
      - ``cpt_tag`` at full size without the all-held cut point (8 tag banks of 16 sets and 4 ways, 96 trackers, 192 pending queue credits), with a model of the lookup compare and owner rule in the harness
-     - ``smtbmc``, k-induction (``hit``, ``alloc``, ``pend``) and BMC (``hit_bmc`` set to 6 cycles and run to 5, ``pend_bmc`` 8 cycles), all in ``make formal-long``, none passed in full
+     - ``smtbmc`` k-induction (``hit`` and ``alloc`` with bitwuzla, ``pend`` with yices) and ``abc bmc3`` BMC (``hit_bmc`` set to 6 cycles and run to 5, ``alloc_bmc`` set to 8 cycles and not run on the design, ``pend_bmc`` 8 cycles), all in ``make formal-long``, none passed in full
      - A pass whose lines all hit is all-held in its first lookup cycle (``hit``). A missing line is offered for allocation exactly when its set has a way with a zero count, ``pend`` clear and no match by the same pass, and each lookup cycle allocates in min(4, free trackers, offering tag banks) tag banks (``alloc``). ``pend`` is set at allocation and clears at the edge after the last beat of the fill is on ``fw_*``, only after both beats (``pend``). The k-induction tasks of ``hit`` and ``pend`` ran 7 to 13 minutes without a result, because of the proof that the harness's compare matches the design's. ``hit_bmc`` found no counterexample in a run that finished 5 cycles after reset in 26 minutes, with line addresses held to their two lowest bits, and ``pend_bmc`` ends before any fill can complete. ``alloc``, ``alloc_bmc`` and the cover tasks have not been run on the design. ``make formal-long`` therefore fails on these tasks.
 
-Five of the path proofs are bounded. Under ``abc pdr`` on the shared machine (load 25 to 37), ``cpt_addr:prove`` and ``cpt_desc:prove`` had proved four and two of their assertions when they were stopped at 30 minutes, ``cpt_probe:prove`` had proved one after 20 minutes, and the two progress assertions of ``cpt_data`` had not closed after 30 minutes, while the same harness without them closed, in 5 minutes in one run and 27 minutes in the run of ``make formal`` below, which is why ``cpt_data`` has two tasks. k-induction would need invariants that place the tracked item in the queue RAM, as those of ``cpt_ret:prove`` do, and they have not been written. The depths are what ``abc bmc3`` reached in two to seven minutes on that machine. They check every behaviour of the first 15 or 16 cycles after reset, which fills the pass queue of ``cpt_addr`` (eight entries behind five pipeline stages) but cannot fill the 16-entry queues of ``cpt_desc`` and ``cpt_probe``, which take at most one quad per cycle, so those two units at a full queue are checked only in simulation. ``cpt_data:progress`` at 14 cycles fills its four-entry queue. ``cpt_pipe:aniso``, ``fmt`` and ``filt``, ``cpt_tag:prove`` and ``cpt_data:prove`` are unbounded.
+Five of the path proofs are bounded, besides ``cpt_data:link`` (its own row above). Under ``abc pdr`` on the shared machine (load 25 to 37), ``cpt_addr:prove`` and ``cpt_desc:prove`` had proved four and two of their assertions when they were stopped at 30 minutes, ``cpt_probe:prove`` had proved one after 20 minutes, and the two progress assertions of ``cpt_data`` had not closed after 30 minutes, while the same harness without them closed, in 5 minutes in one run and 27 minutes in the run of ``make formal`` below, which is why ``cpt_data`` has two tasks. k-induction would need invariants that place the tracked item in the queue RAM, as those of ``cpt_ret:prove`` do, and they have not been written. The depths are what ``abc bmc3`` reached in two to seven minutes on that machine. They check every behaviour of the first 15 or 16 cycles after reset, which fills the pass queue of ``cpt_addr`` (eight entries behind five pipeline stages) but cannot fill the 16-entry queues of ``cpt_desc`` and ``cpt_probe``, which take at most one quad per cycle, so those two units at a full queue are checked only in simulation. ``cpt_data:progress`` at 14 cycles fills its four-entry queue. ``cpt_pipe:aniso``, ``fmt`` and ``filt``, ``cpt_tag:prove`` and ``cpt_data:prove`` are unbounded.
 
 The induction of ``cpt_fill:progress`` closes with invariants in the harness that name flops inside ``cpt_tag_fill`` and ``cpt_axi``: every busy tracker sits at exactly one place on its way (wait list, request register, AR skid entry, AR register, memory, beat register, bank write), the candidate list holds the lowest free trackers, the round-robin mask has its reset or post-grant form, and the age of each tracker is bounded at each place (its read is accepted within 10 cycles of its allocation, and its age exceeds its memory age by at most 10). The requests ahead of a waiting tracker are bounded by the round-robin position: the requests of others already counted, the trackers from the round-robin start up to it, and a request of another tracker held in the request register add up to at most three. ``cpt_fill:fair`` uses the same request-side invariants. The invariants of ``cpt_desc_cache`` say that the read queue holds exactly the allocated, unread slots in allocation order, with their indices. ``abc pdr`` did not close the completion bound of ``cpt_fill:progress`` in 9 minutes. On the descriptor properties at full size (16 slots, with the look-ahead hit left free) it did not close in 23 minutes, and k-induction with the invariants did not finish in 10 minutes, so the descriptor proofs run at the small size.
 
@@ -739,7 +739,7 @@ The simulation checkers add, at full size: ``a_offer_free_tracker``, ``a_request
 
 The path proofs have the same properties in the unit checkers, at full size: ``a_latency``, ``a_no_spurious``, ``a_slot``, ``a_error`` and ``a_cube_pop`` in ``cpt_aniso_chk.sv`` for ``cpt_pipe:aniso``, ``a_latency``, ``a_no_spurious`` and ``a_fields`` in ``cpt_fmt_chk.sv`` for ``cpt_pipe:fmt``, ``a_response``, ``a_no_early``, ``a_order`` and ``a_error`` in ``cpt_filt_chk.sv`` for ``cpt_pipe:filt``, ``a_slot_order``, ``a_issue_latency``, ``a_qq_needs_credit``, ``a_issue_needs_credit`` and ``a_credit_follows_pop`` in ``cpt_desc_chk.sv`` for ``cpt_desc:prove``, ``a_quad_identity``, ``a_first_frames``, ``a_probe_count``, ``a_pc_credit``, ``a_pq_credit_bound``, ``a_empty_latency`` and ``a_no_bubble`` in ``cpt_probe_chk.sv`` for the two proofs of ``cpt_probe``, ``a_pass_in_order`` and ``a_credit_per_pass`` in ``cpt_addr_chk.sv`` with ``a_offer_within`` and ``a_offer_not_early`` in ``cpt_addr_formal_chk.sv`` for ``cpt_addr:prove``, ``a_order`` and ``a_pd_credit`` in ``cpt_tag_chk.sv`` with ``a_pending_bound``, ``a_ready_room``, ``a_ready_when_room``, ``a_leave_when_held`` and ``a_leave_only_when_held`` in ``cpt_tag_formal_chk.sv`` for ``cpt_tag:prove``, and ``a_head_in_order``, ``a_tx_in_order``, ``a_tx_error``, ``a_tx_per_pass``, ``a_issue_when_ready``, ``a_issue_lines_present``, ``a_issue_credit_held``, ``a_credits_bounded`` and ``a_pd_credit_per_pass`` in ``cpt_data_chk.sv`` for ``cpt_data:prove``. The unit checkers state some of these on the unit's own flops rather than on a tracked item at the ports: ``a_no_bubble`` and ``a_empty_latency`` of ``cpt_probe`` hold while the unit holds a pass queue credit, which ``cpt_probe:progress`` derives from the credit timing at its ports, and the issue rules of ``cpt_desc`` and ``cpt_data`` are checked on the head of their queues. The checkers of ``cpt_data`` also decode the line wait of the head pass themselves, which is the cut point of ``cpt_data:prove``. The new proofs have theirs too: ``a_line_wait_exact``, ``a_issue_exact``, ``a_credits_match``, ``a_stage_holds_beat`` and ``a_read_not_written`` in ``cpt_data_chk.sv`` for ``cpt_data_line:prove`` (``a_read_not_written`` in its bank-level form, the stage's row against the read rows of its bank), ``a_leave_exact_ready`` and ``a_empty_next_cycle`` in ``cpt_ret_formal_chk.sv`` for ``cpt_ret:prove``, ``a_head_looked_up``, ``a_head_ready``, ``a_read_fail_error``, ``a_tex_read_bound`` and ``a_smp_read_bound`` in ``cpt_desc_chk.sv`` for ``cpt_desc_ready`` (the read bounds at 16 slots, 34 and 98 cycles, checked only for reads during whose wait ``dr_ready`` was never low two cycles in a row), and ``a_hit_held_first``, ``a_need_victim``, ``a_grant_count``, ``a_pend_set_at_alloc``, ``a_pend_clear_after_last`` and ``a_pend_whole_fill`` in ``cpt_tag_chk.sv`` for ``cpt_tag_link``.
 
-``make formal`` passed all 18 proofs in 329 s of wall-clock time, two at a time, on a shared 8-core machine under a load of about 25:
+An early form of ``make formal``, of 18 proofs, passed in 329 s of wall-clock time, two at a time, on a shared 8-core machine under a load of about 25:
 
 .. list-table::
    :header-rows: 1
@@ -771,7 +771,7 @@ The path proofs have the same properties in the unit checkers, at full size: ``a
 
 An earlier run of the 14 proofs that came before ``cpt_req`` and ``cpt_fill:desc``, under a load of about 35, also passed, in 1,926 s, of which ``cpt_fill:prove`` took 1,892 s (384 s of processor time), so the time of the target depends mostly on that one ``abc pdr`` run and on the load. Both runs came before the queue slices of ``cpt_data`` and ``cpt_addr`` were merged, which no proof reads. After that merge all 18 proofs passed again in 161 s under a load of about 20, with ``cpt_fill:desc`` (92 s) and ``cpt_fill:prove`` (67 s) the longest. The time of ``make formal`` on an idle two-core machine has not been measured.
 
-With the path proofs added, and before the three longest were moved to ``make formal-long``, ``make formal`` (``FORMAL_JOBS=2``) was run once on the shared machine under a load of about 25 to 35. It passed all 36 proofs in 4,377 s of wall-clock time.
+With the path proofs added, and before ``cpt_data:prove``, ``cpt_addr:prove`` and ``cpt_addr:cover`` were moved to ``make formal-long``, ``make formal`` (``FORMAL_JOBS=2``) was run once on the shared machine under a load of about 25 to 35. It passed all 36 proofs in 4,377 s of wall-clock time.
 
 .. list-table::
    :header-rows: 1
@@ -813,9 +813,9 @@ With the path proofs added, and before the three longest were moved to ``make fo
      - pass
      - 55, 47
 
-``cpt_fill:prove`` (2,337 s) and the path proofs take most of that time. Each path proof reads a whole unit, and the RAM rows of its queues stay in the model until the AIG is written, because the rows of bits that no property reads still hold themselves, so writing the AIG of ``cpt_addr:prove`` alone took about ten minutes under that load. The time of the target is therefore far above the few minutes per proof that CI aims at, and it has not been measured on an idle machine.
+``cpt_fill:prove`` (2,337 s) and the path proofs take most of that time. Each path proof reads a whole unit, and the RAM rows of its queues stay in the model until the AIG is written, because the rows of bits that no property reads still hold themselves, so writing the AIG of ``cpt_addr:prove`` alone took about ten minutes under that load. The time of that set was therefore far above the few minutes per proof that CI aims at. With ``cpt_data:prove``, ``cpt_addr:prove``, ``cpt_addr:cover``, ``cpt_data:link`` and the tasks of ``cpt_tag_link`` in ``make formal-long``, ``make formal`` holds 40 proofs, and it passed them in 774 s in the clean-clone CI run of this revision (two at a time, beside ``make test``, the longest ``cpt_desc_ready:ready`` at 144 s). Neither set has been timed on an idle machine.
 
-Every file in ``rtl/checkers`` is compiled into the top-level testbench. With ``cpt_req_formal_chk.sv`` and ``cpt_top_formal_chk.sv`` added, 66 top-level tests passed with every checker on: ``test_reset`` (2), ``test_errors`` (3), ``test_full_queues`` (1), ``test_cache`` (10), ``test_mix`` (1), ``test_descriptors`` (6), ``test_perf`` (17), ``test_invalidate`` (9) and ``test_aniso`` (17), built without line and branch counting (``make -C dv/tests MODULES=... RTL_COVERAGE=0``). After the queue slices of ``cpt_data`` and ``cpt_addr`` were merged, ``test_fill_timing`` (1), ``test_cache``, ``test_errors`` and ``test_full_queues`` (15 tests in all) passed again in the same way. The other top-level modules and the unit testbenches have not been run with the two new checkers.
+Every file in ``rtl/checkers`` is compiled into the top-level testbench. With ``cpt_req_formal_chk.sv`` and ``cpt_top_formal_chk.sv`` added, 66 top-level tests passed with every checker on: ``test_reset`` (2), ``test_errors`` (3), ``test_full_queues`` (1), ``test_cache`` (10), ``test_mix`` (1), ``test_descriptors`` (6), ``test_perf`` (17), ``test_invalidate`` (9) and ``test_aniso`` (17), built without line and branch counting (``make -C dv/tests MODULES=... RTL_COVERAGE=0``). After the queue slices of ``cpt_data`` and ``cpt_addr`` were merged, ``test_fill_timing`` (1), ``test_cache``, ``test_errors`` and ``test_full_queues`` (15 tests in all) passed again in the same way. Every top-level module has since passed with every checker bound in the clean-clone CI run of this revision (``make test``). The unit testbenches bind only the checkers of their own unit, so neither of the two runs there.
 
 The bound on a whole quad is built as a chain of per-unit proofs. Each unit is proved to pass a quad, or each pass of it, from its input handshake to its output handshake within its own bound, under assumptions at its ports that are the guarantees proved of its neighbours (credits returned only for work handed over, whole quads in order, a credit returned a fixed number of cycles after its pass). The table follows one quad from its request handshake, which is cycle 0, with ``resp_ready`` high. A step that ends with a condition holds its bound only once the condition is met, and what meets it is named in the last column. Four links are bounded proofs (see above), so for them the bound is proved only for the first 14 to 16 cycles after reset.
 
@@ -844,7 +844,7 @@ The bound on a whole quad is built as a chain of per-unit proofs. Each unit is p
      - every pass queue credit back five cycles after its probe cycle, which ``cpt_addr:prove`` gives while ``ps_ready`` is high
    * - ``cpt_addr``
      - each pass offered on ``ps`` five cycles after its probe cycle, or once the passes ahead of it are taken, and held until taken
-     - ``cpt_addr:prove`` (bounded, 16 cycles)
+     - ``cpt_addr:prove`` (bounded, 16 cycles, ``make formal-long``, outside CI)
      - ``ps_ready`` high: ``cpt_tag:prove`` shows that it is high whenever the input buffer of ``cpt_tag`` has room
    * - lookup in ``cpt_tag``
      - leaves on ``pd`` one cycle after the first cycle at the lookup stage in which every line it needs is held, hit or allocated and a pending queue credit is free, so two cycles after it is taken when that holds at once
@@ -852,7 +852,7 @@ The bound on a whole quad is built as a chain of per-unit proofs. Each unit is p
      - all lines held: not proved. A pass whose lines all hit by the placement rule is all-held in its first lookup cycle, and in every lookup cycle a missing line is offered for allocation exactly when its set has a way with a zero count, ``pend`` clear and no match by a lookup of the same pass, and as many tag banks allocate as there are offering tag banks and free trackers, at most four. ``a_hit_held_first``, ``a_need_victim`` and ``a_grant_count`` of ``cpt_tag_chk.sv`` check this at full size in every unit and top-level test. ``cpt_tag_link:hit_bmc`` checks the first rule for any line state only to 5 cycles after reset, with line addresses held to their two lowest bits, and the k-induction tasks of ``cpt_tag_link`` have not closed (all outside CI). The total wait of a miss is not proved. With every fill completing within F cycles of its allocation and every reference released within R cycles of its pass leaving on ``pd``, the two rules give all-held by max(F, R) + 8 cycles after the first lookup cycle, because a pass holds at most four lines of a set and takes at most one line per tag bank and four per cycle, but this is derived, not proved. A tracker is freed by every fill completion within 20 cycles of its allocation at the small size with the descriptor port idle (``cpt_fill:progress``). ``pend``: ``cpt_tag`` sets it at the edge of the allocation and clears it at the edge after the last beat of the fill is on ``fw_*``, which loads that beat into the fill write stage, only after both beats have been written (``a_pend_set_at_alloc``, ``a_pend_clear_after_last``, ``a_pend_whole_fill`` and ``a_pend_clear_at_write`` in every test). ``cpt_tag_link:pend`` has not closed, and ``cpt_tag_link:pend_bmc`` (8 cycles) ends before any fill can complete. A pending queue credit: returned by ``cpt_data`` one cycle after each pass leaves its queue (``cpt_data:prove``).
    * - pending queue of ``cpt_data``
      - on ``tx`` one cycle after the first cycle at the head in which none of its lines waits and, for a quad's first pass, a return credit is held, so two cycles after its push when that holds at once. A line waits exactly while its ``pend`` bit is set or its beat is in the fill write stage, so a pass whose last line's last beat is on ``fw_*`` in cycle t issues in t + 2 at the earliest
-     - ``cpt_data:prove`` (four queue entries, order unbounded), ``cpt_data:progress`` (bounded, 14 cycles), ``cpt_data_line:prove`` (the line wait and the issue rule for any head, unbounded) and ``cpt_data:link`` (the two joined with no cut point, bounded, 14 cycles, outside CI)
+     - ``cpt_data:prove`` (four queue entries, order unbounded, ``make formal-long``, outside CI), ``cpt_data:progress`` (bounded, 14 cycles), ``cpt_data_line:prove`` (the line wait and the issue rule for any head, unbounded) and ``cpt_data:link`` (the two joined with no cut point, bounded, 14 cycles, outside CI)
      - ``pend`` cleared: see the lookup row. A fill completes on ``cmp_*`` in the cycle after its last beat reaches ``fb_*`` (``cpt_fill:prove``). A return credit: returned by ``cpt_ret`` with every response (``cpt_ret:prove``). That the head is the tracked pass with its own line fields is proved only to 14 cycles (``cpt_data:link``), and for its slot and flags without a bound (``cpt_data:prove``).
    * - ``cpt_fmt``
      - exactly two cycles per pass
@@ -877,7 +877,7 @@ Descriptor reads take priority over fills on the AR channel, so in ``cpt_fill:de
 
 The induction invariants of ``cpt_req:prove``, ``cpt_ret:prove``, ``cpt_fill:fair``, ``cpt_fill:progress``, ``cpt_tag:prove`` and the descriptor proofs name flops inside the units, so a change to those internals needs the invariants updated. The invariants of ``cpt_tag:prove`` place the tracked pass in the two-entry input buffer of ``cpt_tag`` by its read pointer and tie the pending queue credit counter to the count of passes held by ``cpt_data``. The path harnesses also name the cut points and a few internal signals in their properties (the read stage valid of ``cpt_desc`` and ``cpt_data``, the readiness of the head of ``cpt_desc``, the line wait vector of ``cpt_data`` and the all-held signal of ``cpt_tag``). ``cpt_fill:prove`` uses only the ports of ``cpt_axi`` and ``cpt_tag_fill``.
 
-Each proof was run once on a copy of the RTL with a deliberate test bug, which is never applied to the design. The new proofs were run as a BMC of the copy, with the induction invariants taken out of the copied harness so that the failing assertion is the property itself, and the path proofs as BMCs with ``abc bmc3`` (``cpt_tag:prove`` with ``smtbmc``):
+Each proof in the table below was run once on a copy of the RTL with a deliberate test bug, which is never applied to the design. ``cpt_fifo_ram:depth6``, ``cpt_desc_cache:sampler``, ``cpt_pipe:fmt``, ``cpt_data:progress``, ``cpt_desc:prove``, ``cpt_probe:prove``, ``cpt_probe:progress`` and the k-induction tasks of ``cpt_tag_link`` have not been run against a deliberate fault. These runs have no make target, and their copies are not kept in the repository (``dv/planted_bugs.tsv`` holds only the two simulation rows of Deliberate test bugs). The new proofs were run as a BMC of the copy, with the induction invariants taken out of the copied harness so that the failing assertion is the property itself, and the path proofs as BMCs with ``abc bmc3`` (``cpt_tag:prove`` with ``smtbmc``):
 
 .. list-table::
    :header-rows: 1
