@@ -22,6 +22,7 @@ from model.fp import f32_bits, f32_is_subnormal
 from model.lod import final_lod, raw_lod, select_level
 from model.texel import layer_index
 from units.include_params import P, field
+from units.reset_start import start_in_reset
 
 LANES = 4
 FP32_BITS = 32
@@ -519,7 +520,7 @@ class Bench:
 
     async def start(self):
         dut = self.dut
-        dut.rst_n.value = 0
+        await start_in_reset(dut.rst_n)
         dut.reg_param.value = pack_lanes(self.params)
         dut.qd_valid.value = 0
         dut.qd_data.value = 0

@@ -22,6 +22,7 @@ from cube_model import (
     select_face,
 )
 from units.include_params import P, field
+from units.reset_start import start_in_reset
 
 LANES = 4
 FP32_BITS = 32
@@ -200,7 +201,7 @@ class Bench:
     async def start(self):
         dut = self.dut
         # reset is low before the first edge, because the checker samples every edge from time 0
-        dut.rst_n.value = 0
+        await start_in_reset(dut.rst_n)
         dut.cube_pop.value = 0
         self.drive_idle()
         await Timer(1, unit="ns")

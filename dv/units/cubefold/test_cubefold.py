@@ -24,6 +24,7 @@ from fold_rules import (
     wrap_index,
 )
 from units.include_params import P, field
+from units.reset_start import start_in_reset
 
 LANES = P["CPT_LANES"]
 TEXELS = P["CPT_TEXELS"]
@@ -553,8 +554,8 @@ FOLD_ALONGS = [0.0, 1.0, 2.0 ** -20, 0.05, 0.3, 0.5, 0.95, 1 - 2.0 ** -20]
 
 async def run_quads(dut, quads, stall=0.2, seed="cube fold bench"):
     rng = random.Random(seed)
+    await start_in_reset(dut.rst_n)
     cocotb.start_soon(Clock(dut.clk, 2, unit="ns").start())
-    dut.rst_n.value = 0
     dut.pc_valid.value = 0
     dut.pc_data.value = 0
     dut.ps_ready.value = 0

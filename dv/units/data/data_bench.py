@@ -1,12 +1,13 @@
 import cocotb
 from cocotb.clock import Clock
-from cocotb.triggers import Event, FallingEdge, ReadOnly, RisingEdge, Timer
+from cocotb.triggers import Event, FallingEdge, ReadOnly, RisingEdge
 
 from data_model import (ENTRIES, PEND_DEPTH, DataModel, Inputs, Outputs, StimulusError, TexelRecord,
                         line_number)
 from tag_side import TagSide
 from units.include_params import P
 from units.include_params import field as bits
+from units.reset_start import start_in_reset
 
 PERIOD_NS = 2.5
 SETWAY_W = P["CPT_SETWAY_W"]
@@ -41,11 +42,7 @@ class DataBench:
 
     async def start(self, reset_cycles=4):
         dut = self.dut
-        # rst_n comes up random, and Verilator clears the flops only on a falling edge of it, so the
-        # reset is raised first and then dropped before the clock starts
-        dut.rst_n.value = 1
-        await Timer(1, unit="ps")
-        dut.rst_n.value = 0
+        await start_in_reset(dut.rst_n)
         self.driven["rst_n"] = 0
         self.drive_idle()
         Clock(dut.clk, PERIOD_NS, unit="ns").start(start_high=False)

@@ -6,6 +6,7 @@ from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, RisingEdge
 
 from units.include_params import P, field
+from units.reset_start import start_in_reset
 
 TEX = 0
 SMP = 1
@@ -89,6 +90,7 @@ class DescBench:
 
     async def start(self):
         dut = self.dut
+        await start_in_reset(dut.rst_n)
         cocotb.start_soon(Clock(dut.clk, 2.5, unit="ns").start())
         dut.dd_kind.value = 0
         dut.dd_slot.value = 0

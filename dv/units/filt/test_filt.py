@@ -8,6 +8,7 @@ from cocotb.triggers import ReadOnly, RisingEdge, Timer
 from model.fp import f16_round_fraction
 from model.texel_values import filter_single
 from units.include_params import P, field
+from units.reset_start import start_in_reset
 
 LANES = 4
 TEXELS = 8
@@ -159,10 +160,10 @@ def power_of_two_quad(rng, slot):
 
 async def run(dut, quads, seed_name):
     rng = random.Random(seed_name)
-    cocotb.start_soon(Clock(dut.clk, 2, unit="ns").start())
     dut.fi_valid.value = 0
     dut.fi_data.value = 0
-    dut.rst_n.value = 0
+    await start_in_reset(dut.rst_n)
+    cocotb.start_soon(Clock(dut.clk, 2, unit="ns").start())
     for _ in range(3):
         await RisingEdge(dut.clk)
     dut.rst_n.value = 1

@@ -23,6 +23,7 @@ from model.formats import (
 )
 from model.fp import f16_round_fraction
 from units.include_params import P, field
+from units.reset_start import start_in_reset
 
 LANES = 4
 TEXELS = 8
@@ -372,10 +373,10 @@ def pack(stim):
 
 async def run(dut, stimuli, seed_name):
     rng = random.Random(seed_name)
-    cocotb.start_soon(Clock(dut.clk, 2, unit="ns").start())
     dut.tx_valid.value = 0
     dut.tx_data.value = 0
-    dut.rst_n.value = 0
+    await start_in_reset(dut.rst_n)
+    cocotb.start_soon(Clock(dut.clk, 2, unit="ns").start())
     for _ in range(3):
         await RisingEdge(dut.clk)
     dut.rst_n.value = 1
