@@ -182,16 +182,22 @@ class DataModel:
 
     def __init__(self):
         self.banks = {}
+        self.stage_rows = {}
         self.reset()
 
     def reset(self):
+        # the data banks are RAMs and keep their contents, except the rows of the beats that are in the
+        # fill write stage when the reset falls, which the reset may or may not let through
+        for key, columns in self.stage_rows.items():
+            value, known = self.banks[key]
+            self.banks[key] = (value, known & ~columns)
+        self.stage_rows = {}
         self.queue = deque()
         self.credits = RETURN_CREDITS
         self.credit_arrivals = deque()
         self.staged = set()
         self.next_outputs = Outputs()
         self.credit_outputs = deque()
-        self.banks = {}
         self.issued = 0
         self.error_passes = 0
         self.stalls = {"line": 0, "stage": 0, "credit": 0}
@@ -227,6 +233,7 @@ class DataModel:
                 raise StimulusError(f"cycle {cycle}: push into a full pending queue")
             self.queue.append((inputs.pd, cycle))
         self.staged = set()
+        self.stage_rows = {}
         if inputs.fill is not None:
             self.write_fill(*inputs.fill)
         return outputs
@@ -291,5 +298,7 @@ class DataModel:
         self.staged.add((tbank, setway))
 
     def write_row(self, tbank, parity, setway, value, columns):
-        old, known = self.banks.get((tbank, parity, setway), (0, 0))
-        self.banks[(tbank, parity, setway)] = ((old & ~columns) | (value & columns), known | columns)
+        key = (tbank, parity, setway)
+        old, known = self.banks.get(key, (0, 0))
+        self.banks[key] = ((old & ~columns) | (value & columns), known | columns)
+        self.stage_rows[key] = self.stage_rows.get(key, 0) | columns

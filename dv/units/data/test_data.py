@@ -480,3 +480,122 @@ async def test_reset_in_traffic(dut):
         assert bench.push_cycles[name] == cycle, f"{name} was not pushed in the first cycle"
         assert bench.tx_cycles[name] == cycle + 4, f"{name} pushed in {cycle} left in {bench.tx_cycles.get(name)}"
     dut._log.info(bench.summary())
+
+
+@cocotb.test()
+async def test_banks_kept_across_reset(dut):
+    """Lines of every class are filled, a reset falls while the last beat of one fill is in the fill
+    write stage and one cycle after the last beat of another, and passes after the reset read the
+    lines without a new fill. The data banks are RAMs, which a reset does not clear, so every line
+    filled before the reset returns its bytes. The line whose beat was in the stage is filled again
+    before it is read, and the passes queued at the reset never leave. cpt_tag clears its line state at a
+    reset, so in the block no pass reads these lines before a new fill, and the test only shows that a
+    reset neither clears nor writes the banks."""
+    bench = directed(dut, "banks kept across reset")
+    rng = random.Random("banks kept across reset")
+    tag = bench.tag
+    await bench.start()
+    kept = {}
+    start = bench.cycle + 2
+    for class_index, eclass in enumerate(ECLASSES):
+        fmt = FORMATS_OF_CLASS[eclass][0]
+        for tbank in range(8):
+            number = line_number(tbank, 3 + 17 * class_index + tbank)
+            texel = {0: Texel(tbank=tbank, parity=0, column=0)}
+            tag.schedule(start + len(kept), tag.fixed_pass(len(kept), fmt, texel, {(0, tbank): number},
+                                                           name=f"warm {number}"), [number])
+            kept[number] = eclass
+    await idle_until(bench, start + len(kept))
+    await bench.drain()
+
+    # the last beat of kept_last is written one edge before the reset falls, that of staged_last is
+    # still in the fill write stage
+    kept_last = line_number(2, 60)
+    staged_last = line_number(5, 61)
+    push = bench.cycle + 2
+    for offset, number in enumerate((kept_last, staged_last)):
+        tbank = number // SETWAYS
+        texel = {corner: Texel(tbank=tbank, parity=corner & 1, column=corner) for corner in range(4)}
+        tag.schedule(push + offset, tag.fixed_pass(offset, FORMATS_OF_CLASS[ELEM_4B][0], texel,
+                                                   {(0, tbank): number}, name=f"before reset {offset}"),
+                     [number])
+    first_beat = push + FIRST_BEAT_AFTER_PUSH
+    tag.schedule_fill(kept_last, (first_beat, first_beat + 2))
+    tag.schedule_fill(staged_last, (first_beat + 1, first_beat + 3))
+    contents = {tag.lines[number].data for number in kept}
+    assert len(contents) == len(kept), "two lines were filled with the same bytes"
+    await idle_until(bench, first_beat + 3)
+    assert bench.model.staged == {divmod(staged_last, SETWAYS)}, bench.model.staged
+    cut = [fill.data for _, fill in tag.pending_completions if fill.line == staged_last]
+    assert len(cut) == 1
+    kept[kept_last] = ELEM_4B
+    saved = {number: tag.lines[number].data for number in kept}
+    assert bench.model.occupancy > 0, "no pass is queued at the reset"
+
+    reads = {}
+    names = []
+
+    def after_reset(cycle):
+        # the lines are resident again as far as the tag side goes, with no pass holding them
+        for number, eclass in kept.items():
+            line = tag.lines[number]
+            line.eclass = eclass
+            line.hit = True
+            line.data = saved[number]
+        pairs = [(fine, fine ^ 4) for fine in range(8)]
+        slot = 0
+        for eclass in ECLASSES:
+            by_tbank = {number // SETWAYS: number for number, kind in kept.items()
+                        if kind == eclass and number != kept_last}
+            for fine_tbank, coarse_tbank in pairs:
+                texels, keys = whole_line_texels(eclass, fine_tbank, coarse_tbank, rng)
+                chosen = {key: by_tbank[key[1]] for key in keys}
+                name = f"kept {slot}"
+                tag.schedule(cycle + slot, tag.fixed_pass(slot, FORMATS_OF_CLASS[eclass][-1], texels, chosen,
+                                                          name=name))
+                reads[name] = (texels, eclass, chosen)
+                names.append(name)
+                slot += 1
+        order = elements(ELEM_4B)
+        rng.shuffle(order)
+        tbank = kept_last // SETWAYS
+        texels = {}
+        for index, (parity, column) in enumerate(order):
+            lane, corner = divmod(index, 4)
+            texels[lane * TEXELS + corner] = Texel(tbank=tbank, parity=parity, column=column)
+        chosen = {(lane, tbank): kept_last for lane in range(4)}
+        tag.schedule(cycle + slot, tag.fixed_pass(slot, FORMATS_OF_CLASS[ELEM_4B][0], texels, chosen,
+                                                  name="kept last beat"))
+        reads["kept last beat"] = (texels, ELEM_4B, chosen)
+        names.append("kept last beat")
+        # the line whose beat was cut by the reset is filled again first
+        tbank = staged_last // SETWAYS
+        texels = {TEXELS * lane + corner: Texel(tbank=tbank, parity=order[4 * lane + corner][0],
+                                                column=order[4 * lane + corner][1])
+                  for lane in range(4) for corner in range(4)}
+        chosen = {(lane, tbank): staged_last for lane in range(4)}
+        tag.schedule(cycle + slot + 1, tag.fixed_pass(slot + 1, FORMATS_OF_CLASS[ELEM_4B][0], texels, chosen,
+                                                      name="refilled"), [staged_last])
+        reads["refilled"] = (texels, ELEM_4B, chosen)
+        names.append("refilled")
+
+    def check_bytes(cycle, inputs, expected):
+        if expected.tx is None:
+            return
+        assert expected.tx.name in reads, f"{expected.tx.name} left after the reset"
+        texels, eclass, chosen = reads[expected.tx.name]
+        for index, value in expected.tx.data.items():
+            texel = texels[index]
+            number = chosen[(index // TEXELS, texel.tbank)]
+            want = element_of_line(tag.lines[number].data, eclass, texel.parity, texel.column)
+            assert value == want, f"{expected.tx.name} texel {index}: the model reads {value:x}, line {number} " \
+                                  f"holds {want:x} at that element"
+
+    bench.on_sample = check_bytes
+    await bench.reset(2, after=after_reset)
+    await bench.cycles(60)
+    await bench.drain()
+    for name in names:
+        assert name in bench.tx_cycles, f"{name} never left"
+    assert tag.lines[staged_last].data != cut[0][0] | cut[0][1] << 256, "the refill sent the bytes of the cut fill"
+    dut._log.info(bench.summary())
