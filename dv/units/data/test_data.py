@@ -7,6 +7,8 @@ from data_model import (COLUMNS_OF_CLASS, ECLASS_NAMES, ECLASSES, ELEM_4B, ELEM_
                         PEND_DEPTH, RETURN_CREDITS, SETWAYS, TEXELS, Texel, line_number)
 from tag_side import FIRST_BEAT_AFTER_PUSH, Profile
 
+QUEUED_AT_RESET = 40
+
 
 def element_offset(eclass, parity, column):
     """Byte offset in the 64-byte line of the element that a texel entry names, from the tile layout
@@ -488,9 +490,9 @@ async def test_banks_kept_across_reset(dut):
     write stage and one cycle after the last beat of another, and passes after the reset read the
     lines without a new fill. The data banks are RAMs, which a reset does not clear, so every line
     filled before the reset returns its bytes. The line whose beat was in the stage is filled again
-    before it is read, and the passes queued at the reset never leave. cpt_tag clears its line state at a
-    reset, so in the block no pass reads these lines before a new fill, and the test only shows that a
-    reset neither clears nor writes the banks."""
+    before it is read, and none of the 42 passes queued at the reset leaves. cpt_tag clears its line
+    state at a reset, so in the block no pass reads these lines before a new fill, and the test only
+    shows that a reset neither clears nor writes the banks."""
     bench = directed(dut, "banks kept across reset")
     rng = random.Random("banks kept across reset")
     tag = bench.tag
@@ -519,7 +521,11 @@ async def test_banks_kept_across_reset(dut):
         tag.schedule(push + offset, tag.fixed_pass(offset, FORMATS_OF_CLASS[ELEM_4B][0], texel,
                                                    {(0, tbank): number}, name=f"before reset {offset}"),
                      [number])
-    first_beat = push + FIRST_BEAT_AFTER_PUSH
+    # hits queue behind the waiting passes, so the pending queue is deep when the reset falls
+    resident = [number for number, eclass in kept.items() if eclass == ELEM_4B]
+    for index in range(QUEUED_AT_RESET):
+        tag.schedule(push + 2 + index, hit_pass(tag, rng, 2 + index, resident, ELEM_4B, f"queued {index}"))
+    first_beat = push + QUEUED_AT_RESET + FIRST_BEAT_AFTER_PUSH
     tag.schedule_fill(kept_last, (first_beat, first_beat + 2))
     tag.schedule_fill(staged_last, (first_beat + 1, first_beat + 3))
     contents = {tag.lines[number].data for number in kept}
@@ -530,7 +536,7 @@ async def test_banks_kept_across_reset(dut):
     assert len(cut) == 1
     kept[kept_last] = ELEM_4B
     saved = {number: tag.lines[number].data for number in kept}
-    assert bench.model.occupancy > 0, "no pass is queued at the reset"
+    assert bench.model.occupancy == QUEUED_AT_RESET + 2, f"{bench.model.occupancy} passes queued at the reset"
 
     reads = {}
     names = []
