@@ -1,7 +1,7 @@
 Test plan
 =========
 
-The block is verified at the top level against the Python reference model (``dv/model``), which predicts every response bit from the specification. The cocotb testbench (``dv/tests``) drives requests with random gaps, applies random response backpressure, serves memory through an AXI read model with a fixed latency, any-order returns and error injection by address and beat, and scores every response in order. Every test runs with the bound assertion checkers on and from random initial state. ``cpt_tag``, the hardest unit, has its own testbench (``dv/units/tag``) against a cycle-exact model of the cache protocol, and the protocol itself is model-checked in Murphi (``make model``). ``cpt_cube``, the centre divider of ``cpt_aniso`` and ``cpt_addr`` have testbenches of their own for the cube arithmetic and folding (``dv/units/cube``, ``dv/units/centre``, ``dv/units/cubefold``), and ``cpt_aniso`` has one for the whole setup (``dv/units/aniso``). ``cpt_data`` has a testbench of its own (``dv/units/data``) against a cycle-level model of its ports written from the cache chapters, driven by a model of the tag side that keeps ``pend`` from allocation to the edge that loads a line's last beat into the fill write stage. It compares every ``tx_*`` record, every release and every ``pd_credit`` with its model in every cycle. Its directed tests read every element of every class after interleaved beats, check the issue cycle of a pass whose last beat arrives in cycle F (F + 2 for every parity it reads, whichever beat was last) and of a pass beside a neighbour line in the fill write stage, and check return credits, failed fills and lanes whose fine level reads nothing. Its random tests run mixed traffic, mostly hits with short fills, a pending queue held full for over 1,000 cycles and six resets in traffic. Where the specification leaves a timing open, the model assumes that ``pd_credit`` follows an issue by one cycle and that a returned credit can be spent in the next cycle, and the unit agrees.
+The block is verified at the top level against the Python reference model (``dv/model``), which predicts every response bit from the specification. The cocotb testbench (``dv/tests``) drives requests with random gaps, applies random response backpressure, serves memory through an AXI read model with a fixed latency, any-order returns and error injection by address and beat, and scores every response in order. Every test runs with the bound assertion checkers on and from random initial state. ``cpt_tag``, the hardest unit, has its own testbench (``dv/units/tag``) against a cycle-exact model of the cache protocol, and the protocol itself is model-checked in Murphi (``make model``). ``cpt_cube``, the centre divider of ``cpt_aniso`` and ``cpt_addr`` have testbenches of their own for the cube arithmetic and folding (``dv/units/cube``, ``dv/units/centre``, ``dv/units/cubefold``), and ``cpt_aniso`` has one for the whole setup (``dv/units/aniso``). ``cpt_data`` has a testbench of its own (``dv/units/data``) against a cycle-level model of its ports written from the cache chapters, driven by a model of the tag side that keeps ``pend`` from allocation to the edge that loads a line's last beat into the fill write stage. It compares every ``tx_*`` record, every release and every ``pd_credit`` with its model in every cycle. Its directed tests read every element of every class after interleaved beats, check the issue cycle of a pass whose last beat arrives in cycle F (F + 2 for every parity it reads, whichever beat was last) and of a pass beside a neighbour line in the fill write stage, and check return credits, failed fills and lanes whose fine level reads nothing. Its random tests run mixed traffic, mostly hits with short fills, a pending queue held full for over 1,000 cycles and six resets in traffic. A directed test resets the unit one edge after the bank write of one fill, while the last beat of another is in the fill write stage and with 42 passes in the pending queue, and then reads every element of the lines filled before the reset without a new fill. The banks keep their contents (the Reset section does not clear RAMs), the line whose beat was cut is filled again before it is read, and none of the queued passes leaves. Where the specification leaves a timing open, the model assumes that ``pd_credit`` follows an issue by one cycle and that a returned credit can be spent in the next cycle, and the unit agrees.
 
 Built features
 --------------
@@ -330,6 +330,8 @@ Every simulator build uses ``--x-initial unique --x-assign unique``, and every r
 
 Verilator models an asynchronous clear as an edge on the reset. The reset synchroniser comes up random like every other flop, and when its output starts low no unit flop or checker sees a falling reset, so the checkers that are disabled through a flop cleared by reset fired at the first clock edge. The testbench therefore sets the two synchroniser flops high at time zero, before ``rst_n`` falls. The synchronised reset then falls and clears every unit flop at once, as the asynchronous clear does in silicon. No other state is set by the testbench.
 
+The unit testbenches start from random initial state as well. A ``rst_n`` that comes up low gives no falling edge, so the asynchronously reset flops would keep their random values until the first rising clock edge, and a checker that is disabled through such a flop fires at that edge (the ``cpt_data`` testbench did on one seed). Every unit testbench therefore drives ``rst_n`` high for 1 ps and then low before its clock starts (``dv/units/reset_start.py``, and the same lines in the ``cpt_tag`` testbench).
+
 Coverage
 --------
 
@@ -404,7 +406,9 @@ The test column names the check that must catch the row's fault, in one of the f
 
 ``make mutants`` builds the unmutated copy first, runs every row's test on it and checks that it passes, which also times each step for the hang guards below. Each unit testbench runs there once, with every test case that a row names. It then takes every row on its own copy, side by side on all cores (``MUTANT_ARGS="--jobs N"`` limits them). The synthesis front end (``read_slang`` in Yosys) first elaborates the mutated unit of the copy as its own top (every unit is instantiated in ``cpt_top`` without parameters), and a mutant it refuses does not build. The simulator is then built and the row's test is run. A row is killed when its test fails through the scoreboard, a bound assertion or the testbench's cycle watchdog. A build error, a missing results file or the wall-clock limit is no kill. A row marked equivalent whose test is a simulation test is checked by an ``eqy`` proof of the module of its file against the original, and an ``eqy`` or ``sby`` row by its own proof. For an ``sby`` row the proof directory holds the original sources (``rtl/``, ``rtl/common/``, ``rtl/include/`` and the macro models) and the sources of the mutated copy with every module renamed ``gate_cpt_*``, so that one proof top can instantiate both. The gold and gate designs are read from the same file list, and the RAM macro models are black boxes. Each partition is proved by ``sat`` induction to depth 5, or by ``sby`` with ``smtbmc`` when it holds a memory (a constant table), which ``sat`` does not take. The cut form proves the whole mutated unit equivalent only when the mutated net reaches nothing but the named outputs, because every register input is an output that is not kept. The row's status says what was proved.
 
-The run fails when a row's result differs from its status in the table, when a row does not build or has no result, when a row in force is not decided (its status is not killed, equivalent, waived or survived), when more than two rows are waived and when fewer than 30 rows are in force. At its end the run prints the results of the rows it ran and then the counts of the whole table: the rows in force by status (killed, equivalent, waived, survived and undecided), the rows removed and the rows in all. A row that survives and is recorded as a survivor is reported and listed with the known issues in ``README.md``, like an expected test failure, and fails the run only when its result changes. Every row runs to its result on every run, with no time budget. Each step of a row has a hang guard of four times the same step on the unmutated copy in the same run, and at least 600 s: the synthesis read, the row's top-level test, or the unit testbench with its build. The top-level model of a mutated copy is built before its test under a guard of its own, four times the unmutated build and at least an hour, because the compiler cache cannot serve the mutated unit and the unmutated build may have been served by it (three rows passed a 600 s guard in their builds on two cores). A proof has no unmutated run to time, so its guard is 5,400 s, about twice the 2,732 s that the nine tasks of ``sby:fill_columns_reset`` took, two at a time, in the CI run of this revision on a loaded machine. A row that reaches its guard fails the run as a check that could not run, never as a kill or a survivor. ``MUTANT_ARGS=--update`` writes the results into the status column, and ``scripts/mutants.py prove --ids m22`` runs the ``eqy`` or ``sby`` proof of a row and marks it equivalent when it holds. ``--miter NAME`` runs the named miter on the row's mutated copy instead and leaves the table as it is, which is how a miter that proves only part of a row's chain is run.
+The run fails when a row's result differs from its status in the table, when a row does not build or has no result, when a row in force is not decided (its status is not killed, equivalent, waived or survived), when more than two rows are waived and when fewer than 30 rows are in force. At its end the run prints the results of the rows it ran and then the counts of the whole table: the rows in force by status (killed, equivalent, waived, survived and undecided), the rows removed and the rows in all. A row that survives and is recorded as a survivor is reported and listed with the known issues in ``README.md``, like an expected test failure, and fails the run only when its result changes. Every row runs to its result on every run, with no time budget, except a proof whose record matches, as the next paragraph says. Each step of a row has a hang guard of four times the same step on the unmutated copy in the same run, and at least 600 s: the synthesis read, the row's top-level test, or the unit testbench with its build. The top-level model of a mutated copy is built before its test under a guard of its own, four times the unmutated build and at least an hour, because the compiler cache cannot serve the mutated unit and the unmutated build may have been served by it (three rows passed a 600 s guard in their builds on two cores). A proof has no unmutated run to time, so its guard is 5,400 s, about twice the 2,732 s that the nine tasks of ``sby:fill_columns_reset`` took, two at a time, in the CI run of this revision on a loaded machine. A row that reaches its guard fails the run as a check that could not run, never as a kill or a survivor. ``MUTANT_ARGS=--update`` writes the results into the status column, and ``scripts/mutants.py prove --ids m22`` runs the ``eqy`` or ``sby`` proof of a row and marks it equivalent when it holds. ``--miter NAME`` runs the named miter on the row's mutated copy instead and leaves the table as it is, which is how a miter that proves only part of a row's chain is run.
+
+A proof that has passed is not run again while nothing it reads has changed. When a proof passes, ``scripts/mutants.py`` writes a record for its row into ``dv/mutant_proofs/records.tsv`` (a generated file, committed): a SHA-256 key over the row's file, line, old and new text and check, the proof's configuration, the contents of every file the proof reads and the version lines of ``yosys``, ``sby``, ``eqy``, ``yices-smt2`` and ``bitwuzla``, with the seconds the proof took. For an ``sby`` row the files are those of the ``[files]`` section as they stand in the proof directory, the sources of the mutated copy included, and for an ``eqy`` row every source and include file of the gold and gate file lists. ``make mutants`` computes the key of every proof row from its prepared copy, and where it equals the row's record it takes the row as equivalent without running the proof and says so on the row's line and in a list at the end of the run. Any other key, or a missing record, runs the proof, and a tool that reports no version makes every key fail. ``MUTANT_ARGS=--reprove`` runs every proof whatever the records say, and ``scripts/mutants.py prove`` always runs the proofs it names. This keeps the nine tasks of ``sby:fill_columns_reset`` (about 45 minutes with two solvers on eight cores, over an hour of solver time) out of every CI run whose files they read are unchanged, so a CI run on two cores stays within its 120 minutes. A changed ``cpt_data``, ``cpt_tag``, queue or miter file still runs them.
 
 Mutant builds are kept cheap without losing the assertions. Verilator keeps the modules apart (``-fno-inline``), the checkers are read from the worktree rather than the copy, and ``ccache`` compiles only the C++ of the mutated module. The rest comes from the cache filled by the unmutated build. Each mutant is compiled with one job at Verilator's default C++ optimisation, because only one module is recompiled and a model compiled at ``-O0`` simulated about eight times slower.
 

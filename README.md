@@ -182,7 +182,7 @@ Each line is a failing or missing check, with its reason.
 - The `cpt_aniso` testbench checks the record of an error quad only for its order, slot and error flag, because the specification gives an error quad no probe, level or coordinate.
 - The Feline setup forms the LOD of the widened minor radius from log tables and the step length from a reciprocal table, as the specification states, so near a tie of the ceiling rule the two can take different branches.
 - The Murphi cycle model of `cpt_tag` was cut to stay under five minutes (no fill errors, two tag banks with two trackers, one lane per tag bank, and only the last beat of a fill passing through the fill write stage of `cpt_data`, with no address), as the cache protocol chapter states. It took 242 s for 367,132 states (`make model`) at a load of about 15 to 20, so it may take longer than five minutes on a busier machine. A fill error that meets the fill write stage is covered only by simulation (`test_fill_timing`, `test_errors.test_random_fill_errors`).
-- The `cpt_data` unit testbench (`make -C dv/units UNITS=data`) takes about 3 minutes from a cold compiler cache on one core (its build 2.5 minutes), above the two minutes aimed at for a unit testbench. With a warm cache it takes about 30 s. It does not check the data of disabled texels or the data bank contents across a reset.
+- The `cpt_data` unit testbench (`make -C dv/units UNITS=data`) takes about 3 minutes from a cold compiler cache on one core (its build 2.5 minutes), above the two minutes aimed at for a unit testbench. With a warm cache it takes about 30 s. The specification gives no value for the `tx_data` element of a texel whose enable is clear (such a texel reaches no port, because a texel with zero weight takes no part and a border texel is replaced by the border colour), so the testbench checks only that its `tvalid` bit is clear. The specification does not say whether a fill beat that is in the fill write stage when `rst_n` falls reaches the data banks, so the testbench accepts either and fills such a line again before reading it.
 - `cpt_ram_sp` and the `fakeram7_64x256` model are no longer instantiated by any unit.
 
 ## Repository
