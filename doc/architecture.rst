@@ -241,9 +241,9 @@ The fold and the per-texel addresses fit the five cycles of ``cpt_addr`` because
    * - Stage
      - Work per lane
    * - 1
-     - fp32 to fixed point, fold decision and fold operand
+     - fp32 to fixed point, depth past the face, fold decision, reciprocal table entries of both depths
    * - 2
-     - product with the level sizes, edge table lookup for the probe's face
+     - reciprocal interpolation, along-edge product in two halves, adjacent face of the fold
    * - 3
      - texel indices and fractions, texel fold, tile row and line offset
    * - 4

@@ -26,7 +26,6 @@ module cpt_addr_probe_fold (
   localparam ROW_W = 6;
   localparam COLUMN_W = INDEX_W - ROW_W;
   localparam STEP_POS_W = 12;
-  localparam KEPT_W = INDEX_W + STEP_POS_W;
   localparam RECIP_W = 25;
   localparam DIFF_W = 15;
   localparam ENTRY_W = RECIP_W + DIFF_W;
@@ -65,17 +64,39 @@ module cpt_addr_probe_fold (
   localparam [M_W-1:0] ALONG_CENTRE = {3'b011, {(FIX_W - 1) {1'b0}}};
   wire [M_W-1:0] along_fixed_s1 = across_v_s1 ? u_fixed_s1 : v_fixed_s1;
 
+  // reciprocal table entry of each depth. both are looked up beside the across compare and
+  // selected after it, because a lookup after the depth select does not fit in this stage
+  localparam INDEX_TOP = DEPTH_W - 1;
+  localparam POSITION_TOP = INDEX_TOP - INDEX_W;
+  wire [ENTRY_W-1:0] u_entry_s1;
+  wire [ENTRY_W-1:0] v_entry_s1;
+
+  cpt_addr_recip u_recip_u (
+      .index_low(u_depth_s1[INDEX_TOP-COLUMN_W-:ROW_W]),
+      .index_high(u_depth_s1[INDEX_TOP-:COLUMN_W]),
+      .entry(u_entry_s1)
+  );
+
+  cpt_addr_recip u_recip_v (
+      .index_low(v_depth_s1[INDEX_TOP-COLUMN_W-:ROW_W]),
+      .index_high(v_depth_s1[INDEX_TOP-:COLUMN_W]),
+      .entry(v_entry_s1)
+  );
+
   reg fold_s2;
   reg [SIDE_W-1:0] side_s2;
   reg [FACE_W-1:0] face_s2;
-  reg [KEPT_W-1:0] depth_s2;
+  reg [ENTRY_W-1:0] entry_s2;
+  reg [STEP_POS_W-1:0] position_s2;
   reg [M_W-1:0] along_s2;
 
   always @(posedge clk) begin
-    fold_s2  <= fold_s1;
-    side_s2  <= {across_v_s1, across_v_s1 ? v_above_s1 : u_above_s1};
-    face_s2  <= face_s1;
-    depth_s2 <= across_v_s1 ? v_depth_s1[DEPTH_W-1-:KEPT_W] : u_depth_s1[DEPTH_W-1-:KEPT_W];
+    fold_s2 <= fold_s1;
+    side_s2 <= {across_v_s1, across_v_s1 ? v_above_s1 : u_above_s1};
+    face_s2 <= face_s1;
+    entry_s2 <= across_v_s1 ? v_entry_s1 : u_entry_s1;
+    position_s2 <= across_v_s1 ? v_depth_s1[POSITION_TOP-:STEP_POS_W] :
+        u_depth_s1[POSITION_TOP-:STEP_POS_W];
     along_s2 <= along_fixed_s1 - ALONG_CENTRE;
   end
 
@@ -94,17 +115,8 @@ module cpt_addr_probe_fold (
 
   // reciprocal of 1 + d / 2^31, interpolated between two table entries; the low ten bits of
   // the depth take no part
-  wire [ENTRY_W-1:0] entry_s2;
-
-  cpt_addr_recip u_recip (
-      .index_low(depth_s2[STEP_POS_W+:ROW_W]),
-      .index_high(depth_s2[KEPT_W-1-:COLUMN_W]),
-      .entry(entry_s2)
-  );
-
   wire [RECIP_W-1:0] table_s2 = entry_s2[DIFF_W+:RECIP_W];
   wire [DIFF_W-1:0] step_s2 = entry_s2[DIFF_W-1:0];
-  wire [STEP_POS_W-1:0] position_s2 = depth_s2[STEP_POS_W-1:0];
 
   // r = R - ((R - R') * j >> 12), written as one subtraction whose low ones make the
   // truncated product round the difference down
