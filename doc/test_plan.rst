@@ -408,7 +408,7 @@ The test column names the check that must catch the row's fault, in one of the f
 
 The run fails when a row's result differs from its status in the table, when a row does not build or has no result, when a row in force is not decided (its status is not killed, equivalent, waived or survived), when more than two rows are waived and when fewer than 30 rows are in force. At its end the run prints the results of the rows it ran and then the counts of the whole table: the rows in force by status (killed, equivalent, waived, survived and undecided), the rows removed and the rows in all. A row that survives and is recorded as a survivor is reported and listed with the known issues in ``README.md``, like an expected test failure, and fails the run only when its result changes. Every row runs to its result on every run, with no time budget, except a proof whose record matches, as the next paragraph says. Each step of a row has a hang guard of four times the same step on the unmutated copy in the same run, and at least 600 s: the synthesis read, the row's top-level test, or the unit testbench with its build. The top-level model of a mutated copy is built before its test under a guard of its own, four times the unmutated build and at least an hour, because the compiler cache cannot serve the mutated unit and the unmutated build may have been served by it (three rows passed a 600 s guard in their builds on two cores). A proof has no unmutated run to time, so its guard is 5,400 s, about twice the 2,732 s that the nine tasks of ``sby:fill_columns_reset`` took, two at a time, in the CI run of this revision on a loaded machine. A row that reaches its guard fails the run as a check that could not run, never as a kill or a survivor. ``MUTANT_ARGS=--update`` writes the results into the status column, and ``scripts/mutants.py prove --ids m22`` runs the ``eqy`` or ``sby`` proof of a row and marks it equivalent when it holds. ``--miter NAME`` runs the named miter on the row's mutated copy instead and leaves the table as it is, which is how a miter that proves only part of a row's chain is run.
 
-A proof that has passed is not run again while nothing it reads has changed. When a proof passes, ``scripts/mutants.py`` writes a record for its row into ``dv/mutant_proofs/records.tsv`` (a generated file, committed): a SHA-256 key over the row's file, line, old and new text and check, the proof's configuration, the contents of every file the proof reads and the version lines of ``yosys``, ``sby``, ``eqy``, ``yices-smt2`` and ``bitwuzla``, with the seconds the proof took. For an ``sby`` row the files are those of the ``[files]`` section as they stand in the proof directory, the sources of the mutated copy included, and for an ``eqy`` row every source and include file of the gold and gate file lists. ``make mutants`` computes the key of every proof row from its prepared copy, and where it equals the row's record it takes the row as equivalent without running the proof and says so on the row's line and in a list at the end of the run. Any other key, or a missing record, runs the proof, and a tool that reports no version makes every key fail. ``MUTANT_ARGS=--reprove`` runs every proof whatever the records say, and ``scripts/mutants.py prove`` always runs the proofs it names. This keeps the nine tasks of ``sby:fill_columns_reset`` (about 45 minutes with two solvers on eight cores, over an hour of solver time) out of every CI run whose files they read are unchanged, so a CI run on two cores stays within its 120 minutes. A changed ``cpt_data``, ``cpt_tag``, queue or miter file still runs them.
+A proof that has passed is not run again while nothing it reads has changed. When a proof passes, ``scripts/mutants.py`` writes a record for its row into ``dv/mutant_proofs/records.tsv`` (a generated file, committed): a SHA-256 key over the row's file, line, old and new text and check, the proof's configuration, the contents of every file the proof reads and the version lines of ``yosys``, ``sby``, ``eqy``, ``yices-smt2`` and ``bitwuzla``, with the seconds the proof took. For an ``sby`` row the files are those of the ``[files]`` section as they stand in the proof directory, the sources of the mutated copy included, and for an ``eqy`` row every source and include file of the gold and gate file lists. ``make mutants`` computes the key of every proof row from its prepared copy, and where it equals the row's record it takes the row as equivalent without running the proof and says so on the row's line and in a list at the end of the run. Any other key, or a missing record, runs the proof, and a tool that reports no version makes every key fail. ``MUTANT_ARGS=--reprove`` runs every proof whatever the records say, and ``scripts/mutants.py prove`` always runs the proofs it names. This keeps the nine tasks of ``sby:fill_columns_reset`` (about 45 minutes with two solvers on eight cores, over an hour of solver time) out of every CI run whose files they read are unchanged, so a CI run on two cores stays within its 120 minutes. A changed ``cpt_data``, ``cpt_tag``, queue or miter file still runs them. A ``sby`` configuration whose ``[files]`` entries or script lines name a path, or whose listed sources include a file it does not list, gets no result, because the proof could read a file that the key leaves out. An engine whose solver is not ``yices``, ``bitwuzla``, ``boolector`` or ``z3`` is never recorded. Tools are identified by their first version line, so a tool rebuilt under the same version line needs ``MUTANT_ARGS=--reprove``. A record is written only when the key computed again after the proof equals the key it started with, and each proof runs in its own copy, which a second run cannot take meanwhile. ``MUTANT_PROOF_JOBS`` (2 by default) sets the solver processes of one ``sby`` proof.
 
 Mutant builds are kept cheap without losing the assertions. Verilator keeps the modules apart (``-fno-inline``), the checkers are read from the worktree rather than the copy, and ``ccache`` compiles only the C++ of the mutated module. The rest comes from the cache filled by the unmutated build. Each mutant is compiled with one job at Verilator's default C++ optimisation, because only one module is recompiled and a model compiled at ``-O0`` simulated about eight times slower.
 

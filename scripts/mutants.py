@@ -419,6 +419,8 @@ RECORD_TITLE = "# written by scripts/mutants.py: the proofs that passed, keyed o
 TOOLS = [["yosys", "-V"], ["sby", "--version"], ["eqy", "--version"], ["yices-smt2", "--version"],
          ["bitwuzla", "--version"]]
 RECORDS_LOCK = threading.Lock()
+SOLVERS = {"yices": ["yices-smt2", "--version"], "bitwuzla": ["bitwuzla", "--version"],
+           "boolector": ["boolector", "--version"], "z3": ["z3", "--version"]}
 
 
 def proof_setup(row):
@@ -456,19 +458,57 @@ def write_record(row, key, seconds):
     with RECORDS_LOCK, open(RECORDS + ".lock", "w") as lock:
         fcntl.flock(lock, fcntl.LOCK_EX)
         records = read_records()
+        if records.get(row["id"], {}).get("key") == key:
+            return
         records[row["id"]] = {"id": row["id"], "key": key, "seconds": "%.0f" % seconds}
-        with open(RECORDS, "w") as handle:
+        # readers take no lock, so the file is replaced whole and never seen half written
+        with open(RECORDS + ".new", "w") as handle:
             handle.write(RECORD_TITLE)
             writer = csv.DictWriter(handle, fieldnames=RECORD_FIELDS, delimiter="\t", lineterminator="\n")
             writer.writeheader()
             for name in sorted(records, key=lambda name: int(name[1:])):
                 writer.writerow(records[name])
+        os.replace(RECORDS + ".new", RECORDS)
 
 
-def tool_versions():
+def sby_inputs(config):
+    """(names of every [files] entry, parsed as sby parses them, version commands of solvers that TOOLS leaves out)
+    of a sby configuration. The names are None where the proof could read a file that the key leaves out (a path in
+    an entry or a script line, a destination name or a task prefix in [files]), and the commands are None for an
+    engine whose solver has no version command here."""
+    names = []
+    solvers = []
+    section = None
+    for line in config.split("\n"):
+        header = re.match(r"^\s*\[(.*)\]\s*$", line)
+        if header:
+            section = header.group(1).split()[0] if header.group(1).split() else ""
+            continue
+        text = re.sub(r"\s*(\s#.*)?$", "", line).strip()
+        if not text or text.startswith("#"):
+            continue
+        if section == "files":
+            if names is not None and re.search(r"[\s/:$~]", text):
+                names = None
+            elif names is not None:
+                names.append(text)
+        elif section == "script" and "/" in text:
+            names = None
+        elif section == "engines" and solvers is not None:
+            # smtbmc without a solver runs yices
+            words = [word for word in text.split(":")[-1].split() if not word.startswith("-")]
+            solver = words[1] if words[0] == "smtbmc" and len(words) > 1 else "yices" if words[0] == "smtbmc" else None
+            if solver not in SOLVERS:
+                solvers = None
+            elif SOLVERS[solver] not in TOOLS + solvers:
+                solvers.append(SOLVERS[solver])
+    return names, solvers
+
+
+def tool_versions(extra=()):
     """Version lines of the proof tools. A tool that cannot report one fails the key, so no record can match."""
     lines = []
-    for cmd in TOOLS:
+    for cmd in TOOLS + list(extra):
         try:
             text = subprocess.run(cmd, capture_output=True, text=True, timeout=60).stdout.strip()
         except (OSError, subprocess.TimeoutExpired):
@@ -479,9 +519,11 @@ def tool_versions():
     return "\n".join(lines)
 
 
-def proof_key(row, config, files):
+def proof_key(row, config, files, solvers=()):
     """Hash of a proof's inputs: the row, its configuration text, every file it reads and the tool versions."""
-    versions = tool_versions()
+    if solvers is None:
+        return None
+    versions = tool_versions(solvers)
     if versions is None:
         return None
     digest = hashlib.sha256()
@@ -533,15 +575,20 @@ def prove_sby(row, tree, timeout, use_records=True, record=True):
     expected = len(tasks.group(1).split()) if tasks else 1
     comment = re.search(r"^# (.*)", config, re.M)
     description = "sby miter %s of dv/mutant_proofs%s" % (name, " (%s)" % comment.group(1) if comment else "")
-    # sby copies only the files of its [files] section, so those are what the proof reads
-    listed = re.search(r"^\[files\]\n((?:[^\[\n][^\n]*\n?)*)", config, re.M)
-    names = [line.strip() for line in listed.group(1).splitlines()
-             if line.strip() and not line.strip().startswith("#")] if listed else []
-    missing = [entry for entry in names if not os.path.exists(os.path.join(work, entry))]
+    # sby copies only the files of its [files] sections, so those are what the proof reads
+    names, solvers = sby_inputs(config)
+    if names is None:
+        return row, "no result", "%s names a path, or a destination or task prefix in [files]" % description, 0.0
+    missing = [entry for entry in names if not os.path.isfile(os.path.join(work, entry))]
+    included = set()
+    for entry in names:
+        with open(os.path.join(work, entry)) as handle:
+            included.update(re.findall(r'`include\s+"([^"]*)"', handle.read()))
+    missing += sorted(included - set(names))
     if not names or missing:
-        return row, "no result", "%s lists no file or a file that is not there: %s" % (
+        return row, "no result", "%s lists no file, or a file or include that is not there: %s" % (
             description, " ".join(missing)), 0.0
-    key = proof_key(row, config, [(entry, os.path.join(work, entry)) for entry in names])
+    key = proof_key(row, config, [(entry, os.path.join(work, entry)) for entry in names], solvers)
     seconds = recorded(row, key) if use_records else None
     if seconds is not None:
         return row, "equivalent", "proved by %s" % description, 0.0, seconds
@@ -552,7 +599,9 @@ def prove_sby(row, tree, timeout, use_records=True, record=True):
     if timed_out:
         return row, "timed out", "sby reached the hang guard of %.0f s" % timeout, elapsed
     if len(results) == expected and all(result == "PASS" for result in results):
-        if record and key is not None:
+        # a source changed while the proof ran leaves no record, because the proof may have read either text
+        if record and key is not None and key == proof_key(
+                row, config, [(entry, os.path.join(work, entry)) for entry in names], solvers):
             write_record(row, key, elapsed)
         return row, "equivalent", "proved by %s" % description, elapsed
     if "FAIL" in results:
@@ -561,11 +610,24 @@ def prove_sby(row, tree, timeout, use_records=True, record=True):
         description, " ".join(results) or "none", expected, os.path.relpath(log, ROOT)), elapsed
 
 
-def prove_one(row, timeout, use_records=True, record=True):
+def prove_one(row, timeout, use_records=True, record=True, name=None):
+    """Prove a row in its own copy, which no other run may use meanwhile, because make_tree clears it and a log
+    read from a cleared copy could be another run's."""
+    name = name or row["id"]
+    os.makedirs(BUILD, exist_ok=True)
+    with open(os.path.join(BUILD, name + ".lock"), "w") as lock:
+        try:
+            fcntl.flock(lock, fcntl.LOCK_EX | fcntl.LOCK_NB)
+        except BlockingIOError:
+            return row, "no result", "another run is proving in %s" % os.path.relpath(os.path.join(BUILD, name), ROOT), 0.0
+        return prove_copy(row, name, timeout, use_records, record)
+
+
+def prove_copy(row, name, timeout, use_records, record):
     """Prove the mutated copy equivalent to the original with eqy, both read from the same file list, or with the
     row's own SymbiYosys miter. A result that comes from the record of an earlier run has the seconds of that run
     as a fifth item. record=False leaves the records as they are, for a trial miter that is not the row's own."""
-    tree = make_tree(row["id"], row)
+    tree = make_tree(name, row)
     if tree is None:
         return row, "line gone", "old text not at line %s, run make mutants-refresh" % row["line"], 0.0
     if row["test"].startswith("sby:"):
@@ -584,7 +646,8 @@ def prove_one(row, timeout, use_records=True, record=True):
         include = os.path.join(root, "rtl", "include")
         label = "gold" if root == ROOT else "gate"
         for path in files + macros + sorted(os.path.join(include, name) for name in os.listdir(include)):
-            read_files.append(("%s:%s" % (label, os.path.relpath(path, root)), path))
+            entry = os.path.relpath(path, ROOT if path == wrapper else root)
+            read_files.append(("%s:%s" % (label, entry), path))
         script = "read_verilog -lib %s\nread_verilog -I %s %s\nprep -top %s\n" % (
             " ".join(macros), include, " ".join(files), top)
         if outputs:
@@ -600,7 +663,8 @@ def prove_one(row, timeout, use_records=True, record=True):
     with open(config, "w") as handle:
         handle.write(text)
     # the key reads the configuration with the two trees' paths taken out, so that it holds in any clone
-    key = proof_key(row, text.replace(tree, "<gate>").replace(ROOT, "<gold>"), read_files)
+    config_key = text.replace(tree, "<gate>").replace(ROOT, "<gold>")
+    key = proof_key(row, config_key, read_files)
     seconds = recorded(row, key) if use_records else None
     if seconds is not None:
         return row, "equivalent", "proved by %s" % description, 0.0, seconds
@@ -611,7 +675,7 @@ def prove_one(row, timeout, use_records=True, record=True):
     if timed_out:
         return row, "timed out", "eqy reached the hang guard of %.0f s" % timeout, elapsed
     if "Successfully proved designs equivalent" in text and "DONE (PASS" in text:
-        if record and key is not None:
+        if record and key is not None and key == proof_key(row, config_key, read_files):
             write_record(row, key, elapsed)
         return row, "equivalent", "proved by %s" % description, elapsed
     return row, "not proved", "%s, see %s" % (description, os.path.relpath(log, ROOT)), elapsed
@@ -877,7 +941,8 @@ def prove(args):
             # a miter that proves only part of a row's chain is run on the row's mutated copy,
             # and the row keeps its status
             trial = dict(row, test="sby:%s" % args.miter)
-            _, result, detail, elapsed = prove_one(trial, args.timeout, False, False)[:4]
+            _, result, detail, elapsed = prove_one(trial, args.timeout, False, False,
+                                                   "%s_%s" % (row["id"], args.miter))[:4]
             print("%s %s in %.0f s: %s" % (row["id"], result, elapsed, detail))
             failed = failed or result != "equivalent"
             continue
