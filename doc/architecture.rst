@@ -245,9 +245,9 @@ The fold and the per-texel addresses fit the five cycles of ``cpt_addr`` because
    * - 2
      - reciprocal interpolation, along-edge product in two halves, adjacent face of the fold
    * - 3
-     - texel indices and fractions, texel fold, tile row and line offset
+     - along-edge sum and clamp of the fold, product with the level sizes, edge table lookup for the probe's face, texel indices and fractions
    * - 4
-     - tile row times lines per row plus the level base
+     - wrapping of the texel indices, texel fold, tile row and line offset, tile row times lines per row plus the level base
    * - 5
      - face offset (face times layer stride), set, placement, pass queue push
 
