@@ -75,7 +75,7 @@ buffer5: smtbmc yices
 buffer6: smtbmc yices
 buffer7: smtbmc yices
 grant: smtbmc yices
-trackers: smtbmc yices
+trackers: smtbmc bitwuzla
 bound: abc pdr
 bound_cover: smtbmc yices
 
