@@ -1,7 +1,8 @@
 module cpt_tag_wait_formal #(
     parameter TBANK = 0,
-    // a fill completes within FILL cycles of its allocation and the references of a pass are
-    // released within RELEASE cycles of the pass leaving on pd
+    // fills complete within FILL cycles of their allocation and the references of a pass are
+    // released within RELEASE cycles of the pass leaving on pd. The bound task assumes what these
+    // give at the lookup stage, not the two figures themselves
     parameter FILL = 20,
     parameter RELEASE = 20
 ) (
@@ -464,10 +465,11 @@ module cpt_tag_wait_formal #(
     end
   end
 
-  // the tag bank outputs and the tracker offer are cut points. From SETTLE cycles after the first
-  // lookup cycle every fill not of this pass has completed and every reference of the passes ahead
-  // has been released, so every unheld line of the pass hits or has a victim, and from FILL cycles
-  // at least 64 trackers are free, of which the lowest four are offered
+  // the tag bank outputs and the tracker offer are cut points, and two premises are assumed, not
+  // proved: from SETTLE cycles after the first lookup cycle every unheld line of the pass hits or
+  // has a victim, because every earlier fill has completed and every reference of the passes ahead
+  // has been released, and from FILL cycles four slots are offered, because at least 64 trackers
+  // are free
   always @(*) begin
     if (rst_n && lookup && age_q >= SETTLE) begin
       assume ((u_dut.tag_lookup_s1 & ~u_dut.tag_hit_s1 & ~u_dut.tag_vic_ok_s1) == {ENTRIES{1'b0}});
