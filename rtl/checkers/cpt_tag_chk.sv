@@ -34,6 +34,9 @@ module cpt_tag_chk (
     line_hit,
     line_tag,
     held,
+    own,
+    hit,
+    grant,
     all_held,
     need,
     bank_alloc
@@ -88,6 +91,9 @@ module cpt_tag_chk (
   input logic [LINES-1:0] line_hit;
   input logic [LINES*TAG_W-1:0] line_tag;
   input logic [CPT_PASS_LINES-1:0] held;
+  input logic [CPT_PASS_LINES-1:0] own;
+  input logic [CPT_PASS_LINES-1:0] hit;
+  input logic [CPT_PASS_LINES-1:0] grant;
   input logic all_held;
   input logic [CPT_PASS_LINES-1:0] need;
   input logic [CPT_TBANKS-1:0] bank_alloc;
@@ -383,6 +389,16 @@ module cpt_tag_chk (
   // free trackers, at most four
   a_hit_held_first :
   assert property (@(posedge clk) disable iff (!active) lookup_first && head_all_hit |-> all_held);
+  // the same per entry, in every lookup cycle: an entry is looked up by the owner that the
+  // placement rule gives, an owned line that hits is held or taken, and all-held is this rule
+  // over the entries of the pass
+  wire [ENTRIES-1:0] taken = own & (hit | grant);
+  a_own_rule :
+  assert property (@(posedge clk) disable iff (!active) lookup |-> own == head_own);
+  a_hit_entry_held :
+  assert property (@(posedge clk) disable iff (!active) lookup |-> (head_own & head_hit & ~held & ~taken) == '0);
+  a_all_held_rule :
+  assert property (@(posedge clk) disable iff (!active) all_held == &(~own | held | taken));
   a_need_victim :
   assert property (@(posedge clk) disable iff (!active) need == head_need);
   a_grant_count :
@@ -522,6 +538,9 @@ bind cpt_tag cpt_tag_chk u_chk (
       gen_bank[0].u_bank.tag_tags_q
     }),
     .held(tag_held_q),
+    .own(tag_own_s1),
+    .hit(tag_hit_s1),
+    .grant(tag_grant_s1),
     .all_held(tag_all_held_s1),
     .need(tag_need_s1),
     .bank_alloc(tag_bank_al_s1)
