@@ -194,20 +194,9 @@ module cpt_tag_link_formal (
   wire lookup = lookup_count != {HELD_W{1'b0}};
   wire lookup_first = lookup && (pd_valid || !head_seen_q);
   wire [1:0] head_index = ring_rd_q + pd_valid;
-`ifdef LINK_BUFFER_HEAD
-  // the lookup pass as held in the input buffer, whose order and identity cpt_tag:prove covers
-  wire [PS_W-1:0] buffer_head = u_dut.tag_buf_rd_q ? u_dut.tag_buf1_pass_q : u_dut.tag_buf0_pass_q;
-  wire [SH_W-1:0] head_fields = {
-    buffer_head[PS_ECLASS_LSB+:CPT_ECLASS_W],
-    buffer_head[PS_ERR_BIT],
-    buffer_head[PS_LINE_LSB+:ENTRIES*LE_W]
-  };
-`else
   wire [SH_W-1:0] head_fields = ring_entry(head_index);
-`endif
   wire [CPT_ECLASS_W-1:0] head_eclass = head_fields[SH_W-1-:CPT_ECLASS_W];
   wire head_err = head_fields[ENTRIES*LE_W];
-  wire credit_free = (pending_q + pd_valid) < CREDITS;
 
   // line state of every tag bank, index (tbank * 16 + set) * 4 + way
   wire [CPT_LINES-1:0] st_hit;
@@ -298,8 +287,6 @@ module cpt_tag_link_formal (
     end
   end
 
-  wire head_all_hit = &(~head_valid | head_hit);
-
   // tracker state
   wire [CPT_TRACKERS-1:0] trk_busy = u_dut.u_fill.tag_busy_q;
   wire [CPT_TRACKERS-1:0] trk_wait = u_dut.u_fill.tag_wait_q;
@@ -326,7 +313,6 @@ module cpt_tag_link_formal (
     end
   end
 
-`ifndef LINK_HIT
   // every fill read is answered with two beats on its own id, the last marked, and only after
   // its request was taken; phase 1 waits for the first beat and phase 2 for the last
   reg [CPT_TRACKERS*2-1:0] phase_q;
@@ -351,8 +337,6 @@ module cpt_tag_link_formal (
       end
     end
   end
-
-`endif
 
   // the watched line: its fill tracker, taken at the allocation of its row, and the beats written
   // to it since
@@ -412,31 +396,6 @@ module cpt_tag_link_formal (
     end
   end
 
-`ifdef LINK_HIT
-  // a pass whose every line hits in its first lookup cycle is all-held in that cycle, and with a
-  // pending queue credit free it is on pd in the next
-  reg hit_ready_q;
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      hit_ready_q <= 1'b0;
-    end else begin
-      hit_ready_q <= lookup_first && head_all_hit && credit_free;
-    end
-  end
-
-  always @(*) begin
-    if (rst_n) begin
-      if (lookup_first && head_all_hit) begin
-        assert (u_dut.tag_all_held_s1);
-      end
-      if (hit_ready_q) begin
-        assert (pd_valid);
-      end
-      cover (lookup_first && head_all_hit && (&head_valid[3:0]) && (held_q == 2'd2));
-      cover (hit_ready_q && (head_own != head_valid));
-    end
-  end
-`endif
 
 `ifdef LINK_ALLOC
   // victims: a way of the entry's set that has a zero count, no pend and is not matched by a
@@ -609,7 +568,6 @@ module cpt_tag_link_formal (
         assert (u_dut.tag_held_q == {ENTRIES{1'b0}});
       end
 
-`ifndef LINK_HIT
       // the candidates are the lowest free trackers
       for (k = 0; k < SLOTS; k = k + 1) begin
         assert (trk_cand_any[k] == free_ge[k]);
@@ -618,7 +576,6 @@ module cpt_tag_link_formal (
         end
       end
 
-`endif
 `ifdef LINK_PEND
       // every tracker at one place on its way: waiting for its request, requested, or receiving
       assert (!fr_valid || ((fr_id < CPT_TRACKERS) && trk_busy[fr_id] && !trk_wait[fr_id]));
