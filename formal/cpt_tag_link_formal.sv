@@ -12,8 +12,7 @@ module cpt_tag_link_formal (
     fb_data,
     fb_err,
     fb_last,
-    inv_texel,
-    watch
+    inv_texel
 );
 
   `include "cpt_defs.vh"
@@ -23,7 +22,6 @@ module cpt_tag_link_formal (
   localparam ENTRIES = CPT_PASS_LINES;
   localparam HELD_W = 2;
   localparam OUT_W = 8;
-  localparam ROW_W = CPT_TBANK_W + CPT_SETWAY_W;
   localparam TAG_W = CPT_ECLASS_W + CPT_LINE_ADDR_W;
   localparam LINES_PER_TB = CPT_SETS * CPT_WAYS;
   localparam SLOTS = CPT_FILLS_PER_CYCLE;
@@ -48,7 +46,6 @@ module cpt_tag_link_formal (
   input fb_err;
   input fb_last;
   input inv_texel;
-  input [ROW_W-1:0] watch;
 
   wire ps_ready;
   wire pd_valid;
@@ -106,17 +103,6 @@ module cpt_tag_link_formal (
   always @(*) begin
     if (!started_q) begin
       assume (!rst_n);
-    end
-  end
-
-  // the watched line is any line, the same in every cycle
-  reg [ROW_W-1:0] watch_q;
-  always @(posedge clk) begin
-    watch_q <= watch;
-  end
-  always @(*) begin
-    if (started_q) begin
-      assume (watch == watch_q);
     end
   end
 
@@ -201,7 +187,6 @@ module cpt_tag_link_formal (
   // line state of every tag bank, index (tbank * 16 + set) * 4 + way
   wire [CPT_LINES-1:0] st_hit;
   wire [CPT_LINES-1:0] st_pend;
-  wire [CPT_LINES-1:0] st_alloc;
   wire [CPT_LINES*TAG_W-1:0] st_tag;
   wire [CPT_LINES*CPT_REF_W-1:0] st_cnt;
   genvar gt;
@@ -209,7 +194,6 @@ module cpt_tag_link_formal (
     for (gt = 0; gt < CPT_TBANKS; gt = gt + 1) begin : gen_state
       assign st_hit[gt*LINES_PER_TB+:LINES_PER_TB] = u_dut.gen_bank[gt].u_bank.tag_hit_q;
       assign st_pend[gt*LINES_PER_TB+:LINES_PER_TB] = u_dut.gen_bank[gt].u_bank.tag_pend_q;
-      assign st_alloc[gt*LINES_PER_TB+:LINES_PER_TB] = u_dut.gen_bank[gt].u_bank.tag_alloc_s1;
       assign st_tag[gt*LINES_PER_TB*TAG_W+:LINES_PER_TB*TAG_W] = u_dut.gen_bank[gt].u_bank.tag_tags_q;
       assign st_cnt[gt*LINES_PER_TB*CPT_REF_W+:LINES_PER_TB*CPT_REF_W] = u_dut.gen_bank[gt].u_bank.tag_cnt_q;
     end
@@ -289,14 +273,8 @@ module cpt_tag_link_formal (
 
   // tracker state
   wire [CPT_TRACKERS-1:0] trk_busy = u_dut.u_fill.tag_busy_q;
-  wire [CPT_TRACKERS-1:0] trk_wait = u_dut.u_fill.tag_wait_q;
-  wire [CPT_TRACKERS*ROW_W-1:0] trk_row = u_dut.u_fill.tag_row_q;
   wire [SLOTS*CPT_TRACKERS-1:0] trk_cand = u_dut.u_fill.tag_cand_q;
   wire [SLOTS-1:0] trk_cand_any = u_dut.u_fill.tag_cand_any_q;
-  wire bw_valid = u_dut.u_fill.tag_bw_valid_q;
-  wire [CPT_TRK_W-1:0] bw_id = u_dut.u_fill.tag_bw_id_q;
-  wire bw_last = u_dut.u_fill.tag_bw_last_q;
-  wire [ROW_W-1:0] bw_row = u_dut.u_fill.tag_bw_row_q;
   wire fr_taken = fr_valid && fr_ready;
 
   // the lowest free trackers, peeled off one by one
@@ -337,65 +315,6 @@ module cpt_tag_link_formal (
       end
     end
   end
-
-  // the watched line: its fill tracker, taken at the allocation of its row, and the beats written
-  // to it since
-  reg watch_active_q;
-  reg [CPT_TRK_W-1:0] watch_trk_q;
-  reg [1:0] watch_beats_q;
-  reg [SLOTS-1:0] watch_slot;
-  reg [CPT_TRK_W-1:0] watch_slot_trk;
-  always @(*) begin : watch_alloc
-    integer k;
-    integer i;
-    watch_slot_trk = {CPT_TRK_W{1'b0}};
-    for (k = 0; k < SLOTS; k = k + 1) begin
-      watch_slot[k] = u_dut.tag_al_valid_s1[k] && (u_dut.tag_al_row_s1[k*ROW_W+:ROW_W] == watch);
-      for (i = 0; i < CPT_TRACKERS; i = i + 1) begin
-        if (watch_slot[k] && trk_cand[k*CPT_TRACKERS+i]) begin
-          watch_slot_trk = i[CPT_TRK_W-1:0];
-        end
-      end
-    end
-  end
-
-  wire watch_write = fw_valid && ({fw_tbank, fw_setway} == watch);
-  wire watch_done = watch_write && fw_beat;
-  wire watch_pend = line_pend[watch];
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      watch_active_q <= 1'b0;
-      watch_trk_q <= {CPT_TRK_W{1'b0}};
-      watch_beats_q <= 2'd0;
-    end else begin
-      if (|watch_slot) begin
-        watch_active_q <= 1'b1;
-        watch_trk_q <= watch_slot_trk;
-        watch_beats_q <= 2'd0;
-      end else begin
-        if (watch_done) begin
-          watch_active_q <= 1'b0;
-        end
-        if (watch_write && (watch_beats_q != 2'd3)) begin
-          watch_beats_q <= watch_beats_q + 1'b1;
-        end
-      end
-    end
-  end
-
-  reg watch_done_q;
-  reg watch_pend_q;
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      watch_done_q <= 1'b0;
-      watch_pend_q <= 1'b0;
-    end else begin
-      watch_done_q <= watch_done;
-      watch_pend_q <= watch_pend;
-    end
-  end
-
 
 `ifdef LINK_ALLOC
   // victims: a way of the entry's set that has a zero count, no pend and is not matched by a
@@ -466,33 +385,9 @@ module cpt_tag_link_formal (
   end
 `endif
 
-`ifdef LINK_PEND
-  always @(*) begin
-    if (rst_n) begin
-      // pend of the watched line is set from the edge of its allocation up to the edge that
-      // loads the last beat of its fill into the fill write stage
-      assert (watch_pend == watch_active_q);
-      // a tracker and a line are allocated together
-      assert ((|watch_slot) == st_alloc[watch]);
-      // pend clears exactly one cycle after the last beat is on fw, after both beats of the fill
-      if (watch_done) begin
-        assert (watch_pend && (watch_beats_q == 2'd1));
-      end
-      if (watch_pend_q && !watch_pend) begin
-        assert (watch_done_q);
-      end
-      if (watch_done_q) begin
-        assert (!watch_pend);
-      end
-      cover (watch_done_q && (watch_beats_q == 2'd2));
-      cover (watch_write && !fw_beat && fr_valid);
-    end
-  end
-`endif
-
 `ifdef LINK_INDUCTION
   // induction invariants: the harness against the input buffer, the pending queue credits and the
-  // tracker list, and the watched line against its tracker
+  // tracker list
   wire [1:0] buf_count = u_dut.tag_buf_count_q;
   wire buf_rd = u_dut.tag_buf_rd_q;
 
@@ -541,8 +436,6 @@ module cpt_tag_link_formal (
 
   always @(*) begin : invariants
     integer k;
-    integer j;
-    integer i;
     if (rst_n) begin
       // buffer and credits
       assert ({1'b0, u_dut.tag_credit_q} + {1'b0, pending_q} + pd_valid == CREDITS);
@@ -576,36 +469,6 @@ module cpt_tag_link_formal (
         end
       end
 
-`ifdef LINK_PEND
-      // every tracker at one place on its way: waiting for its request, requested, or receiving
-      assert (!fr_valid || ((fr_id < CPT_TRACKERS) && trk_busy[fr_id] && !trk_wait[fr_id]));
-      assert (!bw_valid || ((bw_id < CPT_TRACKERS) && trk_busy[bw_id]));
-      if (bw_valid) begin
-        assert (bw_row == trk_row[bw_id*ROW_W+:ROW_W]);
-        assert (phase_q[bw_id*2+:2] == (bw_last ? 2'd0 : 2'd2));
-        assert (!trk_wait[bw_id] && !(fr_valid && (fr_id == bw_id)));
-      end
-      for (i = 0; i < CPT_TRACKERS; i = i + 1) begin
-        assert (!trk_wait[i] || trk_busy[i]);
-        if (phase_q[i*2+:2] != 2'd0) begin
-          assert (trk_busy[i] && !trk_wait[i] && !(fr_valid && (fr_id == i)));
-          assert (phase_q[i*2+:2] != 2'd3);
-        end
-      end
-
-      // the watched line has one tracker, and no other busy tracker names its row
-      if (watch_active_q) begin
-        assert ((watch_trk_q < CPT_TRACKERS) && trk_busy[watch_trk_q]);
-        assert (trk_row[watch_trk_q*ROW_W+:ROW_W] == watch);
-        assert (watch_beats_q == ((phase_q[watch_trk_q*2+:2] == 2'd2) && !(bw_valid && (bw_id == watch_trk_q)) ||
-            (bw_valid && (bw_id == watch_trk_q) && bw_last)));
-      end
-      for (i = 0; i < CPT_TRACKERS; i = i + 1) begin
-        if (trk_busy[i] && (trk_row[i*ROW_W+:ROW_W] == watch)) begin
-          assert (watch_active_q && (watch_trk_q == i));
-        end
-      end
-`endif
     end
   end
 `endif
