@@ -328,7 +328,7 @@ module cpt_tag_hit_formal #(
       if (done_q) begin
         assert (pd_valid);
       end
-      cover (done_q && (own != {ENTRIES{1'b0}}) && (held != {ENTRIES{1'b0}}));
+      cover (head && entries_held && credit_free && (held != {ENTRIES{1'b0}}));
     end
   end
 `endif
