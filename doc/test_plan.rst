@@ -616,7 +616,7 @@ Deliberate test bugs
 Formal
 ------
 
-``make formal`` runs the SymbiYosys proofs in ``formal/`` except those listed in ``formal/long.txt``, which ``make formal-long`` runs outside CI (``cpt_data:prove``, ``cpt_addr:prove``, ``cpt_addr:cover`` and ``cpt_data:link``, which took 6 to 27 minutes each and 3,793 s together in one run each on a loaded machine, and the nine tasks of ``cpt_tag_link``, which have not passed in full). Both run two proofs at a time and print one line per proof with its result, wall-clock time, engine and depth, then the total time. Any result other than a pass fails the target: a counterexample, an error, an induction that does not close, a cover statement that is not reached, or a proof stopped after ``FORMAL_TIMEOUT`` seconds (5,400 by default, about 2.3 times the longest time of ``cpt_fill:prove``, 2,337 s on a heavily loaded machine, a guard against a hung solver rather than a time budget). Every harness starts in reset and constrains only the protocol of the unit's neighbours. Each property is written again as a concurrent assertion in a bound checker (``rtl/checkers/cpt_fifo_ram_formal_chk.sv``, ``cpt_ret_formal_chk.sv``, ``cpt_req_formal_chk.sv``, ``cpt_axi_formal_chk.sv``, ``cpt_tag_fill_formal_chk.sv``, ``cpt_desc_cache_formal_chk.sv``, ``cpt_addr_formal_chk.sv`` and ``cpt_tag_formal_chk.sv``, or the unit checkers named below), so that Verilator checks it at full size in every top-level test, and ``cpt_top_formal_chk.sv`` checks the order of responses at the ports of ``cpt_top``. The checkers keep a full reference queue or per-tracker and per-slot state.
+``make formal`` runs the SymbiYosys proofs in ``formal/`` except those listed in ``formal/long.txt``, which ``make formal-long`` runs outside CI (``cpt_data:prove``, ``cpt_addr:prove``, ``cpt_addr:cover`` and ``cpt_data:link``, which took 6 to 27 minutes each and 3,793 s together in one run each on a loaded machine, the three allocation tasks of ``cpt_tag_link``, which have not passed in full, and the per-bank tasks of ``cpt_tag_hit``, ``cpt_tag_pend`` and ``cpt_tag_wait`` beyond banks 0 and 4, which take several minutes each or would add too much to a CI run on two cores, as ``formal/long.txt`` says of each). Both run two proofs at a time and print one line per proof with its result, wall-clock time, engine and depth, then the total time. Any result other than a pass fails the target: a counterexample, an error, an induction that does not close, a cover statement that is not reached, or a proof stopped after ``FORMAL_TIMEOUT`` seconds (5,400 by default, about 2.3 times the longest time of ``cpt_fill:prove``, 2,337 s on a heavily loaded machine, a guard against a hung solver rather than a time budget). Every harness starts in reset and constrains only the protocol of the unit's neighbours. Each property is written again as a concurrent assertion in a bound checker (``rtl/checkers/cpt_fifo_ram_formal_chk.sv``, ``cpt_ret_formal_chk.sv``, ``cpt_req_formal_chk.sv``, ``cpt_axi_formal_chk.sv``, ``cpt_tag_fill_formal_chk.sv``, ``cpt_desc_cache_formal_chk.sv``, ``cpt_addr_formal_chk.sv`` and ``cpt_tag_formal_chk.sv``, or the unit checkers named below), so that Verilator checks it at full size in every top-level test, and ``cpt_top_formal_chk.sv`` checks the order of responses at the ports of ``cpt_top``. The checkers keep a full reference queue or per-tracker and per-slot state.
 
 The fill proofs take ``cpt_axi`` and ``cpt_tag_fill`` at a small size, set through their module parameters: four trackers, eight AXI ids (fill ids 0 to 3, descriptor ids 6 and 7), one tag bank bit and two set and way bits (eight rows), and 2-bit line addresses and data. The descriptor proofs take ``cpt_desc_cache`` with four read slots, four look-ahead entries, 2-bit descriptor indices and 2-bit beats. The parameters default to the values of ``cpt_defs.vh``, so the full-size design is unchanged. The fill harness shadows every tracker and every row, and it names the tracker that an allocation takes by the rule at the port of ``cpt_tag_fill`` (the k-th allocation of a cycle takes the k-th lowest free tracker), so the row, line and element class allocated to each tracker are known to the properties. The descriptor harness shadows every read slot.
 
@@ -709,10 +709,22 @@ The path proofs take the units between ``cpt_req`` and ``cpt_ret`` one at a time
      - ``cpt_desc`` at full size (16-entry request queue, 16 quad queue credits) with both descriptor caches at four entries, four read slots and 3-bit indices, set through the module parameters of ``cpt_desc_cache``
      - ``smtbmc``, k-induction, unbounded (yices with k = 3, yices with k = 1, bitwuzla with k = 1)
      - A quad at the head has been looked up or is in its look-up stage. It is ready exactly while both of its descriptors are present, each from a look-up hit or from the last beat of its own read on ``dd`` in an earlier cycle. A quad whose own read failed on any beat leaves with its error flag set. With ``dr_ready`` never low two cycles in a row, the texture read of a quad is on ``dr`` at most 2 x 4 + 2 cycles after the look-up that took its slot and its sampler read at most 6 x 4 + 2 cycles after it, because texture reads go first.
-   * - ``cpt_tag_link:hit``, ``alloc``, ``pend`` and their ``_bmc`` and ``_cover`` forms
-     - ``cpt_tag`` at full size without the all-held cut point (8 tag banks of 16 sets and 4 ways, 96 trackers, 192 pending queue credits), with a model of the lookup compare and owner rule in the harness
-     - ``smtbmc`` k-induction (``hit`` and ``alloc`` with bitwuzla, ``pend`` with yices) and ``abc bmc3`` BMC (``hit_bmc`` set to 6 cycles and run to 5, ``alloc_bmc`` set to 8 cycles and not run on the design, ``pend_bmc`` 8 cycles), all in ``make formal-long``, none passed in full
-     - A pass whose lines all hit is all-held in its first lookup cycle (``hit``). A missing line is offered for allocation exactly when its set has a way with a zero count, ``pend`` clear and no match by the same pass, and each lookup cycle allocates in min(4, free trackers, offering tag banks) tag banks (``alloc``). ``pend`` is set at allocation and clears at the edge after the last beat of the fill is on ``fw_*``, only after both beats (``pend``). The k-induction tasks of ``hit`` and ``pend`` ran 7 to 13 minutes without a result, because of the proof that the harness's compare matches the design's. ``hit_bmc`` found no counterexample in a run that finished 5 cycles after reset in 26 minutes, with line addresses held to their two lowest bits, and ``pend_bmc`` ends before any fill can complete. ``alloc``, ``alloc_bmc`` and the cover tasks have not been run on the design. ``make formal-long`` therefore fails on these tasks.
+   * - ``cpt_tag_hit:bank0`` to ``bank7``, ``combine``, ``need0`` to ``need7`` and three cover tasks
+     - ``cpt_tag`` at full size without the all-held cut point. Each bank task keeps one tag bank and cuts the lookup and line outputs of the other seven to free values. ``combine`` cuts all eight. The fill trackers and fill completion are cut in every task. The lookup pass is read from the input buffer, whose order ``cpt_tag:prove`` covers
+     - ``smtbmc`` with bitwuzla, k-induction, unbounded. ``bank0``, ``bank4``, ``combine``, ``bank0_cover`` and ``combine_cover`` run in ``make formal``, the other bank tasks, the ``need`` tasks and ``need0_cover`` in ``make formal-long``
+     - In every lookup cycle the entry of a picked lane in the task's tag bank is looked up by the owner that the placement rule gives, and a line it owns that hits in a picked way is held or taken in that cycle (``bankN``). ``tag_all_held_s1`` is this rule over the 32 entries of the pass, and an all-held pass with a pending queue credit free is on ``pd`` in the next cycle (``combine``). Together the nine tasks show that a pass whose lines all hit by the placement rule is all-held in its first lookup cycle. All eight bank tasks have passed, banks 1 to 3 and 5 to 7 outside CI. The entry of the picked lane is offered for allocation exactly when it is owned, not held, misses, and its set has a way with a zero count, ``pend`` clear and no match by an unheld lookup of the same pass (``needN``). ``need0`` passed in 530 s of solver time, and ``need1`` to ``need7`` and ``need0_cover`` have not been run, so ``make formal-long`` fails on them
+   * - ``cpt_tag_pend:bank0`` to ``bank7``, ``grant``, ``free`` and two cover tasks
+     - ``cpt_tag`` at full size. Each bank task keeps one tag bank with its pend bits, the 96 fill trackers and the fill completion, and cuts the tags and counts of that bank and the outputs of the other seven. ``grant`` and ``free`` cut every bank. The read channel answers each fill read with two beats on its own ID, the last marked, after its address was taken
+     - ``smtbmc`` with bitwuzla, k-induction, unbounded. ``bank0``, ``bank4``, ``grant`` and both cover tasks run in ``make formal``, the other tasks in ``make formal-long``
+     - ``pend`` of a watched line (any line of the task's tag bank) is set from the edge of its allocation to the edge that loads the last beat of its fill into the fill write stage. Its tracker is allocated with it, the last beat on ``fw_*`` finds ``pend`` set and one beat of the fill written, and ``pend`` falls only in the cycle after such a beat (``bankN``, all eight passed). Each lookup cycle allocates in as many offering tag banks as there are fill candidates, whatever the tag banks offer (``grant``), and the candidates number min(4, free trackers) (``free``, 664 s)
+   * - ``cpt_tag_wait:victim0`` to ``victim7``, ``buffer0`` to ``buffer7``, ``grant``, ``trackers``, ``bound``, ``bound_cover``
+     - ``cpt_tag`` at full size. Each task cuts the lookup and line outputs of the tag banks that it does not check, never their inputs, because the inputs of a tag bank are nets of ``cpt_tag`` that a cut would free for every reader. ``victimN`` also cuts the line state of its tag bank and the head fields, ``grant`` the offers and the offered tracker slots, ``trackers`` the allocations and ``bound`` every tag bank output and the offered slots
+     - ``smtbmc`` with yices, k-induction with k = 2 (``victimN``, ``grant``) or k = 1 (``bufferN``), ``smtbmc`` with bitwuzla, k-induction with k = 1 (``trackers``), ``abc pdr`` (``bound``), all unbounded, and ``bound_cover`` a cover to 34 cycles. ``victim0``, ``buffer0``, ``grant``, ``trackers``, ``bound`` and ``bound_cover`` run in ``make formal``, the tasks of banks 1 to 7 in ``make formal-long``
+     - In every lookup cycle the line of each lane in tag bank N is offered for allocation exactly when the pass owns it, does not yet hold it and misses, and its set has a way with a zero count, ``pend`` clear and no match by a lookup of the same pass, for any line state (``victimN``). The head fields that the tag banks read are those of the oldest pass in the input buffer, with the owner rule of the placement (``bufferN``). For any offers, exactly min(offered slots, offering tag banks) tag banks allocate, one line each, the lowest lane that each offers (``grant``), and the offered slots are the four lowest free trackers, or all of them when fewer are free, and every allocation takes a free tracker (``trackers``). So a tracker is taken in the same cycle whenever one is free and a tag bank offers. A pass at the lookup stage is all-held by its 28th lookup cycle when, from its 21st on, every line that it does not hold hits or has a victim and four slots are offered (``bound``), and a pass can still be taking lines in its 28th cycle (``bound_cover``). All twenty tasks have passed
+   * - ``cpt_tag_link:alloc``, ``alloc_bmc``, ``alloc_cover``
+     - ``cpt_tag`` at full size in one model, with a model of the lookup compare and owner rule of every bank in the harness
+     - ``smtbmc`` k-induction and ``abc bmc3`` BMC (8 cycles), in ``make formal-long``, not run on the design
+     - The allocation rule in one model. ``alloc_bmc`` was run only on a deliberate fault, and ``make formal-long`` fails on these tasks until they are run or removed. The per-bank forms above prove the same rules
 
 Five of the path proofs are bounded, besides ``cpt_data:link`` (its own row above). Under ``abc pdr`` on the shared machine (load 25 to 37), ``cpt_addr:prove`` and ``cpt_desc:prove`` had proved four and two of their assertions when they were stopped at 30 minutes, ``cpt_probe:prove`` had proved one after 20 minutes, and the two progress assertions of ``cpt_data`` had not closed after 30 minutes, while the same harness without them closed, in 5 minutes in one run and 27 minutes in the run of ``make formal`` below, which is why ``cpt_data`` has two tasks. k-induction would need invariants that place the tracked item in the queue RAM, as those of ``cpt_ret:prove`` do, and they have not been written. The depths are what ``abc bmc3`` reached in two to seven minutes on that machine. They check every behaviour of the first 15 or 16 cycles after reset, which fills the pass queue of ``cpt_addr`` (eight entries behind five pipeline stages) but cannot fill the 16-entry queues of ``cpt_desc`` and ``cpt_probe``, which take at most one quad per cycle, so those two units at a full queue are checked only in simulation. ``cpt_data:progress`` at 14 cycles fills its four-entry queue. ``cpt_pipe:aniso``, ``fmt`` and ``filt``, ``cpt_tag:prove`` and ``cpt_data:prove`` are unbounded.
 
@@ -853,7 +865,7 @@ The bound on a whole quad is built as a chain of per-unit proofs. Each unit is p
    * - lookup in ``cpt_tag``
      - leaves on ``pd`` one cycle after the first cycle at the lookup stage in which every line it needs is held, hit or allocated and a pending queue credit is free, so two cycles after it is taken when that holds at once
      - ``cpt_tag:prove``
-     - all lines held: not proved. A pass whose lines all hit by the placement rule is all-held in its first lookup cycle, and in every lookup cycle a missing line is offered for allocation exactly when its set has a way with a zero count, ``pend`` clear and no match by a lookup of the same pass, and as many tag banks allocate as there are offering tag banks and free trackers, at most four. ``a_hit_held_first``, ``a_need_victim`` and ``a_grant_count`` of ``cpt_tag_chk.sv`` check this at full size in every unit and top-level test. ``cpt_tag_link:hit_bmc`` checks the first rule for any line state only to 5 cycles after reset, with line addresses held to their two lowest bits, and the k-induction tasks of ``cpt_tag_link`` have not closed (all outside CI). The total wait of a miss is not proved. With every fill completing within F cycles of its allocation and every reference released within R cycles of its pass leaving on ``pd``, the two rules give all-held by max(F, R) + 8 cycles after the first lookup cycle, because a pass holds at most four lines of a set and takes at most one line per tag bank and four per cycle, but this is derived, not proved. A tracker is freed by every fill completion within 20 cycles of its allocation at the small size with the descriptor port idle (``cpt_fill:progress``). ``pend``: ``cpt_tag`` sets it at the edge of the allocation and clears it at the edge after the last beat of the fill is on ``fw_*``, which loads that beat into the fill write stage, only after both beats have been written (``a_pend_set_at_alloc``, ``a_pend_clear_after_last``, ``a_pend_whole_fill`` and ``a_pend_clear_at_write`` in every test). ``cpt_tag_link:pend`` has not closed, and ``cpt_tag_link:pend_bmc`` (8 cycles) ends before any fill can complete. A pending queue credit: returned by ``cpt_data`` one cycle after each pass leaves its queue (``cpt_data:prove``).
+     - all lines held: a pass whose lines all hit by the placement rule is all-held in its first lookup cycle, proved at full size by ``cpt_tag_hit:bank0`` to ``bank7`` (one tag bank each, the other seven free) and ``cpt_tag_hit:combine`` (all-held is the per-entry rule over the pass), banks 0 and 4 and ``combine`` in ``make formal``. A missing line is offered in every lookup cycle in which its set has a way with a zero count, ``pend`` clear and no match by the same pass, and min(4, free trackers, offering tag banks) tag banks allocate in every lookup cycle (``cpt_tag_wait:victimN``, ``bufferN``, ``grant`` and ``trackers``, unbounded at full size). ``a_hit_held_first``, ``a_own_rule``, ``a_hit_entry_held``, ``a_all_held_rule``, ``a_need_victim`` and ``a_grant_count`` of ``cpt_tag_chk.sv`` check the same at full size in every unit and top-level test. A pass is all-held within 28 cycles of its first lookup cycle (``cpt_tag_wait:bound``) if, from its 21st lookup cycle on, every line it does not hold hits or has a victim and four trackers are offered. Those two conditions are not proved. They follow from every fill completing within 20 cycles of its allocation and every reference being released within 20 cycles of its pass leaving on ``pd``, because by then every way that the pass does not hold has a zero count and ``pend`` clear, and at least 64 trackers are free (a pass holds at most four lines of a set and allocates at most 32). But no proof ties the reference counts to the passes on ``pd``, fill completion within 20 cycles is proved only at four trackers with the descriptor port idle (``cpt_fill:progress``), and the release bound is not a proved guarantee of ``cpt_data``. ``pend``: ``cpt_tag`` sets it at the edge of the allocation and clears it at the edge after the last beat of the fill is on ``fw_*``, which loads that beat into the fill write stage, only after both beats have been written, proved for any line at full size by ``cpt_tag_pend:bank0`` to ``bank7`` (banks 0 and 4 in ``make formal``) and checked by ``a_pend_set_at_alloc``, ``a_pend_clear_after_last``, ``a_pend_whole_fill`` and ``a_pend_clear_at_write`` in every test. A pending queue credit: returned by ``cpt_data`` one cycle after each pass leaves its queue (``cpt_data:prove``).
    * - pending queue of ``cpt_data``
      - on ``tx`` one cycle after the first cycle at the head in which none of its lines waits and, for a quad's first pass, a return credit is held, so two cycles after its push when that holds at once. A line waits exactly while its ``pend`` bit is set or its beat is in the fill write stage, so a pass whose last line's last beat is on ``fw_*`` in cycle t issues in t + 2 at the earliest
      - ``cpt_data:prove`` (four queue entries, order unbounded, ``make formal-long``, outside CI), ``cpt_data:progress`` (bounded, 14 cycles), ``cpt_data_line:prove`` (the line wait and the issue rule for any head, unbounded) and ``cpt_data:link`` (the two joined with no cut point, bounded, 14 cycles, outside CI)
@@ -967,14 +979,38 @@ Each proof in the table below was run once on a copy of the RTL with a deliberat
    * - ``cpt_desc_ready:read_sampler``
      - reads are held back while beats return
      - fails at step 15, but on the texture read bound, which the task also asserts, so no fault was shown to break the sampler bound itself
-   * - ``cpt_tag_link:hit_bmc``
-     - the all-held signal ignores the lines taken in the current cycle
-     - fails in cycle 3
    * - ``cpt_tag_link:alloc_bmc``
      - a way matched by the same pass can be the victim
      - fails in cycle 3
-   * - ``cpt_tag_link:pend_bmc``
+   * - ``cpt_tag_hit:bank0``
+     - the tag compare of every lane uses the line address of lane 0
+     - fails in cycle 4 as a BMC, and in the induction step as committed
+   * - ``cpt_tag_hit:combine``
+     - the all-held signal ignores the lines taken in the current cycle
+     - fails in cycle 3
+   * - ``cpt_tag_hit:need0``
+     - a way matched by the same pass can be the victim
+     - fails in cycle 5 (a search to cycle 4 found nothing)
+   * - ``cpt_tag_pend:bank0``
      - a fill completes, and ``pend`` clears, on its first beat
-     - fails in cycle 8 of a run to 16 cycles, so the committed depth of 8 would miss it
+     - fails in cycle 8
+   * - ``cpt_tag_pend:grant``
+     - the offer ranking starts at one, so a fourth offer is never granted
+     - fails in cycle 3
+   * - ``cpt_tag_wait:victim0``
+     - a way matched by the same pass can be the victim
+     - fails in step 1
+   * - ``cpt_tag_wait:grant``
+     - the slot grant uses three of the four slots
+     - fails in step 1
+   * - ``cpt_tag_wait:bound``
+     - allocated lines are not kept held
+     - fails in step 30
+   * - ``cpt_tag_wait:buffer0``
+     - the owner rule at arrival leaves out the valid bit of the lower lane
+     - fails in the induction step as committed, and in step 3 as a BMC
+   * - ``cpt_tag_wait:trackers``
+     - a candidate can be offered again behind itself
+     - fails in the induction step as committed, and in step 2 as a BMC
 
-The bypass fault was also run in simulation on a copy. ``test_cache.test_output_backpressure`` stops on ``a_bypass_only_empty`` of ``cpt_ret_chk.sv``, and with that checker removed from the copy it stops on ``a_oldest_first`` of ``cpt_ret_formal_chk.sv``. The tag fault of ``cpt_req:prove`` was also run in simulation on a copy. ``test_cache.test_hit_under_miss`` stops on ``a_tag_held`` of ``cpt_req_formal_chk.sv`` at 956 ns, and with that checker and ``cpt_req_chk.sv`` removed from the copy it stops on ``a_response_order`` of ``cpt_top_formal_chk.sv`` at 959 ns. The proofs of ``cpt_probe`` and ``cpt_desc:prove`` have not been run against a deliberate fault. The readiness fault of ``cpt_desc_ready`` stops ``test_descriptors.test_all_ids_outstanding`` on ``a_head_ready`` at 8,865 ns, and the ``dr`` reload fault stops ``test_descriptors.test_head_and_look_ahead_on_one_quad`` on the older ``a_tex_send_once``, so ``a_tex_read_bound``, ``a_smp_read_bound`` and ``a_read_fail_error`` were not shown to fire in simulation. The fault of the line wait of ``cpt_data`` stops ``test_fill_timing.test_pass_waits_for_fill_write`` on ``a_issue_exact`` at 334 ns, on ``a_line_wait_exact`` with that one removed, and on ``a_read_not_written`` with those two, ``a_issue_after_write`` and ``a_read_present_row`` removed. The bypass fault of the ``cpt_ret`` latency stops ``test_perf.test_hit_throughput`` on ``a_leave_exact_ready`` at 1,021 ns with ``a_held_count``, ``a_bypass_latency`` and ``a_offered_while_held`` removed from the copy. In the unit testbench of ``cpt_tag``, ``a_hit_held_first``, ``a_need_victim``, ``a_grant_count`` and ``a_pend_set_at_alloc`` each fired on a fault of a copy, and ``a_pend_clear_after_last`` and ``a_pend_whole_fill`` have not been shown to fire on a fault of their own. A deliberate test bug for ``cpt_tag_formal_chk.sv`` was run in simulation on a copy, in which the lookup pass of ``cpt_tag`` also waits in every cycle in which a new pass is taken: ``test_cache.test_output_backpressure`` stops on ``a_leave_when_held`` at 269 ns. ``cpt_addr_formal_chk.sv`` and the other formal checkers were not run against a deliberate fault in simulation.
+The bypass fault was also run in simulation on a copy. ``test_cache.test_output_backpressure`` stops on ``a_bypass_only_empty`` of ``cpt_ret_chk.sv``, and with that checker removed from the copy it stops on ``a_oldest_first`` of ``cpt_ret_formal_chk.sv``. The tag fault of ``cpt_req:prove`` was also run in simulation on a copy. ``test_cache.test_hit_under_miss`` stops on ``a_tag_held`` of ``cpt_req_formal_chk.sv`` at 956 ns, and with that checker and ``cpt_req_chk.sv`` removed from the copy it stops on ``a_response_order`` of ``cpt_top_formal_chk.sv`` at 959 ns. The proofs of ``cpt_probe`` and ``cpt_desc:prove`` have not been run against a deliberate fault. The readiness fault of ``cpt_desc_ready`` stops ``test_descriptors.test_all_ids_outstanding`` on ``a_head_ready`` at 8,865 ns, and the ``dr`` reload fault stops ``test_descriptors.test_head_and_look_ahead_on_one_quad`` on the older ``a_tex_send_once``, so ``a_tex_read_bound``, ``a_smp_read_bound`` and ``a_read_fail_error`` were not shown to fire in simulation. The fault of the line wait of ``cpt_data`` stops ``test_fill_timing.test_pass_waits_for_fill_write`` on ``a_issue_exact`` at 334 ns, on ``a_line_wait_exact`` with that one removed, and on ``a_read_not_written`` with those two, ``a_issue_after_write`` and ``a_read_present_row`` removed. The bypass fault of the ``cpt_ret`` latency stops ``test_perf.test_hit_throughput`` on ``a_leave_exact_ready`` at 1,021 ns with ``a_held_count``, ``a_bypass_latency`` and ``a_offered_while_held`` removed from the copy. In the unit testbench of ``cpt_tag``, ``a_hit_held_first``, ``a_need_victim``, ``a_grant_count``, ``a_pend_set_at_alloc``, ``a_hit_entry_held``, ``a_all_held_rule`` and ``a_own_rule`` each fired on a fault of a copy, and ``a_pend_clear_after_last`` and ``a_pend_whole_fill`` have not been shown to fire on a fault of their own. A deliberate test bug for ``cpt_tag_formal_chk.sv`` was run in simulation on a copy, in which the lookup pass of ``cpt_tag`` also waits in every cycle in which a new pass is taken: ``test_cache.test_output_backpressure`` stops on ``a_leave_when_held`` at 269 ns. ``cpt_addr_formal_chk.sv`` and the other formal checkers were not run against a deliberate fault in simulation.
