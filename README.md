@@ -173,7 +173,7 @@ Each line is a failing or missing check, with its reason.
 - The Filter section says the sticky half unit is never taken for an exact tie, but after cancellation W + s/2 can itself be a tie, so an R32F result can differ from the correctly rounded exact sum in its last bit (`test_r32f.test_r32f_sticky_after_cancellation`). The specification's formula decides the result, and model and RTL follow it. Only that test and the -0 constants tell the extended float from the exact sum, because random R32F stimulus rarely does.
 - `make pnr` covers every unit only in part. `cpt_desc`, `cpt_probe` and `cpt_data` are laid out as their queues, `cpt_filt`, `cpt_cube`, `cpt_aniso`, `cpt_addr`, `cpt_tag`, `cpt_fmt` and `cpt_req` as one replicated part each, so the rest of each unit (including the 256 data bank macros of `cpt_data`, the pass queue of `cpt_addr`, the delay RAM of `cpt_aniso` and the cube queue of `cpt_cube`) has not been placed or routed at any size. The queue runs of `cpt_desc`, `cpt_probe` and `cpt_data` do not pass. Each is a wide queue laid out alone (1,321, 1,429 and 1,149 bits), so over 2,300 of its port pins sit on the die edge and most of its input ports drive macro data pins with a 20 ps minimum input delay against the 50 ps hold of the macros. The request queue of `cpt_desc` failed in two attempts: at 40% core utilization global routing ended with 409 overflowing edges (worst 9 horizontal and 6 vertical) beside the port pins, and at 20% clock tree synthesis stopped at the flow's buffer limit while repairing hold from the ports to the macro data pins (worst -25.8 ps after 4,672 buffers). The pending queue of `cpt_data` failed in two attempts: at 30% clock tree synthesis stopped at the buffer limit (-36.1 ps after 5,404 buffers), and at 40% with a hold margin of 10 ps it routed globally with no overflow but the repair after global routing could not place its buffers (detailed placement failed). The quad queue of `cpt_probe` failed at 30% (global routing left 917 overflowing edges), and its second attempt at 35% with a hold margin of 10 ps reached detailed routing with 9,253 violations after the router's first iteration and had not finished when this list was written. The probe fold of `cpt_addr` was routed on its first attempt with no DRC violation and positive hold at both corners, but misses setup at the slow corner by 11.3 ps, from the fold depth register of stage 2 (`depth_s2`) to the along-edge product of stage 3 (`product_high_s3`), the path that also limits `cpt_addr` in `make synth` (+95.6 ps there before placement). A second attempt has not been made. `cpt_tag_bank` has not been laid out, because it needs about 18 GB and over an hour beside other work. Alone, synthesized by `make synth-unit UNIT=<run>` and timed against the port budgets, these parts meet setup at the slow corner (the request queue of `cpt_desc` +973.7 ps, the quad queue of `cpt_probe` +295.1 ps, the pending queue of `cpt_data` +1,176.1 ps, `cpt_addr_probe_fold` +151.8 ps, `cpt_tag_bank` +342.0 ps). A fix for the queues would register the push data inside the queue before the macros or give the parts port budgets closer to what their neighbours inside the unit take, and neither has been made. Recovery and removal are checked in every layout run since this revision and pass in `cpt_axi` and `cpt_ret` (the runs with reset flops that passed), and the parts of `cpt_req`, `cpt_filt` and `cpt_cube`, laid out before the check, have no asynchronous reset pin in their RTL.
 - The whole netlist has not been simulated, because its Icarus build would need about 40 GB (11 kB per cell, measured with the `cpt_filt` netlist by `make gl-reset GL_UNIT=cpt_filt`) on a machine of 23 GB. `make gl-reset` and `make gl-test` run each unit's netlist in place of its RTL instead, one at a time, and have passed with every unit's netlist.
-- Formal (`make formal`): the fill proofs run `cpt_axi` and `cpt_tag_fill` at a small size (four trackers, eight AXI ids, eight rows) and the descriptor proofs run `cpt_desc_cache` with four read slots (at 16 slots they did not close in 23 minutes), and `cpt_desc_ready` runs `cpt_desc` with both descriptor caches at four entries and four read slots, so the full-size fill and descriptor logic is checked against the same properties only by the simulation checkers. Fill completion is proved unbounded (within 20 cycles of allocation) only with the descriptor port idle. With descriptor reads beside the fills it is a BMC to 50 cycles (within 22 cycles, with `ARREADY` always high), because the induction would need invariants for the descriptor reads that have not been written. With `ARREADY` stalls as well, descriptor reads (which take priority on the AR channel) hold fills back longer: a bound of 36 fails, and a bound of 40 held in a BMC to 64 cycles run once outside `make formal`, because it took 26 minutes. `cpt_tag_fill` cannot be proved below four trackers. The descriptor proofs cover the read slots (each miss read once, in order, for its own index, and reaching the head only after its read), not the look-up results themselves, including the correction of a stale look-up hit, which have only the unit testbench and bound checkers. Progress of a whole quad is proved only as a chain of per-unit bounds (test plan, Formal): `cpt_aniso` (9 cycles), `cpt_fmt` (2), `cpt_filt` (5 after a quad's last probe cycle), the order and lookup rule of `cpt_tag`, the line wait and issue rule of `cpt_data` for any head pass (`cpt_data_line:prove`) and the exact latency of `cpt_ret` (one cycle through an empty return queue, `cpt_ret:prove`) are proved unbounded at full size, the readiness of the head of `cpt_desc` unbounded at four read slots (`cpt_desc_ready:ready`: ready in its first cycle at the head when both look-ups hit, in the cycle after its own read's last beat otherwise), the order and credits of `cpt_data` unbounded with its pending queue at four entries, and `cpt_desc`, `cpt_probe`, `cpt_addr`, the issue rule of `cpt_data` and the issue of a tracked pass of `cpt_data` with no cut point (`cpt_data:link`, outside CI) only as BMCs of 14 to 16 cycles, because `abc pdr` did not close them in 20 to 30 minutes and no queue invariants have been written. For a quad that hits everywhere, with no quad ahead, the proved bounds add up to the 32 + (Nmax - 1) cycles of the specification, and the sum holds only under two conditions that no proof covers in full: a pass whose lines all hit is all-held in its first lookup cycle in `cpt_tag`, and the `pend` bits of its lines are clear at the head of the pending queue of `cpt_data`. The first is checked by `a_hit_held_first` in every test and by `cpt_tag_link:hit_bmc` only to 5 cycles after reset with addresses held to two bits, because the k-induction of `cpt_tag_link:hit` did not close in 10 minutes. With misses, the waits for trackers, victim ways, `pend`, descriptor read slots and return credits have no proved bound: the per-cycle victim and tracker rules of `cpt_tag` and the timing of `pend` are checked in simulation (`a_need_victim`, `a_grant_count`, `a_pend_*`), `cpt_tag_link:alloc` and `cpt_tag_link:pend` have not closed, and a missed descriptor's read is proved to be on `dr` within 10 (texture) or 26 (sampler) cycles of its look-up only at four read slots and with `dr_ready` never low two cycles in a row (`cpt_desc_ready:read_texture`, `read_sampler`). So progress of a quad with misses is checked only by the 16,384-cycle guard of `cpt_top_formal_chk.sv`. Request order is proved link by link from `cpt_req` to `cpt_ret`, with the pending queue of `cpt_data` at four entries and `cpt_desc` and `cpt_probe` bounded at 15 cycles, and `cpt_top_formal_chk.sv` checks it at the ports in every top-level test. The 36 proofs took 4,377 s in one run (two at a time, load about 25 to 35), most of it in `cpt_fill:prove` (2,337 s) and the path proofs (`cpt_data:prove` 1,592 s, `cpt_addr:prove` 1,147 s), because each path proof reads a whole unit and its queue RAMs become large AIGs. Those two, `cpt_addr:cover` and `cpt_data:link` (673 s in one run) therefore run in `make formal-long`, outside CI (`formal/long.txt`), so in CI the order and credits of `cpt_data` and the order and offer bound of `cpt_addr` are checked only by their simulation checkers. The nine tasks of `cpt_tag_link` (the lookup links of `cpt_tag` at full size) are in `make formal-long` too and have not passed in full: the k-induction tasks did not close in 7 to 13 minutes, `alloc`, `alloc_bmc` and the three cover tasks have not been run on the design, and `pend_bmc` (8 cycles) ends before any fill can complete, so `make formal-long` fails on them until they close or are cut down. The per-proof hang guard is 5,400 s.
+- Formal (`make formal`): the fill proofs run `cpt_axi` and `cpt_tag_fill` at a small size (four trackers, eight AXI ids, eight rows) and the descriptor proofs run `cpt_desc_cache` with four read slots (at 16 slots they did not close in 23 minutes), and `cpt_desc_ready` runs `cpt_desc` with both descriptor caches at four entries and four read slots, so the full-size fill and descriptor logic is checked against the same properties only by the simulation checkers. Fill completion is proved unbounded (within 20 cycles of allocation) only with the descriptor port idle. With descriptor reads beside the fills it is a BMC to 50 cycles (within 22 cycles, with `ARREADY` always high), because the induction would need invariants for the descriptor reads that have not been written. With `ARREADY` stalls as well, descriptor reads (which take priority on the AR channel) hold fills back longer: a bound of 36 fails, and a bound of 40 held in a BMC to 64 cycles run once outside `make formal`, because it took 26 minutes. `cpt_tag_fill` cannot be proved below four trackers. The descriptor proofs cover the read slots (each miss read once, in order, for its own index, and reaching the head only after its read), not the look-up results themselves, including the correction of a stale look-up hit, which have only the unit testbench and bound checkers. Progress of a whole quad is proved only as a chain of per-unit bounds (test plan, Formal): `cpt_aniso` (9 cycles), `cpt_fmt` (2), `cpt_filt` (5 after a quad's last probe cycle), the order and lookup rule of `cpt_tag`, the line wait and issue rule of `cpt_data` for any head pass (`cpt_data_line:prove`) and the exact latency of `cpt_ret` (one cycle through an empty return queue, `cpt_ret:prove`) are proved unbounded at full size, the readiness of the head of `cpt_desc` unbounded at four read slots (`cpt_desc_ready:ready`), the order and credits of `cpt_data` unbounded with its pending queue at four entries (`make formal-long`), and `cpt_desc`, `cpt_probe` (15 cycles), `cpt_addr` (16 cycles, `make formal-long`), the issue rule of `cpt_data` and the issue of a tracked pass of `cpt_data` with no cut point (`cpt_data:link`, 14 cycles, `make formal-long`) only as BMCs, because `abc pdr` did not close them in 20 to 30 minutes and no queue invariants have been written. That a pass whose lines all hit is all-held in its first lookup cycle in `cpt_tag` is proved at full size per tag bank (`cpt_tag_hit`, banks 0 and 4 and the task that combines them in `make formal`, the other six banks in `make formal-long`), and so is the timing of `pend` (`cpt_tag_pend`, the same split). For a quad that hits everywhere, with no quad ahead, the proved bounds add up to the 32 + (Nmax - 1) cycles of the specification, under one condition that no proof covers in full: the `pend` bits of its lines are clear at the head of the pending queue of `cpt_data`. With misses, the waits for victim ways, `pend`, descriptor read slots and return credits have no proved bound. The per-cycle victim and tracker rules of `cpt_tag` are proved unbounded at full size (`cpt_tag_wait`), and a pass is proved all-held within 28 cycles of its first lookup cycle only under the condition that, from its 21st lookup cycle on, every line it does not hold hits or has a victim and four trackers are offered (`cpt_tag_wait:bound`). That condition is argued from fills completing within 20 cycles and references released within 20 cycles of their pass leaving `cpt_tag`, not proved, because no invariant ties the reference counts to the passes in the pending queue and fill completion is proved only at four trackers. A missed descriptor's read is proved to be on `dr` within 10 (texture) or 26 (sampler) cycles of its look-up only at four read slots and with `dr_ready` never low two cycles in a row (`cpt_desc_ready:read_texture`, `read_sampler`). So progress of a quad with misses is checked only by the 16,384-cycle guard of `cpt_top_formal_chk.sv`, and the conditional bound of `cpt_tag_wait:bound` has no concurrent assertion in the checkers. Request order is proved link by link from `cpt_req` to `cpt_ret`, with the pending queue of `cpt_data` at four entries and `cpt_desc` and `cpt_probe` bounded at 15 cycles and `cpt_addr` at 16 (the `cpt_addr` and `cpt_data` order proofs in `make formal-long` only), and `cpt_top_formal_chk.sv` checks it at the ports in every top-level test. `make formal-long` fails until its unrun tasks are run or removed: `cpt_tag_hit:need1` to `need7` and `need0_cover` have not been run (`need0` passed in 530 s), and neither have `cpt_tag_link:alloc`, `alloc_bmc` on the design and `alloc_cover`, whose rules the per-bank tasks prove. `make formal-long` has not been run as a whole. The per-proof hang guard is 5,400 s.
 - The replay of the texel cache (`dv/tests/cache_replay.py`), which checks the fills and error flags of `test_cache.test_long_random_stream_with_evictions` and `test_errors.test_random_fill_errors`, bounds the read of a pass only by the fills that the pass found, because the specification does not say that passes read in request order, and where the sets of a pass are replayed apart it takes the least bound over the outcomes of each group of sets. It can therefore still accept a way reused before its holder read. The Cache placement section gives neither the number of ways nor a victim rule, so the replay and the placement model take four ways from the architecture.
 - `test_cube.test_cube_fill_error_per_copy` leaves out a quad that would raise the victim outcomes of its burst past 64 (7 quads in the last run, beside the 96 sent), because following more outcomes quadruples its run time for two more quads.
 - The descriptor model replaces the least recently used entry once 64 indices are held, one of the outcomes that the specification allows, so read counts are checked exactly only up to 64 distinct indices. Which quads are merged onto a failed read depends on timing and is not modelled; the tests accept any leading run of error responses, as the specification allows.
@@ -210,11 +210,11 @@ The test command is `make test`. CI runs `.ci/run`, which installs `ccache` (wit
 | `make lint` | Verilator `-Wall` on the simulation build with and without the bound checkers, and slang on the simulation build |
 | `make test` | model unit tests, unit testbenches, the cocotb top-level tests, and four top-level modules again on three named random initial states (`make test-init-seeds`) |
 | `make coverage` | every test as `make test` does, then `make coverage-report`: line and branch coverage of the shipped RTL per unit and for the block, and the count of every cover point, against the 90% target |
-| `make mutants` | every row of `dv/mutants.tsv` against its test or proof, on a copy of the RTL each (`make mutants-refresh` follows moved lines, replaces rows whose line is gone and draws one control and one data row for each unit whose files changed since the table was last committed) |
+| `make mutants` | every row of `dv/mutants.tsv` against its test or proof, on a copy of the RTL each, where a proof whose inputs match the record of its passing run in `dv/mutant_proofs/records.tsv` is not run again (`MUTANT_ARGS=--reprove` runs it) (`make mutants-refresh` follows moved lines, replaces rows whose line is gone and draws one control and one data row for each unit whose files changed since the table was last committed) |
 | `make elab` | Yosys reads the whole design and checks for latches, loops, undriven and multiply driven nets |
 | `make model` | the Murphi models (outside CI, installs `rumur`) |
-| `make formal` | the SymbiYosys proofs in `formal/` (FIFO order, request intake and the slot table, in-order return and its progress, fill ownership, fill fairness and fill progress at a small size, descriptor read slots at a small size, the per-unit order and progress bounds of the quad path) except those of `formal/long.txt`, one line per proof with its time, failing on any result but a pass |
-| `make formal-long` | the proofs of `formal/long.txt` (the order and credits of `cpt_data`, the order and offer bound of `cpt_addr` and its covers, the issue of a tracked pass of `cpt_data` with no cut point, and the lookup links of `cpt_tag`, which have not passed), too long for CI (outside CI) |
+| `make formal` | the SymbiYosys proofs in `formal/` (FIFO order, request intake and the slot table, in-order return and its progress, fill ownership, fill fairness and fill progress at a small size, descriptor read slots at a small size, the per-unit order and progress bounds of the quad path, the lookup, `pend`, victim and tracker rules of `cpt_tag` per tag bank) except those of `formal/long.txt`, one line per proof with its time, failing on any result but a pass |
+| `make formal-long` | the proofs of `formal/long.txt` (the order and credits of `cpt_data`, the order and offer bound of `cpt_addr` and its covers, the issue of a tracked pass of `cpt_data` with no cut point, the per-bank tasks of `cpt_tag` for the tag banks that CI leaves out, and the tasks that have not been run), too long for CI (outside CI) |
 | `make synth` | every unit by the OpenROAD flow's synthesis for ASAP7, the top with the units as black boxes, and OpenSTA on the linked netlist at the slow and fast corners (outside CI) |
 | `make synth-unit UNIT=cpt_tag` | the same flow with one unit as the top, with the project's constraints on its ports (outside CI) |
 | `make pnr` | the OpenROAD flow from synthesis to routing, one unit per run (`PNR_RUNS`), with slack at both corners, DRC and unrouted nets read from the routed design (outside CI) |
