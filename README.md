@@ -163,7 +163,7 @@ Each line is a failing or missing check, with its reason.
 - The 2D EWA comparison (`make test`, `dv/model/tests/test_ewa.py`, each miss an expected failure) misses the 0.02 bound of the high-quality preset at maxProbes 16 with bilinear probes under repeat (0.0201 on blue) and with both probe filters under clamp to edge (0.0233 and 0.0228), and at maxProbes 8 and 4 with both probe filters in every wrap mode (0.0221 to 0.0305). At maxProbes 4 under clamp to edge it misses the 0.03 bound of the high-efficiency preset with Gaussian probes (0.0300, above the bound in the fifth decimal) and of the custom ceiling-rule set with both probe filters (0.0310). One attempt at the 0.0201 miss raised the precision of the arithmetic in a scratch copy of the model and its EWA test, which is not in the repository and has no make target. Against 0.02013 before the change, the step from the full 24-bit significand of the major component gave 0.02016, K with 8 more fraction bits and an exact 1/(iProbes - 1) 0.02013, probe weights with 8 more bits 0.02015, texel fractions with 6 more bits 0.02013, the weight row from fProbes with 9 fraction bits 0.02013, and all of them together 0.02018. Feline in double precision (`float_setup` of `dv/model/feline.py`, with exact lengths, probe positions, weights and LOD, and a float trilinear filter) gives 0.0202 on blue (`make test`, `test_ewa.test_double_precision_feline_against_ewa`, an expected failure), so the miss does not come from the precision of the arithmetic, and no change was made.
 - The two-part length approximation exceeds its stated 1.2% error bound (Feline: Fast Elliptical Lines for Anisotropic Texture Mapping) by a little: its worst error is +1.213% at b = 5a/32. The model test `test_length_within_stated_bound` is an expected failure.
 - CI takes 88 minutes on 8 cores (5,308 s, clean clone of this revision, beside layout runs), against an aim of about 30, and a 2-core run is estimated at 150 to 160 minutes, past the 120 minutes CI allows, because the two new mutant miters (`sby:fill_columns_reset` for m66, 2,732 s with two solvers, and `sby:fill_valid_reset` for m56, 338 s) and the new proofs of `make formal` run in every CI run. `scripts/mutants.py` runs each miter with two solvers, so on 8 cores m66 alone sets the length of the mutant step.
-- Mutants (`dv/mutants.tsv`, each applied to a copy of the RTL, run by `make mutants` in CI): of the 58 rows in force (29 on control lines, 29 on data lines, 76 rows in all), 47 are killed, m22 and m50 are proved equivalent by `eqy`, and m48, m28, m02, m16, m72, m56 and m66 by SymbiYosys miters of `dv/mutant_proofs/` (`sby:filt_single_window`, `sby:zero_sign`, `sby:ret_error_reset`, `sby:fill_row_reset`, `sby:desc_entry_reset`, `sby:fill_valid_reset`, `sby:fill_columns_reset`). No row survives. Two proofs have steps that were read, not proved. In m28 (three parts: the subtract in `cpt_req`, the request queue of `cpt_desc` and the Feline lane, with the lane's multipliers cut to free values that agree when their operands agree) it is the register of `cpt_desc` between the queue and the lane. In m66 (a `cpt_data` miter and one `cpt_tag` task per tag bank, the other banks cut to free values) it is the carry of the line state from the passes that `cpt_tag` writes to the head of the pending queue, which rests on the queue order that `make formal` proves for `cpt_fifo_ram` only at depths 4 and 6, and the consistency of the head pass record (texels and level groups), which the bound checkers assert in every top-level test. The rule that the last beat of an AXI read is its second is an assumption on the memory. m21 and m57 take the two waivers. m21 gives a finished lane a wrong probe offset, and the miter `masked_lane` proves that the mutated `cpt_probe` differs only in the positions of lanes that the lane mask clears, but no proof covers `cpt_addr`, the queues, `cpt_tag`, `cpt_data` and `cpt_fmt`, which carry those positions as texel fractions until `cpt_fmt` clears them with the lane mask. m57 widens the zeros above an 8-byte element in `cpt_data`, which elaboration cuts to the element width either way, and neither `eqy` nor a Yosys equivalence check of the whole unit finished. m77 restores m07, which was taken out of the table without a run in an early change, and it is killed. The `sby:fill_columns_reset` check, nine tasks with two solver processes at a time, took 2,415 s in a run of the two rows alone (`scripts/mutants.py run --ids m56,m66 --jobs 1`) and 2,732 s in the CI run of this revision, both on a loaded machine.
+- Mutants (`dv/mutants.tsv`, each applied to a copy of the RTL, run by `make mutants` in CI): of the 60 rows in force (30 on control lines, 30 on data lines, 78 rows in all), 49 are killed (m78 and m79 were drawn for the changed `cpt_addr`), m22 and m50 are proved equivalent by `eqy`, and m48, m28, m02, m16, m72, m56 and m66 by SymbiYosys miters of `dv/mutant_proofs/` (`sby:filt_single_window`, `sby:zero_sign`, `sby:ret_error_reset`, `sby:fill_row_reset`, `sby:desc_entry_reset`, `sby:fill_valid_reset`, `sby:fill_columns_reset`). No row survives. Two proofs have steps that were read, not proved. In m28 (three parts: the subtract in `cpt_req`, the request queue of `cpt_desc` and the Feline lane, with the lane's multipliers cut to free values that agree when their operands agree) it is the register of `cpt_desc` between the queue and the lane. In m66 (a `cpt_data` miter and one `cpt_tag` task per tag bank, the other banks cut to free values) it is the carry of the line state from the passes that `cpt_tag` writes to the head of the pending queue, which rests on the queue order that `make formal` proves for `cpt_fifo_ram` only at depths 4 and 6, and the consistency of the head pass record (texels and level groups), which the bound checkers assert in every top-level test. The rule that the last beat of an AXI read is its second is an assumption on the memory. m21 and m57 take the two waivers. m21 gives a finished lane a wrong probe offset, and the miter `masked_lane` proves that the mutated `cpt_probe` differs only in the positions of lanes that the lane mask clears, but no proof covers `cpt_addr`, the queues, `cpt_tag`, `cpt_data` and `cpt_fmt`, which carry those positions as texel fractions until `cpt_fmt` clears them with the lane mask. m57 widens the zeros above an 8-byte element in `cpt_data`, which elaboration cuts to the element width either way, and neither `eqy` nor a Yosys equivalence check of the whole unit finished. m77 restores m07, which was taken out of the table without a run in an early change, and it is killed. The `sby:fill_columns_reset` check, nine tasks, took 2,732 s with two solver processes at a time in an earlier CI run and 3,096 s with three (`scripts/mutants.py prove --ids m66`, on a machine at a load of 10 to 37). `make mutants` does not run a proof again while its inputs match the record of its passing run (`dv/mutant_proofs/records.tsv`, keyed on the files the proof reads, the mutation, the configuration and the tool versions), so CI runs the nine proofs only when one of the files they read changes. A tool rebuilt under the same version line would not be noticed, and `MUTANT_ARGS=--reprove` runs every proof.
 - `make synth` (unplaced, before any hold repair) misses hold at the fast corner by 1.9 ps, from `record_r_q` of `cpt_desc` to the write data of a delay RAM macro of `cpt_aniso` (50 ps macro hold). Units timed alone against their own port delays miss hold the same way where a port or flop drives a macro's data pin with no gate between: `cpt_data` -15.6 ps (`make synth-unit UNIT=cpt_data`), `cpt_addr` -1.9 ps and `cpt_cube` -1.4 ps. Hold is repaired in layout, which has laid out `cpt_rst_sync`, `cpt_axi` and `cpt_ret` whole and one part each of other units, none of which holds the paths above. `cpt_addr` meets setup by only 95.6 ps.
 - `make synth` fits in two hours only with the flow's area mapping script. The timing script did not finish `cpt_tag` or `cpt_filt` in 90 minutes on a shared machine, so no slack of the timing mapping exists for the whole block.
 - The reuse key of a unit in `make synth` covers the files that a text scan of module instantiations finds under the unit, the include files, the configuration and the constraints. A source that a unit reads some other way would not change its key.
