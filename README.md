@@ -65,13 +65,13 @@ A unit keeps the netlist of its last run when a hash of its sources (the files o
 
 Technology mapping uses the flow's area script (one mapping pass) rather than its timing script, which repeats resynthesis and mapping five times. With the timing script, mapping took 86% of the synthesis time of `cpt_data`, and the runs of `cpt_tag` and `cpt_filt` were stopped after about 90 minutes on this machine, shared with other jobs, having mapped 4 of the 9 modules of `cpt_tag` and 4 of the 16 channel modules of `cpt_filt`. Slack figures below are therefore those of the area mapping.
 
-The full-size block was synthesized and timed by `make synth` from a clean clone of this revision. Every unit but `cpt_fmt` was synthesized in one earlier `make synth` from a clean clone, with no netlist reused, and `SYN_JOBS=2`, in 93.6 minutes on a machine shared with other work (3,515,347 cells and +27.5 ps with the earlier `cpt_fmt`). Its unit run times were `cpt_filt` 30.5 minutes, `cpt_fmt` 21.0, `cpt_tag` 18.5, `cpt_addr` 18.0, `cpt_aniso` 16.5, `cpt_cube` 14.3, `cpt_data` 4.3, `cpt_probe` 4.0 and the others 2 or less, each in at most 2.3 GB. The run of this revision took those netlists (`SYN_REUSE_FROM`, same reuse key) and the `cpt_fmt` netlist of the unit run of `make synth` on the changed `cpt_fmt` (23.3 minutes, 1.6 GB), then linked and timed both corners, one after the other, with about 9 GB at the slow corner. Figures are unplaced and before any buffer tree or hold repair, so nets of high fanout are buffered only by the mapper.
+The full-size block was synthesized and timed by `make synth`. Every unit but `cpt_fmt` was synthesized in one earlier `make synth` from a clean clone, with no netlist reused, and `SYN_JOBS=2`, in 93.6 minutes on a machine shared with other work (3,515,347 cells and +27.5 ps with the earlier `cpt_fmt`). Its unit run times were `cpt_filt` 30.5 minutes, `cpt_fmt` 21.0, `cpt_tag` 18.5, `cpt_addr` 18.0, `cpt_aniso` 16.5, `cpt_cube` 14.3, `cpt_data` 4.3, `cpt_probe` 4.0 and the others 2 or less, each in at most 2.3 GB. A later run took those netlists (`SYN_REUSE_FROM`, same reuse key) and the `cpt_fmt` netlist of the unit run of `make synth` on the changed `cpt_fmt` (23.3 minutes, 1.6 GB). The run of this revision took the twelve other netlists of that build in the same way and synthesized `cpt_addr` again after the change of its probe fold (13.2 minutes, 0.9 GB). Other jobs left too little memory to link and time both corners in that run, so the linked netlist of the same build was timed at the slow corner by `syn/synth_block.py --relink` (6.0 minutes) and at the fast corner alone by the same timing function (6.0 minutes, 8.8 GB), and the figures below come from its report. Figures are unplaced and before any buffer tree or hold repair, so nets of high fanout are buffered only by the mapper.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Cells of the whole block | none | 3,513,456 (the top's own logic maps to one cell) | `make synth` |
+| Cells of the whole block | none | 3,533,597 (the top's own logic maps to one cell) | `make synth` |
 | RAM macros | none | 460 | `make synth` |
-| Worst setup slack, WC corner | at least 0 ps at 2.5 ns | +95.6 ps, in `cpt_addr` (no endpoint below 0) | `make synth` |
+| Worst setup slack, WC corner | at least 0 ps at 2.5 ns | +110.9 ps, in `cpt_addr`, from the texel index of stage 4 to the line address of the second level in stage 5 (no endpoint below 0) | `make synth` |
 | Worst hold slack, BC corner | at least 0 ps | -1.9 ps, from `record_r_q` of `cpt_desc` to the write data of the delay RAM of `cpt_aniso`, a macro with a 50 ps hold requirement (hold repair belongs to layout) | `make synth` |
 
 | Unit | Cells | Macros | Worst setup slack (WC) | Worst path |
@@ -82,7 +82,7 @@ The full-size block was synthesized and timed by `make synth` from a clean clone
 | `cpt_cube` | 398,185 | 20 | +641 ps | registered face to a stage 1 product |
 | `cpt_aniso` | 346,811 | 23 | +355 ps | delay pointer to the write address of the delay RAM |
 | `cpt_probe` | 54,535 | 32 | +554 ps | quad queue head count to its read request |
-| `cpt_addr` | 362,394 | 45 | +96 ps | fold depth of stage 2 to the along-edge product |
+| `cpt_addr` | 382,535 | 45 | +111 ps | texel index of stage 4 to the line address of the second level in stage 5 |
 | `cpt_tag` | 405,446 | 0 | +202 ps | input buffer read entry to the fill wait register |
 | `cpt_data` | 218,383 | 292 | +1,270 ps | pending queue head data to the write enable of a slice macro |
 | `cpt_fmt` | 457,699 | 0 | +509 ps | `cpt_data` element select register to the code register of a texel decoder |
@@ -96,6 +96,7 @@ Against the first full-size run, made on the RTL before the R32F extended-float 
 |---|---|---|---|
 | `cpt_data` | 279,486 cells, -20,539 ps | 218,383 cells, +1,270 ps | the fill write registered once per data bank, one wrapper per 64-bit column, the pending queue in three slices |
 | `cpt_addr` | 320,436 cells, 47 macros, +108 ps | 362,394 cells, 45 macros, +96 ps | the projective fold with its reciprocal table, the pass queue shortened and cut into three slices |
+| `cpt_addr` (later) | 362,394 cells, 45 macros, +96 ps | 382,535 cells, 45 macros, +111 ps | the fold reciprocal looked up in stage 1 for both depths and selected after the across compare, so stage 2 starts at the interpolation (the fold path now +559 ps) |
 | `cpt_cube` | 501,492 cells, +883 ps | 398,185 cells, +641 ps | the face chosen at the request handshake, four products per derivative pair instead of six |
 | `cpt_desc` | 28,243 cells, 32 macros, +532 ps | 48,019 cells, 42 macros, +591 ps | the descriptor look-ahead, the request queue in three slices (before the slices the same run missed by 204.5 ps on the read enable of its 32 macros) |
 | `cpt_filt` | 1,073,009 cells, -737 ps | 1,155,154 cells, +1,240 ps | the R32F extended-float accumulation in place of the exact accumulator |
@@ -147,13 +148,13 @@ The runs below took their netlists from the full-size `make synth` builds of thi
 | `cpt_req` | 57,068 | pass, 8.3 min, 0.9 GB | pass, 2.0 min, 0.9 GB (earlier build) |
 | `cpt_data` | 218,383 | pass, 1.1 min, 2.3 GB | pass, 2.0 min, 2.3 GB |
 | `cpt_aniso` | 346,811 | pass, 14.4 min, 3.7 GB | pass, 11.5 min, 3.9 GB (earlier build) |
-| `cpt_addr` | 362,394 | pass, 19.8 min, 4.1 GB | pass, 2.1 min, 4.3 GB |
+| `cpt_addr` | 382,535 | pass, 8.0 min, 4.3 GB | pass, 7.6 min, 4.3 GB |
 | `cpt_cube` | 398,185 | pass, 10.8 min, 4.5 GB | pass, 6.4 min, 4.7 GB |
 | `cpt_tag` | 405,446 | pass, 8.8 min, 4.6 GB | pass, 35 min, 4.7 GB (earlier build) |
 | `cpt_fmt` | 457,699 | pass, 8.6 min, 5.0 GB | pass, 18.9 min, 5.0 GB |
 | `cpt_filt` | 1,155,154 | pass, 27.1 min, 12.6 GB | pass, 31.2 min, 12.6 GB |
 
-The whole linked netlist (3,513,456 cells) has not been simulated. The Icarus builds of the `cpt_filt`, `cpt_tag` and `cpt_cube` netlists took about 11 kB of memory per cell (12.6 GB at the peak for `cpt_filt`), so the whole netlist would need about 40 GB, against 23 GB on this machine.
+The whole linked netlist (3,533,597 cells) has not been simulated. The Icarus builds of the `cpt_filt`, `cpt_tag` and `cpt_cube` netlists took about 11 kB of memory per cell (12.6 GB at the peak for `cpt_filt`), so the whole netlist would need about 40 GB, against 23 GB on this machine.
 
 ### Known issues
 
@@ -164,7 +165,7 @@ Each line is a failing or missing check, with its reason.
 - The two-part length approximation exceeds its stated 1.2% error bound (Feline: Fast Elliptical Lines for Anisotropic Texture Mapping) by a little: its worst error is +1.213% at b = 5a/32. The model test `test_length_within_stated_bound` is an expected failure.
 - CI takes 88 minutes on 8 cores (5,308 s, clean clone of this revision, beside layout runs), against an aim of about 30, and a 2-core run is estimated at 150 to 160 minutes, past the 120 minutes CI allows, because the two new mutant miters (`sby:fill_columns_reset` for m66, 2,732 s with two solvers, and `sby:fill_valid_reset` for m56, 338 s) and the new proofs of `make formal` run in every CI run. `scripts/mutants.py` runs each miter with two solvers, so on 8 cores m66 alone sets the length of the mutant step.
 - Mutants (`dv/mutants.tsv`, each applied to a copy of the RTL, run by `make mutants` in CI): of the 60 rows in force (30 on control lines, 30 on data lines, 78 rows in all), 49 are killed (m78 and m79 were drawn for the changed `cpt_addr`), m22 and m50 are proved equivalent by `eqy`, and m48, m28, m02, m16, m72, m56 and m66 by SymbiYosys miters of `dv/mutant_proofs/` (`sby:filt_single_window`, `sby:zero_sign`, `sby:ret_error_reset`, `sby:fill_row_reset`, `sby:desc_entry_reset`, `sby:fill_valid_reset`, `sby:fill_columns_reset`). No row survives. Two proofs have steps that were read, not proved. In m28 (three parts: the subtract in `cpt_req`, the request queue of `cpt_desc` and the Feline lane, with the lane's multipliers cut to free values that agree when their operands agree) it is the register of `cpt_desc` between the queue and the lane. In m66 (a `cpt_data` miter and one `cpt_tag` task per tag bank, the other banks cut to free values) it is the carry of the line state from the passes that `cpt_tag` writes to the head of the pending queue, which rests on the queue order that `make formal` proves for `cpt_fifo_ram` only at depths 4 and 6, and the consistency of the head pass record (texels and level groups), which the bound checkers assert in every top-level test. The rule that the last beat of an AXI read is its second is an assumption on the memory. m21 and m57 take the two waivers. m21 gives a finished lane a wrong probe offset, and the miter `masked_lane` proves that the mutated `cpt_probe` differs only in the positions of lanes that the lane mask clears, but no proof covers `cpt_addr`, the queues, `cpt_tag`, `cpt_data` and `cpt_fmt`, which carry those positions as texel fractions until `cpt_fmt` clears them with the lane mask. m57 widens the zeros above an 8-byte element in `cpt_data`, which elaboration cuts to the element width either way, and neither `eqy` nor a Yosys equivalence check of the whole unit finished. m77 restores m07, which was taken out of the table without a run in an early change, and it is killed. The `sby:fill_columns_reset` check, nine tasks, took 2,732 s with two solver processes at a time in an earlier CI run and 3,096 s with three (`scripts/mutants.py prove --ids m66`, on a machine at a load of 10 to 37). `make mutants` does not run a proof again while its inputs match the record of its passing run (`dv/mutant_proofs/records.tsv`, keyed on the files the proof reads, the mutation, the configuration and the tool versions), so CI runs the nine proofs only when one of the files they read changes. A tool rebuilt under the same version line would not be noticed, and `MUTANT_ARGS=--reprove` runs every proof.
-- `make synth` (unplaced, before any hold repair) misses hold at the fast corner by 1.9 ps, from `record_r_q` of `cpt_desc` to the write data of a delay RAM macro of `cpt_aniso` (50 ps macro hold). Units timed alone against their own port delays miss hold the same way where a port or flop drives a macro's data pin with no gate between: `cpt_data` -15.6 ps (`make synth-unit UNIT=cpt_data`), `cpt_addr` -1.9 ps and `cpt_cube` -1.4 ps. Hold is repaired in layout, which has laid out `cpt_rst_sync`, `cpt_axi` and `cpt_ret` whole and one part each of other units, none of which holds the paths above. `cpt_addr` meets setup by only 95.6 ps.
+- `make synth` (unplaced, before any hold repair) misses hold at the fast corner by 1.9 ps, from `record_r_q` of `cpt_desc` to the write data of a delay RAM macro of `cpt_aniso` (50 ps macro hold). Units timed alone against their own port delays miss hold the same way where a port or flop drives a macro's data pin with no gate between: `cpt_data` -15.6 ps (`make synth-unit UNIT=cpt_data`), `cpt_addr` -1.9 ps and `cpt_cube` -1.4 ps. Hold is repaired in layout, which has laid out `cpt_rst_sync`, `cpt_axi` and `cpt_ret` whole and one part each of other units, none of which holds the paths above. `cpt_addr` meets setup by 110.9 ps (`make synth`), on the path from the texel index of stage 4 to the line address of stage 5. The hold of `cpt_addr` timed alone (-1.9 ps, `make synth-unit UNIT=cpt_addr`) was not measured again after the change of its probe fold.
 - `make synth` fits in two hours only with the flow's area mapping script. The timing script did not finish `cpt_tag` or `cpt_filt` in 90 minutes on a shared machine, so no slack of the timing mapping exists for the whole block.
 - The reuse key of a unit in `make synth` covers the files that a text scan of module instantiations finds under the unit, the include files, the configuration and the constraints. A source that a unit reads some other way would not change its key.
 - `cpt_aniso` with its eight exact centre dividers is 346,811 cells (`make synth`). The 32 texel decoders of `cpt_fmt` share one normalizer per channel across formats, but the unit is only 1,891 cells smaller (457,699, `make synth`), because most of it is the BC decoders, the sRGB tables and the weight products, not normalizers. A first design of the sharing was reverted: its decoder missed by 138.4 ps through the BC interpolation (`make synth-unit UNIT=cpt_fmt_texel`), and three runs of `make synth` stopped with "ABC failed with status B" (a segmentation fault of ABC) while mapping one decoder. The present design mapped in both of its runs, and its decoder alone meets setup by 352.8 ps (`make synth-unit UNIT=cpt_fmt_texel`), but why ABC crashed on the first design is not known.
