@@ -66,10 +66,12 @@ done
 wait
 
 option() {
+  # a later line of the same option overrides an earlier one, as in sby
   awk -v section="$2" -v key="$3" '
     /^\[/ { inside = ($0 == "[" section "]"); next }
     inside && key == "" && NF { print; exit }
-    inside && $1 == key { print $2; exit }' <<< "$1"
+    inside && $1 == key { value = $2 }
+    END { if (key != "") print value }' <<< "$1"
 }
 
 status=0
