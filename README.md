@@ -106,7 +106,7 @@ Against the first full-size run, made on the RTL before the R32F extended-float 
 
 `make pnr` runs the OpenROAD flow on ASAP7 from synthesis to the final report, with the RAM macros and the same configuration and constraints as `make synth`, one run at a time. `CPT_FLOW_ARGS` passes a flow setting to one run. Hold is repaired to a margin of 20 ps at clock tree synthesis and again after global routing, because the routed wires take a few picoseconds from paths that were repaired to exactly zero. After routing, the script times the routed design with its extracted parasitics at both corners and counts unrouted signal nets, and `syn/report_pnr.py` reads that report and the detailed router's violation count. It fails on a missing report or section, a line that it cannot parse, an unrouted net, a DRC violation or a negative slack. The constraints leave the synchronised reset untimed until its tree is built, so the layout timing removes those exceptions on the routed design: through `rst_sync_n` where the design holds the synchroniser, and from `rst_n` where a unit or part is laid out alone, because that port then stands for the synchronised reset and takes the port budgets. The two flops of `cpt_rst_sync` take the raw `rst_n`, which has no timing relation to the clock, and stay untimed. The reset flop of the library (`DFFASRHQNx1_ASAP7_75t_R`) has recovery and removal arcs at both corners, and the script reports the worst recovery and removal slack at each corner with its path. The reader fails on a negative slack, and on any asynchronous reset pin that is not tied off and lacks either check at a corner. Setup and hold are taken over the data path groups only. `make pnr PNR_STA_ONLY=1 PNR_RUNS=...` repeats only this timing and report on a run that is already laid out in `BUILD`, with the constraints that the run was laid out with.
 
-The block is far past 40,000 cells, so it is laid out unit by unit, and `PNR_RUNS` (the default of `make pnr`) holds one run for every unit. `cpt_rst_sync`, `cpt_axi` and `cpt_ret` are laid out whole. The other units are past the roughly 30,000 cells that route in an hour on this machine, and none has a size parameter that would bring it under that, so each is laid out as one part of it, with the parameters that the part has inside the unit and its own ports constrained by the same SDC (`unit/module:PARAM=value,...` in `PNR_RUNS`). The part is the one that holds the unit's worst path in synthesis, and its macros where one part holds them: the request queue of `cpt_desc` (30 of its 42 macros), the quad queue of `cpt_probe` (all 32), the pending queue of `cpt_data` (36 of 292), a term of an R32F lane of `cpt_filt`, a stage 1 cross-product block of `cpt_cube`, the probe fold of one lane of `cpt_addr` and one texel decoder of `cpt_fmt`. In `cpt_aniso` the worst path and the 23 macros sit in the shared delay RAM logic, so its run is one of the eight centre dividers, the largest replicated part. `cpt_tag` runs as one of its eight tag banks, and `cpt_req` as one of its twelve fine-difference subtracters, which together are over half of the unit. A part's ports get the block's port budgets (30% of the cycle outside at the slow end), which is more than its neighbours inside the unit take. `cpt_rst_sync` has a fixed 20 x 20 um die, because a core sized by utilization for two flops leaves no room between the tap cells.
+The block is far past 40,000 cells, so it is laid out unit by unit, and `PNR_RUNS` (the default of `make pnr`) holds one run for every unit. `cpt_rst_sync`, `cpt_axi` and `cpt_ret` are laid out whole. The other units are past the roughly 30,000 cells that route in an hour on this machine, and none has a size parameter that would bring it under that, so each is laid out as one part of it, with the parameters that the part has inside the unit and its own ports constrained by the same SDC (`unit/module:PARAM=value,...` in `PNR_RUNS`). The part is the one that holds the unit's worst path in synthesis, and its macros where one part holds them: the request queue of `cpt_desc` (30 of its 42 macros), the quad queue of `cpt_probe` (all 32), the pending queue of `cpt_data` (36 of 292), a term of an R32F lane of `cpt_filt`, a stage 1 cross-product block of `cpt_cube`, the probe fold of one lane of `cpt_addr` and one texel decoder of `cpt_fmt`. In `cpt_aniso` the worst path and the 23 macros sit in the shared delay RAM logic, so its run is one of the eight centre dividers, the largest replicated part. The probe fold held the worst path of `cpt_addr` until it was changed after its first layout. The worst path of the unit is now from the texel index of stage 4 to the line address of stage 5 in each lane (+110.9 ps in `make synth`), which no layout run holds. `cpt_tag` runs as one of its eight tag banks, and `cpt_req` as one of its twelve fine-difference subtracters, which together are over half of the unit. A part's ports get the block's port budgets (30% of the cycle outside at the slow end), which is more than its neighbours inside the unit take. `cpt_rst_sync` has a fixed 20 x 20 um die, because a core sized by utilization for two flops leaves no room between the tap cells.
 
 | Run | Size | Cells | Macros | Core area | Setup slack WC, BC | Hold slack WC, BC | Recovery, removal slack WC, BC | DRC violations | Flow time, peak memory | Make target |
 |---|---|---|---|---|---|---|---|---|---|---|
@@ -120,7 +120,7 @@ The block is far past 40,000 cells, so it is laid out unit by unit, and `PNR_RUN
 | `cpt_desc/cpt_fifo_sliced` | request queue | failed in two attempts (40% and 20% utilization), see the known issues | | | | | | | | `make pnr PNR_RUNS=cpt_desc/cpt_fifo_sliced:DEPTH=16,WIDTH=1321,SLICES=3` |
 | `cpt_probe/cpt_fifo_ram` | quad queue | failed in two attempts (30% and 35% utilization), see the known issues | | | | | | | | `make pnr PNR_RUNS=cpt_probe/cpt_fifo_ram:DEPTH=16,WIDTH=1429` |
 | `cpt_data/cpt_fifo_sliced` | pending queue | failed in two attempts (30% and 40% utilization), see the known issues | | | | | | | | `make pnr PNR_RUNS=cpt_data/cpt_fifo_sliced:DEPTH=192,WIDTH=1149,SLICES=3` |
-| `cpt_addr/cpt_addr_probe_fold` | probe fold of one lane | 27,669 | 0 | 5,445 um2 | -11.3 ps (missed), +1,066.8 ps | +28.3 ps, +22.1 ps | none: no asynchronous reset pin | 0 (every net routed) | 135.5 min, 7.2 GB | `make pnr PNR_RUNS=cpt_addr/cpt_addr_probe_fold` |
+| `cpt_addr/cpt_addr_probe_fold` | probe fold of one lane | 25,183 | 0 | 6,483 um2 | +170.1 ps, +1,096.2 ps | +34.4 ps, +21.7 ps | none: no asynchronous reset pin | 0 (every net routed) | 84.8 min, 7.2 GB | `make pnr PNR_RUNS=cpt_addr/cpt_addr_probe_fold` |
 | `cpt_tag/cpt_tag_bank` | one of 8 tag banks | not run | | | | | | | | `make pnr PNR_RUNS=cpt_tag/cpt_tag_bank` |
 | `cpt_fmt/cpt_fmt_texel` | one of 32 texel decoders | 9,816 | 0 | 2,506 um2 | +121.0 ps, +1,014.4 ps | +49.7 ps, +32.7 ps | none: no asynchronous reset pin (timed again with `PNR_STA_ONLY=1`) | 0 (every net routed) | 44.1 min, 6.9 GB | `make pnr PNR_RUNS=cpt_fmt/cpt_fmt_texel` |
 
@@ -172,7 +172,7 @@ Each line is a failing or missing check, with its reason.
 - The pass queue keeps 8 entries of 2,049 bits (the pass record less the fields rebuilt at its head) in 45 `fakeregfile_32x46` macros, still with three quarters of their rows unused. A one-read one-write macro takes one row per cycle, so the macro count follows the entry width, and the line addresses (1,088 of the bits) cannot share a base, because the lines of one footprint can be a level apart at a repeat seam and a layer stride apart at a cube edge.
 - The R32F lanes of `cpt_filt` compute on every quad and their results are discarded for the fp16 formats, with no gating. The window cannot overflow only because each lane's weights sum to at most 2^32, which a checker asserts and no proof covers.
 - The Filter section says the sticky half unit is never taken for an exact tie, but after cancellation W + s/2 can itself be a tie, so an R32F result can differ from the correctly rounded exact sum in its last bit (`test_r32f.test_r32f_sticky_after_cancellation`). The specification's formula decides the result, and model and RTL follow it. Only that test and the -0 constants tell the extended float from the exact sum, because random R32F stimulus rarely does.
-- `make pnr` covers every unit only in part. `cpt_desc`, `cpt_probe` and `cpt_data` are laid out as their queues, `cpt_filt`, `cpt_cube`, `cpt_aniso`, `cpt_addr`, `cpt_tag`, `cpt_fmt` and `cpt_req` as one replicated part each, so the rest of each unit (including the 256 data bank macros of `cpt_data`, the pass queue of `cpt_addr`, the delay RAM of `cpt_aniso` and the cube queue of `cpt_cube`) has not been placed or routed at any size. The queue runs of `cpt_desc`, `cpt_probe` and `cpt_data` do not pass. Each is a wide queue laid out alone (1,321, 1,429 and 1,149 bits), so over 2,300 of its port pins sit on the die edge and most of its input ports drive macro data pins with a 20 ps minimum input delay against the 50 ps hold of the macros. The request queue of `cpt_desc` failed in two attempts: at 40% core utilization global routing ended with 409 overflowing edges (worst 9 horizontal and 6 vertical) beside the port pins, and at 20% clock tree synthesis stopped at the flow's buffer limit while repairing hold from the ports to the macro data pins (worst -25.8 ps after 4,672 buffers). The pending queue of `cpt_data` failed in two attempts: at 30% clock tree synthesis stopped at the buffer limit (-36.1 ps after 5,404 buffers), and at 40% with a hold margin of 10 ps it routed globally with no overflow but the repair after global routing could not place its buffers (detailed placement failed). The quad queue of `cpt_probe` failed at 30% (global routing left 917 overflowing edges), and its second attempt at 35% with a hold margin of 10 ps did not finish detailed routing. The router left 9,253 violations after its first iteration, 2,213 after its second and 2,009 at 80% of its third, when the run was stopped after 133 minutes of detailed routing to free memory for other jobs (it had been resumed from its global routing result after a first run of the same attempt stopped at 71 minutes, in the same state). With two attempts made, the quad queue is listed as failed. The probe fold of `cpt_addr` was routed on its first attempt with no DRC violation and positive hold at both corners, but misses setup at the slow corner by 11.3 ps, from the fold depth register of stage 2 (`depth_s2`) to the along-edge product of stage 3 (`product_high_s3`), the path that also limits `cpt_addr` in `make synth` (+95.6 ps there before placement). A second attempt has not been made. `cpt_tag_bank` has not been laid out, because it needs about 18 GB and over an hour beside other work. Alone, synthesized by `make synth-unit UNIT=<run>` and timed against the port budgets, these parts meet setup at the slow corner (the request queue of `cpt_desc` +973.7 ps, the quad queue of `cpt_probe` +295.1 ps, the pending queue of `cpt_data` +1,176.1 ps, `cpt_addr_probe_fold` +151.8 ps, `cpt_tag_bank` +342.0 ps). A fix for the queues would register the push data inside the queue before the macros or give the parts port budgets closer to what their neighbours inside the unit take, and neither has been made. Recovery and removal are checked in every layout run since this revision and pass in `cpt_axi` and `cpt_ret` (the runs with reset flops that passed), and the parts of `cpt_req`, `cpt_filt` and `cpt_cube`, laid out before the check, have no asynchronous reset pin in their RTL.
+- `make pnr` covers every unit only in part. `cpt_desc`, `cpt_probe` and `cpt_data` are laid out as their queues, `cpt_filt`, `cpt_cube`, `cpt_aniso`, `cpt_addr`, `cpt_tag`, `cpt_fmt` and `cpt_req` as one replicated part each, so the rest of each unit (including the 256 data bank macros of `cpt_data`, the pass queue of `cpt_addr`, the delay RAM of `cpt_aniso` and the cube queue of `cpt_cube`) has not been placed or routed at any size. The queue runs of `cpt_desc`, `cpt_probe` and `cpt_data` do not pass. Each is a wide queue laid out alone (1,321, 1,429 and 1,149 bits), so over 2,300 of its port pins sit on the die edge and most of its input ports drive macro data pins with a 20 ps minimum input delay against the 50 ps hold of the macros. The request queue of `cpt_desc` failed in two attempts: at 40% core utilization global routing ended with 409 overflowing edges (worst 9 horizontal and 6 vertical) beside the port pins, and at 20% clock tree synthesis stopped at the flow's buffer limit while repairing hold from the ports to the macro data pins (worst -25.8 ps after 4,672 buffers). The pending queue of `cpt_data` failed in two attempts: at 30% clock tree synthesis stopped at the buffer limit (-36.1 ps after 5,404 buffers), and at 40% with a hold margin of 10 ps it routed globally with no overflow but the repair after global routing could not place its buffers (detailed placement failed). The quad queue of `cpt_probe` failed at 30% (global routing left 917 overflowing edges), and its second attempt at 35% with a hold margin of 10 ps did not finish detailed routing. The router left 9,253 violations after its first iteration, 2,213 after its second and 2,009 at 80% of its third, when the run was stopped after 133 minutes of detailed routing to free memory for other jobs (it had been resumed from its global routing result after a first run of the same attempt stopped at 71 minutes, in the same state). With two attempts made, the quad queue is listed as failed. The probe fold of `cpt_addr` missed setup at the slow corner by 11.3 ps in its first layout, on the stage-2 path from the fold depth through the reciprocal table to the along-edge product, and after the reciprocal lookup was moved into stage 1 its second layout passes with +170.1 ps. `cpt_tag_bank` has not been laid out, because it needs about 18 GB and over an hour beside other work. Alone, synthesized by `make synth-unit UNIT=<run>` and timed against the port budgets, these parts meet setup at the slow corner (the request queue of `cpt_desc` +973.7 ps, the quad queue of `cpt_probe` +295.1 ps, the pending queue of `cpt_data` +1,176.1 ps, `cpt_addr_probe_fold` +476.5 ps, `cpt_tag_bank` +342.0 ps). A fix for the queues would register the push data inside the queue before the macros or give the parts port budgets closer to what their neighbours inside the unit take, and neither has been made. Recovery and removal are checked in every layout run from the revision that added the check on, and pass in `cpt_axi` and `cpt_ret` (the runs with reset flops that passed), and the parts of `cpt_req`, `cpt_filt` and `cpt_cube`, laid out before the check, have no asynchronous reset pin in their RTL.
 - The whole netlist has not been simulated, because its Icarus build would need about 40 GB (11 kB per cell, measured with the `cpt_filt` netlist by `make gl-reset GL_UNIT=cpt_filt`) on a machine of 23 GB. `make gl-reset` and `make gl-test` run each unit's netlist in place of its RTL instead, one at a time, and have passed with every unit's netlist.
 - Formal (`make formal`): the fill proofs run `cpt_axi` and `cpt_tag_fill` at a small size (four trackers, eight AXI ids, eight rows) and the descriptor proofs run `cpt_desc_cache` with four read slots (at 16 slots they did not close in 23 minutes), and `cpt_desc_ready` runs `cpt_desc` with both descriptor caches at four entries and four read slots, so the full-size fill and descriptor logic is checked against the same properties only by the simulation checkers. Fill completion is proved unbounded (within 20 cycles of allocation) only with the descriptor port idle. With descriptor reads beside the fills it is a BMC to 50 cycles (within 22 cycles, with `ARREADY` always high), because the induction would need invariants for the descriptor reads that have not been written. With `ARREADY` stalls as well, descriptor reads (which take priority on the AR channel) hold fills back longer: a bound of 36 fails, and a bound of 40 held in a BMC to 64 cycles run once outside `make formal`, because it took 26 minutes. `cpt_tag_fill` cannot be proved below four trackers. The descriptor proofs cover the read slots (each miss read once, in order, for its own index, and reaching the head only after its read), not the look-up results themselves, including the correction of a stale look-up hit, which have only the unit testbench and bound checkers. Progress of a whole quad is proved only as a chain of per-unit bounds (test plan, Formal): `cpt_aniso` (9 cycles), `cpt_fmt` (2), `cpt_filt` (5 after a quad's last probe cycle), the order and lookup rule of `cpt_tag`, the line wait and issue rule of `cpt_data` for any head pass (`cpt_data_line:prove`) and the exact latency of `cpt_ret` (one cycle through an empty return queue, `cpt_ret:prove`) are proved unbounded at full size, the readiness of the head of `cpt_desc` unbounded at four read slots (`cpt_desc_ready:ready`), the order and credits of `cpt_data` unbounded with its pending queue at four entries (`make formal-long`), and `cpt_desc`, `cpt_probe` (15 cycles), `cpt_addr` (16 cycles, `make formal-long`), the issue rule of `cpt_data` and the issue of a tracked pass of `cpt_data` with no cut point (`cpt_data:link`, 14 cycles, `make formal-long`) only as BMCs, because `abc pdr` did not close them in 20 to 30 minutes and no queue invariants have been written. That a pass whose lines all hit is all-held in its first lookup cycle in `cpt_tag` is proved at full size per tag bank (`cpt_tag_hit`, banks 0 and 4 and the task that combines them in `make formal`, the other six banks in `make formal-long`), and so is the timing of `pend` (`cpt_tag_pend`, the same split). For a quad that hits everywhere, with no quad ahead, the proved bounds add up to the 32 + (Nmax - 1) cycles of the specification, under one condition that no proof covers in full: the `pend` bits of its lines are clear at the head of the pending queue of `cpt_data`. With misses, the waits for victim ways, `pend`, descriptor read slots and return credits have no proved bound. The per-cycle victim and tracker rules of `cpt_tag` are proved unbounded at full size (`cpt_tag_wait`), and a pass is proved all-held within 28 cycles of its first lookup cycle only under the condition that, from its 21st lookup cycle on, every line it does not hold hits or has a victim and four trackers are offered (`cpt_tag_wait:bound`). That condition is argued from fills completing within 20 cycles and references released within 20 cycles of their pass leaving `cpt_tag`, not proved, because no invariant ties the reference counts to the passes in the pending queue and fill completion is proved only at four trackers. A missed descriptor's read is proved to be on `dr` within 10 (texture) or 26 (sampler) cycles of its look-up only at four read slots and with `dr_ready` never low two cycles in a row (`cpt_desc_ready:read_texture`, `read_sampler`). So progress of a quad with misses is checked only by the 16,384-cycle guard of `cpt_top_formal_chk.sv`, and the conditional bound of `cpt_tag_wait:bound` has no concurrent assertion in the checkers. Request order is proved link by link from `cpt_req` to `cpt_ret`, with the pending queue of `cpt_data` at four entries and `cpt_desc` and `cpt_probe` bounded at 15 cycles and `cpt_addr` at 16 (the `cpt_addr` and `cpt_data` order proofs in `make formal-long` only), and `cpt_top_formal_chk.sv` checks it at the ports in every top-level test. `make formal-long` fails until its unrun tasks are run or removed: `cpt_tag_hit:need1` to `need7` and `need0_cover` have not been run (`need0` passed in 530 s), and neither have `cpt_tag_link:alloc`, `alloc_bmc` on the design and `alloc_cover`, whose rules the per-bank tasks prove. `make formal-long` has not been run as a whole. The per-proof hang guard is 5,400 s.
 - The replay of the texel cache (`dv/tests/cache_replay.py`), which checks the fills and error flags of `test_cache.test_long_random_stream_with_evictions` and `test_errors.test_random_fill_errors`, bounds the read of a pass only by the fills that the pass found, because the specification does not say that passes read in request order, and where the sets of a pass are replayed apart it takes the least bound over the outcomes of each group of sets. It can therefore still accept a way reused before its holder read. The Cache placement section gives neither the number of ways nor a victim rule, so the replay and the placement model take four ways from the architecture.
