@@ -53,7 +53,7 @@ First review
    * - Three rounded weighted sums in ``cpt_filt`` overrun its 5-cycle budget.
      - moderate
      - One exact combined weight per texel and one rounding at the end.
-     - ``test_perf.test_hit_latency``, ``test_constant.test_constant_colour_every_mode``, single-unit synthesis of the ``cpt_filt`` R32F lane at the slow corner (worst stage 2.07 ns). The full-size ``make synth`` has not completed.
+     - ``test_perf.test_hit_latency``, ``test_constant.test_constant_colour_every_mode``, single-unit synthesis of the ``cpt_filt`` R32F lane at the slow corner (worst stage 2.07 ns), and the full-size ``make synth`` (``cpt_filt`` +1,240 ps at the slow corner).
 
 Second review
 -------------
@@ -77,7 +77,7 @@ Second review
    * - An anisotropic cube probe 88 texels past a 64-texel face edge folds into the adjacent face outside its level.
      - serious
      - The specification folds a probe once onto the adjacent face and holds it in the near half of that face (see the review of the cube change below), and folds each texel that leaves the probe's face once.
-     - ``test_cube.test_cube_probe_88_texels_past_edge`` (the case by name on a 64-texel face, every response against the model), model test ``test_cube.test_probe_far_past_the_edge_folds_once_and_clamps`` (every texel read lies inside the adjacent face's level)
+     - ``test_cube.test_cube_probe_88_texels_past_edge`` (the case by name on a 64-texel face, every response against the model), model test ``test_cube.test_probe_far_past_the_edge_folds_once_short_of_the_centre_line`` (every texel read lies inside its level)
    * - Cube derivatives by the quotient rule at 8-bit precision cancel to a value of about 10 texels where the true value is zero.
      - moderate
      - The specification forms each quotient-rule numerator from two exact products with one rounding to 24 bits, and reduces only the resulting texel-space derivative to setup precision.
@@ -129,7 +129,7 @@ Cube maps moved the face selection and the quotient-rule derivatives out of ``cp
    * - An anisotropic probe 88 texels past edge s1 of a 64-texel +X face is clamped to the far edge of the adjacent face, and its footprint then folds again onto the face opposite the lane's own. No direction past an edge projects beyond the centre line of the adjacent face.
      - moderate
      - The fold depth is held to half a face, so a folded probe stays in the near half of the adjacent face and no texel of the opposite face is read. The fold stays linear, which places a deep probe further from the edge than the projection would.
-     - ``test_cube.test_cube_probe_88_texels_past_edge``, model tests ``test_cube.test_probe_far_past_the_edge_folds_once_and_clamps`` and ``test_cube.test_probe_fold_limits``, ``cpt_addr`` unit test ``test_cubefold.test_cube_random`` (coordinates from -2.5 to 3.5 faces)
+     - ``test_cube.test_cube_probe_88_texels_past_edge``, model test ``test_cube.test_probe_far_past_the_edge_folds_once_short_of_the_centre_line``, ``cpt_addr`` unit test ``test_cubefold.test_cube_random`` (coordinates from -2.5 to 3.5 faces)
    * - A direction of magnitude 2^70 with an explicit derivative of the same size gives a numerator of 2^140, which an fp32 numerator turns into infinity, and a direction of 2^-64 flushes it to zero, where the derivative is -0.5 in both cases.
      - minor
      - The numerators keep a wider exponent and only the derivative is limited to the fp32 range.
