@@ -58,8 +58,8 @@ model:
 	bash model/murphi/run.sh
 
 # FORMAL_JOBS proofs side by side. FORMAL_TIMEOUT only guards against a hung solver, and a proof
-# that reaches it fails. cpt_fill:prove (abc pdr) took 67 to 141 s alone but 1,892 s once on a
-# machine loaded about four times over, so the guard is nearly three times that
+# that reaches it fails. cpt_fill:prove (abc pdr) took 67 to 141 s alone but up to 2,337 s on a
+# heavily loaded machine, so the guard is about 2.3 times that
 FORMAL_JOBS ?= 2
 FORMAL_TIMEOUT ?= 5400
 formal:

@@ -712,7 +712,7 @@ The path proofs take the units between ``cpt_req`` and ``cpt_ret`` one at a time
    * - ``cpt_tag_hit:bank0`` to ``bank7``, ``combine``, ``need0`` to ``need7`` and three cover tasks
      - ``cpt_tag`` at full size without the all-held cut point. Each bank task keeps one tag bank and cuts the lookup and line outputs of the other seven to free values. ``combine`` cuts all eight. The fill trackers and fill completion are cut in every task. The lookup pass is read from the input buffer, whose order ``cpt_tag:prove`` covers
      - ``smtbmc`` with bitwuzla, k-induction, unbounded. ``bank0``, ``bank4``, ``combine``, ``bank0_cover`` and ``combine_cover`` run in ``make formal``, the other bank tasks, the ``need`` tasks and ``need0_cover`` in ``make formal-long``
-     - In every lookup cycle the entry of a picked lane in the task's tag bank is looked up by the owner that the placement rule gives, and a line it owns that hits in a picked way is held or taken in that cycle (``bankN``). ``tag_all_held_s1`` is this rule over the 32 entries of the pass, and an all-held pass with a pending queue credit free is on ``pd`` in the next cycle (``combine``). Together the nine tasks show that a pass whose lines all hit by the placement rule is all-held in its first lookup cycle. All eight bank tasks have passed, banks 1 to 3 and 5 to 7 outside CI. The entry of the picked lane is offered for allocation exactly when it is owned, not held, misses, and its set has a way with a zero count, ``pend`` clear and no match by an unheld lookup of the same pass (``needN``). ``need0`` passed in 530 s of solver time, and ``need1`` to ``need7`` and ``need0_cover`` have not been run, so ``make formal-long`` fails on them
+     - In every lookup cycle the entry of a picked lane in the task's tag bank is looked up by the owner that the placement rule gives, and a line it owns that hits in a picked way is held or taken in that cycle (``bankN``). ``tag_all_held_s1`` is this rule over the 32 entries of the pass, and an all-held pass with a pending queue credit free is on ``pd`` in the next cycle (``combine``). Together the nine tasks show that a pass whose lines all hit by the placement rule is all-held in its first lookup cycle. All eight bank tasks have passed, banks 1 to 3 and 5 to 7 outside CI. The entry of the picked lane is offered for allocation exactly when it is owned, not held, misses, and its set has a way with a zero count, ``pend`` clear and no match by an unheld lookup of the same pass (``needN``). All eight ``need`` tasks have passed (``need0`` in 709 s, ``need1`` to ``need7`` in 417 to 563 s of wall-clock time) and ``need0_cover`` is reached, each run on its own with ``sby``
    * - ``cpt_tag_pend:bank0`` to ``bank7``, ``grant``, ``free`` and two cover tasks
      - ``cpt_tag`` at full size. Each bank task keeps one tag bank with its pend bits, the 96 fill trackers and the fill completion, and cuts the tags and counts of that bank and the outputs of the other seven. ``grant`` and ``free`` cut every bank. The read channel answers each fill read with two beats on its own ID, the last marked, after its address was taken
      - ``smtbmc`` with bitwuzla, k-induction, unbounded. ``bank0``, ``bank4``, ``grant`` and both cover tasks run in ``make formal``, the other tasks in ``make formal-long``
@@ -723,8 +723,8 @@ The path proofs take the units between ``cpt_req`` and ``cpt_ret`` one at a time
      - In every lookup cycle the line of each lane in tag bank N is offered for allocation exactly when the pass owns it, does not yet hold it and misses, and its set has a way with a zero count, ``pend`` clear and no match by a lookup of the same pass, for any line state (``victimN``). The head fields that the tag banks read are those of the oldest pass in the input buffer, with the owner rule of the placement (``bufferN``). For any offers, exactly min(offered slots, offering tag banks) tag banks allocate, one line each, the lowest lane that each offers (``grant``), and the offered slots are the four lowest free trackers, or all of them when fewer are free, and every allocation takes a free tracker (``trackers``). So a tracker is taken in the same cycle whenever one is free and a tag bank offers. A pass at the lookup stage is all-held by its 28th lookup cycle when, from its 21st on, every line that it does not hold hits or has a victim and four slots are offered (``bound``), and a pass can still be taking lines in its 28th cycle (``bound_cover``). All twenty tasks have passed
    * - ``cpt_tag_link:alloc``, ``alloc_bmc``, ``alloc_cover``
      - ``cpt_tag`` at full size in one model, with a model of the lookup compare and owner rule of every bank in the harness
-     - ``smtbmc`` k-induction and ``abc bmc3`` BMC (8 cycles), in ``make formal-long``, not run on the design
-     - The allocation rule in one model. ``alloc_bmc`` was run only on a deliberate fault, and ``make formal-long`` fails on these tasks until they are run or removed. The per-bank forms above prove the same rules
+     - ``smtbmc`` k-induction and ``abc bmc3`` BMC (8 cycles), in ``make formal-long``
+     - The allocation rule in one model. The k-induction of ``alloc`` does not close (its induction step fails at depth 1 on the candidate list assertion), ``alloc_bmc`` did not finish step 3 in a run stopped after 45 minutes, and ``alloc_cover`` is reached, so ``make formal-long`` fails on ``alloc`` and ``alloc_bmc``. The per-bank forms above prove the same rules
 
 Five of the path proofs are bounded, besides ``cpt_data:link`` (its own row above). Under ``abc pdr`` on the shared machine (load 25 to 37), ``cpt_addr:prove`` and ``cpt_desc:prove`` had proved four and two of their assertions when they were stopped at 30 minutes, ``cpt_probe:prove`` had proved one after 20 minutes, and the two progress assertions of ``cpt_data`` had not closed after 30 minutes, while the same harness without them closed, in 5 minutes in one run and 27 minutes in the run of ``make formal`` below, which is why ``cpt_data`` has two tasks. k-induction would need invariants that place the tracked item in the queue RAM, as those of ``cpt_ret:prove`` do, and they have not been written. The depths are what ``abc bmc3`` reached in two to seven minutes on that machine. They check every behaviour of the first 15 or 16 cycles after reset, which fills the pass queue of ``cpt_addr`` (eight entries behind five pipeline stages) but cannot fill the 16-entry queues of ``cpt_desc`` and ``cpt_probe``, which take at most one quad per cycle, so those two units at a full queue are checked only in simulation. ``cpt_data:progress`` at 14 cycles fills its four-entry queue. ``cpt_pipe:aniso``, ``fmt`` and ``filt``, ``cpt_tag:prove`` and ``cpt_data:prove`` are unbounded.
 

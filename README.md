@@ -51,7 +51,7 @@ Features that work:
 | Alternating texture indices 5, 69, 133 and 197 after warm-up, and 64 distinct indices then a 65th | 32 cycles, 1 quad per cycle | 32 cycles and 1.000 quads per cycle in all three cases, with no descriptor read after warm-up | `make test` (`test_perf.test_d1_alternating_indices`, `test_d1_sixty_four_then_another`) |
 | Reads outstanding at once | 96 fills and 32 descriptor reads (all 128 IDs) | 96 fills and 32 descriptor reads outstanding at once, seen on the AR channel | `make test` (`test_descriptors.test_all_ids_outstanding`) |
 | Line and branch coverage of the shipped RTL, whole block | 90% of lines, 90% of branches, every cover point hit | 99.8% of lines (2,506 of 2,512) and 99.9% of branches (2,860 of 2,863) over the unit and top-level tests of the clean-clone CI run of this revision; every unit at 96.6% or more (`cpt_data` 100% with its own testbench); all 77 cover points hit | `make coverage` |
-| CI run from a clean clone | about 30 minutes on 8 cores (aim), within the 120 minutes CI allows on 2 cores | 8 cores: 5,308 s (88 minutes), passed, in a clean-clone run of this revision with an empty HOME, beside two to three layout runs (load 8 to 19): test 2,314 s with lint, elab and formal beside it (the 40 proofs of `make formal` 774 s), coverage 2 s, mutants 2,971 s (58 rows), of which the nine tasks of `sby:fill_columns_reset` (m66) took 2,732 s with two solvers at a time while every other row had finished after about 810 s. The aim is missed. 2 cores: not measured on this revision. The last figures in parts (an earlier revision: lint 77 s, elab 62 s, formal 446 s, test 2,745 s, mutants 2,501 s, about 97 minutes summed) plus the new proofs and rows (about 2,730 s for m66 and 340 s for m56 with two solvers, about 800 s more of `make formal`) come to an estimated 150 to 160 minutes, so a 2-core run is expected to pass the 120 minutes CI allows. The last complete 2-core run, of an earlier revision, passed in 4,472 s | `env HOME= .ci/run`, and `env HOME= taskset -c 0,1 .ci/run` for 2 cores |
+| CI run from a clean clone | about 30 minutes on 8 cores (aim), within the 120 minutes CI allows on 2 cores | 2 cores: 7,630 s (127 minutes), passed, in a clean-clone run of the code of this revision (4dcc96c; the later commits change documents, comments in `formal/long.txt` and the `Makefile`, and the summary line of `formal/run.sh`) with an empty HOME, held to two cores by `taskset -c 0,1` while other jobs used the other six cores of this machine: lint 90 s, elab 64 s, formal 1,188 s (56 proofs), test 2,783 s, coverage 2 s, mutants 3,480 s (60 rows, of which the unmutated copy took 591 s, every proof taken from its record, and the four rows whose mutated unit recompiles a large model 548 to 614 s each). The 120 minutes are missed by 7. 8 cores: not measured on this revision. An earlier revision took 5,308 s (88 minutes) in a clean-clone run beside layout runs, of which the m66 proof took 2,732 s, which its record now spares | `env HOME= .ci/run`, and `env HOME= taskset -c 0,1 .ci/run` for 2 cores |
 | Mean absolute error against the float EWA reference, per channel, 2D textures, maxProbes 4, 8 and 16, repeat, mirror and clamp-to-edge wrapping | 0.02 (high quality), 0.03 (high efficiency, custom) | maxProbes 16: high quality 0.0201 with bilinear and 0.0195 with Gaussian probes under repeat, 0.0200 and 0.0194 under mirror, 0.0233 and 0.0228 under clamp to edge, and at most 0.0232 for the other sets. maxProbes 8: high quality 0.0221 to 0.0263, the other sets at most 0.0265. maxProbes 4: high quality 0.0261 to 0.0305, high efficiency 0.0255 to 0.0300 (with Gaussian probes under clamp to edge, above 0.03 in the fifth decimal), the custom sets at most 0.0310 (ceiling rule, clamp to edge) | `make test` (`dv/model/tests/test_ewa.py`) |
 | The same on cube maps (64-texel faces, maxProbes 16), footprints inside faces, on edges, far along edges and on corners | 0.02 (high quality), 0.03 (high efficiency) | high quality with bilinear probes: 0.0192 inside faces, 0.0194 on edges, 0.0188 far along edges, 0.0207 on corners. With Gaussian probes: 0.0180, 0.0171, 0.0192 and 0.0194. High efficiency: at most 0.0237 anywhere (corners, bilinear probes) | `make test` (`dv/model/tests/test_ewa_cube.py`) |
 
@@ -163,7 +163,7 @@ Each line is a failing or missing check, with its reason.
 - The high-quality preset with bilinear probes misses its cube EWA error bound on corners: 0.0204 on green and 0.0207 on blue against 0.02 (`make test`, `test_ewa_cube.test_cube_mean_error_against_ewa`, an expected failure). In a scratch run of the same test that split the footprints by what the model did with them, those that neither fold a probe past two edges nor clamp a corner texel had the highest error (0.0231 on blue, 81 of the 160), so the miss has not been traced to the corner rules of the fold. The other places and probe filters are within their bounds with the projective fold, where the linear fold missed on edges (0.0208), far along edges (0.0216) and on corners (0.0280 with bilinear, 0.0262 with Gaussian probes). The cube comparison uses the two presets only, maxProbes 16 and 64-texel faces.
 - The 2D EWA comparison (`make test`, `dv/model/tests/test_ewa.py`, each miss an expected failure) misses the 0.02 bound of the high-quality preset at maxProbes 16 with bilinear probes under repeat (0.0201 on blue) and with both probe filters under clamp to edge (0.0233 and 0.0228), and at maxProbes 8 and 4 with both probe filters in every wrap mode (0.0221 to 0.0305). At maxProbes 4 under clamp to edge it misses the 0.03 bound of the high-efficiency preset with Gaussian probes (0.0300, above the bound in the fifth decimal) and of the custom ceiling-rule set with both probe filters (0.0310). One attempt at the 0.0201 miss raised the precision of the arithmetic in a scratch copy of the model and its EWA test, which is not in the repository and has no make target. Against 0.02013 before the change, the step from the full 24-bit significand of the major component gave 0.02016, K with 8 more fraction bits and an exact 1/(iProbes - 1) 0.02013, probe weights with 8 more bits 0.02015, texel fractions with 6 more bits 0.02013, the weight row from fProbes with 9 fraction bits 0.02013, and all of them together 0.02018. Feline in double precision (`float_setup` of `dv/model/feline.py`, with exact lengths, probe positions, weights and LOD, and a float trilinear filter) gives 0.0202 on blue (`make test`, `test_ewa.test_double_precision_feline_against_ewa`, an expected failure), so the miss does not come from the precision of the arithmetic, and no change was made.
 - The two-part length approximation exceeds its stated 1.2% error bound (Feline: Fast Elliptical Lines for Anisotropic Texture Mapping) by a little: its worst error is +1.213% at b = 5a/32. The model test `test_length_within_stated_bound` is an expected failure.
-- CI takes 88 minutes on 8 cores (5,308 s, clean clone of this revision, beside layout runs), against an aim of about 30, and a 2-core run is estimated at 150 to 160 minutes, past the 120 minutes CI allows, because the two new mutant miters (`sby:fill_columns_reset` for m66, 2,732 s with two solvers, and `sby:fill_valid_reset` for m56, 338 s) and the new proofs of `make formal` run in every CI run. `scripts/mutants.py` runs each miter with two solvers, so on 8 cores m66 alone sets the length of the mutant step.
+- CI takes 127 minutes on 2 cores (7,630 s, `taskset -c 0,1` on this machine beside other jobs), past the 120 minutes CI allows, and was not timed on 8 cores on this revision (88 minutes on an earlier one, against an aim of about 30). On 2 cores the mutant step takes 58 minutes (the unmutated copy's top-level build and unit runs 10 minutes, then 49 rows killed by simulation at about 70 s each, except four rows whose mutated unit recompiles a large part of the model in about 10 minutes each), the tests 46 minutes and the 56 proofs 20 minutes. The mutant proofs no longer run while their inputs match their records, and the per-bank `cpt_tag` proofs beyond banks 0 and 4 run outside CI, but no further cut has been made.
 - Mutants (`dv/mutants.tsv`, each applied to a copy of the RTL, run by `make mutants` in CI): of the 60 rows in force (30 on control lines, 30 on data lines, 78 rows in all), 49 are killed (m78 and m79 were drawn for the changed `cpt_addr`), m22 and m50 are proved equivalent by `eqy`, and m48, m28, m02, m16, m72, m56 and m66 by SymbiYosys miters of `dv/mutant_proofs/` (`sby:filt_single_window`, `sby:zero_sign`, `sby:ret_error_reset`, `sby:fill_row_reset`, `sby:desc_entry_reset`, `sby:fill_valid_reset`, `sby:fill_columns_reset`). No row survives. Two proofs have steps that were read, not proved. In m28 (three parts: the subtract in `cpt_req`, the request queue of `cpt_desc` and the Feline lane, with the lane's multipliers cut to free values that agree when their operands agree) it is the register of `cpt_desc` between the queue and the lane. In m66 (a `cpt_data` miter and one `cpt_tag` task per tag bank, the other banks cut to free values) it is the carry of the line state from the passes that `cpt_tag` writes to the head of the pending queue, which rests on the queue order that `make formal` proves for `cpt_fifo_ram` only at depths 4 and 6, and the consistency of the head pass record (texels and level groups), which the bound checkers assert in every top-level test. The rule that the last beat of an AXI read is its second is an assumption on the memory. m21 and m57 take the two waivers. m21 gives a finished lane a wrong probe offset, and the miter `masked_lane` proves that the mutated `cpt_probe` differs only in the positions of lanes that the lane mask clears, but no proof covers `cpt_addr`, the queues, `cpt_tag`, `cpt_data` and `cpt_fmt`, which carry those positions as texel fractions until `cpt_fmt` clears them with the lane mask. m57 widens the zeros above an 8-byte element in `cpt_data`, which elaboration cuts to the element width either way, and neither `eqy` nor a Yosys equivalence check of the whole unit finished. m77 restores m07, which was taken out of the table without a run in an early change, and it is killed. The `sby:fill_columns_reset` check, nine tasks, took 2,732 s with two solver processes at a time in an earlier CI run and 3,096 s with three (`scripts/mutants.py prove --ids m66`, on a machine at a load of 10 to 37). `make mutants` does not run a proof again while its inputs match the record of its passing run (`dv/mutant_proofs/records.tsv`, keyed on the files the proof reads, the mutation, the configuration and the tool versions), so CI runs the nine proofs only when one of the files they read changes. A tool rebuilt under the same version line would not be noticed, and `MUTANT_ARGS=--reprove` runs every proof.
 - `make synth` (unplaced, before any hold repair) misses hold at the fast corner by 1.9 ps, from `record_r_q` of `cpt_desc` to the write data of a delay RAM macro of `cpt_aniso` (50 ps macro hold). Units timed alone against their own port delays miss hold the same way where a port or flop drives a macro's data pin with no gate between: `cpt_data` -15.6 ps (`make synth-unit UNIT=cpt_data`), `cpt_addr` -1.9 ps and `cpt_cube` -1.4 ps. Hold is repaired in layout, which has laid out `cpt_rst_sync`, `cpt_axi` and `cpt_ret` whole and one part each of other units, none of which holds the paths above. `cpt_addr` meets setup by 110.9 ps (`make synth`), on the path from the texel index of stage 4 to the line address of stage 5. The hold of `cpt_addr` timed alone (-1.9 ps, `make synth-unit UNIT=cpt_addr`) was not measured again after the change of its probe fold.
 - `make synth` fits in two hours only with the flow's area mapping script. The timing script did not finish `cpt_tag` or `cpt_filt` in 90 minutes on a shared machine, so no slack of the timing mapping exists for the whole block.
@@ -174,7 +174,7 @@ Each line is a failing or missing check, with its reason.
 - The Filter section says the sticky half unit is never taken for an exact tie, but after cancellation W + s/2 can itself be a tie, so an R32F result can differ from the correctly rounded exact sum in its last bit (`test_r32f.test_r32f_sticky_after_cancellation`). The specification's formula decides the result, and model and RTL follow it. Only that test and the -0 constants tell the extended float from the exact sum, because random R32F stimulus rarely does.
 - `make pnr` covers every unit only in part. `cpt_desc`, `cpt_probe` and `cpt_data` are laid out as their queues, `cpt_filt`, `cpt_cube`, `cpt_aniso`, `cpt_addr`, `cpt_tag`, `cpt_fmt` and `cpt_req` as one replicated part each, so the rest of each unit (including the 256 data bank macros of `cpt_data`, the pass queue of `cpt_addr`, the delay RAM of `cpt_aniso` and the cube queue of `cpt_cube`) has not been placed or routed at any size. The queue runs of `cpt_desc`, `cpt_probe` and `cpt_data` do not pass. Each is a wide queue laid out alone (1,321, 1,429 and 1,149 bits), so over 2,300 of its port pins sit on the die edge and most of its input ports drive macro data pins with a 20 ps minimum input delay against the 50 ps hold of the macros. The request queue of `cpt_desc` failed in two attempts: at 40% core utilization global routing ended with 409 overflowing edges (worst 9 horizontal and 6 vertical) beside the port pins, and at 20% clock tree synthesis stopped at the flow's buffer limit while repairing hold from the ports to the macro data pins (worst -25.8 ps after 4,672 buffers). The pending queue of `cpt_data` failed in two attempts: at 30% clock tree synthesis stopped at the buffer limit (-36.1 ps after 5,404 buffers), and at 40% with a hold margin of 10 ps it routed globally with no overflow but the repair after global routing could not place its buffers (detailed placement failed). The quad queue of `cpt_probe` failed at 30% (global routing left 917 overflowing edges), and its second attempt at 35% with a hold margin of 10 ps did not finish detailed routing. The router left 9,253 violations after its first iteration, 2,213 after its second and 2,009 at 80% of its third, when the run was stopped after 133 minutes of detailed routing to free memory for other jobs (it had been resumed from its global routing result after a first run of the same attempt stopped at 71 minutes, in the same state). With two attempts made, the quad queue is listed as failed. The probe fold of `cpt_addr` missed setup at the slow corner by 11.3 ps in its first layout, on the stage-2 path from the fold depth through the reciprocal table to the along-edge product, and after the reciprocal lookup was moved into stage 1 its second layout passes with +170.1 ps. `cpt_tag_bank` has not been laid out, because it needs about 18 GB and over an hour beside other work. Alone, synthesized by `make synth-unit UNIT=<run>` and timed against the port budgets, these parts meet setup at the slow corner (the request queue of `cpt_desc` +973.7 ps, the quad queue of `cpt_probe` +295.1 ps, the pending queue of `cpt_data` +1,176.1 ps, `cpt_addr_probe_fold` +476.5 ps, `cpt_tag_bank` +342.0 ps). A fix for the queues would register the push data inside the queue before the macros or give the parts port budgets closer to what their neighbours inside the unit take, and neither has been made. Recovery and removal are checked in every layout run from the revision that added the check on, and pass in `cpt_axi` and `cpt_ret` (the runs with reset flops that passed), and the parts of `cpt_req`, `cpt_filt` and `cpt_cube`, laid out before the check, have no asynchronous reset pin in their RTL.
 - The whole netlist has not been simulated, because its Icarus build would need about 40 GB (11 kB per cell, measured with the `cpt_filt` netlist by `make gl-reset GL_UNIT=cpt_filt`) on a machine of 23 GB. `make gl-reset` and `make gl-test` run each unit's netlist in place of its RTL instead, one at a time, and have passed with every unit's netlist.
-- Formal (`make formal`): the fill proofs run `cpt_axi` and `cpt_tag_fill` at a small size (four trackers, eight AXI ids, eight rows) and the descriptor proofs run `cpt_desc_cache` with four read slots (at 16 slots they did not close in 23 minutes), and `cpt_desc_ready` runs `cpt_desc` with both descriptor caches at four entries and four read slots, so the full-size fill and descriptor logic is checked against the same properties only by the simulation checkers. Fill completion is proved unbounded (within 20 cycles of allocation) only with the descriptor port idle. With descriptor reads beside the fills it is a BMC to 50 cycles (within 22 cycles, with `ARREADY` always high), because the induction would need invariants for the descriptor reads that have not been written. With `ARREADY` stalls as well, descriptor reads (which take priority on the AR channel) hold fills back longer: a bound of 36 fails, and a bound of 40 held in a BMC to 64 cycles run once outside `make formal`, because it took 26 minutes. `cpt_tag_fill` cannot be proved below four trackers. The descriptor proofs cover the read slots (each miss read once, in order, for its own index, and reaching the head only after its read), not the look-up results themselves, including the correction of a stale look-up hit, which have only the unit testbench and bound checkers. Progress of a whole quad is proved only as a chain of per-unit bounds (test plan, Formal): `cpt_aniso` (9 cycles), `cpt_fmt` (2), `cpt_filt` (5 after a quad's last probe cycle), the order and lookup rule of `cpt_tag`, the line wait and issue rule of `cpt_data` for any head pass (`cpt_data_line:prove`) and the exact latency of `cpt_ret` (one cycle through an empty return queue, `cpt_ret:prove`) are proved unbounded at full size, the readiness of the head of `cpt_desc` unbounded at four read slots (`cpt_desc_ready:ready`), the order and credits of `cpt_data` unbounded with its pending queue at four entries (`make formal-long`), and `cpt_desc`, `cpt_probe` (15 cycles), `cpt_addr` (16 cycles, `make formal-long`), the issue rule of `cpt_data` and the issue of a tracked pass of `cpt_data` with no cut point (`cpt_data:link`, 14 cycles, `make formal-long`) only as BMCs, because `abc pdr` did not close them in 20 to 30 minutes and no queue invariants have been written. That a pass whose lines all hit is all-held in its first lookup cycle in `cpt_tag` is proved at full size per tag bank (`cpt_tag_hit`, banks 0 and 4 and the task that combines them in `make formal`, the other six banks in `make formal-long`), and so is the timing of `pend` (`cpt_tag_pend`, the same split). For a quad that hits everywhere, with no quad ahead, the proved bounds add up to the 32 + (Nmax - 1) cycles of the specification, under one condition that no proof covers in full: the `pend` bits of its lines are clear at the head of the pending queue of `cpt_data`. With misses, the waits for victim ways, `pend`, descriptor read slots and return credits have no proved bound. The per-cycle victim and tracker rules of `cpt_tag` are proved unbounded at full size (`cpt_tag_wait`), and a pass is proved all-held within 28 cycles of its first lookup cycle only under the condition that, from its 21st lookup cycle on, every line it does not hold hits or has a victim and four trackers are offered (`cpt_tag_wait:bound`). That condition is argued from fills completing within 20 cycles and references released within 20 cycles of their pass leaving `cpt_tag`, not proved, because no invariant ties the reference counts to the passes in the pending queue and fill completion is proved only at four trackers. A missed descriptor's read is proved to be on `dr` within 10 (texture) or 26 (sampler) cycles of its look-up only at four read slots and with `dr_ready` never low two cycles in a row (`cpt_desc_ready:read_texture`, `read_sampler`). So progress of a quad with misses is checked only by the 16,384-cycle guard of `cpt_top_formal_chk.sv`, and the conditional bound of `cpt_tag_wait:bound` has no concurrent assertion in the checkers. Request order is proved link by link from `cpt_req` to `cpt_ret`, with the pending queue of `cpt_data` at four entries and `cpt_desc` and `cpt_probe` bounded at 15 cycles and `cpt_addr` at 16 (the `cpt_addr` and `cpt_data` order proofs in `make formal-long` only), and `cpt_top_formal_chk.sv` checks it at the ports in every top-level test. `make formal-long` fails until its unrun tasks are run or removed: `cpt_tag_hit:need1` to `need7` and `need0_cover` have not been run (`need0` passed in 530 s), and neither have `cpt_tag_link:alloc`, `alloc_bmc` on the design and `alloc_cover`, whose rules the per-bank tasks prove. `make formal-long` has not been run as a whole. The per-proof hang guard is 5,400 s.
+- Formal (`make formal`): the fill proofs run `cpt_axi` and `cpt_tag_fill` at a small size (four trackers, eight AXI ids, eight rows) and the descriptor proofs run `cpt_desc_cache` with four read slots (at 16 slots they did not close in 23 minutes), and `cpt_desc_ready` runs `cpt_desc` with both descriptor caches at four entries and four read slots, so the full-size fill and descriptor logic is checked against the same properties only by the simulation checkers. Fill completion is proved unbounded (within 20 cycles of allocation) only with the descriptor port idle. With descriptor reads beside the fills it is a BMC to 50 cycles (within 22 cycles, with `ARREADY` always high), because the induction would need invariants for the descriptor reads that have not been written. With `ARREADY` stalls as well, descriptor reads (which take priority on the AR channel) hold fills back longer: a bound of 36 fails, and a bound of 40 held in a BMC to 64 cycles run once outside `make formal`, because it took 26 minutes. `cpt_tag_fill` cannot be proved below four trackers. The descriptor proofs cover the read slots (each miss read once, in order, for its own index, and reaching the head only after its read), not the look-up results themselves, including the correction of a stale look-up hit, which have only the unit testbench and bound checkers. Progress of a whole quad is proved only as a chain of per-unit bounds (test plan, Formal): `cpt_aniso` (9 cycles), `cpt_fmt` (2), `cpt_filt` (5 after a quad's last probe cycle), the order and lookup rule of `cpt_tag`, the line wait and issue rule of `cpt_data` for any head pass (`cpt_data_line:prove`) and the exact latency of `cpt_ret` (one cycle through an empty return queue, `cpt_ret:prove`) are proved unbounded at full size, the readiness of the head of `cpt_desc` unbounded at four read slots (`cpt_desc_ready:ready`), the order and credits of `cpt_data` unbounded with its pending queue at four entries (`make formal-long`), and `cpt_desc`, `cpt_probe` (15 cycles), `cpt_addr` (16 cycles, `make formal-long`), the issue rule of `cpt_data` and the issue of a tracked pass of `cpt_data` with no cut point (`cpt_data:link`, 14 cycles, `make formal-long`) only as BMCs, because `abc pdr` did not close them in 20 to 30 minutes and no queue invariants have been written. That a pass whose lines all hit is all-held in its first lookup cycle in `cpt_tag` is proved at full size per tag bank (`cpt_tag_hit`, banks 0 and 4 and the task that combines them in `make formal`, the other six banks in `make formal-long`), and so is the timing of `pend` (`cpt_tag_pend`, the same split). For a quad that hits everywhere, with no quad ahead, the proved bounds add up to the 32 + (Nmax - 1) cycles of the specification, under one condition that no proof covers in full: the `pend` bits of its lines are clear at the head of the pending queue of `cpt_data`. With misses, the waits for victim ways, `pend`, descriptor read slots and return credits have no proved bound. The per-cycle victim and tracker rules of `cpt_tag` are proved unbounded at full size (`cpt_tag_wait`), and a pass is proved all-held within 28 cycles of its first lookup cycle only under the condition that, from its 21st lookup cycle on, every line it does not hold hits or has a victim and four trackers are offered (`cpt_tag_wait:bound`). That condition is argued from fills completing within 20 cycles and references released within 20 cycles of their pass leaving `cpt_tag`, not proved, because no invariant ties the reference counts to the passes in the pending queue and fill completion is proved only at four trackers. A missed descriptor's read is proved to be on `dr` within 10 (texture) or 26 (sampler) cycles of its look-up only at four read slots and with `dr_ready` never low two cycles in a row (`cpt_desc_ready:read_texture`, `read_sampler`). So progress of a quad with misses is checked only by the 16,384-cycle guard of `cpt_top_formal_chk.sv`, and the conditional bound of `cpt_tag_wait:bound` has no concurrent assertion in the checkers. Request order is proved link by link from `cpt_req` to `cpt_ret`, with the pending queue of `cpt_data` at four entries and `cpt_desc` and `cpt_probe` bounded at 15 cycles and `cpt_addr` at 16 (the `cpt_addr` and `cpt_data` order proofs in `make formal-long` only), and `cpt_top_formal_chk.sv` checks it at the ports in every top-level test. `make formal-long` has not been run as a whole, and it fails on `cpt_tag_link:alloc`, whose k-induction does not close (its induction step fails at depth 1 on the candidate list, a rule that `cpt_tag_pend:free` and `cpt_tag_wait:trackers` prove), and on `cpt_tag_link:alloc_bmc`, which did not finish. Every other task of `formal/long.txt` has passed when run on its own with `sby`, `cpt_tag_hit:need1` to `need7` (417 to 563 s each) and the covers of `cpt_tag_hit:need0` and `cpt_tag_link:alloc` among them. The per-proof hang guard is 5,400 s.
 - The replay of the texel cache (`dv/tests/cache_replay.py`), which checks the fills and error flags of `test_cache.test_long_random_stream_with_evictions` and `test_errors.test_random_fill_errors`, bounds the read of a pass only by the fills that the pass found, because the specification does not say that passes read in request order, and where the sets of a pass are replayed apart it takes the least bound over the outcomes of each group of sets. It can therefore still accept a way reused before its holder read. The Cache placement section gives neither the number of ways nor a victim rule, so the replay and the placement model take four ways from the architecture.
 - `test_cube.test_cube_fill_error_per_copy` leaves out a quad that would raise the victim outcomes of its burst past 64 (7 quads in the last run, beside the 96 sent), because following more outcomes quadruples its run time for two more quads.
 - The descriptor model replaces the least recently used entry once 64 indices are held, one of the outcomes that the specification allows, so read counts are checked exactly only up to 64 distinct indices. Which quads are merged onto a failed read depends on timing and is not modelled; the tests accept any leading run of error responses, as the specification allows.
