@@ -50,7 +50,7 @@ Features that work:
 | Descriptor misses: 32 quads after an invalidate, each with a texture and a sampler not cached | one memory latency plus issue | 16 quads with new descriptors: 244 cycles, within one memory latency plus issue (256 in this test). 32 quads: 446 cycles, about two memory latencies, against 304 for one latency plus issue, because the request queue holds 16 quads and each kind has 16 read slots | `make test` (`test_perf.test_descriptor_miss_run`) |
 | Alternating texture indices 5, 69, 133 and 197 after warm-up, and 64 distinct indices then a 65th | 32 cycles, 1 quad per cycle | 32 cycles and 1.000 quads per cycle in all three cases, with no descriptor read after warm-up | `make test` (`test_perf.test_d1_alternating_indices`, `test_d1_sixty_four_then_another`) |
 | Reads outstanding at once | 96 fills and 32 descriptor reads (all 128 IDs) | 96 fills and 32 descriptor reads outstanding at once, seen on the AR channel | `make test` (`test_descriptors.test_all_ids_outstanding`) |
-| Line and branch coverage of the shipped RTL, whole block | 90% of lines, 90% of branches, every cover point hit | 99.8% of lines (2,506 of 2,512) and 99.9% of branches (2,860 of 2,863) over the unit and top-level tests of the clean-clone CI run of this revision; every unit at 96.6% or more (`cpt_data` 100% with its own testbench); all 77 cover points hit | `make coverage` |
+| Line and branch coverage of the shipped RTL, whole block | 90% of lines, 90% of branches, every cover point hit | 99.8% of lines (2,508 of 2,514) and 99.9% of branches (2,864 of 2,867) over the unit and top-level tests of the clean-clone CI run of this revision; every unit at 96.6% or more (`cpt_data` 100% with its own testbench); all 77 cover points hit | `make coverage` |
 | CI run from a clean clone | about 30 minutes on 8 cores (aim), within the 120 minutes CI allows on 2 cores | 2 cores: 7,630 s (127 minutes), passed, in a clean-clone run of the code of this revision (4dcc96c; the later commits change documents, comments in `formal/long.txt` and the `Makefile`, and the summary line of `formal/run.sh`) with an empty HOME, held to two cores by `taskset -c 0,1` while other jobs used the other six cores of this machine: lint 90 s, elab 64 s, formal 1,188 s (56 proofs), test 2,783 s, coverage 2 s, mutants 3,480 s (60 rows, of which the unmutated copy took 591 s, every proof taken from its record, and the four rows whose mutated unit recompiles a large model 548 to 614 s each). The 120 minutes are missed by 7. 8 cores: not measured on this revision. An earlier revision took 5,308 s (88 minutes) in a clean-clone run beside layout runs, of which the m66 proof took 2,732 s, which its record now spares | `env HOME= .ci/run`, and `env HOME= taskset -c 0,1 .ci/run` for 2 cores |
 | Mean absolute error against the float EWA reference, per channel, 2D textures, maxProbes 4, 8 and 16, repeat, mirror and clamp-to-edge wrapping | 0.02 (high quality), 0.03 (high efficiency, custom) | maxProbes 16: high quality 0.0201 with bilinear and 0.0195 with Gaussian probes under repeat, 0.0200 and 0.0194 under mirror, 0.0233 and 0.0228 under clamp to edge, and at most 0.0232 for the other sets. maxProbes 8: high quality 0.0221 to 0.0263, the other sets at most 0.0265. maxProbes 4: high quality 0.0261 to 0.0305, high efficiency 0.0255 to 0.0300 (with Gaussian probes under clamp to edge, above 0.03 in the fifth decimal), the custom sets at most 0.0310 (ceiling rule, clamp to edge) | `make test` (`dv/model/tests/test_ewa.py`) |
 | The same on cube maps (64-texel faces, maxProbes 16), footprints inside faces, on edges, far along edges and on corners | 0.02 (high quality), 0.03 (high efficiency) | high quality with bilinear probes: 0.0192 inside faces, 0.0194 on edges, 0.0188 far along edges, 0.0207 on corners. With Gaussian probes: 0.0180, 0.0171, 0.0192 and 0.0194. High efficiency: at most 0.0237 anywhere (corners, bilinear probes) | `make test` (`dv/model/tests/test_ewa_cube.py`) |
