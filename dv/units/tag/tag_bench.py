@@ -5,10 +5,11 @@ from dataclasses import dataclass
 
 import cocotb
 from cocotb.clock import Clock
-from cocotb.triggers import Event, FallingEdge, ReadOnly, RisingEdge, Timer
+from cocotb.triggers import Event, FallingEdge, ReadOnly, RisingEdge
 
 from records import LANES, SETS, TBANKS, TEX_BITS, P, Pass, Pending, check_layout, line_index
 from tag_model import TagModel, Timing
+from units.reset_start import start_in_reset
 
 PERIOD_NS = 2.5
 
@@ -253,11 +254,7 @@ class TagBench:
     # setup
 
     async def start(self, reset_cycles=4):
-        # rst_n comes up random, and Verilator clears the flops only on a falling edge of it, so the
-        # reset is raised first and then dropped before the clock starts
-        self.dut.rst_n.value = 1
-        await Timer(1, unit="ps")
-        self.dut.rst_n.value = 0
+        await start_in_reset(self.dut.rst_n)
         self.drive_idle()
         Clock(self.dut.clk, PERIOD_NS, unit="ns").start(start_high=False)
         self.reset_cycles = reset_cycles
