@@ -28,18 +28,6 @@ module cpt_fifo_ram #(
   reg rd_pending_q;
   wire [WIDTH-1:0] ram_rd_data;
 
-  // write register and read forward. the macros are written a cycle after the push, from flops
-  // beside them, and a read of the row being written in that cycle takes the forward register,
-  // which captures the entry in the read cycle, so a later push cannot replace it
-  reg wr_en_q;
-  reg [PTR_W-1:0] wr_addr_q;
-  reg [WIDTH-1:0] wr_data_q;
-  reg fwd_sel_q;
-  reg [WIDTH-1:0] fwd_data_q;
-  reg rd_en_q;
-  wire fwd_hit = wr_en_q && (wr_addr_q == rd_ptr_q);
-  wire [WIDTH-1:0] ram_out = fwd_sel_q ? fwd_data_q : ram_rd_data;
-
   // two-entry flop head that shifts toward entry a; a push may enter it in the same cycle as a
   // ram word, so the head never runs dry while the ram holds entries
   reg [WIDTH-1:0] head_a_q;
@@ -55,13 +43,25 @@ module cpt_fifo_ram #(
   wire ram_push = push && !direct;
   wire ram_read = !ram_empty && head_room;
   wire incoming = rd_pending_q || direct;
-  wire [WIDTH-1:0] first_in = rd_pending_q ? ram_out : push_data;
   wire a_from_b = do_pop && (head_count_q == HEAD_FULL);
   wire a_load = a_from_b || ((head_kept == HEAD_EMPTY) && incoming);
   wire b_from_ram = (head_kept == HEAD_ONE) && rd_pending_q;
   wire [CNT_W-1:0] ram_count_next = ram_count_q + ram_push - ram_read;
   wire b_load = ((head_kept == HEAD_ONE) && incoming) ||
       ((head_kept == HEAD_EMPTY) && rd_pending_q && direct);
+
+  // write register and read forward. the macros are written a cycle after the push, from flops
+  // beside them, and a read of the row being written in that cycle takes the forward register,
+  // which captures the entry in the read cycle, so a later push cannot replace it
+  reg wr_en_q;
+  reg [PTR_W-1:0] wr_addr_q;
+  reg [WIDTH-1:0] wr_data_q;
+  reg fwd_sel_q;
+  reg [WIDTH-1:0] fwd_data_q;
+  reg rd_en_q;
+  wire fwd_hit = wr_en_q && (wr_addr_q == rd_ptr_q);
+  wire [WIDTH-1:0] ram_out = fwd_sel_q ? fwd_data_q : ram_rd_data;
+  wire [WIDTH-1:0] first_in = rd_pending_q ? ram_out : push_data;
 
   // the macros read the oldest row whenever the ram holds one, so the read enable and address
   // come from flops and not from pop; the word is taken only when the head has room
