@@ -282,6 +282,8 @@ Storage
      - under 4,096 bits each
      - flops
 
+A ``cpt_fifo_ram`` writes its macros one cycle after the push, from a write register (enable, row and data) placed beside them, so every macro write pin is driven from a flop. When the RAM read of the oldest row falls in the cycle in which the write register writes that row, the entry is captured in a forward register in the read cycle and taken from there, because a push in the same cycle reloads the write register. The read enable and row also come from flops. The macros read the oldest row in every cycle in which the RAM holds an entry, and the word is taken only when the flop head has room. Count and full include the entry in the write register, so a queue of DEPTH rows holds DEPTH entries. An empty queue passes a push straight into its flop head, so the hit path does not see the write register.
+
 Macro pin fanout
 ~~~~~~~~~~~~~~~~
 
