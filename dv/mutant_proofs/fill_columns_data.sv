@@ -222,10 +222,17 @@ module fill_columns_data (
           gold.u_pend.g_slice[slice].u_fifo.rd_pending_q == gate.u_pend.g_slice[slice].u_fifo.rd_pending_q &&
           gold.u_pend.g_slice[slice].u_fifo.head_count_q == gate.u_pend.g_slice[slice].u_fifo.head_count_q &&
           gold.u_pend.g_slice[slice].u_fifo.head_a_q == gate.u_pend.g_slice[slice].u_fifo.head_a_q &&
-          gold.u_pend.g_slice[slice].u_fifo.head_b_q == gate.u_pend.g_slice[slice].u_fifo.head_b_q;
+          gold.u_pend.g_slice[slice].u_fifo.head_b_q == gate.u_pend.g_slice[slice].u_fifo.head_b_q &&
+          gold.u_pend.g_slice[slice].u_fifo.wr_en_q == gate.u_pend.g_slice[slice].u_fifo.wr_en_q &&
+          gold.u_pend.g_slice[slice].u_fifo.wr_addr_q == gate.u_pend.g_slice[slice].u_fifo.wr_addr_q &&
+          gold.u_pend.g_slice[slice].u_fifo.wr_data_q == gate.u_pend.g_slice[slice].u_fifo.wr_data_q &&
+          gold.u_pend.g_slice[slice].u_fifo.fwd_sel_q == gate.u_pend.g_slice[slice].u_fifo.fwd_sel_q &&
+          gold.u_pend.g_slice[slice].u_fifo.fwd_data_q == gate.u_pend.g_slice[slice].u_fifo.fwd_data_q &&
+          gold.u_pend.g_slice[slice].u_fifo.rd_en_q == gate.u_pend.g_slice[slice].u_fifo.rd_en_q;
 
-      // both copies write the same words at the same addresses of the pending queue, so its
-      // macros read back one free value each (the script cuts them)
+      // both copies write the same words at the same addresses of the pending queue, from write
+      // registers that are compared above, so its macros read back one free value each (the
+      // script cuts them). the forward register stays in the proof and is compared as state
       always @(*) begin
         assume (gold.u_pend.g_slice[slice].u_fifo.u_ram.rd_data ==
                 gate.u_pend.g_slice[slice].u_fifo.u_ram.rd_data);

@@ -94,7 +94,13 @@ module fill_valid_reset (
           gold.u_pend.g_slice[slice].u_fifo.rd_pending_q == gate.u_pend.g_slice[slice].u_fifo.rd_pending_q &&
           gold.u_pend.g_slice[slice].u_fifo.head_count_q == gate.u_pend.g_slice[slice].u_fifo.head_count_q &&
           gold.u_pend.g_slice[slice].u_fifo.head_a_q == gate.u_pend.g_slice[slice].u_fifo.head_a_q &&
-          gold.u_pend.g_slice[slice].u_fifo.head_b_q == gate.u_pend.g_slice[slice].u_fifo.head_b_q;
+          gold.u_pend.g_slice[slice].u_fifo.head_b_q == gate.u_pend.g_slice[slice].u_fifo.head_b_q &&
+          gold.u_pend.g_slice[slice].u_fifo.wr_en_q == gate.u_pend.g_slice[slice].u_fifo.wr_en_q &&
+          gold.u_pend.g_slice[slice].u_fifo.wr_addr_q == gate.u_pend.g_slice[slice].u_fifo.wr_addr_q &&
+          gold.u_pend.g_slice[slice].u_fifo.wr_data_q == gate.u_pend.g_slice[slice].u_fifo.wr_data_q &&
+          gold.u_pend.g_slice[slice].u_fifo.fwd_sel_q == gate.u_pend.g_slice[slice].u_fifo.fwd_sel_q &&
+          gold.u_pend.g_slice[slice].u_fifo.fwd_data_q == gate.u_pend.g_slice[slice].u_fifo.fwd_data_q &&
+          gold.u_pend.g_slice[slice].u_fifo.rd_en_q == gate.u_pend.g_slice[slice].u_fifo.rd_en_q;
 
       always @(*) begin
         assume (gold.u_pend.g_slice[slice].u_fifo.u_ram.rd_data ==

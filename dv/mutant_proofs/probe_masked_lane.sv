@@ -82,7 +82,13 @@ module probe_masked_lane (
       gold.u_queue.rd_pending_q == gate.u_queue.rd_pending_q &&
       gold.u_queue.head_count_q == gate.u_queue.head_count_q &&
       gold.u_queue.head_a_q == gate.u_queue.head_a_q &&
-      gold.u_queue.head_b_q == gate.u_queue.head_b_q;
+      gold.u_queue.head_b_q == gate.u_queue.head_b_q &&
+      gold.u_queue.wr_en_q == gate.u_queue.wr_en_q &&
+      gold.u_queue.wr_addr_q == gate.u_queue.wr_addr_q &&
+      gold.u_queue.wr_data_q == gate.u_queue.wr_data_q &&
+      gold.u_queue.fwd_sel_q == gate.u_queue.fwd_sel_q &&
+      gold.u_queue.fwd_data_q == gate.u_queue.fwd_data_q &&
+      gold.u_queue.rd_en_q == gate.u_queue.rd_en_q;
   wire same_sequence =
       gold.seq_index_q == gate.seq_index_q &&
       gold.credits_q == gate.credits_q &&

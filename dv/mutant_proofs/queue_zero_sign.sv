@@ -103,7 +103,9 @@ module queue_zero_sign (
   end
 
   // the macro read data are cut in the script: the two copies write every word pair at one
-  // address in every slice, so any pair they read back differs only as a written pair may
+  // address in every slice, from write registers that differ only as a pushed pair may, so
+  // any pair they read back differs only in the same way. the forward register stays in the
+  // proof and is held to that rule as state
   wire [QR_W-1:0] gold_read = {
     gold.g_slice[2].u_fifo.u_ram.rd_data,
     gold.g_slice[1].u_fifo.u_ram.rd_data,
@@ -126,15 +128,31 @@ module queue_zero_sign (
   wire [QR_W-1:0] gate_head_b = {
     gate.g_slice[2].u_fifo.head_b_q, gate.g_slice[1].u_fifo.head_b_q, gate.g_slice[0].u_fifo.head_b_q
   };
+  wire [QR_W-1:0] gold_write = {
+    gold.g_slice[2].u_fifo.wr_data_q, gold.g_slice[1].u_fifo.wr_data_q, gold.g_slice[0].u_fifo.wr_data_q
+  };
+  wire [QR_W-1:0] gate_write = {
+    gate.g_slice[2].u_fifo.wr_data_q, gate.g_slice[1].u_fifo.wr_data_q, gate.g_slice[0].u_fifo.wr_data_q
+  };
+  wire [QR_W-1:0] gold_forward = {
+    gold.g_slice[2].u_fifo.fwd_data_q, gold.g_slice[1].u_fifo.fwd_data_q, gold.g_slice[0].u_fifo.fwd_data_q
+  };
+  wire [QR_W-1:0] gate_forward = {
+    gate.g_slice[2].u_fifo.fwd_data_q, gate.g_slice[1].u_fifo.fwd_data_q, gate.g_slice[0].u_fifo.fwd_data_q
+  };
 
   always @(*) begin
     assume (zero_sign_only(gold_read, gate_read));
     if (first) begin
       assume (zero_sign_only(gold_head_a, gate_head_a));
       assume (zero_sign_only(gold_head_b, gate_head_b));
+      assume (zero_sign_only(gold_write, gate_write));
+      assume (zero_sign_only(gold_forward, gate_forward));
     end
     assert (zero_sign_only(gold_head_a, gate_head_a));
     assert (zero_sign_only(gold_head_b, gate_head_b));
+    assert (zero_sign_only(gold_write, gate_write));
+    assert (zero_sign_only(gold_forward, gate_forward));
   end
 
   // every slice in step with slice 0 of the original
@@ -146,7 +164,11 @@ module queue_zero_sign (
           copy.g_slice[slice].u_fifo.rd_ptr_q == gold.g_slice[0].u_fifo.rd_ptr_q && \
           copy.g_slice[slice].u_fifo.ram_count_q == gold.g_slice[0].u_fifo.ram_count_q && \
           copy.g_slice[slice].u_fifo.rd_pending_q == gold.g_slice[0].u_fifo.rd_pending_q && \
-          copy.g_slice[slice].u_fifo.head_count_q == gold.g_slice[0].u_fifo.head_count_q
+          copy.g_slice[slice].u_fifo.head_count_q == gold.g_slice[0].u_fifo.head_count_q && \
+          copy.g_slice[slice].u_fifo.wr_en_q == gold.g_slice[0].u_fifo.wr_en_q && \
+          copy.g_slice[slice].u_fifo.wr_addr_q == gold.g_slice[0].u_fifo.wr_addr_q && \
+          copy.g_slice[slice].u_fifo.fwd_sel_q == gold.g_slice[0].u_fifo.fwd_sel_q && \
+          copy.g_slice[slice].u_fifo.rd_en_q == gold.g_slice[0].u_fifo.rd_en_q
       wire in_step = `SAME_SLICE(gold) && `SAME_SLICE(gate);
 
       always @(*) begin

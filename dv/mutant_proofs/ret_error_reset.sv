@@ -88,7 +88,13 @@ module ret_error_reset (
       gold.u_retq.rd_pending_q == gate.u_retq.rd_pending_q &&
       gold.u_retq.head_count_q == gate.u_retq.head_count_q &&
       gold.u_retq.head_a_q == gate.u_retq.head_a_q &&
-      gold.u_retq.head_b_q == gate.u_retq.head_b_q;
+      gold.u_retq.head_b_q == gate.u_retq.head_b_q &&
+      gold.u_retq.wr_en_q == gate.u_retq.wr_en_q &&
+      gold.u_retq.wr_addr_q == gate.u_retq.wr_addr_q &&
+      gold.u_retq.wr_data_q == gate.u_retq.wr_data_q &&
+      gold.u_retq.fwd_sel_q == gate.u_retq.fwd_sel_q &&
+      gold.u_retq.fwd_data_q == gate.u_retq.fwd_data_q &&
+      gold.u_retq.rd_en_q == gate.u_retq.rd_en_q;
   // the error bit may differ only while no response is offered
   wire same_response =
       gold.resp_valid_q == gate.resp_valid_q &&
