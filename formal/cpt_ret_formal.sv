@@ -206,7 +206,9 @@ module cpt_ret_formal (
   end
 
   // induction invariants: the model against the queue as it is stored, oldest first in the
-  // output register, the two head flops, the ram read in flight and the ram from its read pointer
+  // output register, the two head flops, the ram read in flight and the ram from its read pointer.
+  // the newest ram entry sits in the write register while its enable is set, and a read of the
+  // row being written lands in the forward register
   wire fifo_pending = u_dut.u_retq.rd_pending_q;
   wire [1:0] fifo_head_count = u_dut.u_retq.head_count_q;
   wire [CNT_W-1:0] fifo_ram_count = u_dut.u_retq.ram_count_q;
@@ -216,6 +218,12 @@ module cpt_ret_formal (
   wire [ENTRY_W-1:0] fifo_head_b = u_dut.u_retq.head_b_q[ENTRY_W-1:0];
   wire [ENTRY_W-1:0] fifo_read = u_dut.u_retq.u_ram.g_row[0].g_col[0].g_m32.u_macro.rdata_out[ENTRY_W-1:0];
   wire fifo_row = u_dut.u_retq.u_ram.rd_row_q;
+  wire fifo_wr_en = u_dut.u_retq.wr_en_q;
+  wire [PTR_W-1:0] fifo_wr_addr = u_dut.u_retq.wr_addr_q;
+  wire [ENTRY_W-1:0] fifo_wr_data = u_dut.u_retq.wr_data_q[ENTRY_W-1:0];
+  wire fifo_fwd_sel = u_dut.u_retq.fwd_sel_q;
+  wire [ENTRY_W-1:0] fifo_fwd_data = u_dut.u_retq.fwd_data_q[ENTRY_W-1:0];
+  wire fifo_rd_en = u_dut.u_retq.rd_en_q;
   wire [ENTRY_W-1:0] resp_entry = {u_dut.resp_error_q, u_dut.resp_tag_q[CPT_SLOT_W-1:0]};
 
   reg [POSITIONS*ENTRY_W-1:0] stored;
@@ -224,18 +232,21 @@ module cpt_ret_formal (
   always @(*) begin : queue_image
     integer i;
     integer r;
+    reg [PTR_W-1:0] row;
     for (i = 0; i < POSITIONS; i = i + 1) begin
       r = i - {31'd0, resp_valid};
+      row = PTR_W'(fifo_rd_ptr + PTR_W'(r - fifo_head_count - fifo_pending));
       stored_valid[i] = (i < held_q);
       if (resp_valid && (i == 0)) begin
         stored[i*ENTRY_W+:ENTRY_W] = resp_entry;
       end else if (r < fifo_head_count) begin
         stored[i*ENTRY_W+:ENTRY_W] = (r == 0) ? fifo_head_a : fifo_head_b;
       end else if (fifo_pending && (r == fifo_head_count)) begin
-        stored[i*ENTRY_W+:ENTRY_W] = fifo_read;
+        stored[i*ENTRY_W+:ENTRY_W] = fifo_fwd_sel ? fifo_fwd_data : fifo_read;
+      end else if (fifo_wr_en && (row == fifo_wr_addr)) begin
+        stored[i*ENTRY_W+:ENTRY_W] = fifo_wr_data;
       end else begin
-        stored[i*ENTRY_W+:ENTRY_W] = u_dut.u_retq.u_ram.g_row[0].g_col[0].g_m32.u_macro.mem[
-            PTR_W'(fifo_rd_ptr + PTR_W'(r - fifo_head_count - fifo_pending))][ENTRY_W-1:0];
+        stored[i*ENTRY_W+:ENTRY_W] = u_dut.u_retq.u_ram.g_row[0].g_col[0].g_m32.u_macro.mem[row][ENTRY_W-1:0];
       end
     end
   end
@@ -267,6 +278,9 @@ module cpt_ret_formal (
       assert (fifo_ram_count <= CPT_RETQ_DEPTH);
       assert (fifo_wr_ptr == PTR_W'(fifo_rd_ptr + fifo_ram_count[PTR_W-1:0]));
       assert (!fifo_pending || !fifo_row);
+      assert (fifo_rd_en == (fifo_ram_count != 0));
+      assert (!fifo_wr_en || (fifo_ram_count != 0));
+      assert (!fifo_wr_en || (fifo_wr_ptr == PTR_W'(fifo_wr_addr + 1'b1)));
       assert ((fifo_head_count != 2'd0) || (fifo_ram_count == 0 && !fifo_pending));
       assert (!track_in_q || (track_ahead_q < held_q));
       assert (!track_in_q || (track_ready_q + track_ahead_q < CREDITS));
