@@ -242,3 +242,29 @@ Two changes were reviewed before they landed: ``cpt_data`` registers each fill b
      - ``make mutants``
 
 Also checked and found sound: the face register and the request registers load on the same signal, through back-to-back handshakes, backpressure, reset in mid-traffic and the first cycle after it, error quads and 2D quads; the pairing of explicit and implicit derivatives with the lane's own face; the new operand selection against the old cross products; the face logic from the port (+815 ps at the slow corner with 750 ps of input delay, the reviewer's own synthesis of that logic alone). For the fill register: hit under miss with the lookup one, two or three cycles after the last beat; reads of other rows of a bank in the write cycle; reference counts and release (a way cannot be reallocated while its old beat is in the stage); fill errors on either beat; an invalidate in either cycle of the stage; a held head changes no state; nothing is written in reset or in the first cycle after it; streaming about 0.958 quads per cycle by the reviewer's estimate.
+
+Review of the queue write register
+----------------------------------
+
+For layout, every RAM-backed queue writes its macros from a write register inside ``cpt_fifo_ram``, a cycle after the push. The RAM count still moves at the push, so count and full include the entry in the write register. A read of the row that the write register writes in the same cycle captures the write register into a forward register, and the head takes the forward register in place of the macro data. One reviewer who had no part in the change read the requirements, the plan and the queue wrapper and worked cases through it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 10 30 20
+
+   * - Failing case
+     - Severity
+     - Fix or reason
+     - Covered by
+   * - Head full with H0 and H1, RAM empty. In cycle 0, X is pushed into RAM row 0 and the write register holds X. In cycle 1, H0 pops and row 0 is read while the macro writes X, so X must be forwarded, and Y is pushed, so the write register now holds Y. If the head takes the write register in cycle 2, it takes Y, and the queue returns H0, H1, Y, Y.
+     - serious
+     - The forward register (``fwd_data_q``) captures the write register in the read cycle whenever the write register writes the row being read (``fwd_hit``), and the head takes ``fwd_data_q`` while ``fwd_sel_q`` is set. A later push changes only the write register.
+     - The order proofs of ``formal/cpt_fifo_ram.sby``, tasks ``depth4`` and ``depth6`` (``make formal``), which fail at the order assertion when the head takes the write register in place of the forward register and when nothing is forwarded. The ``fifo`` unit testbench (``make -C dv/units UNITS=fifo``) pushes into the RAM while the head drains one entry a cycle.
+   * - The read enable of a queue's macros is decided from ``pop`` in the same cycle. In the quad queue of ``cpt_probe`` the path runs from ``pop`` through ``head_room`` to the read enable of 32 macros, the worst synthesized path of the unit, and the write register does not touch it.
+     - moderate
+     - The read enable is a flop (``rd_en_q``), set while the RAM holds an entry, and the read address is the read pointer, so the macros read the oldest row in every cycle that the RAM holds one. The word is taken only when the head has room (``rd_pending_q``).
+     - ``make synth-unit`` of the units that hold a RAM-backed queue (``cpt_addr``, ``cpt_cube``, ``cpt_data``, ``cpt_desc``, ``cpt_probe``, ``cpt_ret``)
+   * - The ``cpt_ret`` proof rebuilds the return queue from the macro model's array, so the entry just pushed is missing from the array while it waits in the write register, and the proof fails. The mutant miters that read the queue list its flops as matching state and miss the new registers.
+     - moderate
+     - The ``cpt_ret`` proof takes the newest RAM entry from the write register while its enable is set, and the read in flight from the forward register while ``fwd_sel_q`` is set. Its invariants hold the read enable equal to a non-zero RAM count, and a set write enable to a RAM entry whose row is one behind the write pointer. The miters compare the write register, the forward register and the read enable of both copies as state. Their cut stays at the macro read data, so the forward path is part of each proof and only the macro contents are taken as equal, which the compared write registers justify.
+     - ``make formal`` (``cpt_ret``, ``cpt_desc_ready`` and every task that reads ``cpt_fifo_ram.v``); the mutant proofs of m02, m28, m56, m66 and m72 (``scripts/mutants.py prove``), and the ``masked_lane`` miter of m21
