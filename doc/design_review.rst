@@ -268,3 +268,5 @@ For layout, every RAM-backed queue writes its macros from a write register insid
      - moderate
      - The ``cpt_ret`` proof takes the newest RAM entry from the write register while its enable is set, and the read in flight from the forward register while ``fwd_sel_q`` is set. Its invariants hold the read enable equal to a non-zero RAM count, and a set write enable to a RAM entry whose row is one behind the write pointer. The miters compare the write register, the forward register and the read enable of both copies as state. Their cut stays at the macro read data, so the forward path is part of each proof and only the macro contents are taken as equal, which the compared write registers justify.
      - ``make formal`` (``cpt_ret``, ``cpt_desc_ready`` and every task that reads ``cpt_fifo_ram.v``); the mutant proofs of m02, m28, m56, m66 and m72 (``scripts/mutants.py prove``), and the ``masked_lane`` miter of m21
+
+Also checked and found sound: count and full include the entry in the write register, because the RAM count moves at the push, so the empty-queue bypass cannot overtake it and a queue of ``DEPTH`` entries still holds ``DEPTH``; no push is taken at full; the slices of ``cpt_fifo_sliced`` keep their own write and forward registers and stay in step; a reset clears the write enable with the pointers; the hit path passes an empty queue through its flop head and does not see the write register.
