@@ -4,6 +4,7 @@ import cocotb
 
 from cases import textures
 from cpt_tb import CptTb
+from lengths import by_length
 from model import REG_PARAM, Request
 from model.descriptors import FILTER_ANISOTROPIC, FILTER_BILINEAR, FILTER_POINT, FILTER_TRILINEAR
 from model.formats import (
@@ -353,7 +354,7 @@ def constant64(code):
     return generate
 
 
-async def random_aniso_traffic_case(dut, probe_filters, seed_suffix):
+async def random_aniso_traffic_case(dut, probe_filters, seed_suffix, count=300):
     tb = CptTb(dut, "aniso_random_traffic" + seed_suffix, latency=100)
     await tb.start()
     stress(tb)
@@ -378,7 +379,7 @@ async def random_aniso_traffic_case(dut, probe_filters, seed_suffix):
     tb.add_sampler(30, filter=FILTER_TRILINEAR, probe_filter=probe_filters[-1])
     tb.add_sampler(31, filter=FILTER_BILINEAR, probe_filter=probe_filters[-1], wrap_u=WRAP_CLAMP_EDGE)
     samplers += [30, 31]
-    for _ in range(300):
+    for _ in range(count):
         index, width, height, _ = tb.rng.choice(shapes)
         if tb.rng.random() < 0.25:
             scale = 2.0 ** tb.rng.uniform(-2, 5)
@@ -417,7 +418,7 @@ async def test_random_aniso_traffic(dut):
 @cocotb.test(timeout_time=40, timeout_unit="ms")
 async def test_random_aniso_traffic_gaussian(dut):
     """The same with the Gaussian probe filter."""
-    await random_aniso_traffic_case(dut, (1,), "_gaussian")
+    await random_aniso_traffic_case(dut, (1,), "_gaussian", count=by_length(150, 300))
 
 
 @cocotb.test(timeout_time=10, timeout_unit="ms")

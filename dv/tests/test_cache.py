@@ -5,6 +5,7 @@ import cocotb
 from cache_replay import CacheReplay, observed_stream, save_stream
 from cases import textures
 from cpt_tb import CptTb, signal_int
+from lengths import by_length
 from model import INVALIDATE_SAMPLERS, INVALIDATE_TEXELS, INVALIDATE_TEXTURES, REG_STATUS
 from descriptor_reads import assert_id_table, descriptor_reads
 from collections import Counter
@@ -346,7 +347,7 @@ async def test_long_random_stream_with_evictions(dut):
     first_use = {}
     looked_up = {}
     corner_placed = 0
-    for _ in range(1000):
+    for _ in range(by_length(500, 1000)):
         tex = tb.rng.randrange(len(shapes))
         width, height, _ = shapes[tex]
         request = random_quad(tb.rng, width, height, tex=tex, smp=tb.rng.choice(samplers), span=(-0.2, 1.2),

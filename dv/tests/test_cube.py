@@ -7,6 +7,7 @@ import cocotb
 from cases import cubes, textures
 from cpt_tb import CptTb
 from elements import add_element_texture, constant_element, element_colour
+from lengths import by_length
 from model import INVALIDATE_SAMPLERS, INVALIDATE_TEXELS, INVALIDATE_TEXTURES, REG_ERROR, REG_PARAM, Request, SamplerDescriptor
 from model.descriptors import FILTER_ANISOTROPIC, FILTER_BILINEAR, FILTER_POINT, FILTER_TRILINEAR, TYPE_CUBE
 from model.formats import (
@@ -46,6 +47,7 @@ ONE = 1 << 32
 # distance from the shared edge of a probe a whole face or more past an edge: d = 2^32 (or 2^32 - 1 past s1 and t1)
 DEEPEST_LANDING = (1_431_655_808, 1_431_655_680)
 UNIT_FACTORS = 0x10040100
+RANDOM_PER_PHASE = by_length(24, 48)
 
 
 def add_cube(tb, index, size, fmt, seed, levels=None):
@@ -949,7 +951,7 @@ def error_beats(tb, requests, rng, count=3):
     return marked
 
 
-async def random_cube_traffic(dut, name, fmt, size, phases=3, per_phase=48):
+async def random_cube_traffic(dut, name, fmt, size, phases=3, per_phase=RANDOM_PER_PHASE):
     """Random cube quads against the model with request gaps, response backpressure, reordered fills, a fill error
     phase and an invalidate under traffic in every phase."""
     tb = CptTb(dut, name, latency=100)

@@ -7,6 +7,7 @@ from cache_replay import CacheReplay, observed_stream, save_stream
 from descriptor_reads import reads_of
 from cases import textures
 from cpt_tb import CptTb
+from lengths import by_length
 from model import (
     ERROR_FILL,
     ERROR_SMP_INVALID,
@@ -237,7 +238,7 @@ async def test_random_fill_errors(dut):
     corner_placed = 0
     injections = []
     again = []
-    for segment in range(8):
+    for segment in range(by_length(5, 8)):
         requests = [copy.deepcopy(request) for request in again]
         again = []
         for _ in range(36):

@@ -4,6 +4,7 @@ import numpy as np
 from cases import textures
 from cpt_tb import CptTb
 from elements import ALL_FORMATS, add_element_texture, random_generator
+from lengths import by_length
 from model import INVALIDATE_SAMPLERS, INVALIDATE_TEXELS, INVALIDATE_TEXTURES, REG_ERROR, Request
 from model.descriptors import FILTER_ANISOTROPIC, FILTER_BILINEAR, FILTER_POINT, FILTER_TRILINEAR
 from model.formats import FORMAT_BC1, FORMAT_BC3, FORMAT_BC4, FORMAT_BC5, FORMAT_NAMES, FORMAT_R32F
@@ -100,7 +101,7 @@ async def test_random_formats_2d(dut):
     """Every format in a 2D texture, point, bilinear and trilinear, under gaps, backpressure, reordered fills, fill errors and invalidation."""
     tb = CptTb(dut, "random_formats_2d", latency=80)
     await tb.start()
-    await random_formats(tb, kind=0, layers=1, quads_per_format=36)
+    await random_formats(tb, kind=0, layers=1, quads_per_format=by_length(18, 36))
 
 
 @cocotb.test(timeout_time=20, timeout_unit="ms")
@@ -108,7 +109,7 @@ async def test_random_formats_array(dut):
     """Every format in a three-layer 2D array under the same traffic."""
     tb = CptTb(dut, "random_formats_array", latency=80)
     await tb.start()
-    await random_formats(tb, kind=1, layers=3, quads_per_format=30)
+    await random_formats(tb, kind=1, layers=3, quads_per_format=by_length(15, 30))
 
 
 @cocotb.test(timeout_time=5, timeout_unit="ms")

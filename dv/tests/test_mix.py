@@ -2,6 +2,7 @@ import cocotb
 
 from cases import textures
 from cpt_tb import CptTb
+from lengths import by_length
 from model import INVALIDATE_SAMPLERS, INVALIDATE_TEXELS, INVALIDATE_TEXTURES, REG_ERROR, SamplerDescriptor
 from model.formats import FORMAT_RGB10A2, FORMAT_RGBA16F, FORMAT_RGBA8_SNORM, FORMAT_RGBA8_SRGB, FORMAT_RGBA8_UNORM
 from model.memory import RESP_DECERR, RESP_SLVERR
@@ -41,7 +42,7 @@ async def test_random_mix(dut):
     tb.memory.set_error(tb.model.sampler_address(40), RESP_SLVERR)
 
     for step in range(6):
-        for _ in range(120):
+        for _ in range(by_length(60, 120)):
             index, width, height, _, _, _, layers = tb.rng.choice(shapes)
             tex = index
             smp = tb.rng.choice(samplers)

@@ -6,6 +6,7 @@ from data_bench import DataBench
 from data_model import (COLUMNS_OF_CLASS, ECLASS_NAMES, ECLASSES, ELEM_4B, ELEM_8B, ELEM_16B, FORMATS_OF_CLASS,
                         PEND_DEPTH, RETURN_CREDITS, SETWAYS, TEXELS, Texel, line_number)
 from tag_side import FIRST_BEAT_AFTER_PUSH, Profile
+from tests.lengths import by_length
 
 QUEUED_AT_RESET = 40
 
@@ -405,7 +406,7 @@ async def test_random_traffic(dut):
     and ways reused as soon as their last reference is released."""
     bench = DataBench(dut, "random traffic", Profile())
     await bench.start()
-    await bench.cycles(8000)
+    await bench.cycles(by_length(4000, 8000))
     await bench.drain()
     assert bench.tag.counts["failed"] > 0 and bench.tag.counts["reused"] > 0
     dut._log.info(bench.summary())
@@ -419,7 +420,7 @@ async def test_random_mostly_hits(dut):
                       credit_delay=(10, 40), multi_pass=0.4)
     bench = DataBench(dut, "mostly hits", profile)
     await bench.start()
-    await bench.cycles(6000)
+    await bench.cycles(by_length(3000, 6000))
     await bench.drain()
     assert bench.model.stalls["stage"] > 0 and bench.model.stalls["credit"] > 0, bench.model.stalls
     dut._log.info(bench.summary())

@@ -22,6 +22,7 @@ from model.formats import (
     decode_texel,
 )
 from model.fp import f16_round_fraction
+from tests.lengths import by_length
 from units.include_params import P, field
 from units.reset_start import start_in_reset
 
@@ -477,11 +478,18 @@ async def test_normalized_codes(dut):
     await run(dut, stimuli, "normalized codes drive")
 
 
+def channel_pair_kept(end0, end1):
+    """The CI share of the endpoint pairs: both ends near a limit or near each other, and every fifth other pair."""
+    return min(end0, end1) < 2 or max(end0, end1) > 253 or abs(end0 - end1) < 2 or (7 * end0 + end1) % 5 == 0
+
+
 @cocotb.test(timeout_time=20, timeout_unit="ms")
 async def test_block_channel_pairs(dut):
     """Every endpoint pair with every selector of the channel interpolation, in both BC5 channels."""
     rng = random.Random("block channel pairs")
-    cases = [(end0, end1, select) for end0 in range(256) for end1 in range(256) for select in range(8)]
+    every_pair = by_length(False, True)
+    cases = [(end0, end1, select) for end0 in range(256) for end1 in range(256) for select in range(8)
+             if every_pair or channel_pair_kept(end0, end1)]
 
     def channel(case, index):
         end0, end1, select = case
@@ -490,6 +498,7 @@ async def test_block_channel_pairs(dut):
 
     stimuli = []
     per_stimulus = 2 * LANE_TEXELS
+    cases += cases[:-len(cases) % per_stimulus]
     for start in range(0, len(cases), per_stimulus):
         subs = [rng.getrandbits(4) for _ in range(LANE_TEXELS)]
         elements = []
