@@ -54,6 +54,12 @@ init-seed-%:
 	  > $(BUILD)/init_seed_$*.log 2>&1 || status=$$?; \
 	  echo "random initial state seed $*"; cat $(BUILD)/init_seed_$*.log; exit $$status
 
+# make test with the random and soak tests at their full lengths, outside CI, on the same
+# build and result folders as make test
+.PHONY: test-long
+test-long:
+	CPT_TEST_LENGTH=long $(MAKE) --no-print-directory test
+
 model:
 	bash model/murphi/run.sh
 
