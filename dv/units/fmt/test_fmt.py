@@ -479,13 +479,14 @@ async def test_normalized_codes(dut):
 
 
 def channel_pair_kept(end0, end1):
-    """The CI share of the endpoint pairs: both ends near a limit or near each other, and every fifth other pair."""
+    """Pairs with an end near a limit or two ends near each other, and every fifth other pair."""
     return min(end0, end1) < 2 or max(end0, end1) > 253 or abs(end0 - end1) < 2 or (7 * end0 + end1) % 5 == 0
 
 
 @cocotb.test(timeout_time=20, timeout_unit="ms")
 async def test_block_channel_pairs(dut):
-    """Every endpoint pair with every selector of the channel interpolation, in both BC5 channels."""
+    """Endpoint pairs with every selector of the channel interpolation, in both BC5 channels. Every pair runs under
+    CPT_TEST_LENGTH=long, and the pairs that channel_pair_kept names run otherwise."""
     rng = random.Random("block channel pairs")
     every_pair = by_length(False, True)
     cases = [(end0, end1, select) for end0 in range(256) for end1 in range(256) for select in range(8)
