@@ -21,6 +21,7 @@ for file in "$root"/formal/*.sby; do
   done
 done
 [ ${#proofs[@]} -gt 0 ] || { echo "formal: no proofs found"; exit 1; }
+all_proofs=("${proofs[@]}")
 
 # the proofs of formal/long.txt run only in the long set (make formal-long), every other proof
 # only in the default set (make formal, in CI)
@@ -45,6 +46,37 @@ esac
 proofs=("${chosen[@]}")
 [ ${#proofs[@]} -gt 0 ] || { echo "formal: no proofs in set $set_name"; exit 1; }
 
+# longest first, by processor time in the last measured run, so that no runner is left with a
+# long proof alone at the end of the step. The rest start in file order, and the table below
+# keeps file order
+longest=(
+  cpt_tag_pend:bank0
+  cpt_tag_pend:bank4
+  cpt_tag_wait:trackers
+  cpt_tag_pend:grant
+  cpt_desc_ready:read_texture
+  cpt_desc_ready:ready
+  cpt_data_line:cover
+  cpt_fill:prove
+  cpt_probe:prove
+  cpt_probe:progress
+  cpt_data_line:prove
+  cpt_tag_wait:bound
+  cpt_tag_pend:bank0_cover
+  cpt_tag_hit:bank4
+  cpt_tag_hit:bank0
+  cpt_desc:prove
+)
+ordered=()
+for entry in "${longest[@]}"; do
+  printf '%s\n' "${all_proofs[@]}" | grep -qx "$entry" || { echo "formal: $entry of the run order is no proof"; exit 1; }
+  printf '%s\n' "${proofs[@]}" | grep -qx "$entry" && ordered+=("$entry")
+done
+for proof in "${proofs[@]}"; do
+  printf '%s\n' "${longest[@]}" | grep -qx "$proof" || ordered+=("$proof")
+done
+[ ${#ordered[@]} -eq ${#proofs[@]} ] || { echo "formal: run order lost a proof"; exit 1; }
+
 run_proof() {
   local name=$1 task=$2
   local dir=$out/${name}_$task
@@ -57,7 +89,7 @@ run_proof() {
 
 begin=$SECONDS
 
-for proof in "${proofs[@]}"; do
+for proof in "${ordered[@]}"; do
   while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do
     wait -n
   done
