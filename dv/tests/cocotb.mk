@@ -18,6 +18,10 @@ COMPILE_ARGS += -f $(SIM_FILELIST)
 COMPILE_ARGS += --x-initial unique --x-assign unique
 COMPILE_ARGS += -Wno-fatal -Wno-lint -Wno-style
 
+# gcc spends minutes on a single long generated function while the other jobs wait for it, so every
+# function is split at 3,000 statements
+COMPILE_ARGS += --output-split-cfuncs 3000
+
 # build options, cut down for mutant builds by scripts/mutants.py
 ASSERT ?= 1
 BUILD_JOBS ?= $(shell nproc)
