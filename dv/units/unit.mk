@@ -21,6 +21,7 @@ CUSTOM_COMPILE_DEPS := $(wildcard $(RTL)/include/*.vh)
 COMPILE_ARGS += +incdir+$(RTL)/include
 COMPILE_ARGS += --assert --x-initial unique --x-assign unique
 COMPILE_ARGS += -Wno-fatal -Wno-lint -Wno-style
+COMPILE_ARGS += --output-split-cfuncs 3000
 BUILD_ARGS += -j 2
 
 # line, branch and cover-property counts beside the results file, left out of the mutant builds
