@@ -2,6 +2,7 @@
 """Draw, apply and run one-line RTL mutants (deliberate test bugs, applied to copies only)."""
 import argparse
 import concurrent.futures
+import contextlib
 import csv
 import fcntl
 import hashlib
@@ -67,9 +68,10 @@ OPERATORS = [
 # ccache serves every module the mutant does not touch, one compile job per mutant
 TOP_BUILD_OPTIONS = ["ASSERT=1", "RTL_COVERAGE=0", "VERILATOR_OPTS=-fno-inline"]
 
-# hang guard of a row: GUARD_FACTOR times its own step on the unmutated copy in the same run, at least
-# GUARD_FLOOR seconds; a proof has no unmutated run to time and gets PROOF_GUARD, which the nine
-# tasks of fill_columns_reset need, two at a time, on a loaded machine
+# hang guard of a row: GUARD_FACTOR times its own test in the test step of the same run (make test), or
+# on the unmutated copy when the test step has no result for it, at least GUARD_FLOOR seconds; a proof
+# has no unmutated run to time and gets PROOF_GUARD, which the nine tasks of fill_columns_reset need,
+# two at a time, on a loaded machine
 GUARD_FACTOR = 4
 GUARD_FLOOR = 600
 PROOF_GUARD = 5400
@@ -78,6 +80,44 @@ PROOF_JOBS = int(os.environ.get("MUTANT_PROOF_JOBS", "2"))
 # the build of a mutated copy recompiles the mutated unit, which the compiler cache cannot serve, so its
 # guard is never below the time of an uncached build on two cores
 BUILD_GUARD_FLOOR = 3600
+
+# results of the test step, written by make test-top and make test-units
+TEST_STEP_RESULTS = {"top": os.path.join(ROOT, "build", "dv", "results"),
+                     "unit": os.path.join(ROOT, "build", "units", "results")}
+
+# files that a change of the table or of a proof leaves the test step's results valid against
+NOT_TEST_INPUTS = [os.path.join("dv", "mutants.tsv"), os.path.join("dv", "mutant_proofs")]
+
+
+class Cores:
+    """Cores taken by the steps that run at once. Every build, test and proof holds as many as it runs jobs,
+    so that the steps of the run never ask for more cores than the run has."""
+
+    def __init__(self, total):
+        self.total = total
+        self.free = total
+        self.condition = threading.Condition()
+
+    @contextlib.contextmanager
+    def hold(self, count):
+        count = min(count, self.total)
+        with self.condition:
+            self.condition.wait_for(lambda: self.free >= count)
+            self.free -= count
+        try:
+            yield
+        finally:
+            with self.condition:
+                self.free += count
+                self.condition.notify_all()
+
+
+# set by run; the prove command runs one proof at a time and takes no account of cores
+CORES = None
+
+
+def cores_held(count):
+    return CORES.hold(count) if CORES else contextlib.nullcontext()
 
 
 def generated(path):
@@ -317,7 +357,7 @@ def command(test, tree, jobs, results_dir=None):
         unit, _, cases = target.partition(".")
         results = results_dir or os.path.join(tree, "units", "results")
         return ["make", "-C", os.path.join(ROOT, "dv", "units"), "UNITS=%s" % unit, "RTL_COVERAGE=0",
-                "UNITS_BUILD=%s" % os.path.join(tree, "units"), "RESULTS=%s" % results] \
+                "UNITS_BUILD=%s" % os.path.join(tree, "units"), "RESULTS=%s" % results, "BUILD_ARGS=-j %d" % jobs] \
             + (["FILTER=\\.(%s)\\b" % cases] if cases else []) + objcache(), \
             os.path.join(results, "%s.xml" % unit), os.path.join(tree, "units", unit, "sim_build", "Vtop")
     pairs = [part.split(".") for part in target.split("|")]
@@ -337,6 +377,14 @@ def top_build(tree, jobs):
     return ["make", "-C", os.path.join(ROOT, "dv", "tests"), "build", "DV_BUILD=%s" % os.path.join(tree, "dv_build"),
             "CHECKER_DIR=%s" % os.path.join(ROOT, "rtl", "checkers")] + TOP_BUILD_OPTIONS \
         + ["BUILD_JOBS=%d" % jobs] + objcache()
+
+
+def unit_build(test, tree, jobs):
+    """Make command that only builds the model of a unit testbench in a copy, with the options of its test run."""
+    unit = test.split(":")[1].split(".")[0]
+    build = os.path.join(tree, "units", unit)
+    return ["make", "-C", os.path.join(ROOT, "dv", "units", unit), "UNIT_BUILD=%s" % build, "RTL_COVERAGE=0",
+            "BUILD_ARGS=-j %d" % jobs, os.path.join(build, "sim_build", "Vtop")] + objcache()
 
 
 def execute(cmd, tree, log, timeout, cwd=None):
@@ -379,7 +427,8 @@ def outcome(results, binary, log, timed_out, guard=None):
         return "killed", "assertion %s" % assertion.group(1).replace("cpt_top.", "")
     if "watchdog" in message:
         return "killed", "cycle watchdog"
-    return "killed", re.sub(r"\s+", " ", message)[:80] or "test failed"
+    # a double quote would have the status field quoted in the table
+    return "killed", re.sub(r"\s+", " ", message).replace('"', "'")[:80] or "test failed"
 
 
 def synthesis_read(tree, log, timeout, top="cpt_top"):
@@ -593,7 +642,8 @@ def prove_sby(row, tree, timeout, use_records=True, record=True):
     if seconds is not None:
         return row, "equivalent", "proved by %s" % description, 0.0, seconds
     log = os.path.join(tree, "sby.log")
-    timed_out, elapsed = execute(["sby", "-j", str(PROOF_JOBS), "-f", name + ".sby"], tree, log, timeout, work)
+    with cores_held(PROOF_JOBS):
+        timed_out, elapsed = execute(["sby", "-j", str(PROOF_JOBS), "-f", name + ".sby"], tree, log, timeout, work)
     with open(log) as handle:
         results = re.findall(r"DONE \((\w+)", handle.read())
     if timed_out:
@@ -669,7 +719,9 @@ def prove_copy(row, name, timeout, use_records, record):
     if seconds is not None:
         return row, "equivalent", "proved by %s" % description, 0.0, seconds
     log = os.path.join(tree, "eqy.log")
-    timed_out, elapsed = execute(["eqy", "--force", "-j", "1", "-d", os.path.join(tree, "eqy"), config], tree, log, timeout)
+    with cores_held(1):
+        timed_out, elapsed = execute(["eqy", "--force", "-j", "1", "-d", os.path.join(tree, "eqy"), config], tree, log,
+                                     timeout)
     with open(log) as handle:
         text = handle.read()
     if timed_out:
@@ -690,48 +742,141 @@ def run_one(row, jobs, guards, use_records=True):
         return row, "line gone", "old text not at line %s, run make mutants-refresh" % row["line"], 0.0
     # a mutant that the synthesis front end refuses does not build, whatever the simulator makes of it
     start = time.time()
-    error = synthesis_read(tree, os.path.join(tree, "yosys.log"), guards["read"], "cpt_%s" % row["unit"])
+    with cores_held(1):
+        error = synthesis_read(tree, os.path.join(tree, "yosys.log"), guards["read"], "cpt_%s" % row["unit"])
     if error == "timed out":
         return row, "timed out", "synthesis read reached the hang guard of %.0f s" % guards["read"], time.time() - start
     if error:
         return row, "no build", "synthesis read: %s" % error, time.time() - start
     cmd, results, binary = command(row["test"], tree, jobs)
-    if row["test"].startswith("top:"):
-        # the model is built first under its own guard, so that the test's guard times the test alone
-        build_log = os.path.join(tree, "build.log")
-        timed_out, _ = execute(top_build(tree, jobs), tree, build_log, guards["build"])
-        if timed_out:
-            return row, "timed out", "build reached the hang guard of %.0f s" % guards["build"], time.time() - start
-        if not os.path.exists(binary):
-            return row, "no build", "see %s" % os.path.relpath(build_log, ROOT), time.time() - start
+
+    # the model is built first under its own guard, so that the test's guard times the test alone
+    top = row["test"].startswith("top:")
+    build_log = os.path.join(tree, "build.log")
+    build_guard = guards["build"] if top else BUILD_GUARD_FLOOR
+    with cores_held(jobs):
+        timed_out, _ = execute(top_build(tree, jobs) if top else unit_build(row["test"], tree, jobs), tree,
+                               build_log, build_guard)
+    if timed_out:
+        return row, "timed out", "build reached the hang guard of %.0f s" % build_guard, time.time() - start
+    if not os.path.exists(binary):
+        return row, "no build", "see %s" % os.path.relpath(build_log, ROOT), time.time() - start
+
     log = os.path.join(tree, "run.log")
-    timed_out, _ = execute(cmd, tree, log, guards[row["test"]])
+    with cores_held(1):
+        timed_out, _ = execute(cmd, tree, log, guards[row["test"]])
     result, detail = outcome(results, binary, log, timed_out, guards[row["test"]])
     return row, result, detail, time.time() - start
 
 
+def newest_test_input():
+    """Time of the newest file under rtl and dv that the tests read, the table and the proofs left out."""
+    newest = 0.0
+    for folder in ("rtl", "dv"):
+        for path, folders, files in os.walk(os.path.join(ROOT, folder)):
+            folders[:] = [name for name in folders if name != "__pycache__" and not name.startswith(".")
+                          and os.path.relpath(os.path.join(path, name), ROOT) not in NOT_TEST_INPUTS]
+            for name in files:
+                if os.path.relpath(os.path.join(path, name), ROOT) not in NOT_TEST_INPUTS:
+                    newest = max(newest, os.path.getmtime(os.path.join(path, name)))
+    return newest
+
+
+def test_step_result(test, newest):
+    """(state, seconds, detail) of a test in the results of the test step. state is passed when every test case it
+    names (every test case of the testbench for a whole unit) passed there, failed when one failed or was skipped,
+    and missing when a case or its results file is not there or the file is older than the sources. seconds is the
+    sum of the cases' own times."""
+    kind, target = test.split(":")
+    folder = TEST_STEP_RESULTS[kind]
+    if kind == "unit":
+        paths = [os.path.join(folder, "%s.xml" % target.split(".")[0])]
+    else:
+        # a module runs whole or one test a file; the expected failures are never a row's test
+        paths = sorted(os.path.join(folder, name) for name in os.listdir(folder)
+                       if name.endswith(".xml") and not name.startswith("xfail_")) if os.path.isdir(folder) else []
+    found = {}
+    for path in paths:
+        if not os.path.exists(path):
+            return "missing", 0.0, "no %s" % os.path.relpath(path, ROOT)
+        if os.path.getmtime(path) < newest:
+            return "missing", 0.0, "%s is older than the sources" % os.path.relpath(path, ROOT)
+        try:
+            cases = list(ElementTree.parse(path).getroot().iter("testcase"))
+        except (ElementTree.ParseError, OSError):
+            return "missing", 0.0, "%s cannot be read" % os.path.relpath(path, ROOT)
+        for case in cases:
+            name = case.get("name") if kind == "unit" else "%s.%s" % (case.get("classname"), case.get("name"))
+            found.setdefault(name, []).append((case, path))
+    wanted = case_names(test) if kind == "unit" else target.split("|")
+    if kind == "unit" and not wanted:
+        wanted = sorted(found)
+    if not wanted:
+        return "missing", 0.0, "no test case in %s" % " ".join(os.path.relpath(path, ROOT) for path in paths)
+    missing = [name for name in wanted if name not in found]
+    if missing:
+        return "missing", 0.0, "not in the results: %s" % " ".join(missing)
+    seconds = 0.0
+    for name in wanted:
+        for case, path in found[name]:
+            if any(case.find(tag) is not None for tag in ("failure", "error", "skipped")):
+                return "failed", 0.0, "%s did not pass, see %s" % (name, os.path.relpath(path, ROOT))
+            try:
+                seconds += float(case.get("time"))
+            except (TypeError, ValueError):
+                return "missing", 0.0, "%s has no time in %s" % (name, os.path.relpath(path, ROOT))
+    return "passed", seconds, ", ".join(sorted({os.path.relpath(path, ROOT) for name in wanted
+                                                 for _, path in found[name]}))
+
+
 def baseline(rows, workers):
-    """Run every step of the rows on the unmutated copy: the synthesis read, the top-level build (which also fills
-    the compiler cache) and each row's test on its own. Returns (ok, seconds per step)."""
+    """Check every step of the rows on the unmutated copy: the synthesis read, the top-level build (which also fills
+    the compiler cache) and each row's test. A test that passed in the test step of the same run is taken from its
+    results and timed there; any other test runs on the unmutated copy on its own. Returns (ok, seconds per step)."""
     tree = make_tree("base")
     times = {}
     ok = True
 
     start = time.time()
-    error = synthesis_read(tree, os.path.join(tree, "yosys.log"), None)
+    with cores_held(1):
+        error = synthesis_read(tree, os.path.join(tree, "yosys.log"), None)
     times["read"] = time.time() - start
     print("base: synthesis read %s in %.0f s" % ("pass" if error is None else "failed: %s" % error, times["read"]),
           flush=True)
     ok = ok and error is None
 
     tests = sorted({row["test"] for row in rows if not is_proof(row)})
-    top = [test for test in tests if test.startswith("top:")]
-    units = unit_groups([test for test in tests if test.startswith("unit:")])
-    # the top-level build takes every core; the unit testbenches build their own small models beside it
+    newest = newest_test_input()
+    rerun = []
+    for test in tests:
+        state, seconds, detail = test_step_result(test, newest)
+        if state == "passed":
+            times[test] = seconds
+            print("base: %s passed in the test step in %.0f s (%s)" % (test, seconds, detail), flush=True)
+        elif state == "failed":
+            print("base: %s failed in the test step: %s" % (test, detail), flush=True)
+            ok = False
+        else:
+            print("base: %s not taken from the test step (%s), run on the unmutated copy" % (test, detail), flush=True)
+            rerun.append(test)
+
+    top = [test for test in rerun if test.startswith("top:")]
+    units = unit_groups([test for test in rerun if test.startswith("unit:")])
     build_log = os.path.join(tree, "build.log")
+
+    def build_top():
+        with cores_held(workers):
+            return execute(top_build(tree, workers), tree, build_log, None)
+
+    def run_test(cmd, log):
+        with cores_held(1):
+            return execute(cmd, tree, log, None)
+
+    # the top-level build takes every core; the unit testbenches build their own small models after it
     with concurrent.futures.ThreadPoolExecutor(max_workers=1) as builder, \
             concurrent.futures.ThreadPoolExecutor(max_workers=workers) as pool:
-        build_future = builder.submit(execute, top_build(tree, workers), tree, build_log, None) if top else None
+        need_build = any(row["test"].startswith("top:") for row in rows if not is_proof(row))
+        build_future = builder.submit(build_top) if need_build else None
         futures = {}
         # one run per unit testbench, with every test case that a row names
         # each unit run keeps its own results folder, because a unit run clears its folder when it starts
@@ -739,7 +884,7 @@ def baseline(rows, workers):
             unit = group.split(":")[1].split(".")[0]
             cmd, results, binary = command(group, tree, 1, os.path.join(tree, "results", "unit_%s" % unit))
             log = os.path.join(tree, "run_%s.log" % unit)
-            futures[pool.submit(execute, cmd, tree, log, None)] = (group, results, binary, log)
+            futures[pool.submit(run_test, cmd, log)] = (group, results, binary, log)
         if build_future:
             _, times["build"] = build_future.result()
             binary = os.path.join(tree, "dv_build", "sim_build", "Vtop")
@@ -751,7 +896,7 @@ def baseline(rows, workers):
             name = test.split(".")[-1].replace("|", "_")
             cmd, results, binary = command(test, tree, 1, os.path.join(tree, "results", name))
             log = os.path.join(tree, "run_%s.log" % name)
-            futures[pool.submit(execute, cmd, tree, log, None)] = (test, results, binary, log)
+            futures[pool.submit(run_test, cmd, log)] = (test, results, binary, log)
         for future in concurrent.futures.as_completed(futures):
             test, results, binary, log = futures[future]
             _, elapsed = future.result()
@@ -832,6 +977,8 @@ def run(args):
     cores = len(os.sched_getaffinity(0)) if hasattr(os, "sched_getaffinity") else os.cpu_count() or 1
     workers = max(1, min(args.jobs or cores, cores))
     print("mutants: %d rows, %d workers on %d cores" % (len(chosen), workers, cores), flush=True)
+    global CORES
+    CORES = Cores(workers)
 
     if not objcache():
         print("ccache not found, every mutant build compiles the whole model")
