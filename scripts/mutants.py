@@ -872,7 +872,7 @@ def baseline(rows, workers):
         with cores_held(1):
             return execute(cmd, tree, log, None)
 
-    # the top-level build takes every core; the unit testbenches build their own small models after it
+    # the top-level build holds every core, and a unit testbench run again waits for a free one
     with concurrent.futures.ThreadPoolExecutor(max_workers=1) as builder, \
             concurrent.futures.ThreadPoolExecutor(max_workers=workers) as pool:
         need_build = any(row["test"].startswith("top:") for row in rows if not is_proof(row))
@@ -913,6 +913,17 @@ def baseline(rows, workers):
                     result = "no result"
             ok = ok and result == "survived"
     return ok, times
+
+
+def module_code(tree):
+    """Bytes of C++ of each module in the top-level build of a copy, parameterized copies of a module together."""
+    folder = os.path.join(tree, "dv_build", "sim_build")
+    sizes = {}
+    for name in sorted(os.listdir(folder)) if os.path.isdir(folder) else []:
+        match = re.match(r"Vtop_(cpt_[a-z0-9_]+?)(?:__[A-Z]\w*?)?(?:__\d+)?(?:__Slow)?\.cpp$", name)
+        if match:
+            sizes[match.group(1)] = sizes.get(match.group(1), 0) + os.path.getsize(os.path.join(folder, name))
+    return sizes
 
 
 def case_names(test):
@@ -993,13 +1004,20 @@ def run(args):
     guards = guards_of(times)
     base_time = time.time() - start
 
-    # every row runs to its result; the longest expected rows start first so that the last to finish are short
-    def expected(row):
-        if is_proof(row):
-            return float("inf")
-        return times.get(row["test"], 0.0) + (times.get("build", 0.0) if row["test"].startswith("top:") else 0.0)
+    # every row runs to its result; the longest expected rows start first so that the last to finish are short.
+    # A proof may run for an hour. A top-level row takes longer than any unit testbench row, and most of its
+    # time goes to recompiling the mutated module, so top-level rows go by the size of that module's C++ in
+    # the unmutated build
+    code = module_code(os.path.join(BUILD, "base"))
 
-    chosen.sort(key=lambda row: (-expected(row), row["id"]))
+    def rank(row):
+        if is_proof(row):
+            return 0, 0.0
+        if row["test"].startswith("top:"):
+            return 1, -code.get(os.path.splitext(os.path.basename(row["file"]))[0], 0)
+        return 2, -times.get(row["test"], 0.0)
+
+    chosen.sort(key=lambda row: (rank(row), row["id"]))
     results = {}
     reused = []
     with concurrent.futures.ThreadPoolExecutor(max_workers=workers) as pool:
