@@ -64,9 +64,10 @@ OPERATORS = [
     ("drop_invert", r"~(?=[a-z_(])", ""),
 ]
 
-# cheapest build that still runs the row's test with assertions on: modules kept apart so that
-# ccache serves every module the mutant does not touch, one compile job per mutant
-TOP_BUILD_OPTIONS = ["ASSERT=1", "RTL_COVERAGE=0", "VERILATOR_OPTS=-fno-inline"]
+# cheapest build that still runs the row's test with assertions on: modules kept apart, and no
+# dataflow pass to renumber temporaries across them, so that ccache serves every module the
+# mutant does not touch, one compile job per mutant
+TOP_BUILD_OPTIONS = ["ASSERT=1", "RTL_COVERAGE=0", "VERILATOR_OPTS=-fno-inline -fno-dfg"]
 
 # hang guard of a row: GUARD_FACTOR times its own test in the test step of the same run (make test), or
 # on the unmutated copy when the test step has no result for it, at least GUARD_FLOOR seconds; a proof
