@@ -1,0 +1,455 @@
+Implementation
+==============
+
+The block is implemented with the stock OpenROAD flow on ASAP7 at one 2.5 ns clock, using the PDK's one-read one-write register file macros behind ``cpt_ram_1r1w``. One configuration (``syn/config.mk``) and one constraint file (``syn/constraints.sdc``) serve synthesis, layout and the gate-level checks. The figures in this chapter were measured on this revision by the make targets named with them.
+
+Constraints
+-----------
+
+Every port of the block, and of a unit or part synthesized or laid out alone, has its own minimum and maximum delay.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Constraint
+     - Value
+   * - Clock
+     - 2.5 ns
+   * - Maximum input and output delay (slow end)
+     - 30% of the cycle outside the port
+   * - Minimum input delay (fast end)
+     - 20 ps after the edge
+   * - Hold outside an output (fast end)
+     - 20 ps
+   * - Setup corner
+     - WC
+   * - Hold corner
+     - BC
+
+Port delays are taken from the clock at one register of the design, which is the ideal edge before clock tree synthesis and the insertion delay of the tree after it. The neighbours of the block sit on the same tree. With port delays taken from the ideal clock, clock tree synthesis of ``cpt_ret`` finds 1,081 hold endpoints at up to -167 ps and stops at the flow's buffer limit. Before placement only data pins are timed. Recovery and removal at the asynchronous reset pins are left out of synthesis, and paths from ``rst_n`` and through the unbuffered ``rst_sync_n`` are false paths, because the reset tree is built only in layout.
+
+Synthesis
+---------
+
+``make synth`` synthesizes each of the thirteen units that ``cpt_top`` instantiates (``cpt_rst_sync`` and ``cpt_cube`` included) as its own top with the flow's synthesis. Up to ``SYN_JOBS`` units run at once (three by default), and a unit starts only while enough memory is free. The top's own logic is then mapped with every unit as a black box, the unit netlists are linked into it, and OpenSTA times the linked netlist at both corners. Paths between units are timed through the linked netlist, so no share of the cycle is assumed at a unit boundary. Arrays over 4,096 bits become RAM macros behind the wrapper in every unit, and the report checks this per unit. ``make synth-unit UNIT=cpt_tag`` runs one unit or part alone against its own port delays.
+
+Technology mapping uses the flow's area script (one mapping pass) rather than its timing script, which repeats resynthesis and mapping five times. The timing script did not finish ``cpt_tag`` or ``cpt_filt`` within 90 minutes, so the slack figures below are those of the area mapping.
+
+A unit keeps the netlist of its last run while a hash of its sources, the include files, ``syn/config.mk`` and the constraints is unchanged, and the report names the units that were reused. The sources of a unit are the files of ``rtl/cpt_top.f`` that a text scan of module instantiations finds under it. ``SYN_REUSE_FROM`` names another build directory whose netlists of the same hash are copied. The report reader fails on a missing report, a missing section or a line that it cannot parse.
+
+The block figures come from one ``make synth`` build in which some unit netlists were taken from builds with the same reuse key. The linked netlist of that build was timed at the slow corner by ``syn/synth_block.py --relink`` and at the fast corner alone by the same timing function, because the machine had too little free memory to time both corners in one run. Figures are unplaced and before any buffer tree or hold repair, so nets of high fanout are buffered only by the mapper.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Target
+     - Measured
+     - Make target
+   * - Cells of the whole block
+     - none
+     - 3,533,597 (the top's own logic maps to one cell)
+     - ``make synth``
+   * - RAM macros
+     - none
+     - 460
+     - ``make synth``
+   * - Worst setup slack, WC
+     - at least 0 ps
+     - +110.9 ps, in ``cpt_addr``, from the texel index of stage 4 to the line address of the second level in stage 5, with no endpoint below 0
+     - ``make synth``
+   * - Worst hold slack, BC
+     - at least 0 ps
+     - -1.9 ps, from ``record_r_q`` of ``cpt_desc`` to the write data of the delay RAM of ``cpt_aniso``, a macro with a 50 ps hold requirement
+     - ``make synth``
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Macros
+     - Worst setup slack (WC)
+     - Worst path
+   * - ``cpt_rst_sync``
+     - 5
+     - 0
+     - +2,361 ps
+     - between its two synchronizer flops
+   * - ``cpt_req``
+     - 57,068
+     - 0
+     - +1,030 ps
+     - request queue credit of ``cpt_desc`` to ``req_ready``
+   * - ``cpt_desc``
+     - 48,019
+     - 42
+     - +591 ps
+     - head position to the write pointer of a request queue slice
+   * - ``cpt_cube``
+     - 398,185
+     - 20
+     - +641 ps
+     - registered face to a stage 1 product
+   * - ``cpt_aniso``
+     - 346,811
+     - 23
+     - +355 ps
+     - delay pointer to the write address of the delay RAM
+   * - ``cpt_probe``
+     - 54,535
+     - 32
+     - +554 ps
+     - quad queue head count to its read request
+   * - ``cpt_addr``
+     - 382,535
+     - 45
+     - +111 ps
+     - texel index of stage 4 to the line address of the second level in stage 5
+   * - ``cpt_tag``
+     - 405,446
+     - 0
+     - +202 ps
+     - input buffer read entry to the fill wait register
+   * - ``cpt_data``
+     - 218,383
+     - 292
+     - +1,270 ps
+     - pending queue head data to the write enable of a slice macro
+   * - ``cpt_fmt``
+     - 457,699
+     - 0
+     - +509 ps
+     - ``cpt_data`` element select register to the code register of a texel decoder
+   * - ``cpt_filt``
+     - 1,155,154
+     - 0
+     - +1,240 ps
+     - ``cpt_fmt`` output to a term of the R32F lane of lane 3
+   * - ``cpt_ret``
+     - 5,674
+     - 6
+     - +1,050 ps
+     - ``resp_ready`` (port) to the return queue write pointer
+   * - ``cpt_axi``
+     - 4,082
+     - 0
+     - +1,269 ps
+     - ``s_apb_paddr`` (port) to a table base register
+
+Units timed alone against their own port delays miss hold where a port or flop drives a macro data pin with no gate between: ``cpt_data`` by 15.6 ps, ``cpt_addr`` by 1.9 ps and ``cpt_cube`` by 1.4 ps (``make synth-unit UNIT=<unit>``). The ``cpt_addr`` figure predates the present form of its probe fold. Hold is repaired in layout.
+
+Most of ``cpt_aniso`` is its eight exact centre dividers. The 32 texel decoders of ``cpt_fmt`` share one set of normalizers per decoder across formats, but most of the unit is the BC decoders, the sRGB tables and the weight products. ABC crashed with "ABC failed with status B" while mapping an earlier form of that decoder, and the cause is not known.
+
+The pass queue of ``cpt_addr`` keeps 8 entries of 2,049 bits (the pass record less the fields rebuilt at its head) in 45 ``fakeregfile_32x46`` macros, with three quarters of their rows unused. A one-read one-write macro takes one row per cycle, so the macro count follows the entry width. The line addresses (1,088 of the bits) cannot share a base, because the lines of one footprint can be a level apart at a repeat seam and a layer stride apart at a cube edge.
+
+Layout
+------
+
+``make pnr`` runs the flow from synthesis to the final report, with the RAM macros and the same configuration and constraints as ``make synth``, one run at a time. ``CPT_FLOW_ARGS`` passes a flow setting to one run. Hold is repaired to a margin of 20 ps at clock tree synthesis and again after global routing, because the routed wires take a few picoseconds from paths repaired to exactly zero.
+
+After routing, the script times the routed design with its extracted parasitics at both corners and counts unrouted signal nets, and ``syn/report_pnr.py`` reads that report and the detailed router's violation count. It fails on a missing report or section, a line that it cannot parse, an unrouted net, a DRC violation or a negative slack. Setup and hold are taken over the data path groups only. ``make pnr PNR_STA_ONLY=1 PNR_RUNS=...`` repeats only this timing and report on a run that is already laid out in ``BUILD``, with the constraints that the run was laid out with.
+
+The constraints leave the synchronized reset untimed until its tree is built, so the layout timing removes those exceptions on the routed design: through ``rst_sync_n`` where the design holds the synchronizer, and from ``rst_n`` where a unit or part is laid out alone, because that port then stands for the synchronized reset and takes the port budgets. The two flops of ``cpt_rst_sync`` take the raw ``rst_n``, which has no timing relation to the clock, and stay untimed. The reset flop of the library (``DFFASRHQNx1_ASAP7_75t_R``) has recovery and removal arcs at both corners, and the script reports the worst recovery and removal slack at each corner with its path. The reader fails on a negative slack, and on any asynchronous reset pin that is not tied off and lacks either check at a corner.
+
+The block is far past 40,000 cells, so it is laid out unit by unit, and ``PNR_RUNS`` (the default of ``make pnr``) holds one run for every unit. ``cpt_rst_sync``, ``cpt_axi`` and ``cpt_ret`` are laid out whole. The other units are past the roughly 30,000 cells that route in an hour, and none has a size parameter that would bring it under that, so each is laid out as one part, with the parameters that the part has inside the unit and its own ports constrained by the same SDC (``unit/module:PARAM=value,...`` in ``PNR_RUNS``). The part is the one that holds the unit's worst path in synthesis, or its macros where one part holds them.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Part laid out
+   * - ``cpt_desc``
+     - the request queue (30 of its 42 macros)
+   * - ``cpt_probe``
+     - the quad queue (all 32 macros)
+   * - ``cpt_data``
+     - the pending queue (36 of 292 macros)
+   * - ``cpt_filt``
+     - a term of an R32F lane
+   * - ``cpt_cube``
+     - a stage 1 cross-product block
+   * - ``cpt_addr``
+     - the probe fold of one lane
+   * - ``cpt_fmt``
+     - one texel decoder
+   * - ``cpt_aniso``
+     - one of the eight centre dividers, the largest replicated part (the worst path and the 23 macros sit in the shared delay RAM logic)
+   * - ``cpt_tag``
+     - one of its eight tag banks
+   * - ``cpt_req``
+     - one of its twelve fine-difference subtracters
+
+A part's ports get the block's port budgets, which is more than its neighbours inside the unit take. ``cpt_rst_sync`` has a fixed 20 x 20 um die, because a core sized by utilization for two flops leaves no room between the tap cells. No run holds the worst path of ``cpt_addr`` (stage 4 to stage 5), the hold misses of synthesis, the 256 data bank macros of ``cpt_data``, the pass queue of ``cpt_addr``, the delay RAM of ``cpt_aniso`` or the cube queue of ``cpt_cube``, so those have not been placed or routed at any size.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Cells
+     - Macros
+     - Core area
+     - Setup slack WC, BC
+     - Hold slack WC, BC
+     - Recovery, removal slack WC, BC
+     - DRC violations
+     - Flow time, peak memory
+     - Make target
+   * - ``cpt_rst_sync``
+     - 12
+     - 0
+     - 249 um2
+     - +2,360.3 ps, +2,437.5 ps
+     - +74.4 ps, +34.2 ps
+     - not timed: both reset pins take the raw ``rst_n``
+     - 0 (every net routed)
+     - 5.0 min, 1.1 GB
+     - ``make pnr PNR_RUNS=cpt_rst_sync``
+   * - ``cpt_req/cpt_fp32_sub``
+     - 2,621
+     - 0
+     - 673 um2
+     - +103.8 ps, +1,006.2 ps
+     - +64.6 ps, +41.2 ps
+     - none: no asynchronous reset pin in its RTL
+     - 0 (every net routed)
+     - 27.0 min, 2.0 GB
+     - ``make pnr PNR_RUNS=cpt_req/cpt_fp32_sub``
+   * - ``cpt_axi``
+     - 5,284
+     - 0
+     - 1,431 um2
+     - +667.1 ps, +828.7 ps
+     - +43.0 ps, +27.9 ps
+     - +1,267.3 ps, +1,527.0 ps; +16.7 ps, +15.1 ps (386 reset pins)
+     - 0 (every net routed)
+     - 24.4 min, 2.8 GB
+     - ``make pnr PNR_RUNS=cpt_axi``
+   * - ``cpt_ret``
+     - 6,823
+     - 6
+     - 3,379 um2
+     - +743.3 ps, +903.7 ps
+     - +41.2 ps, +14.0 ps
+     - +1,593.0 ps, +1,688.7 ps; +26.3 ps, +22.0 ps (30 reset pins)
+     - 0 (every net routed)
+     - 49.7 min, 3.3 GB
+     - ``make pnr PNR_RUNS=cpt_ret``
+   * - ``cpt_filt/cpt_filt_term`` (R32F parameters)
+     - 8,489
+     - 0
+     - 2,271 um2
+     - +273.5 ps, +1,078.1 ps
+     - +40.3 ps, +29.1 ps
+     - none: no asynchronous reset pin in its RTL
+     - 0 (every net routed)
+     - 57.2 min, 3.2 GB
+     - ``make pnr PNR_RUNS=cpt_filt/cpt_filt_term:EXP_W=8,MANT_W=23,KEEP_SUBNORMAL=0,LOW_W=17``
+   * - ``cpt_cube/cpt_cube_cross``
+     - 14,876
+     - 0
+     - 3,773 um2
+     - +192.0 ps, +1,048.6 ps
+     - +65.8 ps, +35.5 ps
+     - none: no asynchronous reset pin in its RTL
+     - 0 (every net routed)
+     - 66.7 min, 4.4 GB
+     - ``make pnr PNR_RUNS=cpt_cube/cpt_cube_cross``
+   * - ``cpt_aniso/cpt_aniso_centre``
+     - 14,150
+     - 0
+     - 4,067 um2
+     - +222.8 ps, +1,088.8 ps
+     - +71.3 ps, +38.6 ps
+     - none: no asynchronous reset pin
+     - 0 (every net routed)
+     - 18.3 min, 5.7 GB
+     - ``make pnr PNR_RUNS=cpt_aniso/cpt_aniso_centre``
+   * - ``cpt_desc/cpt_fifo_sliced``
+     - failed
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     - ``make pnr PNR_RUNS=cpt_desc/cpt_fifo_sliced:DEPTH=16,WIDTH=1321,SLICES=3``
+   * - ``cpt_probe/cpt_fifo_ram``
+     - failed
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     - ``make pnr PNR_RUNS=cpt_probe/cpt_fifo_ram:DEPTH=16,WIDTH=1429``
+   * - ``cpt_data/cpt_fifo_sliced``
+     - failed
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     - ``make pnr PNR_RUNS=cpt_data/cpt_fifo_sliced:DEPTH=192,WIDTH=1149,SLICES=3``
+   * - ``cpt_addr/cpt_addr_probe_fold``
+     - 25,183
+     - 0
+     - 6,483 um2
+     - +170.1 ps, +1,096.2 ps
+     - +34.4 ps, +21.7 ps
+     - none: no asynchronous reset pin
+     - 0 (every net routed)
+     - 84.8 min, 7.2 GB
+     - ``make pnr PNR_RUNS=cpt_addr/cpt_addr_probe_fold``
+   * - ``cpt_tag/cpt_tag_bank``
+     - not run
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     - ``make pnr PNR_RUNS=cpt_tag/cpt_tag_bank``
+   * - ``cpt_fmt/cpt_fmt_texel``
+     - 9,816
+     - 0
+     - 2,506 um2
+     - +121.0 ps, +1,014.4 ps
+     - +49.7 ps, +32.7 ps
+     - none: no asynchronous reset pin
+     - 0 (every net routed)
+     - 44.1 min, 6.9 GB
+     - ``make pnr PNR_RUNS=cpt_fmt/cpt_fmt_texel``
+
+Cells are the placed standard cells less fillers, tap cells and decaps, so they include the buffers of layout. The flow time is the sum of the wall-clock times of the steps on a machine shared with other jobs, except the ``cpt_aniso`` run, which had the machine to itself with ``NUM_CORES=8``, so the times say little about the flow itself. The runs of ``cpt_req``, ``cpt_filt`` and ``cpt_cube`` were laid out before the recovery and removal check existed, and their parts have no asynchronous reset pin in their RTL. The runs of ``cpt_aniso`` and ``cpt_fmt`` were timed again with ``PNR_STA_ONLY=1`` under that check. The worst setup path of ``cpt_axi`` is the combinational path from the input ``dr_valid`` to the output ``fr_ready``, which spends 60% of the cycle in the two port budgets.
+
+The three queue runs fail. Each is a wide queue laid out alone (1,321, 1,429 and 1,149 bits), so over 2,300 of its port pins sit on the die edge and most of its input ports drive macro data pins with a 20 ps minimum input delay against the 50 ps hold of the macros. Two attempts were made for each.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Utilization
+     - Result
+   * - ``cpt_desc/cpt_fifo_sliced``
+     - 40%
+     - global routing ends with 409 overflowing edges (worst 9 horizontal, 6 vertical) beside the port pins
+   * - ``cpt_desc/cpt_fifo_sliced``
+     - 20%
+     - clock tree synthesis stops at the flow's buffer limit while repairing hold from the ports to the macro data pins (-25.8 ps after 4,672 buffers)
+   * - ``cpt_data/cpt_fifo_sliced``
+     - 30%
+     - clock tree synthesis stops at the buffer limit (-36.1 ps after 5,404 buffers)
+   * - ``cpt_data/cpt_fifo_sliced``
+     - 40%, hold margin 10 ps
+     - global routing has no overflow, but the repair after it cannot place its buffers (detailed placement fails)
+   * - ``cpt_probe/cpt_fifo_ram``
+     - 30%
+     - global routing leaves 917 overflowing edges
+   * - ``cpt_probe/cpt_fifo_ram``
+     - 35%, hold margin 10 ps
+     - detailed routing unfinished: 9,253 violations after the first iteration, 2,213 after the second and 2,009 at 80% of the third, when the run was stopped after 133 minutes of detailed routing
+
+Synthesized alone by ``make synth-unit UNIT=<run>`` and timed against the port budgets, these parts and the tag bank meet setup at the slow corner.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Part
+     - Setup slack WC
+     - Make target
+   * - request queue of ``cpt_desc``
+     - +973.7 ps
+     - ``make synth-unit UNIT=cpt_desc/cpt_fifo_sliced:DEPTH=16,WIDTH=1321,SLICES=3``
+   * - quad queue of ``cpt_probe``
+     - +295.1 ps
+     - ``make synth-unit UNIT=cpt_probe/cpt_fifo_ram:DEPTH=16,WIDTH=1429``
+   * - pending queue of ``cpt_data``
+     - +1,176.1 ps
+     - ``make synth-unit UNIT=cpt_data/cpt_fifo_sliced:DEPTH=192,WIDTH=1149,SLICES=3``
+   * - ``cpt_addr_probe_fold``
+     - +476.5 ps
+     - ``make synth-unit UNIT=cpt_addr/cpt_addr_probe_fold``
+   * - ``cpt_tag_bank``
+     - +342.0 ps
+     - ``make synth-unit UNIT=cpt_tag/cpt_tag_bank``
+
+``cpt_tag_bank`` has not been laid out, because it needs about 18 GB and over an hour beside other work.
+
+Gate-level checks
+-----------------
+
+The whole netlist cannot be simulated on this machine, so each unit's synthesized netlist runs in place of its RTL instead, one unit at a time, with the asap7 cell models and the simulation models of the RAM macros, in Icarus Verilog. ``GL_SYN_BUILD`` takes the unit's netlist from the unit runs of a ``make synth`` build, and both targets refuse a netlist whose sources, configuration or constraints differ from the tree's.
+
+``make gl-test GL_UNIT=<unit>`` runs ``test_gl_stream``: trilinear and anisotropic quads that miss and then hit, with one fill that returns SLVERR on its first beat, every response compared with the reference model. The same test passes on the RTL in Icarus and in Verilator. It simulates 651.25 ns.
+
+``make gl-reset GL_UNIT=<unit>`` starts from unknown state, asserts ``rst_n`` with every other input idle and checks the valid and ready outputs of the block (``req_ready``, ``resp_valid``, ``m_axi_arvalid``, ``m_axi_rready`` and ``s_apb_pready``) at every edge against the Reset section of the specification. They must be low in reset, ``req_ready``, ``m_axi_rready`` and ``s_apb_pready`` must be high from edge 3 to edge 40, and ``s_apb_pslverr`` must be known while ``s_apb_pready`` is high. The testbench also checks that the valid, ready, credit, invalidate, error and register outputs of every unit instance have no unknown bit at any edge from the assertion of reset on, so an unknown handshake between units is reported at the unit that drives it, whether that unit is RTL or netlist. It does not check data outputs, state inside a unit that reaches none of those outputs within 40 idle cycles, or unknown values that appear only with traffic, which ``make gl-test`` covers in part. Without ``GL_UNIT`` it builds the whole linked netlist. The testbench passes on the RTL in Icarus. It simulates 87.5 ns.
+
+The runs took their netlists from the ``make synth`` build of the synthesis section. The ``make gl-test`` runs marked as from an earlier build took netlists with the same reuse key. Peak memory is the largest resident set of the run, which for the large units is the Icarus compile. Most of each wall time is the compile, on a machine shared with other builds.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - ``make gl-reset GL_UNIT=<unit>``
+     - ``make gl-test GL_UNIT=<unit>``
+   * - ``cpt_rst_sync``
+     - 5
+     - pass, 11.0 min, 0.4 GB
+     - pass, 10.6 min, 0.4 GB
+   * - ``cpt_axi``
+     - 4,082
+     - pass, 11.1 min, 0.4 GB
+     - pass, 7.1 min, 0.4 GB
+   * - ``cpt_ret``
+     - 5,674
+     - pass, 9.7 min, 0.4 GB
+     - pass, 10.6 min, 0.4 GB
+   * - ``cpt_desc``
+     - 48,019
+     - pass, 7.6 min, 0.9 GB
+     - pass, 2.6 min, 1.0 GB
+   * - ``cpt_probe``
+     - 54,535
+     - pass, 12.7 min, 0.9 GB
+     - pass, 2.2 min, 0.9 GB (earlier build)
+   * - ``cpt_req``
+     - 57,068
+     - pass, 8.3 min, 0.9 GB
+     - pass, 2.0 min, 0.9 GB (earlier build)
+   * - ``cpt_data``
+     - 218,383
+     - pass, 1.1 min, 2.3 GB
+     - pass, 2.0 min, 2.3 GB
+   * - ``cpt_aniso``
+     - 346,811
+     - pass, 14.4 min, 3.7 GB
+     - pass, 11.5 min, 3.9 GB (earlier build)
+   * - ``cpt_addr``
+     - 382,535
+     - pass, 8.0 min, 4.3 GB
+     - pass, 7.6 min, 4.3 GB
+   * - ``cpt_cube``
+     - 398,185
+     - pass, 10.8 min, 4.5 GB
+     - pass, 6.4 min, 4.7 GB
+   * - ``cpt_tag``
+     - 405,446
+     - pass, 8.8 min, 4.6 GB
+     - pass, 35 min, 4.7 GB (earlier build)
+   * - ``cpt_fmt``
+     - 457,699
+     - pass, 8.6 min, 5.0 GB
+     - pass, 18.9 min, 5.0 GB
+   * - ``cpt_filt``
+     - 1,155,154
+     - pass, 27.1 min, 12.6 GB
+     - pass, 31.2 min, 12.6 GB
+
+The whole linked netlist (3,533,597 cells) has not been simulated. The Icarus builds of the ``cpt_filt``, ``cpt_tag`` and ``cpt_cube`` netlists took about 11 kB of memory per cell (12.6 GB at the peak for ``cpt_filt``), so the whole netlist would need about 40 GB, against 23 GB on this machine.
