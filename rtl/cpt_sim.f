@@ -1,5 +1,4 @@
 ${CPT_ROOT}/rtl/sim/fakeregfile_128x64.v
 ${CPT_ROOT}/rtl/sim/fakeregfile_64x64.v
 ${CPT_ROOT}/rtl/sim/fakeregfile_32x46.v
-${CPT_ROOT}/rtl/sim/fakeram7_64x256.v
 -F ${CPT_ROOT}/rtl/cpt_top.f

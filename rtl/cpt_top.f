@@ -1,7 +1,6 @@
 +incdir+${CPT_ROOT}/rtl/include
 ${CPT_ROOT}/rtl/common/cpt_rst_sync.v
 ${CPT_ROOT}/rtl/common/cpt_ram_1r1w.v
-${CPT_ROOT}/rtl/common/cpt_ram_sp.v
 ${CPT_ROOT}/rtl/common/cpt_fifo_ram.v
 ${CPT_ROOT}/rtl/common/cpt_fifo_sliced.v
 ${CPT_ROOT}/rtl/cpt_fp32_sub.v

@@ -3,7 +3,7 @@ set root $::env(CPT_ROOT)
 
 # macros stay black boxes, as in synthesis
 yosys read_slang -f $root/rtl/cpt_top.f --top cpt_top \
-    --libfile $root/rtl/sim/fakeregfile_128x64.v,$root/rtl/sim/fakeregfile_64x64.v,$root/rtl/sim/fakeregfile_32x46.v,$root/rtl/sim/fakeram7_64x256.v
+    --libfile $root/rtl/sim/fakeregfile_128x64.v,$root/rtl/sim/fakeregfile_64x64.v,$root/rtl/sim/fakeregfile_32x46.v
 yosys hierarchy -check -top cpt_top
 yosys proc
 yosys flatten

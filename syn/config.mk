@@ -35,7 +35,7 @@ export SYNTH_HIERARCHICAL = 1
 endif
 
 # ram macros behind the cpt_ram wrappers
-CPT_MACROS = fakeregfile_128x64 fakeregfile_64x64 fakeregfile_32x46 fakeram7_64x256
+CPT_MACROS = fakeregfile_128x64 fakeregfile_64x64 fakeregfile_32x46
 export ADDITIONAL_LEFS = $(foreach m,$(CPT_MACROS),$(PLATFORM_DIR)/lef/$(m).lef)
 export ADDITIONAL_LIBS = $(foreach m,$(CPT_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m).lib)
 

@@ -9,7 +9,7 @@ UNITS = ["u_req", "u_desc", "u_aniso", "u_probe", "u_addr", "u_tag",
          "u_data", "u_fmt", "u_filt", "u_ret", "u_axi"]
 TOP = "cpt_top"
 MACRO_RE = re.compile(r"^(fakeram|fakeregfile)\w*$")
-WRAPPERS = ("cpt_ram_1r1w$", "cpt_ram_sp$")
+WRAPPERS = ("cpt_ram_1r1w$",)
 FLOP_RE = re.compile(r"^(DFF|SDF|ASYNC_DFF|DHL|DLL)\w*_ASAP7")
 PATH_LIMIT = 8
 
@@ -176,7 +176,7 @@ def check_memories(log_path, table_path, mem_json, rtlil_path, netlist_path):
             placed += 1
             if not module.startswith(WRAPPERS):
                 failures.append(f"macro {cell.group(2)} ({cell.group(1)}) in {module}, not in a ram wrapper")
-    lines.append(f"macros in the elaborated design: {placed}, all inside cpt_ram_1r1w or cpt_ram_sp"
+    lines.append(f"macros in the elaborated design: {placed}, all inside cpt_ram_1r1w"
                  if not failures else f"macros in the elaborated design: {placed}")
 
     # no register left in flops above the limit, grouped by name per module

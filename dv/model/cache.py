@@ -361,10 +361,6 @@ class ResidencyChoices:
     def possible(self, key):
         return self.sets.get(key, {frozenset()})
 
-    def certain(self, copy):
-        """True when every allowed state holds ``copy``."""
-        return all(copy in state for state in self.possible(set_key(copy)))
-
     def components(self):
         """Groups of set keys that the phase's line addresses tie together."""
         parent = {}

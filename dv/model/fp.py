@@ -241,14 +241,6 @@ def saturate(value, low, high):
     return low if value < low else high if value > high else value
 
 
-def floor_log2_fraction(value):
-    """floor(log2(value)) of a positive rational."""
-    exponent = value.numerator.bit_length() - value.denominator.bit_length()
-    if Fraction(2) ** exponent > value:
-        exponent -= 1
-    return exponent
-
-
 def f32_floor_scaled(bits, shift):
     """floor(value * 2**shift) of a finite fp32 as an exact integer (subnormal reads as 0)."""
     bits = f32_daz(bits)

@@ -136,9 +136,6 @@ class Scoreboard:
         for entry in self.outstanding:
             self._apply_line_errors(entry)
 
-    def clear_line_errors(self):
-        self.line_errors = []
-
     def open_window(self, mask, memory_change=None, register_change=None):
         """Start a window in which quads may see the old or the new state."""
         self.window_old = self.model.clone(memory=self.model.memory.snapshot())

@@ -142,15 +142,6 @@ def box_chain(generator, width, height, levels, layer=0):
     return chain
 
 
-def box_mipmapped(generator, width, height, levels):
-    """Generator that serves a box-filtered chain (layer 0 only), for comparisons with the float reference."""
-    chain = box_chain(generator, width, height, levels)
-
-    def generate(level, layer, level_width, level_height):
-        return chain[level]
-    return generate
-
-
 def rgba8_float(codes):
     """RGBA8 unorm codes [h, w] as float channels [h, w, 4] in [0, 1]."""
     codes = np.asarray(codes, dtype=np.uint32)
@@ -244,22 +235,6 @@ def block_constant(code):
         codes.fill(code)
         return codes
     return generate
-
-
-def block_checkerboard(fmt_name, colour0=rgb565(31, 0, 0), colour1=rgb565(0, 0, 31)):
-    """A one-texel checkerboard coded in blocks: two palette entries picked alternately."""
-    indices = [(x + y) & 1 for y in range(4) for x in range(4)]
-
-    def generate(level, layer, width, height):
-        colour = bc1_block(max(colour0, colour1), min(colour0, colour1), indices)
-        channel = bc4_block(255, 0, indices)
-        code = {"bc1": colour, "bc3": bc3_block(channel, colour), "bc4": channel, "bc5": bc5_block(channel, bc4_block(0, 255, indices))}[fmt_name]
-        return block_constant(code)(level, layer, width, height)
-    return generate
-
-
-def f32_code(value):
-    return int(np.array([value], dtype=np.float32).view(np.uint32)[0])
 
 
 R32F_SPECIALS = (0x00000000, 0x80000000, 0x7F800000, 0xFF800000, 0x7FC00000, 0xFFC12345, 0x00000001, 0x807FFFFF,

@@ -21,10 +21,6 @@ def line_index(tbank, set_index, way):
     return (tbank * SETS + set_index) * WAYS + way
 
 
-def group_of(tbank):
-    return tbank >> 2
-
-
 @dataclass
 class Pass:
     """One pass as cpt_addr sends it. lines maps (lane, tbank) to (address, set)."""
