@@ -384,9 +384,7 @@ The cover points are ``cover property`` statements in ``rtl/checkers/cpt_cover.s
 Mutants
 -------
 
-The mutant table (``dv/mutants.tsv``) holds one-line faults in the RTL, drawn with ``shuf`` from a fixed random source across the units, half of them on control lines. Each row gives the file, the line, the old and the new text, the test that must catch the fault and its status. These are deliberate test bugs. Each is applied to a copy of ``rtl/`` and never to the design.
-
-The test column names the check that must catch the row's fault, in one of the forms below.
+The mutant table (``dv/mutants.tsv``) holds one-line faults in the RTL, drawn with ``shuf`` from a fixed random source across the units, half of them on control lines. Each row gives the file, the line, the old and the new text, the check that must catch the fault and its status. Each fault is applied to a copy of ``rtl/`` and never to the design. The check column takes one of the forms below.
 
 .. list-table::
    :header-rows: 1
@@ -404,140 +402,95 @@ The test column names the check that must catch the row's fault, in one of the f
    * - ``sby:filt_single_window``
      - a SymbiYosys miter in ``dv/mutant_proofs/`` (a ``.sby`` file and one proof top per task). A proof top places the mutated module beside the original, or two copies of a unit that carries or reads the changed value with inputs that differ as that value may, and asserts that the values named in the row's status agree. Every task of the file must pass
 
-``make mutants`` builds the unmutated copy first, runs every row's test on it and checks that it passes, which also times each step for the hang guards below. Each unit testbench runs there once, with every test case that a row names. It then takes every row on its own copy, side by side on all cores (``MUTANT_ARGS="--jobs N"`` limits them). The synthesis front end (``read_slang`` in Yosys) first elaborates the mutated unit of the copy as its own top (every unit is instantiated in ``cpt_top`` without parameters), and a mutant it refuses does not build. The simulator is then built and the row's test is run. A row is killed when its test fails through the scoreboard, a bound assertion or the testbench's cycle watchdog. A build error, a missing results file or the wall-clock limit is no kill. A row marked equivalent whose test is a simulation test is checked by an ``eqy`` proof of the module of its file against the original, and an ``eqy`` or ``sby`` row by its own proof. For an ``sby`` row the proof directory holds the original sources (``rtl/``, ``rtl/common/``, ``rtl/include/`` and the macro models) and the sources of the mutated copy with every module renamed ``gate_cpt_*``, so that one proof top can instantiate both. The gold and gate designs are read from the same file list, and the RAM macro models are black boxes. Each partition is proved by ``sat`` induction to depth 5, or by ``sby`` with ``smtbmc`` when it holds a memory (a constant table), which ``sat`` does not take. The cut form proves the whole mutated unit equivalent only when the mutated net reaches nothing but the named outputs, because every register input is an output that is not kept. The row's status says what was proved.
+``make mutants`` first builds the unmutated copy and runs every row's check on it, which must pass and which times each step for the hang guards. It then takes every row on its own copy, side by side on all cores (``MUTANT_ARGS="--jobs N"`` limits them). The synthesis front end (``read_slang`` in Yosys) elaborates the mutated unit as its own top, and a mutant that it refuses does not build. The simulator is then built and the row's test is run. A row is killed when its test fails through the scoreboard, a bound assertion or the cycle watchdog of the testbench. A build error, a missing results file or a hang guard is no kill.
 
-The run fails when a row's result differs from its status in the table, when a row does not build or has no result, when a row in force is not decided (its status is not killed, equivalent, waived or survived), when more than two rows are waived and when fewer than 30 rows are in force. At its end the run prints the results of the rows it ran and then the counts of the whole table: the rows in force by status (killed, equivalent, waived, survived and undecided), the rows removed and the rows in all. A row that survives and is recorded as a survivor is reported and listed with the known issues in ``README.md``, like an expected test failure, and fails the run only when its result changes. Every row runs to its result on every run, with no time budget, except a proof whose record matches, as the next paragraph says. Each step of a row has a hang guard of four times the same step on the unmutated copy in the same run, and at least 600 s: the synthesis read, the row's top-level test, or the unit testbench with its build. The top-level model of a mutated copy is built before its test under a guard of its own, four times the unmutated build and at least an hour, because the compiler cache cannot serve the mutated unit and the unmutated build may have been served by it (three rows passed a 600 s guard in their builds on two cores). A proof has no unmutated run to time, so its guard is 5,400 s, about twice the 2,732 s that the nine tasks of ``sby:fill_columns_reset`` took, two at a time, in the CI run of this revision on a loaded machine. A row that reaches its guard fails the run as a check that could not run, never as a kill or a survivor. ``MUTANT_ARGS=--update`` writes the results into the status column, and ``scripts/mutants.py prove --ids m22`` runs the ``eqy`` or ``sby`` proof of a row and marks it equivalent when it holds. ``--miter NAME`` runs the named miter on the row's mutated copy instead and leaves the table as it is, which is how a miter that proves only part of a row's chain is run.
+For an ``eqy`` or ``sby`` row the proof directory holds the original sources and the sources of the mutated copy with every module renamed ``gate_cpt_*``, so that one proof top can instantiate both. An ``eqy`` partition is proved by ``sat`` induction to depth 5, or by ``sby`` with ``smtbmc`` when it holds a constant table. The cut form proves the whole mutated unit equivalent only when the mutated net reaches nothing but the named outputs. A miter starts both copies from one common state, with every input free (reset included), assumes every register pair equal or related as the row allows, and proves the relation in every cycle by k-induction at depth 1. The read data of a queue macro are cut to one free value in both copies, because both copies write the same words at the same addresses. Constant tables are mapped to logic, and products of equal operands are cut to one free value. A cut can only widen what a proof covers.
 
-A proof that has passed is not run again while nothing it reads has changed. When a proof passes, ``scripts/mutants.py`` writes a record for its row into ``dv/mutant_proofs/records.tsv`` (a generated file, committed): a SHA-256 key over the row's file, line, old and new text and check, the proof's configuration, the contents of every file the proof reads and the version lines of ``yosys``, ``sby``, ``eqy``, ``yices-smt2`` and ``bitwuzla``, with the seconds the proof took. For an ``sby`` row the files are those of the ``[files]`` section as they stand in the proof directory, the sources of the mutated copy included, and for an ``eqy`` row every source and include file of the gold and gate file lists. ``make mutants`` computes the key of every proof row from its prepared copy, and where it equals the row's record it takes the row as equivalent without running the proof and says so on the row's line and in a list at the end of the run. Any other key, or a missing record, runs the proof, and a tool that reports no version makes every key fail. ``MUTANT_ARGS=--reprove`` runs every proof whatever the records say, and ``scripts/mutants.py prove`` always runs the proofs it names. This keeps the nine tasks of ``sby:fill_columns_reset`` (about 45 minutes with two solvers on eight cores, over an hour of solver time) out of every CI run whose files they read are unchanged, so a CI run on two cores stays within its 120 minutes. A changed ``cpt_data``, ``cpt_tag``, queue or miter file still runs them. A ``sby`` configuration whose ``[files]`` entries or script lines name a path, or whose listed sources include a file it does not list, gets no result, because the proof could read a file that the key leaves out. An engine whose solver is not ``yices``, ``bitwuzla``, ``boolector`` or ``z3`` is never recorded. Tools are identified by their first version line, so a tool rebuilt under the same version line needs ``MUTANT_ARGS=--reprove``. A record is written only when the key computed again after the proof equals the key it started with, and each proof runs in its own copy, which a second run cannot take meanwhile. ``MUTANT_PROOF_JOBS`` (2 by default) sets the solver processes of one ``sby`` proof.
+The run fails when a row's result differs from its status, when a row does not build or has no result, when a row in force is undecided, when more than two rows are waived and when fewer than 30 rows are in force. Each step of a row has a hang guard of four times the same step on the unmutated copy and at least 600 s. The top-level build of a mutated copy has its own guard of four times the unmutated build and at least an hour, because the compiler cache cannot serve the mutated unit. A proof has a guard of 5,400 s. A row that reaches a guard fails the run as a check that could not run. ``MUTANT_ARGS=--update`` writes the results into the status column, ``scripts/mutants.py prove --ids m22`` runs the proof of a row, and ``--miter NAME`` runs a named miter on the row's copy without changing the table.
 
-Mutant builds are kept cheap without losing the assertions. Verilator keeps the modules apart (``-fno-inline``), the checkers are read from the worktree rather than the copy, and ``ccache`` compiles only the C++ of the mutated module. The rest comes from the cache filled by the unmutated build. Each mutant is compiled with one job at Verilator's default C++ optimisation, because only one module is recompiled and a model compiled at ``-O0`` simulated about eight times slower.
+A proof that has passed is not run again while nothing it reads has changed. ``scripts/mutants.py`` writes a record for each passing proof into ``dv/mutant_proofs/records.tsv`` (a generated file, committed): a SHA-256 key over the row, the proof's configuration, every file that the proof reads and the first version lines of ``yosys``, ``sby``, ``eqy``, ``yices-smt2`` and ``bitwuzla``. A row whose key equals its record is taken as equivalent without a run, and the run lists it. ``MUTANT_ARGS=--reprove`` runs every proof. A tool rebuilt under the same version line is not noticed. ``MUTANT_PROOF_JOBS`` (2 by default) sets the solver processes of one ``sby`` proof.
 
-After the texel cache, Feline and format work was merged, ``make mutants-refresh`` followed eight rows whose lines had moved, four rows were drawn for ``cpt_addr`` and ``cpt_data`` (m37 to m40), and the rows in ``cpt_probe`` and ``cpt_fmt_half`` that had survived were given the tests that reach their lines (``test_aniso.test_random_aniso_traffic``, ``test_aniso.test_odd_and_even_counts``, ``test_aniso.test_lane_counts_differ`` and ``test_border.test_border_colour_conversion``). The full ``make mutants`` that followed took 513 s with five workers on a shared machine, of which the unmutated build with its tests took 127 s. m37 survived it against ``test_textures.test_wrap_seams_non_tile_multiple``, which uses no clamp-to-edge sampler, and was killed when run alone against ``test_textures.test_checkerboard_random``, which its row now names. When cube maps were merged, ``make mutants-refresh`` followed six rows whose lines had moved, m22 was proved equivalent again on the changed ``cpt_req``, and two rows were drawn for the new unit ``cpt_cube`` (m41 and m42), which run against its own testbench.
+Mutant builds keep the modules apart (``-fno-inline``), read the checkers from the worktree and take every module but the mutated one from the compiler cache of the unmutated build. Each mutant is compiled with one job at Verilator's default C++ optimization, because a model compiled at ``-O0`` simulates about eight times slower.
 
-After the projective cube fold, the registered fill write and the shared normalizers of ``cpt_fmt`` were merged, ``make mutants-refresh`` followed m37, m39 and m40 to their new lines, removed m35 (its line in ``cpt_fmt_texel`` is gone) and drew m51 in its place, and drew one control and one data row for each of ``cpt_desc``, ``cpt_addr``, ``cpt_data`` and ``cpt_fmt`` (m52 to m59). ``cpt_addr_recip`` is a generated table and is not drawn from. The new and moved rows, and the older rows of the changed files (m38, m43, m45, m46, m49), were run with ``--ids`` and two workers on a machine shared with synthesis and other test runs. That run took 3,157 s, of which the unmutated copy took 905 s. Eleven rows were killed, m59 does not build (the synthesis read refuses its range) and m60 was drawn in its place, and five rows survived the default test of their unit. Each survivor was then given a check that reaches its line.
-
-After the second design of the shared normalizers of ``cpt_fmt`` was merged, ``make mutants-refresh`` followed m51, m60 and m67 to their new lines, removed m58 (its line in ``cpt_fmt_texel`` is gone) and drew m74 in its place, and drew m75 and m76 for ``cpt_fmt``. m51, m60, m67 and m75 were killed by their tests. m74 (the fp32 exponent 112 taken as normal in the conversion of the reference to fp16) and m76 (a reference equal to the texel taken as less) survived ``test_constant.test_constant_colour_every_mode``, and ``test_mutant_kills.test_depth_references_near_half_subnormals`` was written for them. It compares RGBA16F texels from the top of the fp16 subnormal range to the smallest normal, point sampled, with fp32 references equal to each texel and one fp32 step either side, in every compare function, and checks that references with the exponents 112 and 113 were sent and that compares both passed and failed. It kills both rows through the scoreboard.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Row
-     - Survived
-     - Now runs
-     - Result
-   * - m53 (``cpt_desc``, level count check)
-     - ``test_cache.test_descriptor_miss_back_to_back``
-     - ``test_errors.test_descriptor_checks``, whose non-square textures take their level count from the longer side
-     - killed
-   * - m54 (``cpt_addr_axis``, mirrored index along a reversed cube edge)
-     - ``test_textures.test_wrap_seams_non_tile_multiple``
-     - ``unit:cubefold.test_cube_every_edge_and_corner``
-     - killed
-   * - m55 (``cpt_addr_axis``, NaN coordinate)
-     - ``test_textures.test_wrap_seams_non_tile_multiple``
-     - ``test_textures.test_special_coordinates``
-     - killed
-   * - m56 (``cpt_data``, reset value of the held fill line of the issue rule)
-     - ``test_cache.test_cold_footprints_across_tile_corners``, ``test_reset.test_reset_mid_traffic``
-     - ``sby:fill_valid_reset``
-     - proved equivalent
-   * - m57 (``cpt_data``, width of the zeros above an 8-byte element)
-     - ``test_cache.test_cold_footprints_across_tile_corners``
-     - the same test, after the ``eqy`` attempts below
-     - waived
-   * - m60 (``cpt_fmt_norm``, two extra steps of the leading-zero loop)
-     - ``test_constant.test_constant_colour_every_mode``
-     - ``test_mutant_kills.test_rg16_small_codes``, new
-     - killed
-
-m60 changes a unorm channel only when its value is below 2^-13 of full scale, where the fp16 result is subnormal, so no constant colour of the earlier tests reached it. ``test_mutant_kills.test_rg16_small_codes`` point samples an RG16 texture whose channels hold the codes 0 to 63 and compares each response with the model. It first checks in the model that codes 2 and 3 decode to fp16 subnormals. m56 sets the reset value of ``data_fill_valid_s1_q``, which holds the line of a fill beat in the write stage for the issue rule. The register drives no bank write (earlier text here said it did, which the RTL does not do), and it reaches only the ``written`` term of the line wait of the head pass. Its proof is described below.
-
-m57 widens the zeros above an 8-byte element, which elaboration cuts to the element width either way. An ``eqy`` proof of the whole of ``cpt_data`` spent 10 minutes on the first of its 1,036 partitions and was stopped. The cut form with ``tx_data`` as the only output (the element reaches no register) ended after 542 s, when the ``sat`` strategy failed on its first partition, which holds the texel select with every bank row as an input. The same cut was run once more by hand with only the ``sby`` strategy (``bitwuzla``, depth 2) and did not finish that partition in 15 minutes. The row was then waived, as described below.
-
-When the pass and pending queues became sliced queues, ``make mutants-refresh`` followed m39, m40, m56 and m57 in ``cpt_data`` and drew m61 to m64 for ``cpt_addr`` and ``cpt_data``. These rows and the moved ones were run with ``--ids`` and two workers (1,761 s, of which the unmutated copy took 730 s). m39, m40, m61 and m63 were killed, m56 survived again, and m64 does not build, so m65 was drawn in its place. m62 (whether the first texel of a footprint lies outside the border) survived ``test_textures.test_wrap_seams_non_tile_multiple``, which has no clamp-to-border sampler, and was killed by ``test_border.test_border_footprints_every_format``. m65 does not build either, and m66 was drawn in its place. m66 sets the reset value of the fill columns that each bank registers, so the bank takes a write of every column at an unknown row while the reset is active and in the first cycle after it. It survives ``test_cache.test_cold_footprints_across_tile_corners``, and its proof is described below.
+A row leaves the table only when its line is gone or it does not build, and later draws only add rows. ``make mutants-refresh`` follows a line that moved when its old text occurs once, marks rows whose line is gone as removed (the id is never reused) and draws one replacement of the same unit and kind for each, and draws one control and one data row for every unit whose files differ from the revision in which the table was last committed. ``make mutants-draw MUTANT_UNITS=tag MUTANT_COUNT=2`` adds rows by hand. Generated constant tables (``cpt_addr_recip`` and the others of ``scripts/gen_tables.py``) are not drawn from. m77 holds the fault of m07, which left the table without a run when its line moved into ``cpt_fifo_ram``.
 
 .. list-table::
    :header-rows: 1
 
    * - Result
      - Rows
-   * - killed by the row's test (m77 among them)
-     - 47
-   * - proved equivalent (m22 by ``eqy`` on ``cpt_req``, m50 by ``eqy`` on the cone of ``qd_data`` in ``cpt_desc``, m48, m28, m02, m16, m72, m56 and m66 by the miters ``sby:filt_single_window``, ``sby:zero_sign``, ``sby:ret_error_reset``, ``sby:fill_row_reset``, ``sby:desc_entry_reset``, ``sby:fill_valid_reset`` and ``sby:fill_columns_reset``)
-     - 9
-   * - waived (m21, m57)
-     - 2
+   * - killed by the row's test
+     - 49
+   * - proved equivalent
+     - 9 (m02, m16, m22, m28, m48, m50, m56, m66, m72)
+   * - waived
+     - 2 (m21, m57)
    * - survived
      - 0
-   * - removed because the synthesis read refuses them (m05, m19, m20, m30, m59, m64, m65, m71)
-     - 8
-   * - removed because their line is gone (m03, m08, m11, m12, m24, m25, m31, m32, m35, m58)
-     - 10
+   * - in force
+     - 60 (30 control, 30 data)
+   * - removed because the synthesis read refuses them
+     - 8 (m05, m19, m20, m30, m59, m64, m65, m71)
+   * - removed because their line is gone
+     - 10 (m03, m08, m11, m12, m24, m25, m31, m32, m35, m58)
 
-The counts are those of the status column. Of the 58 rows in force, 29 are on control lines and 29 on data lines, and the table holds 76 rows in all (m01 to m77 without m07).
-
-Each row runs the shortest test case that kills it. The rows of ``cpt_tag`` and ``cpt_cube`` ran their whole unit testbench, and each now runs the test case of that testbench that failed soonest on its mutated copy. m16 was then waived and ran ``test_hit_miss_fill``, whose first fill follows the reset, and it now runs its miter (below). Every top-level row already ran a single test case, and none was changed. The changed rows were timed with ``--ids`` and two workers, first with the old tests and then with the new ones, on the same machine under the same shared load. A row's time covers the synthesis read, the build of its copy and the test. The unmutated copy of these eight rows took 319 s before and 180 s after, and the eight rows together 845 s before and 405 s after.
+The counts are those of the status column of ``dv/mutants.tsv``, as the last ``make mutants`` left it.
 
 .. list-table::
    :header-rows: 1
 
    * - Row
-     - Test before
-     - Test after
-     - Time before
-     - Time after
-   * - m01
-     - ``unit:tag``
-     - ``unit:tag.test_hit_miss_fill``
-     - 81 s
-     - 72 s
-   * - m14
-     - ``unit:tag``
-     - ``unit:tag.test_fill_errors``
-     - 246 s
-     - 69 s
-   * - m16 (waived then, now proved equivalent)
-     - ``unit:tag``
-     - ``unit:tag.test_hit_miss_fill``
-     - 261 s
-     - 63 s
-   * - m29
-     - ``unit:tag``
-     - ``unit:tag.test_hit_under_miss``
-     - 88 s
-     - 61 s
-   * - m44
-     - ``unit:tag``
-     - ``unit:tag.test_stress_crowded_sets``
-     - 69 s
-     - 64 s
-   * - m47
-     - ``unit:tag``
-     - ``unit:tag.test_hit_miss_fill``
-     - 69 s
-     - 61 s
-   * - m41
-     - ``unit:cube``
-     - ``unit:cube.test_latency``
-     - 61 s
-     - 25 s
-   * - m42
-     - ``unit:cube``
-     - ``unit:cube.test_latency``
-     - 114 s
-     - 26 s
+     - Fault
+     - Check
+     - Result
+   * - m02
+     - reset value of ``resp_error_q`` in ``cpt_ret``
+     - ``sby:ret_error_reset``: every output the same, ``resp_error`` while ``resp_valid`` is high
+     - equivalent
+   * - m16
+     - reset value of the bank write row of ``cpt_tag_fill`` (96 trackers)
+     - ``sby:fill_row_reset``: the write row while ``fw_valid`` is high, the completion row and error while ``cmp_valid`` is high
+     - equivalent
+   * - m22
+     - the default of ``record_s2`` in ``cpt_req``, overwritten field by field
+     - ``eqy`` on ``cpt_req``
+     - equivalent
+   * - m28
+     - the sign of an exact zero difference in the subtracter of ``cpt_req``
+     - ``sby:zero_sign``, three tasks (below)
+     - equivalent, with one link read
+   * - m48
+     - an R32F texel with exponent 255 decoded as a normal term in ``cpt_filt_single``
+     - ``sby:filt_single_window``: the R32F result of each lane, one task per lane, with ``bitwuzla``
+     - equivalent
+   * - m50
+     - the default of ``tex_ctx_r`` in ``cpt_desc``, overwritten field by field
+     - ``eqy`` on ``cpt_desc`` cut at its flops and RAMs, output ``qd_data``
+     - equivalent
+   * - m56
+     - reset value of ``data_fill_valid_s1_q`` in ``cpt_data``
+     - ``sby:fill_valid_reset``: every output the same, the register differing only while the pending queue head is empty
+     - equivalent
+   * - m66
+     - reset value of ``fill_cols_q`` in ``cpt_data``
+     - ``sby:fill_columns_reset``, nine tasks (below)
+     - equivalent, with steps read
+   * - m72
+     - reset value of the texture entry recorded for a queue position in ``cpt_desc``
+     - ``sby:desc_entry_reset``: every output the same, the entries from the head to the commit position free to differ
+     - equivalent
+   * - m21
+     - probe offset of a finished lane in ``cpt_probe``
+     - ``test_aniso.test_lane_counts_differ`` and ``test_masked_lanes.test_finished_lanes_fetch_nothing``, which it survives
+     - waived
+   * - m57
+     - width of the zeros above an 8-byte element in ``cpt_data``
+     - ``test_cache.test_cold_footprints_across_tile_corners``, which it survives
+     - waived
 
-A mutated copy stops at its first failed assertion, so m01 and m47 gained little. The gain is largest for m14 and m16, whose copies ran the long stress test cases of the ``cpt_tag`` testbench to their end.
+Every miter was also run by hand on a copy with a fault that a port shows, and each such run fails, so each miter can tell a fault from the equivalent change. The ``eqy`` cut of m50 fails likewise on a copy that inverts one bit of the levels field.
 
-m50 changes the default of ``tex_ctx_r`` in ``cpt_desc``, which the field assignments after it overwrite bit for bit. The only reader of ``tex_ctx_r`` is ``qd_data``, so the row is proved on ``cpt_desc`` cut at its flip-flops and RAM instances with ``qd_data`` as the only output (835 cells of the Yosys netlist after the cut). The proof took 589 s on the shared machine. The same proof on a copy that inverts one bit of the levels field of ``tex_ctx_r`` fails, so the cut form can tell a fault from an equivalent change.
-
-m21, m28 and m48 survive the simulation tests, and each changes a value that the specification keeps from every port. m21 sets the probe offset of a lane that has finished, and a finished lane contributes nothing and reads no memory, so ``test_masked_lanes.test_finished_lanes_fetch_nothing`` (quads whose lanes have different probe counts, each on a cold cache, with the lines fetched compared to the placement model) passes on the mutated copy as on the design, and the row runs both tests. The proof top ``cpt_probe_addr`` joins ``cpt_probe`` to ``cpt_addr``, but the finished lane's position reaches the texel fractions that ``cpt_addr`` writes into the pass record without its lane mask, so the outputs of that top differ, and the value is dropped only in ``cpt_tag``, ``cpt_data`` and ``cpt_filt``. m28 sets the sign of an exact zero fine difference, which the Feline setup drops (a zero part carries no sign, and a zero step component is +0). The proof top ``cpt_req_aniso`` joins ``cpt_req`` to ``cpt_aniso`` and passes the request record straight across, because ``cpt_desc`` carries it unchanged beside the contexts, which are free inputs of the top. Neither top was proved by ``eqy``. The first run of each stopped at once, because ``sat`` takes no memory and both tops hold constant tables, and a second run of ``cpt_probe_addr`` proved 1 of its 78 partitions in 20 minutes and was stopped. A run that finished would not prove either row, because ``eqy`` matches registers of the gold and gate designs by name and proves each partition between them, and the registers that hold the changed offset or sign differ between the two designs. Both tops were removed when the miters below replaced them.
-
-Such a row needs a miter that relates the registers of the two designs, and m48 has one. m48 decodes an R32F texel with exponent 255 as a normal term. ``test_r32f.test_r32f_infinite_and_nan_texels`` samples infinite and NaN texels beside large finite ones, with a non-zero and with a zero weight, in every filter mode, and passes on the mutated copy, because a texel with exponent 255 and a non-zero weight also sets its NaN or infinity flag, which decides the lane's result whatever the window holds. The miter ``sby:filt_single_window`` places the mutated ``cpt_filt_single`` (renamed ``gate_cpt_filt_single``) beside the instance of one lane inside ``cpt_filt``, driven by the same nets of ``cpt_filt`` (clock, reset, ``acc_en``, ``acc_start``, the lane's texels and weights), and asserts that its result equals the lane's R32F result in ``single_s4`` in every cycle. Both copies start from any common state, and every input of ``cpt_filt`` is free, reset included. The multipliers of the two copies are merged into one cell each and then cut to a free value, which can only widen what the proof covers. Further assertions make the property inductive: every register that an exponent-255 texel cannot reach is equal in both copies, and every register that it can reach differs only while a NaN or infinity flag of its own stage or accumulation is set, or, for the window exponent and the alignment shift, while the next accumulation is bound to start afresh. Each of the four lanes is one task, proved by k-induction at depth 1 with ``smtbmc`` and ``yices``. All four tasks pass, in 141 s for the four lanes run two at a time on the shared machine, so the row is equivalent and ``make mutants`` runs the miter as its check. With ``yices`` the induction step of one lane ran for more than 25 minutes without an answer, and ``bitwuzla`` closes it in about 40 s, so the file names ``bitwuzla``. The same miter was also run by hand as a bounded check of depth 8 on lane 0, with only the result assertion kept, on a copy whose line reads exponent 254 instead of 255 as special. It fails at step 4, so the miter can tell that fault from the equivalent one.
-
-The miters written for m28, m21, m02, m16 and m72 share a few constructions. Both copies start from one common state, so every register pair is assumed equal, or related as the row allows, in the first cycle and asserted so in every cycle, and k-induction at depth 1 proves the relation. Every input is free, reset included. The read data of a queue macro are cut to a free value in both copies and assumed equal, or related as two written words may be. This covers every pair of contents that the two copies can hold, because both copies write each word pair at one address in the same cycle, and the pointers that address the macros are asserted equal. Constant tables are mapped to logic before the proof, because induction would otherwise leave the contents of their memories free. Where both copies multiply equal operands, the product is cut in both and assumed equal whenever the operands are equal, because without the cut the lane task ran for more than 10 minutes without an answer. A cut can only widen what a proof covers.
-
-m28 makes the subtractor of ``cpt_req`` return -0 instead of +0 for an exact zero difference of operands with opposite signs. The miter ``sby:zero_sign`` follows the fine differences in three tasks.
+m28 is proved in three tasks. No sign reaches the probe count unit, so its outputs are cut to one free value for both copies.
 
 .. list-table::
    :header-rows: 1
@@ -555,19 +508,9 @@ m28 makes the subtractor of ``cpt_req`` return -0 instead of +0 for an exact zer
      - two ``cpt_aniso_lane``, the second fed with the derivatives of the first and any sign on each that is an exact zero
      - level, level fraction, layer, probe count, weight row and both step components are the same
 
-In the lane task no sign reaches the probe count unit (``cpt_aniso_count``), whose inputs are asserted equal, so its outputs are cut to one free value for both copies. The links between the tasks were read in the RTL and not proved: ``cpt_desc`` loads the head record whole into ``record_r_q`` and places it in ``qd_data``, ``cpt_aniso`` passes the four derivatives of each lane unchanged to its ``cpt_aniso_lane``, and nothing else reads the derivative fields of the record. The derivatives of a cube lane come from ``cpt_cube``, which reads the request registers of ``cpt_req`` and not its subtractors. The three tasks pass, in 247 s with two run at a time on the shared machine, so the row is equivalent. The ``req`` task was run by hand on a copy whose subtractor swaps the sign of an infinite difference instead. Its induction step fails, and a bounded check of depth 5 with only the output assertions kept fails at step 1 on the sign of a derivative word that is not zero, so the miter can tell that fault from the equivalent one.
+The links between the tasks are read in the RTL, not proved: ``cpt_desc`` loads the head record whole into ``record_r_q`` and places it in ``qd_data``, ``cpt_aniso`` passes the derivatives of each lane unchanged to its ``cpt_aniso_lane``, and nothing else reads the derivative fields. The derivatives of a cube lane come from ``cpt_cube``, which reads the request registers of ``cpt_req`` and not its subtracters.
 
-For m21 only the first step of the chain is proved. The miter ``masked_lane`` places the mutated ``cpt_probe`` beside the original and proves that every output is the same, except the two positions of a lane that the probe cycle's lane mask clears. It passes in 504 s. The pass record of ``cpt_addr`` then differs in the texel fractions and block sub-texels of that lane, which ``cpt_fmt`` turns into weights and decoded texels and then clears with the lane mask. A proof with two copies of ``cpt_fmt``, the second fed with other fractions and sub-texels in every masked lane, was run twice, the second time with its weight products cut as above. Neither run finished in 10 minutes, so that proof is not part of the file. ``cpt_addr``, which carries the positions to the fractions through its lane pipeline, and the pass and pending queues with ``cpt_tag`` and ``cpt_data``, which carry the sideband, have no proof. The row is waived with that reason and still runs its simulation tests, which it must survive. ``scripts/mutants.py prove --ids m21 --miter masked_lane`` runs the proved step on the row's mutated copy.
-
-m02 and m16 held the two waivers, and each now has a miter. ``sby:ret_error_reset`` places the mutated ``cpt_ret`` beside the original and proves that every output is the same in every cycle, and ``resp_error`` whenever ``resp_valid`` is high. The relation it proves keeps every register equal except ``resp_error_q``, which may differ only while ``resp_valid_q`` is low. ``sby:fill_row_reset`` does the same for ``cpt_tag_fill`` at its full size of 96 trackers. The bank write row (``fw_tbank``, ``fw_setway``) is compared while ``fw_valid`` is high, and the completion row and error while ``cmp_valid`` is high, which is where ``cpt_data`` and ``cpt_tag`` read them (read in the RTL). The relation keeps the row register equal whenever a beat is held, and also proves that a held beat names a tracker below 96, because the completion error reads that tracker's error bit. The two miters pass in 5 s and 173 s, so both rows are equivalent and neither holds a waiver. The two waivers are now held by m21 (above) and m57 (below). Each was also run by hand on a copy with a fault that the port shows (``resp_error`` loaded inverted, the bank write row loaded inverted), and each fails in its induction step, ``ret_error_reset`` on the assertion of ``resp_error`` itself.
-
-m72 changes the reset value of the texture entry that the look-up of ``cpt_desc`` records for a queue position, and it survives ``test_cache.test_descriptor_miss_back_to_back``. The head reads an entry from that table only for a position that the look-up has committed, and the look-up writes the entry when it commits the position. ``sby:desc_entry_reset`` places the mutated ``cpt_desc`` beside the original and proves that every output is the same in every cycle. The relation it proves keeps every register of ``cpt_desc``, its two descriptor caches and its request queue equal, except the texture entries of the positions from the head up to the commit position, counted modulo the queue, which may differ. The read data of the request queue and descriptor macros are one free value for both copies. It passes in 125 s, so the row is equivalent. The same miter run by hand on a copy that records the texture entry of a committed position with its lowest bit inverted fails in its induction step, on the relation of the texture entries.
-
-m57 has no miter and is waived, because the mutated text elaborates to the same logic by the width rules of the language. For m57 a Yosys equivalence check of the whole ``cpt_data`` against its mutated copy (``equiv_make``, ``equiv_struct`` and ``equiv_simple``, with the macros as black boxes and the other memories mapped to flip-flops) was also tried by hand. Its netlist of about 2.7 million cells per design ran out of memory in ``equiv_make`` after 9 minutes, without a result.
-
-m56 sets the reset value of ``data_fill_valid_s1_q`` to 1, which marks the line in the fill write stage as just written, so that a head pass that names it waits. While the reset is active and in the first cycle after it, the pending queue is in its reset state with an empty head, so no pass can issue in either copy. The miter ``sby:fill_valid_reset`` places the mutated ``cpt_data`` beside the original with the same inputs, reset included, and proves that every output is the same in every cycle. The relation it proves keeps every register of the two copies equal (the fill write stage of every bank, the read stage and the registers of the three pending queue slices included), except ``data_fill_valid_s1_q``, which may differ only while the head of the pending queue is empty. The read data of the pending queue and data bank macros are cut to one free value for both copies, because both copies write the same words at the same addresses and read the same addresses. It passes by k-induction at depth 1 with ``bitwuzla`` in 357 s (``scripts/mutants.py run --ids m56,m66 --jobs 1 --update``), so the row is equivalent. The same miter run by hand on a copy whose held line is loaded with 1 instead of ``fw_valid`` fails in its induction step, on the relation of the held line.
-
-m66 sets the reset value of the fill columns that each bank registers (``fill_cols_q``) to all ones, so that while the reset is active and in the first cycle after it every column macro of every bank writes the stale ``fill_row_q`` at the stale ``fill_setway_q``. Whether a port shows that word depends on the line state in ``cpt_tag``. Every line is invalid after a reset, a fill writes every 64-bit cell of both rows of its line (two beats, also for a fill that ends in an error), and ``cpt_data`` reads a row only for a head pass whose line is neither pending nor in the fill write stage. The miter ``sby:fill_columns_reset`` proves this in nine tasks, which share one monitor (``fill_line_cells``). It records which of the eight cells of a picked line the beats on ``fw_*`` have written since the reset ended, and it is cleared while the reset is active. The line is picked by free inputs that are held for the whole trace.
+m66 makes every column macro of every bank write the stale fill row while the reset is active and in the first cycle after it. Whether a port shows that word depends on the line state in ``cpt_tag``. The nine tasks share one monitor (``fill_line_cells``), which records which of the eight cells of a picked line the beats on ``fw_*`` have written since the reset ended. Every task closes by k-induction at depth 1 with ``bitwuzla``.
 
 .. list-table::
    :header-rows: 1
@@ -582,13 +525,9 @@ m66 sets the reset value of the fill columns that each bank registers (``fill_co
      - ``cpt_tag`` with its banks and ``cpt_tag_fill`` at full size (96 trackers), from reset, the picked line in the tag bank of the task, the other seven tag banks cut at their outputs to free values. The read channel keeps to AXI4 with two beats a read: a beat only for an ID whose address was taken, and the last beat second
      - a pass on ``pd_*`` with a valid line entry that names the picked line finds ``line_pend`` of the line set or every cell written, and ``line_pend`` of the line stays set until every cell is written
 
-In the ``data`` task both copies keep every register equal, except ``fill_cols_q``, which differs only while the pending queue head is empty and no cell is counted as written. A model of the picked cell in each copy follows the writes of the bank to that row and column. The cell holds the same word in both copies once it is written, or both copies are about to write it from their fill write stage, whose line the issue rule then waits for. Every macro read of the previous cycle is assumed to return the same word in both copies, which the read assertion proves for each macro and row in turn, because the pick ranges over them all. The head pass is assumed to be as ``cpt_tag`` writes it: every enabled texel names a valid line entry of its lane, the texels of a lane's fine level sit in one level group and those of its coarse level in the other, and a valid entry that names the picked line finds it pending or with every cell written. The tag tasks prove the invariants that make their property inductive: the line was allocated since the reset when it is pending, hit or named by a held or written pass entry, the hits of its set are unique, every occupied input buffer entry keeps the owners, sets and one-hot sets that arrival computed, the registered beat and every tracker that has taken a first beat of the picked line have written that beat's cells, and the fill candidates are the lowest free trackers, one-hot, distinct and in ascending order.
+In the ``data`` task the head pass is assumed to be as ``cpt_tag`` writes it: every enabled texel names a valid line entry of its lane, the texels of a lane's fine and coarse levels sit in their own level groups, and a valid entry that names the picked line finds it pending or with every cell written. The tag tasks prove the last of these. The steps below are read and not proved. Every head pass was written by ``cpt_tag`` since the last reset, which rests on the order of the pending queue, proved for ``cpt_fifo_ram`` only at depths 4 and 6 by ``make formal``. The level-group assumptions are asserted by the bound checkers in every top-level test (``a_entries_consistent`` and ``a_groups_consistent`` of ``cpt_addr``, ``a_pass_consistent`` and ``a_levels_in_groups`` of ``cpt_data``). That the last beat of an AXI read is its second is an assumption on the memory, which the specification requires to keep to AXI4. Without the head assumption, a bounded check of depth 6 fails at step 1, so the miter sees the fault wherever the line state of ``cpt_tag`` does not exclude it.
 
-These steps were read and not proved. The head assumption on the picked line follows from the tag tasks, because the cells are kept until a reset, ``line_pend`` stays set until every cell is written, and the pending queue holds passes in order and is emptied by a reset, so every head pass was written by ``cpt_tag`` since the last reset. That order is proved for ``cpt_fifo_ram`` at depths 4 and 6 by ``make formal``, not at 192. The other two head assumptions are properties of the pass record that ``cpt_addr`` writes and ``cpt_tag`` copies. They are asserted by the bound checkers in every top-level test (``a_entries_consistent`` and ``a_groups_consistent`` of ``cpt_addr``, ``a_pass_consistent`` and ``a_levels_in_groups`` of ``cpt_data``) and not proved. ``cpt_top`` connects ``fw_*`` and ``line_pend`` of ``cpt_tag`` to ``cpt_data``, the model of a cell follows the column wrapper, which passes the column's write enable, address and data to its macro with an open mask, and ``cpt_axi`` passes to ``cpt_tag`` the R beats of IDs 0 to 95 that have a read outstanding, in the order they arrive. That the last beat of a read is its second is an assumption on the memory system, which the specification requires to keep to AXI4. Every task closes by k-induction at depth 1 with ``bitwuzla``. In the same run as m56, with two solver processes at a time on a machine under a load of about 20, the row took 2,415 s: each tag task took 5 to 7 minutes and the ``data`` task about 20 minutes. The row is equivalent, with the steps above read and not proved. An earlier form of the tag property with the tag bank free and every bank in the model ran 20 minutes in its induction step without an answer and was replaced by the eight tasks. The ``data`` task was also run by hand as a bounded check of depth 6 without the head assumption on the picked line, and with the picked cell equal in both copies at the start. It fails at step 1: the mutated copy writes the cell in the first cycle after a reset, and a pass pushed in that cycle reads it in the next, so the miter sees the fault wherever the line state of ``cpt_tag`` does not exclude it.
-
-A row leaves the table only when its line is gone or it does not build, and new draws only add rows. After RTL changes, ``make mutants-refresh`` follows a line that moved when its old text occurs once in the file, marks rows whose line is gone as removed (kept in the table with the reason, so that ids are never reused) and draws one replacement of the same unit and kind for each. It also draws one control row and one data row for every unit whose files differ (by ``git diff``) from the revision in which the table was last committed, each with a seed named after the unit, the kind and the first new row. ``make mutants-draw MUTANT_UNITS=tag MUTANT_COUNT=2`` adds rows by hand. A survivor gets a test that kills it, added to the test module of its unit or to ``test_mutant_kills``, or a proof by ``eqy`` or by a SymbiYosys miter. At most two rows are waived, each with its reason in the status column.
-
-The history of the table (``git log -p dv/mutants.tsv``) was checked row by row against these rules. No row was drawn again and no fault was rewritten: the file, old text and new text of every row are those of its draw, and only its line number (when the line moved), its test and its status have changed. Every row that was removed for a line that is gone had been killed before its line went (m03, m08, m11, m12, m24, m25, m31, m32, m35, m58), every other removed row does not build (m05, m19, m20, m30, m59, m64, m65, m71, of which m05 had been counted as killed before the synthesis read was added to the run), and no survivor left the table. Each removed row names the row drawn in its place (m03 by m43, m05 by m36, m08 by m44, m11 by m45, m12 by m46, m19 by m33, m20 by m34, m24 by m47, m25 by m48, m30 by m35, m31 by m49, m32 by m50, m35 by m51, m58 by m74, m59 by m60, m64 by m65, m65 by m66, m71 by m73). One row broke the rules. m07 (``rtl/cpt_data.v``, the count update of the pending queue's RAM part, ``if (data_ram_push != data_ram_read) begin`` made ``==``) was taken out of the table without a run and without a status, after the pending queue moved into the shared ``cpt_fifo_ram.v`` and its line was gone, and the two rows drawn in the same change (m31 and m32) are rows of ``cpt_desc``, not a control row of ``cpt_data``. m77 restores it with the same fault on the line that now updates that count (``rtl/common/cpt_fifo_ram.v``, the count of the RAM part changed only when push and read are equal), as a control row of ``cpt_data`` with the test of m07, and its status notes that it restores m07. Because ``cpt_fifo_ram`` also holds the other queues of the design, the copy changes them all, and the row is killed by ``u_data.u_chk.a_count_matches``. A note at the end of a status (``; note: ...``) is kept through later runs of the row.
+m21 and m57 hold the two waivers. For m21 only the first step is proved: the miter ``masked_lane`` (``scripts/mutants.py prove --ids m21 --miter masked_lane``) proves that the mutated ``cpt_probe`` differs from the original only in the positions of a lane that the lane mask clears. ``cpt_addr``, the pass and pending queues, ``cpt_tag``, ``cpt_data`` and ``cpt_fmt`` carry those positions as texel fractions until ``cpt_fmt`` clears them with the lane mask, and no proof covers them. m57 elaborates to the same logic by the width rules of the language, but neither an ``eqy`` proof of ``cpt_data`` (whole or cut to ``tx_data``) nor a Yosys equivalence check of the whole unit finishes.
 
 Deliberate test bugs
 --------------------
