@@ -228,9 +228,9 @@ The float EWA reference (``dv/model/ewa.py``) filters with the Gaussian exp(-2 d
      - 0.0310 (missed)
      - 0.03
 
-The high-quality preset is within its bound only at maxProbes 16, with Gaussian probes under repeat and mirror and with bilinear probes under mirror. The 0.0201 of bilinear probes under repeat does not come from the precision of the arithmetic. In a scratch copy of the model, wider steps, probe weights, texel fractions and weight rows gave 0.0201 to 0.0202. Feline evaluated in double precision (``float_setup`` with exact probe positions and weights and a float trilinear filter) gives 0.0202 with bilinear and 0.0195 with Gaussian probes, measured by ``make test`` (``test_ewa.test_double_precision_feline_against_ewa``, an expected failure with bilinear probes).
+The high-quality preset is within its bound only at maxProbes 16, with Gaussian probes under repeat and mirror and with bilinear probes under mirror. The misses come from the algorithm, not from the precision of the arithmetic. Feline evaluated in double precision (``float_setup`` with exact probe positions and weights and a float trilinear filter) gives 0.0202 with bilinear and 0.0195 with Gaussian probes, measured by ``make test`` (``test_ewa.test_double_precision_feline_against_ewa``, an expected failure with bilinear probes).
 
-Cube maps are compared with a float EWA reference of the cube (``ewa_cube_sample`` in ``dv/model/ewa.py``), built from the same equations. The pixel's ellipse lies in the plane of the face that its direction selects, with the face-space derivatives of the projection, and every texel of every face of the chosen level is weighted at its central projection onto that plane, by the Gaussian of its position in the ellipse times its projected area (its area on its own face over A^3, with A the major component of its direction on the pixel's face). Inside a face this is the 2D reference. The cube maps are made from the same four patterns, each face turned and shifted so that the seams differ, at 64 texels per face with box-filtered chains. Each place has 160 footprints (four angles, anisotropy ratios 1 to 16, minor radii of 1 and 2.5 texels, random faces): inside faces, within three texels of an edge at an along-edge position between 0.3 and 0.7, the same past 0.75 of the half face from the face centre (where the linear fold erred most, as the design review case of a probe 8 texels past an edge of +X shows), and within three texels of a corner. The custom sets are measured on 2D textures only, to keep the run short. Every footprint is folded by the projective fold of the specification. The figures below were measured by ``make test`` (``dv/model/tests/test_ewa_cube.py``).
+Cube maps are compared with a float EWA reference of the cube (``ewa_cube_sample`` in ``dv/model/ewa.py``), built from the same equations. The pixel's ellipse lies in the plane of the face that its direction selects, with the face-space derivatives of the projection, and every texel of every face of the chosen level is weighted at its central projection onto that plane, by the Gaussian of its position in the ellipse times its projected area (its area on its own face over A^3, with A the major component of its direction on the pixel's face). Inside a face this is the 2D reference. The cube maps are made from the same four patterns, each face turned and shifted so that the seams differ, at 64 texels per face with box-filtered chains. Each place has 160 footprints (four angles, anisotropy ratios 1 to 16, minor radii of 1 and 2.5 texels, random faces): inside faces, within three texels of an edge at an along-edge position between 0.3 and 0.7, the same past 0.75 of the half face from the face centre, and within three texels of a corner. The custom sets are measured on 2D textures only, to keep the run short. Every footprint is folded by the projective fold of the specification. The figures below were measured by ``make test`` (``dv/model/tests/test_ewa_cube.py``).
 
 .. list-table::
    :header-rows: 1
@@ -321,7 +321,7 @@ Cube maps are compared with a float EWA reference of the cube (``ewa_cube_sample
      - 0.0200, 0.0228, 0.0230, 0.0003
      - 0.03
 
-With the projective fold the high-quality preset misses its bound only at corners with bilinear probes, on G and B. With the linear fold it had missed on edges (0.0208), far along edges (0.0216) and at corners (0.0280 with bilinear and 0.0262 with Gaussian probes). The high-efficiency preset stays within its bound everywhere, with 0.0237 at corners. The point of that design review case (8 texels past edge s1 of +X on a 256-texel level, 0.9 of the half face along the edge), which the reference places at depth 7.53 and along-edge position 0.847 (``test_d2_projection_figures``), is folded within 1/64 texel of its projection on both axes (``test_d2_projective_fold_against_projection``), where the linear fold put it 6.8 texels along the edge from it.
+The high-quality preset misses its bound only at corners with bilinear probes, on G and B, and the cause is not traced. The high-efficiency preset stays within its bound everywhere, with 0.0237 at corners. The point of that design review case (8 texels past edge s1 of +X on a 256-texel level, 0.9 of the half face along the edge), which the reference places at depth 7.53 and along-edge position 0.847 (``test_d2_projection_figures``), is folded within 1/64 texel of its projection on both axes (``test_d2_projective_fold_against_projection``).
 
 Random initial state
 --------------------
@@ -330,7 +330,7 @@ Every simulator build uses ``--x-initial unique --x-assign unique``, and every r
 
 Verilator models an asynchronous clear as an edge on the reset. The reset synchroniser comes up random like every other flop, and when its output starts low no unit flop or checker sees a falling reset, so the checkers that are disabled through a flop cleared by reset fired at the first clock edge. The testbench therefore sets the two synchroniser flops high at time zero, before ``rst_n`` falls. The synchronised reset then falls and clears every unit flop at once, as the asynchronous clear does in silicon. No other state is set by the testbench.
 
-The unit testbenches start from random initial state as well. A ``rst_n`` that comes up low gives no falling edge, so the asynchronously reset flops would keep their random values until the first rising clock edge, and a checker that is disabled through such a flop fires at that edge (the ``cpt_data`` testbench did on one seed). Every unit testbench therefore drives ``rst_n`` high for 1 ps and then low before its clock starts (``dv/units/reset_start.py``, and the same lines in the ``cpt_tag`` testbench).
+The unit testbenches start from random initial state as well. A ``rst_n`` that comes up low gives no falling edge, so the asynchronously reset flops would keep their random values until the first rising clock edge, and a checker that is disabled through such a flop fires at that edge. Every unit testbench therefore drives ``rst_n`` high for 1 ps and then low before its clock starts (``dv/units/reset_start.py``, and the same lines in the ``cpt_tag`` testbench).
 
 Coverage
 --------
@@ -339,7 +339,7 @@ Coverage
 
 The target is 90% of lines and 90% of branches for the block. The report gives the same figures for each unit and holds each unit to 90% as well. Branches are the two arms of every ``if``, and every ``case`` item counts as a line. Exclusions are listed in ``dv/coverage_exclusions.tsv``, one file or one exactly matching source line per row, each with its reason. The generated constant tables are excluded whole, and so is the default of the cube edge table in ``cpt_addr_cube_edge``, which only the face codes 6 and 7 reach and ``cpt_cube`` never sends. A shortfall or an unhit cover point fails the target unless it is listed in ``dv/coverage_misses.tsv`` with its figure and reason. A listed miss is reported without failing, and a listed miss that is met is reported so that its row can be removed. The report also writes annotated sources and the list of unhit lines to ``build/coverage``.
 
-The cost of coverage in the test builds was measured on one testbench and on the top-level model, on a machine shared with other work. The ``cpt_tag`` testbench (27 tests) ran in 1,100 s with coverage and 967 s without, and compiled from 41.2 MB of C++ against 39.8 MB. Verilator wrote 106 MB of C++ in 80 files for the top-level model with coverage against 82 MB in 61 files without, in 67 s and 59 s of processor time. The generated tables are built without coverage points, because with them the ``cpt_fmt`` model alone had 16 MB of C++ against 6.9 MB.
+Coverage costs little in the test builds: the ``cpt_tag`` testbench (27 tests) runs in 1,100 s with it and 967 s without, and the top-level model grows from 82 MB to 106 MB of C++. The generated tables are built without coverage points, because with them the ``cpt_fmt`` model alone has 16 MB of C++ against 6.9 MB.
 
 The cover points are ``cover property`` statements in ``rtl/checkers/cpt_cover.sv``, which is bound into ``cpt_top`` and reads only its ports and the nets between the units. Descriptor fields are sampled on ``qd_data`` of quads without an error, probe counts and cube faces on ``qa_data``. The fill level of each credit loop is counted in the checker from the valid and credit nets of the loop, and fills and descriptor reads in flight from the AXI handshakes.
 
@@ -550,16 +550,16 @@ Deliberate test bugs
      - ``test_cache.test_aliased_element_sizes``
      - caught by the scoreboard: 19 responses differ from the model, the first from an RGBA8 quad (texture 1) at cycle 388. No other bound assertion fails.
 
-``scripts/planted_bugs.py`` gave the first result on the current RTL, and the same make command gave it on a copy of an earlier revision with the same ``cpt_tag_bank.v``. A build without assertions (``ASSERT=0``) still stops in the same checker, which is why the second row takes the assertion out of the copy instead. The second result, and the first again once the ``left_out`` column was added, came from ``python3 scripts/planted_bugs.py --make-args "RTL_COVERAGE=0 CXX_OPT=-O0 VERILATOR_OPTS="`` (``--ids`` one row at a time), a build without line counting and optimisation, which the machine's load at the time called for. The scoreboard alone therefore sees the fault, and the test was not changed.
+A build without assertions (``ASSERT=0``) still stops in the same checker, so the second row takes the assertion out of the copy instead, which shows that the scoreboard alone sees the fault. Both results were taken with ``python3 scripts/planted_bugs.py --make-args "RTL_COVERAGE=0 CXX_OPT=-O0 VERILATOR_OPTS="``, one row at a time (``--ids``).
 
 Formal
 ------
 
-``make formal`` runs the SymbiYosys proofs in ``formal/`` except those listed in ``formal/long.txt``, which ``make formal-long`` runs outside CI (``cpt_data:prove``, ``cpt_addr:prove``, ``cpt_addr:cover`` and ``cpt_data:link``, which took 6 to 27 minutes each and 3,793 s together in one run each on a loaded machine, the three allocation tasks of ``cpt_tag_link``, which have not passed in full, and the per-bank tasks of ``cpt_tag_hit``, ``cpt_tag_pend`` and ``cpt_tag_wait`` beyond banks 0 and 4, which take several minutes each or would add too much to a CI run on two cores, as ``formal/long.txt`` says of each). Both run two proofs at a time and print one line per proof with its result, wall-clock time, engine and depth, then the total time. Any result other than a pass fails the target: a counterexample, an error, an induction that does not close, a cover statement that is not reached, or a proof stopped after ``FORMAL_TIMEOUT`` seconds (5,400 by default, about 2.3 times the longest time of ``cpt_fill:prove``, 2,337 s on a heavily loaded machine, a guard against a hung solver rather than a time budget). Every harness starts in reset and constrains only the protocol of the unit's neighbours. Each property is written again as a concurrent assertion in a bound checker (``rtl/checkers/cpt_fifo_ram_formal_chk.sv``, ``cpt_ret_formal_chk.sv``, ``cpt_req_formal_chk.sv``, ``cpt_axi_formal_chk.sv``, ``cpt_tag_fill_formal_chk.sv``, ``cpt_desc_cache_formal_chk.sv``, ``cpt_addr_formal_chk.sv`` and ``cpt_tag_formal_chk.sv``, or the unit checkers named below), so that Verilator checks it at full size in every top-level test, and ``cpt_top_formal_chk.sv`` checks the order of responses at the ports of ``cpt_top``. The checkers keep a full reference queue or per-tracker and per-slot state.
+``make formal`` runs the SymbiYosys proofs in ``formal/`` except those listed in ``formal/long.txt``, which ``make formal-long`` runs outside CI (``cpt_data:prove``, ``cpt_addr:prove``, ``cpt_addr:cover`` and ``cpt_data:link``, which take 6 to 27 minutes each, the three allocation tasks of ``cpt_tag_link``, which have not passed in full, and the per-bank tasks of ``cpt_tag_hit``, ``cpt_tag_pend`` and ``cpt_tag_wait`` beyond banks 0 and 4, which take several minutes each or would add too much to a CI run on two cores, as ``formal/long.txt`` says of each). Both run two proofs at a time and print one line per proof with its result, wall-clock time, engine and depth, then the total time. Any result other than a pass fails the target: a counterexample, an error, an induction that does not close, a cover statement that is not reached, or a proof stopped after ``FORMAL_TIMEOUT`` seconds (5,400 by default, a guard against a hung solver rather than a time budget). Every harness starts in reset and constrains only the protocol of the unit's neighbours. Each property is written again as a concurrent assertion in a bound checker (``rtl/checkers/cpt_fifo_ram_formal_chk.sv``, ``cpt_ret_formal_chk.sv``, ``cpt_req_formal_chk.sv``, ``cpt_axi_formal_chk.sv``, ``cpt_tag_fill_formal_chk.sv``, ``cpt_desc_cache_formal_chk.sv``, ``cpt_addr_formal_chk.sv`` and ``cpt_tag_formal_chk.sv``, or the unit checkers named below), so that Verilator checks it at full size in every top-level test, and ``cpt_top_formal_chk.sv`` checks the order of responses at the ports of ``cpt_top``. The checkers keep a full reference queue or per-tracker and per-slot state.
 
 The fill proofs take ``cpt_axi`` and ``cpt_tag_fill`` at a small size, set through their module parameters: four trackers, eight AXI ids (fill ids 0 to 3, descriptor ids 6 and 7), one tag bank bit and two set and way bits (eight rows), and 2-bit line addresses and data. The descriptor proofs take ``cpt_desc_cache`` with four read slots, four look-ahead entries, 2-bit descriptor indices and 2-bit beats. The parameters default to the values of ``cpt_defs.vh``, so the full-size design is unchanged. The fill harness shadows every tracker and every row, and it names the tracker that an allocation takes by the rule at the port of ``cpt_tag_fill`` (the k-th allocation of a cycle takes the k-th lowest free tracker), so the row, line and element class allocated to each tracker are known to the properties. The descriptor harness shadows every read slot.
 
-The path proofs take the units between ``cpt_req`` and ``cpt_ret`` one at a time, at full size, except that the harness of ``cpt_data`` sets its pending queue to four entries with a ``defparam`` (no RTL parameter was added, so the design is unchanged). Their properties read only control: valid bits, slots, error and quad flags, credits and handshakes. Yosys drops the logic that feeds none of them, and ``abc pdr`` then works on the cone of each assertion, which it reports in its log. The AIG of ``cpt_pipe:aniso``, for example, keeps 1,633 latches (the stage valids, the error flags and the slot column of the delay line RAM, and none of the Feline datapath), and ``pdr`` reports at most 232 flops in any of its frames. In ``cpt_data:prove`` the figures are 2,748 latches, nearly all RAM rows of the pending queue, and at most 126 flops. Where a unit waits on state that another unit owns, the signal that decides is made a cut point (``cutpoint``), so the proof holds for any value of it: the line wait vector that ``cpt_data`` forms for its head pass, the all-held signal of the lookup pass of ``cpt_tag`` (which cuts away its tag banks and fill trackers), and the three readiness signals of the head of the request queue of ``cpt_desc`` (which cut away both descriptor caches). What the cut logic does is left to its own proofs or to simulation, and the chain below says which.
+The path proofs take the units between ``cpt_req`` and ``cpt_ret`` one at a time, at full size, except that the harness of ``cpt_data`` sets its pending queue to four entries with a ``defparam``, which leaves the design unchanged. Their properties read only control: valid bits, slots, error and quad flags, credits and handshakes. Yosys drops the logic that feeds none of them, and ``abc pdr`` then works on the cone of each assertion, which it reports in its log. The AIG of ``cpt_pipe:aniso``, for example, keeps 1,633 latches (the stage valids, the error flags and the slot column of the delay line RAM, and none of the Feline datapath), and ``pdr`` reports at most 232 flops in any of its frames. In ``cpt_data:prove`` the figures are 2,748 latches, nearly all RAM rows of the pending queue, and at most 126 flops. Where a unit waits on state that another unit owns, the signal that decides is made a cut point (``cutpoint``), so the proof holds for any value of it: the line wait vector that ``cpt_data`` forms for its head pass, the all-held signal of the lookup pass of ``cpt_tag`` (which cuts away its tag banks and fill trackers), and the three readiness signals of the head of the request queue of ``cpt_desc`` (which cut away both descriptor caches). What the cut logic does is left to its own proofs or to simulation, and the chain below says which.
 
 .. list-table::
    :header-rows: 1
@@ -665,7 +665,7 @@ The path proofs take the units between ``cpt_req`` and ``cpt_ret`` one at a time
      - ``smtbmc`` k-induction and ``abc bmc3`` BMC (8 cycles), in ``make formal-long``
      - The allocation rule in one model. The k-induction of ``alloc`` does not close (its induction step fails at depth 1 on the candidate list assertion), ``alloc_bmc`` did not finish step 3 in a run stopped after 45 minutes, and ``alloc_cover`` is reached, so ``make formal-long`` fails on ``alloc`` and ``alloc_bmc``. The per-bank forms above prove the same rules
 
-Five of the path proofs are bounded, besides ``cpt_data:link`` (its own row above). Under ``abc pdr`` on the shared machine (load 25 to 37), ``cpt_addr:prove`` and ``cpt_desc:prove`` had proved four and two of their assertions when they were stopped at 30 minutes, ``cpt_probe:prove`` had proved one after 20 minutes, and the two progress assertions of ``cpt_data`` had not closed after 30 minutes, while the same harness without them closed, in 5 minutes in one run and 27 minutes in the run of ``make formal`` below, which is why ``cpt_data`` has two tasks. k-induction would need invariants that place the tracked item in the queue RAM, as those of ``cpt_ret:prove`` do, and they have not been written. The depths are what ``abc bmc3`` reached in two to seven minutes on that machine. They check every behaviour of the first 15 or 16 cycles after reset, which fills the pass queue of ``cpt_addr`` (eight entries behind five pipeline stages) but cannot fill the 16-entry queues of ``cpt_desc`` and ``cpt_probe``, which take at most one quad per cycle, so those two units at a full queue are checked only in simulation. ``cpt_data:progress`` at 14 cycles fills its four-entry queue. ``cpt_pipe:aniso``, ``fmt`` and ``filt``, ``cpt_tag:prove`` and ``cpt_data:prove`` are unbounded.
+Five of the path proofs are bounded, besides ``cpt_data:link`` (its own row above). ``abc pdr`` does not close ``cpt_addr:prove``, ``cpt_desc:prove`` or ``cpt_probe:prove`` in 20 to 30 minutes, nor the two progress assertions of ``cpt_data``, which is why ``cpt_data`` has two tasks. k-induction would need invariants that place the tracked item in the queue RAM, as those of ``cpt_ret:prove`` do, and they have not been written. The depths are what ``abc bmc3`` reaches in two to seven minutes. They check every behaviour of the first 15 or 16 cycles after reset, which fills the pass queue of ``cpt_addr`` (eight entries behind five pipeline stages) but cannot fill the 16-entry queues of ``cpt_desc`` and ``cpt_probe``, which take at most one quad per cycle, so those two units at a full queue are checked only in simulation. ``cpt_data:progress`` at 14 cycles fills its four-entry queue. ``cpt_pipe:aniso``, ``fmt`` and ``filt``, ``cpt_tag:prove`` and ``cpt_data:prove`` are unbounded.
 
 The induction of ``cpt_fill:progress`` closes with invariants in the harness that name flops inside ``cpt_tag_fill`` and ``cpt_axi``: every busy tracker sits at exactly one place on its way (wait list, request register, AR skid entry, AR register, memory, beat register, bank write), the candidate list holds the lowest free trackers, the round-robin mask has its reset or post-grant form, and the age of each tracker is bounded at each place (its read is accepted within 10 cycles of its allocation, and its age exceeds its memory age by at most 10). The requests ahead of a waiting tracker are bounded by the round-robin position: the requests of others already counted, the trackers from the round-robin start up to it, and a request of another tracker held in the request register add up to at most three. ``cpt_fill:fair`` uses the same request-side invariants. The invariants of ``cpt_desc_cache`` say that the read queue holds exactly the allocated, unread slots in allocation order, with their indices. ``abc pdr`` did not close the completion bound of ``cpt_fill:progress`` in 9 minutes. On the descriptor properties at full size (16 slots, with the look-ahead hit left free) it did not close in 23 minutes, and k-induction with the invariants did not finish in 10 minutes, so the descriptor proofs run at the small size.
 
@@ -694,83 +694,9 @@ The simulation checkers add, at full size: ``a_offer_free_tracker``, ``a_request
 
 The path proofs have the same properties in the unit checkers, at full size: ``a_latency``, ``a_no_spurious``, ``a_slot``, ``a_error`` and ``a_cube_pop`` in ``cpt_aniso_chk.sv`` for ``cpt_pipe:aniso``, ``a_latency``, ``a_no_spurious`` and ``a_fields`` in ``cpt_fmt_chk.sv`` for ``cpt_pipe:fmt``, ``a_response``, ``a_no_early``, ``a_order`` and ``a_error`` in ``cpt_filt_chk.sv`` for ``cpt_pipe:filt``, ``a_slot_order``, ``a_issue_latency``, ``a_qq_needs_credit``, ``a_issue_needs_credit`` and ``a_credit_follows_pop`` in ``cpt_desc_chk.sv`` for ``cpt_desc:prove``, ``a_quad_identity``, ``a_first_frames``, ``a_probe_count``, ``a_pc_credit``, ``a_pq_credit_bound``, ``a_empty_latency`` and ``a_no_bubble`` in ``cpt_probe_chk.sv`` for the two proofs of ``cpt_probe``, ``a_pass_in_order`` and ``a_credit_per_pass`` in ``cpt_addr_chk.sv`` with ``a_offer_within`` and ``a_offer_not_early`` in ``cpt_addr_formal_chk.sv`` for ``cpt_addr:prove``, ``a_order`` and ``a_pd_credit`` in ``cpt_tag_chk.sv`` with ``a_pending_bound``, ``a_ready_room``, ``a_ready_when_room``, ``a_leave_when_held`` and ``a_leave_only_when_held`` in ``cpt_tag_formal_chk.sv`` for ``cpt_tag:prove``, and ``a_head_in_order``, ``a_tx_in_order``, ``a_tx_error``, ``a_tx_per_pass``, ``a_issue_when_ready``, ``a_issue_lines_present``, ``a_issue_credit_held``, ``a_credits_bounded`` and ``a_pd_credit_per_pass`` in ``cpt_data_chk.sv`` for ``cpt_data:prove``. The unit checkers state some of these on the unit's own flops rather than on a tracked item at the ports: ``a_no_bubble`` and ``a_empty_latency`` of ``cpt_probe`` hold while the unit holds a pass queue credit, which ``cpt_probe:progress`` derives from the credit timing at its ports, and the issue rules of ``cpt_desc`` and ``cpt_data`` are checked on the head of their queues. The checkers of ``cpt_data`` also decode the line wait of the head pass themselves, which is the cut point of ``cpt_data:prove``. The new proofs have theirs too: ``a_line_wait_exact``, ``a_issue_exact``, ``a_credits_match``, ``a_stage_holds_beat`` and ``a_read_not_written`` in ``cpt_data_chk.sv`` for ``cpt_data_line:prove`` (``a_read_not_written`` in its bank-level form, the stage's row against the read rows of its bank), ``a_leave_exact_ready`` and ``a_empty_next_cycle`` in ``cpt_ret_formal_chk.sv`` for ``cpt_ret:prove``, ``a_head_looked_up``, ``a_head_ready``, ``a_read_fail_error``, ``a_tex_read_bound`` and ``a_smp_read_bound`` in ``cpt_desc_chk.sv`` for ``cpt_desc_ready`` (the read bounds at 16 slots, 34 and 98 cycles, checked only for reads during whose wait ``dr_ready`` was never low two cycles in a row), and ``a_hit_held_first``, ``a_need_victim``, ``a_grant_count``, ``a_pend_set_at_alloc``, ``a_pend_clear_after_last`` and ``a_pend_whole_fill`` in ``cpt_tag_chk.sv`` for ``cpt_tag_link``.
 
-An early form of ``make formal``, of 18 proofs, passed in 329 s of wall-clock time, two at a time, on a shared 8-core machine under a load of about 25:
+``make formal`` holds 56 proofs, and ``make formal-long`` the 43 of ``formal/long.txt``. In the clean-clone CI run of this revision ``make formal`` passed in 1,188 s, two proofs at a time beside ``make test``. Neither set has been timed on an idle machine. Each path proof reads a whole unit, and the RAM rows of its queues stay in the model until the AIG is written, so writing the AIG is a large part of the time of ``cpt_addr:prove``.
 
-.. list-table::
-   :header-rows: 1
-
-   * - Proof
-     - Result
-     - Wall-clock time (s)
-   * - ``cpt_desc_cache:texture``, ``sampler``, ``cover``
-     - pass
-     - 13, 12, 3
-   * - ``cpt_fifo_ram:depth4``, ``depth6``, ``cover``
-     - pass
-     - 8, 16, 3
-   * - ``cpt_fill:prove``
-     - pass
-     - 207
-   * - ``cpt_fill:fair``, ``progress``, ``desc``
-     - pass
-     - 5, 49, 167
-   * - ``cpt_fill:cover``, ``fair_cover``, ``progress_cover``, ``desc_cover``
-     - pass
-     - 6, 8, 61, 9
-   * - ``cpt_req:prove``, ``cover``
-     - pass
-     - 31, 5
-   * - ``cpt_ret:prove``, ``cover``
-     - pass
-     - 23, 4
-
-An earlier run of the 14 proofs that came before ``cpt_req`` and ``cpt_fill:desc``, under a load of about 35, also passed, in 1,926 s, of which ``cpt_fill:prove`` took 1,892 s (384 s of processor time), so the time of the target depends mostly on that one ``abc pdr`` run and on the load. Both runs came before the queue slices of ``cpt_data`` and ``cpt_addr`` were merged, which no proof reads. After that merge all 18 proofs passed again in 161 s under a load of about 20, with ``cpt_fill:desc`` (92 s) and ``cpt_fill:prove`` (67 s) the longest. The time of ``make formal`` on an idle two-core machine has not been measured.
-
-With the path proofs added, and before ``cpt_data:prove``, ``cpt_addr:prove`` and ``cpt_addr:cover`` were moved to ``make formal-long``, ``make formal`` (``FORMAL_JOBS=2``) was run once on the shared machine under a load of about 25 to 35. It passed all 36 proofs in 4,377 s of wall-clock time.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Proof
-     - Result
-     - Wall-clock time (s)
-   * - ``cpt_addr:prove``, ``cover``
-     - pass
-     - 1147, 381
-   * - ``cpt_data:prove``, ``progress``, ``cover``
-     - pass
-     - 1592, 217, 120
-   * - ``cpt_desc:prove``, ``cover``
-     - pass
-     - 392, 69
-   * - ``cpt_desc_cache:texture``, ``sampler``, ``cover``
-     - pass
-     - 38, 38, 17
-   * - ``cpt_fifo_ram:depth4``, ``depth6``, ``cover``
-     - pass
-     - 23, 59, 7
-   * - ``cpt_fill:prove``, ``fair``, ``progress``, ``desc``, ``cover``, ``fair_cover``, ``progress_cover``, ``desc_cover``
-     - pass
-     - 2337, 25, 156, 488, 18, 29, 162, 36
-   * - ``cpt_pipe:aniso``, ``fmt``, ``filt``, ``aniso_cover``, ``fmt_cover``, ``filt_cover``
-     - pass
-     - 174, 197, 164, 47, 63, 54
-   * - ``cpt_probe:prove``, ``progress``, ``cover``
-     - pass
-     - 167, 107, 37
-   * - ``cpt_req:prove``, ``cover``
-     - pass
-     - 22, 4
-   * - ``cpt_ret:prove``, ``cover``
-     - pass
-     - 29, 7
-   * - ``cpt_tag:prove``, ``cover``
-     - pass
-     - 55, 47
-
-``cpt_fill:prove`` (2,337 s) and the path proofs take most of that time. Each path proof reads a whole unit, and the RAM rows of its queues stay in the model until the AIG is written, because the rows of bits that no property reads still hold themselves, so writing the AIG of ``cpt_addr:prove`` alone took about ten minutes under that load. The time of that set was therefore far above the few minutes per proof that CI aims at. With ``cpt_data:prove``, ``cpt_addr:prove``, ``cpt_addr:cover``, ``cpt_data:link`` and the tasks of ``cpt_tag_link`` in ``make formal-long``, ``make formal`` holds 40 proofs, and it passed them in 774 s in the clean-clone CI run of this revision (two at a time, beside ``make test``, the longest ``cpt_desc_ready:ready`` at 144 s). Neither set has been timed on an idle machine.
-
-Every file in ``rtl/checkers`` is compiled into the top-level testbench. With ``cpt_req_formal_chk.sv`` and ``cpt_top_formal_chk.sv`` added, 66 top-level tests passed with every checker on: ``test_reset`` (2), ``test_errors`` (3), ``test_full_queues`` (1), ``test_cache`` (10), ``test_mix`` (1), ``test_descriptors`` (6), ``test_perf`` (17), ``test_invalidate`` (9) and ``test_aniso`` (17), built without line and branch counting (``make -C dv/tests MODULES=... RTL_COVERAGE=0``). After the queue slices of ``cpt_data`` and ``cpt_addr`` were merged, ``test_fill_timing`` (1), ``test_cache``, ``test_errors`` and ``test_full_queues`` (15 tests in all) passed again in the same way. Every top-level module has since passed with every checker bound in the clean-clone CI run of this revision (``make test``). The unit testbenches bind only the checkers of their own unit, so neither of the two runs there.
+Every file in ``rtl/checkers`` is compiled into the top-level testbench, and every top-level module passes with every checker bound (``make test``). The unit testbenches bind only the checkers of their own unit, so neither of the two formal checkers of the path runs there.
 
 The bound on a whole quad is built as a chain of per-unit proofs. Each unit is proved to pass a quad, or each pass of it, from its input handshake to its output handshake within its own bound, under assumptions at its ports that are the guarantees proved of its neighbours (credits returned only for work handed over, whole quads in order, a credit returned a fixed number of cycles after its pass). The table follows one quad from its request handshake, which is cycle 0, with ``resp_ready`` high. A step that ends with a condition holds its bound only once the condition is met, and what meets it is named in the last column. Four links are bounded proofs (see above), so for them the bound is proved only for the first 14 to 16 cycles after reset.
 
