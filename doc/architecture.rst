@@ -285,52 +285,49 @@ Storage
 Macro pin fanout
 ~~~~~~~~~~~~~~~~
 
-The technology mapper of the synthesis flow treats a macro input pin as an unloaded output of its logic, so it neither sizes nor buffers a flop or gate that drives macro pins directly. Each such pin adds about 5 fF. In the unit netlist of ``cpt_data`` from ``make synth`` before the changes below, timed alone with the unit's own port delays, the NOR2x1 that drives the write enables of 18 pending-queue macros sees 90 fF and takes 583 ps with a 1,249 ps slew. Before the fill write stage existed, one inverter drove 520 write-enable pins of the data banks and the unit missed setup at the slow corner by 20,539 ps. A net that reaches many macro pins is therefore driven from registers or gates that are replicated per bank or per small group of macros, at the same latency and rate.
+The technology mapper of the synthesis flow treats a macro input pin as an unloaded output of its logic, so it neither sizes nor buffers a flop or gate that drives macro pins directly. Each such pin adds about 5 fF, and a NOR2x1 that drives the write enables of 18 macros sees 90 fF and takes 583 ps with a 1,249 ps slew at the slow corner. A net that reaches many macro pins is therefore driven from registers or gates that are replicated per bank or per small group of macros, at the same latency and rate.
 
-The table counts the macro pins that one flop or gate drives directly, before and after, at every place of this shape that has more than a few macros on one control net.
+The table counts the macro pins that one flop or gate drives directly, at every place that has more than a few macros on one control net.
 
 .. list-table::
    :header-rows: 1
-   :widths: 18 18 22 22 20
+   :widths: 20 25 35 20
 
    * - Place
      - Macros
-     - Pins per net before
-     - Pins per net after
-     - Outcome
+     - Pins per net
+     - Timing
    * - ``cpt_data`` fill write
      - 256 ``fakeregfile_64x64`` (16 banks, 4 read copies, 4 columns)
-     - 520 write enables from ``fw_beat`` through one inverter
-     - 4 write enables per column enable, 16 write-address pins per row register bit, 4 data pins per data bit
-     - fixed by the fill write stage, one per data bank. Synthesis had merged the row registers of the two banks of a tag bank (32 address pins each) until each stage was made to load only for a beat that writes its bank
+     - 4 write enables per column enable, 16 write-address pins per row register bit, 4 data pins per data bit, from a fill write stage in each data bank. Each stage loads only for a beat that writes its bank, which keeps synthesis from merging the row registers of two banks
+     - see the synthesis table of the implementation chapter
    * - ``cpt_data`` read copies
      - the same 256
      - 8 read-address pins per head register bit, 4 read-enable pins per copy enable. The issue decision reaches the 64 copy enables through gates, which the mapper buffers
-     - unchanged
-     - not changed. In the same netlist the read enables meet setup by 1,139 ps and the read addresses by 2,280 ps
+     - read enables +1,139 ps, read addresses +2,280 ps (``make synth-unit UNIT=cpt_data``)
    * - ``cpt_data`` pending queue
-     - 36 ``fakeregfile_128x64`` (18 columns, 2 rows)
-     - 36 per read and write pointer bit, 18 per row read or write enable. The write enable is the worst path of the unit (+384 ps)
+     - 36 ``fakeregfile_128x64`` in three slices of 12
      - 12 per pointer bit, 6 per row enable
-     - fixed: three queue slices of 12 macros (``cpt_fifo_sliced``). ``make synth-unit UNIT=cpt_data`` then meets setup by 788 ps (384 ps before). The worst path still ends at a row write enable of the queue, now a NOR2x1 that drives 6 pins (30 fF, 204 ps)
+     - +788 ps at a row write enable, a NOR2x1 that drives 6 pins (``make synth-unit UNIT=cpt_data``)
    * - ``cpt_addr`` pass queue
-     - 45 ``fakeregfile_32x46``
-     - 45 per read enable, write enable and pointer bit
-     - 15
-     - fixed: three queue slices of 15 macros. ``cpt_addr`` has not been synthesized with the change
+     - 45 ``fakeregfile_32x46`` in three slices of 15
+     - 15 per read enable, write enable and pointer bit
+     - see the synthesis table of the implementation chapter
+   * - ``cpt_desc`` request queue
+     - 30 macros in three slices
+     - 10 per read enable, write enable and pointer bit
+     - see the synthesis table of the implementation chapter
    * - ``cpt_desc`` descriptor rows
      - 8 ``fakeregfile_128x64`` for textures (two beat arrays of 4), 4 for samplers
-     - 8 per read enable, read row bit and write row bit, 4 per write enable (textures), 4 for samplers
-     - unchanged
-     - not changed, few pins
+     - 8 per read enable, read row bit and write row bit, 4 per write enable
+     - few pins
    * - ``cpt_aniso`` delay RAM
      - 23 ``fakeregfile_32x46`` (32 x 1,024)
      - 23 per read enable (a stage 8 valid flop), write enable (``qd_valid``, a flop of ``cpt_desc``), read and write pointer bit
-     - unchanged
-     - not changed. At the 32 ps per pin seen on the NOR2x1 above, 23 pins cost about 0.75 ns from a flop, which fits the cycle
+     - about 0.75 ns from a flop at 32 ps per pin, which fits the cycle
 
 A queue slice of ``cpt_fifo_sliced`` is a whole ``cpt_fifo_ram`` over part of the entry width, with its own pointers, counts, enables and flop head. Every slice sees the same push and pop, so the slices hold the same entries, and slice 0 drives the valid, full and count outputs. The slices cannot be merged by synthesis, because each slice's control flops are fed from its own flops. A bound checker asserts that the slices agree on valid, full and count in every cycle, and the order checker of ``cpt_fifo_ram`` checks each slice.
 
-Three other queues have the same shape and were not changed, because they belong to other units: the quad queue of ``cpt_probe`` (16 x 1,429 bits, 32 ``fakeregfile_32x46``, 32 pins per net), the request queue of ``cpt_desc`` (16 x 1,321 bits, 29 macros) and the cube queue of ``cpt_cube`` (32 x 916 bits, 20 macros). Each can use ``cpt_fifo_sliced`` in the same way.
+The quad queue of ``cpt_probe`` (16 x 1,429 bits, 32 ``fakeregfile_32x46``, 32 pins per net) and the cube queue of ``cpt_cube`` (32 x 916 bits, 20 macros) are single ``cpt_fifo_ram`` queues of the same shape, and each can be sliced in the same way.
 
 .. include:: cache_protocol.rst
