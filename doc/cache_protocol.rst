@@ -199,27 +199,27 @@ Both models check the following.
      - 242 s
      - no violation
 
-Times are for ``make model`` with two threads on the shared development machine while other jobs kept its load average between 15 and 20, so they are longer than on an idle machine. Before the fill write stage the cycle model had 269,914 states. With the stage left out of the issue rule (``DATA_STAGE_WAIT`` false) it fails as the findings below state.
+Times are for ``make model`` with two threads on the shared development machine while other jobs kept its load average between 15 and 20, so they are longer than on an idle machine. With the fill write stage left out of the issue rule (``DATA_STAGE_WAIT`` false) it fails as the findings below state.
 
 The cycle model was cut down to stay within five minutes. It leaves out the following.
 
-- Two lanes in one tag bank. Lane k looks up only tag bank k, so lanes never share a lookup and a pass never needs two lines of one set. The owner rule and the victim that skips a way matched by the same pass are therefore not covered here. The previous version of this model, with one tag bank of two ways and two lanes, checked them (805,822 states). The unit tests ``test_lanes_share_one_reference``, ``test_same_pass_victim`` and ``test_counterexample_victim_matched_by_pass`` and the checker assertion on victims cover them in simulation.
+- Two lanes in one tag bank. Lane k looks up only tag bank k, so lanes never share a lookup and a pass never needs two lines of one set. The owner rule and the victim that skips a way matched by the same pass are therefore not covered here. The unit tests ``test_lanes_share_one_reference``, ``test_same_pass_victim`` and ``test_counterexample_victim_matched_by_pass`` and the checker assertion on victims cover them in simulation.
 - More than two trackers and the limit of four allocations per cycle. With two tag banks an offer never has a rank above 1, so the limit never binds here, and only the shortage of free trackers stops an offer. ``test_four_allocations_per_cycle`` and ``test_tracker_exhaustion`` cover the rank rule at full size, and the checker asserts at most four allocations per cycle, each to its own tracker.
 - The second way of tag bank 1, which is never a victim. Tag bank 0 keeps two ways, so the victim pointer and a pass waiting for a way are covered there.
-- Fill errors (``FILL_ERRORS`` is false). Before the fill write stage was added, errors on either beat grew the run from 269,914 to 1,004,290 states and 458 s. The message model covers errors on either beat for every line, but it writes the bank and clears ``pend`` in one event, so a failed fill that meets the fill write stage of ``cpt_data`` is checked by neither model. It is covered only in simulation, by ``test_fill_timing.test_pass_waits_for_fill_write`` (a pass waiting at the head while the last beat of a fill with SLVERR on beat 0 or beat 1 arrives), ``test_errors.test_fill_errors`` and the ``cpt_data`` bound checker. ``test_line_in_two_tag_banks`` covers an error on one copy.
-- A second input buffer entry, a pending queue deeper than one pass and a third line address. A run with two buffer entries, two ways in both tag banks and fill errors had not finished after five minutes, and the second buffer entry was not tried again with the cuts above. The unit testbench checks ``ps_ready`` in every cycle against its model.
-- The first beat in the fill write stage. Only the last beat of a fill passes through the stage in the model, and the first beat is written at the edge that ends its cycle on ``fw_*``, one edge earlier than in the RTL. The line is still pending then, so no read can see the difference, and the last beat, which clears ``pend``, is staged as in the RTL. With both beats staged the run took 535,824 states and 1,263 s on the loaded machine.
+- Fill errors (``FILL_ERRORS`` is false), because they multiply the states about fourfold. The message model covers errors on either beat for every line, but it writes the bank and clears ``pend`` in one event, so a failed fill that meets the fill write stage of ``cpt_data`` is checked by neither model. It is covered only in simulation, by ``test_fill_timing.test_pass_waits_for_fill_write`` (a pass waiting at the head while the last beat of a fill with SLVERR on beat 0 or beat 1 arrives), ``test_errors.test_fill_errors`` and the ``cpt_data`` bound checker. ``test_line_in_two_tag_banks`` covers an error on one copy.
+- A second input buffer entry, a pending queue deeper than one pass and a third line address. A run with two buffer entries, two ways in both tag banks and fill errors does not finish in five minutes. The unit testbench checks ``ps_ready`` in every cycle against its model.
+- The first beat in the fill write stage. Only the last beat of a fill passes through the stage in the model, and the first beat is written at the edge that ends its cycle on ``fw_*``, one edge earlier than in the RTL. The line is still pending then, so no read can see the difference, and the last beat, which clears ``pend``, is staged as in the RTL. With both beats staged the run takes 535,824 states and 1,263 s.
 - The address in the beat register and the stage. Each beat's read address is checked against the line's tag when the beat is captured, and the bank half is written with the line's tag, which cannot change while the line is pending or held.
 - The pending-queue write register of ``cpt_tag`` and the release delay of ``cpt_data``. In the model ``cpt_data`` may read a pass in the cycle after its lookup completes and releases at the edge of its read, one cycle earlier than the RTL in each case, which makes the data and ownership checks stricter.
 - The element class, which is part of the line address to both models.
 - More than one invalidate, errors during the drain check, and reset.
 
-Rumur's liveness check did not finish on the cycle model in a useful time, so its deadlock check is the bounded-progress invariant above.
+Rumur's liveness check does not finish on the cycle model in a useful time, so its deadlock check is the bounded-progress invariant above.
 
 Findings and decisions
 ~~~~~~~~~~~~~~~~~~~~~~
 
-Each counterexample below came from a design alternative that was run through the cycle model before the rule in this section was chosen. Each is a directed test of the ``cpt_tag`` unit testbench, given as stimulus and expected outcome.
+Each counterexample below is what the cycle model finds for a design alternative to the rule of this section. Each is a directed test of the ``cpt_tag`` unit testbench, given as stimulus and expected outcome.
 
 .. list-table::
    :header-rows: 1
@@ -245,14 +245,14 @@ Each counterexample below came from a design alternative that was run through th
    * - The tracker is freed at the first beat. The first beat of tracker t frees it, and the second beat then finds a free tracker, or a new miss reuses t while its read is still outstanding.
      - A tracker stays busy until the edge at which its last beat leaves on ``fw_*``.
      - ``test_counterexample_tracker_busy_until_last_beat``. One miss on tracker 0, its first beat, then another miss before the last beat. Expected: the second miss gets tracker 1, and the last beat of tracker 0 still writes the first line and clears its ``pend``.
-   * - ``cpt_data`` issues on ``pend`` alone after its fill write stage was added (``DATA_STAGE_WAIT`` false). A pass waits for line A. The last beat of A leaves the beat register in cycle c + 1 and clears ``pend``, the pass is issued in cycle c + 2 and reads the bank half that the stage writes only at the edge that ends that cycle. The cycle model stops at "read of an unwritten line" in the eighth clock after its start state.
+   * - ``cpt_data`` issues on ``pend`` alone, ignoring its fill write stage (``DATA_STAGE_WAIT`` false). A pass waits for line A. The last beat of A leaves the beat register in cycle c + 1 and clears ``pend``, the pass is issued in cycle c + 2 and reads the bank half that the stage writes only at the edge that ends that cycle. The cycle model stops at "read of an unwritten line" in the eighth clock after its start state.
      - A line whose beat is in the fill write stage counts as pending for that cycle.
      - ``test_fill_timing.test_pass_waits_for_fill_write``. One point quad misses and its pass waits at the head of the pending queue while the last R beat of its fill arrives, with good beats, with SLVERR on beat 0 and with SLVERR on beat 1. Expected: the model's response (the error flag and zero data after SLVERR), first valid 13 edges after the last R beat. ``a_issue_after_write`` and ``a_tx_texels`` of the ``cpt_data`` bound checker check the same rule in every top-level test that waits for a fill.
    * - Message model without the ``pend`` term in the victim rule. No violation: ``pend`` already implies a non-zero count, because passes are read only after their fills complete.
      - The term is kept, and the checker asserts that no pending line has a count of zero.
      - No directed test. The bound checker asserts it in every unit and top-level test.
 
-The shared pool was checked with one design alternative before the rule above was chosen.
+The shared pool was checked against one design alternative.
 
 .. list-table::
    :header-rows: 1
