@@ -879,3 +879,30 @@ Each proof in the table below was run once on a copy of the RTL with a deliberat
      - fails in the induction step as committed, and in step 2 as a BMC
 
 The bypass fault was also run in simulation on a copy. ``test_cache.test_output_backpressure`` stops on ``a_bypass_only_empty`` of ``cpt_ret_chk.sv``, and with that checker removed from the copy it stops on ``a_oldest_first`` of ``cpt_ret_formal_chk.sv``. The tag fault of ``cpt_req:prove`` was also run in simulation on a copy. ``test_cache.test_hit_under_miss`` stops on ``a_tag_held`` of ``cpt_req_formal_chk.sv`` at 956 ns, and with that checker and ``cpt_req_chk.sv`` removed from the copy it stops on ``a_response_order`` of ``cpt_top_formal_chk.sv`` at 959 ns. The proofs of ``cpt_probe`` and ``cpt_desc:prove`` have not been run against a deliberate fault. The readiness fault of ``cpt_desc_ready`` stops ``test_descriptors.test_all_ids_outstanding`` on ``a_head_ready`` at 8,865 ns, and the ``dr`` reload fault stops ``test_descriptors.test_head_and_look_ahead_on_one_quad`` on the older ``a_tex_send_once``, so ``a_tex_read_bound``, ``a_smp_read_bound`` and ``a_read_fail_error`` were not shown to fire in simulation. The fault of the line wait of ``cpt_data`` stops ``test_fill_timing.test_pass_waits_for_fill_write`` on ``a_issue_exact`` at 334 ns, on ``a_line_wait_exact`` with that one removed, and on ``a_read_not_written`` with those two, ``a_issue_after_write`` and ``a_read_present_row`` removed. The bypass fault of the ``cpt_ret`` latency stops ``test_perf.test_hit_throughput`` on ``a_leave_exact_ready`` at 1,021 ns with ``a_held_count``, ``a_bypass_latency`` and ``a_offered_while_held`` removed from the copy. In the unit testbench of ``cpt_tag``, ``a_hit_held_first``, ``a_need_victim``, ``a_grant_count``, ``a_pend_set_at_alloc``, ``a_hit_entry_held``, ``a_all_held_rule`` and ``a_own_rule`` each fired on a fault of a copy, and ``a_pend_clear_after_last`` and ``a_pend_whole_fill`` have not been shown to fire on a fault of their own. A deliberate test bug for ``cpt_tag_formal_chk.sv`` was run in simulation on a copy, in which the lookup pass of ``cpt_tag`` also waits in every cycle in which a new pass is taken: ``test_cache.test_output_backpressure`` stops on ``a_leave_when_held`` at 269 ns. ``cpt_addr_formal_chk.sv`` and the other formal checkers were not run against a deliberate fault in simulation.
+
+Limits of the checks
+--------------------
+
+The README lists every known issue in one line. The limits below are those whose detail no other section of this plan holds.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Check
+     - Limit
+   * - ``make formal-long``
+     - It has not been run as a whole. It fails on ``cpt_tag_link:alloc`` and ``cpt_tag_link:alloc_bmc``, and every other task of ``formal/long.txt`` has passed when run on its own with ``sby`` (``cpt_tag_hit:need1`` to ``need7`` in 417 to 563 s each).
+   * - Descriptor model
+     - The model replaces the least recently used entry once 64 indices are held, one of the outcomes that the specification allows, so read counts are checked exactly only up to 64 distinct indices. Which quads are merged onto a failed read depends on timing and is not modelled, so the tests accept any leading run of error responses.
+   * - Descriptor victim
+     - ``cpt_desc`` replaces by a not-recently-used approximation, so after its used bits are cleared an entry used two quads earlier can be replaced. The specification forbids only the entry of the previous quad.
+   * - Descriptor read order
+     - Texture reads go ahead of sampler reads on AR, and a sampler read's wait is bounded only because every read slot belongs to a quad in the request queue.
+   * - Descriptor miss run
+     - ``test_perf.test_descriptor_miss_run`` asserts ceil(quads / 16) memory latencies plus issue (480 cycles for 32 quads), which the specification's look-ahead allows, so the missed figure of one latency plus issue (304 cycles) fails no check.
+   * - Feline ties
+     - The LOD of the widened minor radius comes from log tables and the step length from a reciprocal table, as the specification states, so near a tie of the ceiling rule the two can take different branches. The model follows the same tables.
+   * - ``cpt_data`` testbench
+     - It takes about 3 minutes from a cold compiler cache on one core (2.5 minutes of build), against the two minutes aimed at for a unit testbench, and about 30 s with a warm cache. The ``tx_data`` element of a texel whose enable is clear is not given by the specification, so only its ``tvalid`` bit is checked. A fill beat in the fill write stage when ``rst_n`` falls may or may not reach the banks, so the testbench fills such a line again before reading it.
+   * - R32F window
+     - That the window cannot overflow rests on each lane's weights summing to at most 2^32, which a checker asserts and no proof covers. Random R32F stimulus rarely tells the extended float from the exact sum, so only ``test_r32f.test_r32f_sticky_after_cancellation`` and the -0 constants do.
