@@ -120,56 +120,56 @@ Each unit's netlist from `make synth` runs in place of its RTL in Icarus, one un
 
 ## Known issues
 
-Each line is a failing or missing check, a missed figure or a weakness, with its reason. Details are in the test plan and the implementation chapter.
+Each line is a failing or missing check, a missed figure or a weakness, with its reason. The test plan (Limits of the checks) and the implementation chapter give the detail.
 
-- Cube EWA error, high quality with bilinear probes, misses 0.02 on corners (0.0207 on blue), and the cause is not traced (`test_ewa_cube`, expected failure).
-- 2D EWA error, high quality, misses 0.02 at maxProbes 16 under repeat (0.0201) and clamp to edge (0.0233), and at maxProbes 8 and 4 everywhere, because Feline itself misses (0.0202 in double precision, `test_ewa.test_double_precision_feline_against_ewa`).
-- 2D EWA error at maxProbes 4 under clamp to edge misses 0.03 for high efficiency with Gaussian probes (0.0300) and the custom ceiling-rule set (0.0310), for the same reason.
-- The two-part length approximation errs by up to 1.213% (at b = 5a/32), above the 1.2% that Feline states, because the coefficients of its Section 3.2, which the specification takes, reach that error (`test_length_within_stated_bound`, expected failure).
-- A run of 32 quads with new descriptors takes 446 cycles, not one memory latency plus issue (304), because the look-ahead reaches 16 quads and 16 read slots per kind, as the specification states.
+- Cube EWA error, high quality, bilinear probes, misses 0.02 on corners (0.0207), cause not traced (`test_ewa_cube`, expected failure).
+- 2D EWA error, high quality, misses 0.02 at maxProbes 16 under repeat (0.0201) and clamp to edge (0.0233) and at maxProbes 8 and 4, because Feline itself misses (0.0202 in double precision).
+- 2D EWA error at maxProbes 4, clamp to edge, misses 0.03 for high efficiency with Gaussian probes (0.0300) and a custom ceiling-rule set (0.0310), for the same reason.
+- The two-part length approximation errs by up to 1.213%, above the stated 1.2%, because the coefficients that the specification takes from Feline reach it (`test_length_within_stated_bound`, expected failure).
+- 32 quads with new descriptors take 446 cycles, not 304, because the look-ahead reaches 16 quads and 16 read slots per kind, as specified.
 - CI takes 127 minutes on 2 cores, past 120, because the mutants take 58 minutes and the tests 46.
 - CI has not been timed on 8 cores on this revision.
-- Mutant m21 is waived, because no proof covers the masked-lane positions past `cpt_probe` to where `cpt_fmt` clears them.
-- Mutant m57 is waived, because neither `eqy` nor a Yosys equivalence check of `cpt_data` finished.
-- The equivalence proofs of m28 and m66 each rest on one step that was read, not proved (the register between the request queue and the Feline lane, and the line state carried to the head of the pending queue).
-- A mutant proof is not rerun while its record matches, so a tool rebuilt under the same version line goes unnoticed.
-- `make synth` misses hold at the BC corner by 1.9 ps, because hold is repaired only in layout, which does not hold that path.
-- Units timed alone miss hold where a port drives a macro data pin (`cpt_data` -15.6 ps, `cpt_addr` -1.9 ps, `cpt_cube` -1.4 ps), for the same reason.
-- The hold of `cpt_addr` timed alone has not been measured after the change of its probe fold.
-- Synthesis uses the flow's area mapping, because the timing mapping did not finish `cpt_tag` or `cpt_filt` in 90 minutes, so no timing-mapped slack exists.
-- The synthesis reuse key finds a unit's sources by a text scan of instantiations, so a source read some other way does not change the key.
-- `cpt_aniso` (346,811 cells) carries eight exact centre dividers, and the shared normalizers of `cpt_fmt` save only 1,891 cells, because most of it is BC decode, sRGB tables and weight products.
-- The pass queue of `cpt_addr` leaves three quarters of the rows of its 45 macros unused, because the macro count follows the 2,049-bit entry width.
-- The R32F lanes of `cpt_filt` compute on every quad and are discarded for the fp16 formats, which costs power, because they have no enable.
-- That the R32F window cannot overflow is asserted by a checker and proved by no proof.
-- An R32F result can differ from the correctly rounded exact sum in its last bit after cancellation, because the specification's rounding formula decides (`test_r32f.test_r32f_sticky_after_cancellation`).
-- Layout covers each unit only in part, so the rest of each unit (including the data banks of `cpt_data`) has not been placed or routed at any size.
-- The queue runs of `cpt_desc`, `cpt_probe` and `cpt_data` fail layout, because each wide queue laid out alone puts over 2,300 pins on the die edge and drives macro data pins straight from its ports.
-- `cpt_tag_bank` has not been laid out, because it needs about 18 GB and over an hour.
-- No layout run holds the worst synthesis path of `cpt_addr` (stage 4 to stage 5) or the hold misses above.
-- The whole netlist has not been simulated, because its Icarus build needs about 40 GB against 23 GB on this machine.
-- Fill and descriptor-slot proofs run at a small size (four trackers, eight AXI IDs, four read slots), because larger sizes did not close.
-- Fill completion is proved unbounded only with the descriptor port idle, and with descriptor reads only to a bounded depth, because invariants for the descriptor reads have not been written.
-- The descriptor proofs cover the read slots, not the look-up results, which only the unit testbench and the checkers check.
-- Progress of a quad is proved only as a chain of per-unit bounds, of which `cpt_desc`, `cpt_probe`, `cpt_addr` and the issue rule of `cpt_data` are bounded proofs, because `abc pdr` did not close them.
-- The hit-latency chain rests on one unproved condition, that the `pend` bits of a pass are clear at the head of the pending queue.
-- Progress of a quad with misses has no proved bound and is checked only by the 16,384-cycle guard of the top-level checker, because no invariant ties reference counts to queued passes.
-- The condition of `cpt_tag_wait:bound` is argued, not proved, and has no concurrent assertion in the checkers.
-- Request order is proved with the pending queue at four entries and with bounded links, because no queue invariants have been written.
-- `make formal-long` has not been run as a whole, and it fails on `cpt_tag_link:alloc` (induction does not close) and `cpt_tag_link:alloc_bmc` (did not finish).
-- The replay of the texel cache bounds a pass's read by its own fills only, so it can accept a way reused before its holder read, because the specification does not order reads.
-- The replay and the placement model take four ways per set from the architecture, because the specification gives no ways or victim rule.
-- `test_cube.test_cube_fill_error_per_copy` leaves out quads whose victim outcomes would pass 64 (7 of 96), to bound its run time.
-- Descriptor read counts are checked exactly only up to 64 indices, because the model replaces by least recent use, one of the outcomes the specification allows.
-- Which quads merge onto a failed descriptor read is not modelled, so the tests accept any leading run of error responses, as the specification allows.
-- The victim of `cpt_desc` is a not-recently-used approximation, so an entry used two quads earlier can be replaced, which the specification allows.
-- A sampler read's wait is bounded only because every read slot belongs to a quad in the request queue, since texture reads go first on AR.
-- The `cpt_aniso` testbench checks an error quad's record only for order, slot and error flag, because the specification gives it no other field.
-- Near a tie of the ceiling rule the widened minor LOD and the step length can take different branches, because the specification forms them from separate tables.
-- The Murphi cycle model of `cpt_tag` is cut down to run under five minutes, so a fill error that meets the fill write stage is checked only in simulation.
-- The Murphi cycle model took 242 s at a load of 15 to 20, so it may pass five minutes on a busier machine.
-- The `cpt_data` testbench takes about 3 minutes from a cold compiler cache, above the two minutes aimed at, because its build takes 2.5.
-- The `cpt_data` testbench checks only `tvalid` of a disabled texel and accepts either outcome for a fill beat cut by reset, because the specification gives neither.
+- Mutant m21 is waived, because no proof follows a masked lane's position from `cpt_probe` to `cpt_fmt`.
+- Mutant m57 is waived, because no equivalence check of `cpt_data` finishes.
+- The proofs of m28 and m66 each rest on steps read in the RTL, not proved.
+- A mutant proof whose record matches is not rerun, so a tool rebuilt under the same version goes unnoticed.
+- `make synth` misses hold at BC by 1.9 ps, because hold is repaired only in layout, and no layout run holds that path.
+- Units timed alone miss hold at macro data pins (`cpt_data` -15.6 ps, `cpt_addr` -1.9 ps, `cpt_cube` -1.4 ps), for the same reason.
+- The hold of `cpt_addr` alone predates its present probe fold and has not been measured again.
+- Synthesis uses the area mapping, because the timing mapping does not finish `cpt_tag` or `cpt_filt` in 90 minutes.
+- The synthesis reuse key finds sources by a text scan of instantiations, so a source read otherwise does not change it.
+- `cpt_aniso` and `cpt_fmt` are large (346,811 and 457,699 cells), because of eight exact centre dividers and of BC decode, sRGB tables and weight products.
+- The pass queue of `cpt_addr` leaves three quarters of its 45 macros' rows unused, because the 2,049-bit entry sets the count.
+- The R32F lanes of `cpt_filt` have no enable, so they spend power on fp16 quads whose R32F result is discarded.
+- That the R32F window cannot overflow is asserted by a checker, not proved.
+- After cancellation an R32F result can differ from the rounded exact sum in its last bit, because the specification's formula decides (`test_r32f_sticky_after_cancellation`).
+- Layout covers each unit but three only in part, because the units are too large to route here, so the rest (the data banks among it) is not placed or routed.
+- The queue runs of `cpt_desc`, `cpt_probe` and `cpt_data` fail, because a wide queue alone has over 2,300 edge pins and ports that drive macro data pins.
+- `cpt_tag_bank` is not laid out, because it needs about 18 GB and over an hour.
+- No layout run holds the worst synthesis path (`cpt_addr`, stage 4 to 5), because its part was chosen by an earlier worst path.
+- The whole netlist is not simulated, because its Icarus build needs about 40 GB of the 23 GB here.
+- Fill and descriptor-slot proofs run at four trackers and four read slots, because larger sizes do not close.
+- Fill completion with descriptor reads beside it is a bounded proof, because the invariants for descriptor reads are not written.
+- The descriptor proofs cover the read slots, not the look-up results, which only simulation checks.
+- The links of `cpt_desc`, `cpt_probe`, `cpt_addr` and the issue of `cpt_data` in the quad progress chain are bounded proofs, because `abc pdr` does not close them.
+- The hit-latency chain assumes, without proof, that a hitting pass finds its `pend` bits clear at the pending queue head.
+- Progress with misses has no proved bound, only a 16,384-cycle guard, because no invariant ties reference counts to queued passes.
+- The condition of `cpt_tag_wait:bound` is argued, not proved, and no checker asserts it.
+- Request order is proved with a four-entry pending queue and bounded links, because no queue invariants are written.
+- `make formal-long` is not run as a whole and fails on `cpt_tag_link:alloc` and `alloc_bmc`, whose proofs do not close.
+- The cache replay can accept a way reused before its holder read, because the specification does not order reads.
+- The replay and placement model take four ways from the architecture, because the specification gives none.
+- `test_cube_fill_error_per_copy` leaves out quads with over 64 victim outcomes (7 of 96), to bound its run time.
+- Descriptor read counts are exact only up to 64 indices, because the model picks one allowed victim rule.
+- Merging onto a failed descriptor read is not modelled, so tests accept any leading run of error responses, as allowed.
+- `cpt_desc` can replace an entry used two quads earlier, because its victim is not-recently-used, as allowed.
+- A sampler read's wait is bounded only by the request queue, because texture reads go first on AR.
+- The `cpt_aniso` testbench checks an error quad only for order, slot and flag, because the specification gives no other field.
+- Near a ceiling-rule tie the widened LOD and the step length can disagree, because the specification uses separate tables.
+- The Murphi cycle model is cut to run in five minutes, so a fill error at the fill write stage is checked only in simulation.
+- The Murphi cycle model takes 242 s under load, so it may pass five minutes on a busier machine.
+- The `cpt_data` testbench takes about 3 minutes cold, above the two aimed at, because its build takes 2.5.
+- The `cpt_data` testbench checks only `tvalid` of a disabled texel and accepts either outcome of a beat cut by reset, because neither is specified.
 
 ## Repository
 
