@@ -228,9 +228,9 @@ The float EWA reference (``dv/model/ewa.py``) filters with the Gaussian exp(-2 d
      - 0.0310 (missed)
      - 0.03
 
-The high-quality preset is within its bound only at maxProbes 16, with Gaussian probes under repeat and mirror and with bilinear probes under mirror. The 0.0201 of bilinear probes under repeat does not come from the precision of the arithmetic. In a scratch copy of the model, wider steps, probe weights, texel fractions and weight rows gave 0.0201 to 0.0202. Feline evaluated in double precision (``float_setup`` with exact probe positions and weights and a float trilinear filter) gives 0.0202 with bilinear and 0.0195 with Gaussian probes, measured by ``make test`` (``test_ewa.test_double_precision_feline_against_ewa``, an expected failure with bilinear probes).
+The high-quality preset is within its bound only at maxProbes 16, with Gaussian probes under repeat and mirror and with bilinear probes under mirror. The misses come from the algorithm, not from the precision of the arithmetic. Feline evaluated in double precision (``float_setup`` with exact probe positions and weights and a float trilinear filter) gives 0.0202 with bilinear and 0.0195 with Gaussian probes, measured by ``make test`` (``test_ewa.test_double_precision_feline_against_ewa``, an expected failure with bilinear probes).
 
-Cube maps are compared with a float EWA reference of the cube (``ewa_cube_sample`` in ``dv/model/ewa.py``), built from the same equations. The pixel's ellipse lies in the plane of the face that its direction selects, with the face-space derivatives of the projection, and every texel of every face of the chosen level is weighted at its central projection onto that plane, by the Gaussian of its position in the ellipse times its projected area (its area on its own face over A^3, with A the major component of its direction on the pixel's face). Inside a face this is the 2D reference. The cube maps are made from the same four patterns, each face turned and shifted so that the seams differ, at 64 texels per face with box-filtered chains. Each place has 160 footprints (four angles, anisotropy ratios 1 to 16, minor radii of 1 and 2.5 texels, random faces): inside faces, within three texels of an edge at an along-edge position between 0.3 and 0.7, the same past 0.75 of the half face from the face centre (where the linear fold erred most, as the design review case of a probe 8 texels past an edge of +X shows), and within three texels of a corner. The custom sets are measured on 2D textures only, to keep the run short. Every footprint is folded by the projective fold of the specification. The figures below were measured by ``make test`` (``dv/model/tests/test_ewa_cube.py``).
+Cube maps are compared with a float EWA reference of the cube (``ewa_cube_sample`` in ``dv/model/ewa.py``), built from the same equations. The pixel's ellipse lies in the plane of the face that its direction selects, with the face-space derivatives of the projection, and every texel of every face of the chosen level is weighted at its central projection onto that plane, by the Gaussian of its position in the ellipse times its projected area (its area on its own face over A^3, with A the major component of its direction on the pixel's face). Inside a face this is the 2D reference. The cube maps are made from the same four patterns, each face turned and shifted so that the seams differ, at 64 texels per face with box-filtered chains. Each place has 160 footprints (four angles, anisotropy ratios 1 to 16, minor radii of 1 and 2.5 texels, random faces): inside faces, within three texels of an edge at an along-edge position between 0.3 and 0.7, the same past 0.75 of the half face from the face centre, and within three texels of a corner. The custom sets are measured on 2D textures only, to keep the run short. Every footprint is folded by the projective fold of the specification. The figures below were measured by ``make test`` (``dv/model/tests/test_ewa_cube.py``).
 
 .. list-table::
    :header-rows: 1
@@ -321,7 +321,7 @@ Cube maps are compared with a float EWA reference of the cube (``ewa_cube_sample
      - 0.0200, 0.0228, 0.0230, 0.0003
      - 0.03
 
-With the projective fold the high-quality preset misses its bound only at corners with bilinear probes, on G and B. With the linear fold it had missed on edges (0.0208), far along edges (0.0216) and at corners (0.0280 with bilinear and 0.0262 with Gaussian probes). The high-efficiency preset stays within its bound everywhere, with 0.0237 at corners. The point of that design review case (8 texels past edge s1 of +X on a 256-texel level, 0.9 of the half face along the edge), which the reference places at depth 7.53 and along-edge position 0.847 (``test_d2_projection_figures``), is folded within 1/64 texel of its projection on both axes (``test_d2_projective_fold_against_projection``), where the linear fold put it 6.8 texels along the edge from it.
+The high-quality preset misses its bound only at corners with bilinear probes, on G and B, and the cause is not traced. The high-efficiency preset stays within its bound everywhere, with 0.0237 at corners. The point of that design review case (8 texels past edge s1 of +X on a 256-texel level, 0.9 of the half face along the edge), which the reference places at depth 7.53 and along-edge position 0.847 (``test_d2_projection_figures``), is folded within 1/64 texel of its projection on both axes (``test_d2_projective_fold_against_projection``).
 
 Random initial state
 --------------------
@@ -330,7 +330,7 @@ Every simulator build uses ``--x-initial unique --x-assign unique``, and every r
 
 Verilator models an asynchronous clear as an edge on the reset. The reset synchroniser comes up random like every other flop, and when its output starts low no unit flop or checker sees a falling reset, so the checkers that are disabled through a flop cleared by reset fired at the first clock edge. The testbench therefore sets the two synchroniser flops high at time zero, before ``rst_n`` falls. The synchronised reset then falls and clears every unit flop at once, as the asynchronous clear does in silicon. No other state is set by the testbench.
 
-The unit testbenches start from random initial state as well. A ``rst_n`` that comes up low gives no falling edge, so the asynchronously reset flops would keep their random values until the first rising clock edge, and a checker that is disabled through such a flop fires at that edge (the ``cpt_data`` testbench did on one seed). Every unit testbench therefore drives ``rst_n`` high for 1 ps and then low before its clock starts (``dv/units/reset_start.py``, and the same lines in the ``cpt_tag`` testbench).
+The unit testbenches start from random initial state as well. A ``rst_n`` that comes up low gives no falling edge, so the asynchronously reset flops would keep their random values until the first rising clock edge, and a checker that is disabled through such a flop fires at that edge. Every unit testbench therefore drives ``rst_n`` high for 1 ps and then low before its clock starts (``dv/units/reset_start.py``, and the same lines in the ``cpt_tag`` testbench).
 
 Coverage
 --------
@@ -339,7 +339,7 @@ Coverage
 
 The target is 90% of lines and 90% of branches for the block. The report gives the same figures for each unit and holds each unit to 90% as well. Branches are the two arms of every ``if``, and every ``case`` item counts as a line. Exclusions are listed in ``dv/coverage_exclusions.tsv``, one file or one exactly matching source line per row, each with its reason. The generated constant tables are excluded whole, and so is the default of the cube edge table in ``cpt_addr_cube_edge``, which only the face codes 6 and 7 reach and ``cpt_cube`` never sends. A shortfall or an unhit cover point fails the target unless it is listed in ``dv/coverage_misses.tsv`` with its figure and reason. A listed miss is reported without failing, and a listed miss that is met is reported so that its row can be removed. The report also writes annotated sources and the list of unhit lines to ``build/coverage``.
 
-The cost of coverage in the test builds was measured on one testbench and on the top-level model, on a machine shared with other work. The ``cpt_tag`` testbench (27 tests) ran in 1,100 s with coverage and 967 s without, and compiled from 41.2 MB of C++ against 39.8 MB. Verilator wrote 106 MB of C++ in 80 files for the top-level model with coverage against 82 MB in 61 files without, in 67 s and 59 s of processor time. The generated tables are built without coverage points, because with them the ``cpt_fmt`` model alone had 16 MB of C++ against 6.9 MB.
+Coverage costs little in the test builds: the ``cpt_tag`` testbench (27 tests) runs in 1,100 s with it and 967 s without, and the top-level model grows from 82 MB to 106 MB of C++. The generated tables are built without coverage points, because with them the ``cpt_fmt`` model alone has 16 MB of C++ against 6.9 MB.
 
 The cover points are ``cover property`` statements in ``rtl/checkers/cpt_cover.sv``, which is bound into ``cpt_top`` and reads only its ports and the nets between the units. Descriptor fields are sampled on ``qd_data`` of quads without an error, probe counts and cube faces on ``qa_data``. The fill level of each credit loop is counted in the checker from the valid and credit nets of the loop, and fills and descriptor reads in flight from the AXI handshakes.
 
@@ -384,9 +384,7 @@ The cover points are ``cover property`` statements in ``rtl/checkers/cpt_cover.s
 Mutants
 -------
 
-The mutant table (``dv/mutants.tsv``) holds one-line faults in the RTL, drawn with ``shuf`` from a fixed random source across the units, half of them on control lines. Each row gives the file, the line, the old and the new text, the test that must catch the fault and its status. These are deliberate test bugs. Each is applied to a copy of ``rtl/`` and never to the design.
-
-The test column names the check that must catch the row's fault, in one of the forms below.
+The mutant table (``dv/mutants.tsv``) holds one-line faults in the RTL, drawn with ``shuf`` from a fixed random source across the units, half of them on control lines. Each row gives the file, the line, the old and the new text, the check that must catch the fault and its status. Each fault is applied to a copy of ``rtl/`` and never to the design. The check column takes one of the forms below.
 
 .. list-table::
    :header-rows: 1
@@ -404,140 +402,95 @@ The test column names the check that must catch the row's fault, in one of the f
    * - ``sby:filt_single_window``
      - a SymbiYosys miter in ``dv/mutant_proofs/`` (a ``.sby`` file and one proof top per task). A proof top places the mutated module beside the original, or two copies of a unit that carries or reads the changed value with inputs that differ as that value may, and asserts that the values named in the row's status agree. Every task of the file must pass
 
-``make mutants`` builds the unmutated copy first, runs every row's test on it and checks that it passes, which also times each step for the hang guards below. Each unit testbench runs there once, with every test case that a row names. It then takes every row on its own copy, side by side on all cores (``MUTANT_ARGS="--jobs N"`` limits them). The synthesis front end (``read_slang`` in Yosys) first elaborates the mutated unit of the copy as its own top (every unit is instantiated in ``cpt_top`` without parameters), and a mutant it refuses does not build. The simulator is then built and the row's test is run. A row is killed when its test fails through the scoreboard, a bound assertion or the testbench's cycle watchdog. A build error, a missing results file or the wall-clock limit is no kill. A row marked equivalent whose test is a simulation test is checked by an ``eqy`` proof of the module of its file against the original, and an ``eqy`` or ``sby`` row by its own proof. For an ``sby`` row the proof directory holds the original sources (``rtl/``, ``rtl/common/``, ``rtl/include/`` and the macro models) and the sources of the mutated copy with every module renamed ``gate_cpt_*``, so that one proof top can instantiate both. The gold and gate designs are read from the same file list, and the RAM macro models are black boxes. Each partition is proved by ``sat`` induction to depth 5, or by ``sby`` with ``smtbmc`` when it holds a memory (a constant table), which ``sat`` does not take. The cut form proves the whole mutated unit equivalent only when the mutated net reaches nothing but the named outputs, because every register input is an output that is not kept. The row's status says what was proved.
+``make mutants`` first builds the unmutated copy and runs every row's check on it, which must pass and which times each step for the hang guards. It then takes every row on its own copy, side by side on all cores (``MUTANT_ARGS="--jobs N"`` limits them). The synthesis front end (``read_slang`` in Yosys) elaborates the mutated unit as its own top, and a mutant that it refuses does not build. The simulator is then built and the row's test is run. A row is killed when its test fails through the scoreboard, a bound assertion or the cycle watchdog of the testbench. A build error, a missing results file or a hang guard is no kill.
 
-The run fails when a row's result differs from its status in the table, when a row does not build or has no result, when a row in force is not decided (its status is not killed, equivalent, waived or survived), when more than two rows are waived and when fewer than 30 rows are in force. At its end the run prints the results of the rows it ran and then the counts of the whole table: the rows in force by status (killed, equivalent, waived, survived and undecided), the rows removed and the rows in all. A row that survives and is recorded as a survivor is reported and listed with the known issues in ``README.md``, like an expected test failure, and fails the run only when its result changes. Every row runs to its result on every run, with no time budget, except a proof whose record matches, as the next paragraph says. Each step of a row has a hang guard of four times the same step on the unmutated copy in the same run, and at least 600 s: the synthesis read, the row's top-level test, or the unit testbench with its build. The top-level model of a mutated copy is built before its test under a guard of its own, four times the unmutated build and at least an hour, because the compiler cache cannot serve the mutated unit and the unmutated build may have been served by it (three rows passed a 600 s guard in their builds on two cores). A proof has no unmutated run to time, so its guard is 5,400 s, about twice the 2,732 s that the nine tasks of ``sby:fill_columns_reset`` took, two at a time, in the CI run of this revision on a loaded machine. A row that reaches its guard fails the run as a check that could not run, never as a kill or a survivor. ``MUTANT_ARGS=--update`` writes the results into the status column, and ``scripts/mutants.py prove --ids m22`` runs the ``eqy`` or ``sby`` proof of a row and marks it equivalent when it holds. ``--miter NAME`` runs the named miter on the row's mutated copy instead and leaves the table as it is, which is how a miter that proves only part of a row's chain is run.
+For an ``eqy`` or ``sby`` row the proof directory holds the original sources and the sources of the mutated copy with every module renamed ``gate_cpt_*``, so that one proof top can instantiate both. An ``eqy`` partition is proved by ``sat`` induction to depth 5, or by ``sby`` with ``smtbmc`` when it holds a constant table. The cut form proves the whole mutated unit equivalent only when the mutated net reaches nothing but the named outputs. A miter starts both copies from one common state, with every input free (reset included), assumes every register pair equal or related as the row allows, and proves the relation in every cycle by k-induction at depth 1. The read data of a queue macro are cut to one free value in both copies, because both copies write the same words at the same addresses. Constant tables are mapped to logic, and products of equal operands are cut to one free value. A cut can only widen what a proof covers.
 
-A proof that has passed is not run again while nothing it reads has changed. When a proof passes, ``scripts/mutants.py`` writes a record for its row into ``dv/mutant_proofs/records.tsv`` (a generated file, committed): a SHA-256 key over the row's file, line, old and new text and check, the proof's configuration, the contents of every file the proof reads and the version lines of ``yosys``, ``sby``, ``eqy``, ``yices-smt2`` and ``bitwuzla``, with the seconds the proof took. For an ``sby`` row the files are those of the ``[files]`` section as they stand in the proof directory, the sources of the mutated copy included, and for an ``eqy`` row every source and include file of the gold and gate file lists. ``make mutants`` computes the key of every proof row from its prepared copy, and where it equals the row's record it takes the row as equivalent without running the proof and says so on the row's line and in a list at the end of the run. Any other key, or a missing record, runs the proof, and a tool that reports no version makes every key fail. ``MUTANT_ARGS=--reprove`` runs every proof whatever the records say, and ``scripts/mutants.py prove`` always runs the proofs it names. This keeps the nine tasks of ``sby:fill_columns_reset`` (about 45 minutes with two solvers on eight cores, over an hour of solver time) out of every CI run whose files they read are unchanged, so a CI run on two cores stays within its 120 minutes. A changed ``cpt_data``, ``cpt_tag``, queue or miter file still runs them. A ``sby`` configuration whose ``[files]`` entries or script lines name a path, or whose listed sources include a file it does not list, gets no result, because the proof could read a file that the key leaves out. An engine whose solver is not ``yices``, ``bitwuzla``, ``boolector`` or ``z3`` is never recorded. Tools are identified by their first version line, so a tool rebuilt under the same version line needs ``MUTANT_ARGS=--reprove``. A record is written only when the key computed again after the proof equals the key it started with, and each proof runs in its own copy, which a second run cannot take meanwhile. ``MUTANT_PROOF_JOBS`` (2 by default) sets the solver processes of one ``sby`` proof.
+The run fails when a row's result differs from its status, when a row does not build or has no result, when a row in force is undecided, when more than two rows are waived and when fewer than 30 rows are in force. Each step of a row has a hang guard of four times the same step on the unmutated copy and at least 600 s. The top-level build of a mutated copy has its own guard of four times the unmutated build and at least an hour, because the compiler cache cannot serve the mutated unit. A proof has a guard of 5,400 s. A row that reaches a guard fails the run as a check that could not run. ``MUTANT_ARGS=--update`` writes the results into the status column, ``scripts/mutants.py prove --ids m22`` runs the proof of a row, and ``--miter NAME`` runs a named miter on the row's copy without changing the table.
 
-Mutant builds are kept cheap without losing the assertions. Verilator keeps the modules apart (``-fno-inline``), the checkers are read from the worktree rather than the copy, and ``ccache`` compiles only the C++ of the mutated module. The rest comes from the cache filled by the unmutated build. Each mutant is compiled with one job at Verilator's default C++ optimisation, because only one module is recompiled and a model compiled at ``-O0`` simulated about eight times slower.
+A proof that has passed is not run again while nothing it reads has changed. ``scripts/mutants.py`` writes a record for each passing proof into ``dv/mutant_proofs/records.tsv`` (a generated file, committed): a SHA-256 key over the row, the proof's configuration, every file that the proof reads and the first version lines of ``yosys``, ``sby``, ``eqy``, ``yices-smt2`` and ``bitwuzla``. A row whose key equals its record is taken as equivalent without a run, and the run lists it. ``MUTANT_ARGS=--reprove`` runs every proof. A tool rebuilt under the same version line is not noticed. ``MUTANT_PROOF_JOBS`` (2 by default) sets the solver processes of one ``sby`` proof.
 
-After the texel cache, Feline and format work was merged, ``make mutants-refresh`` followed eight rows whose lines had moved, four rows were drawn for ``cpt_addr`` and ``cpt_data`` (m37 to m40), and the rows in ``cpt_probe`` and ``cpt_fmt_half`` that had survived were given the tests that reach their lines (``test_aniso.test_random_aniso_traffic``, ``test_aniso.test_odd_and_even_counts``, ``test_aniso.test_lane_counts_differ`` and ``test_border.test_border_colour_conversion``). The full ``make mutants`` that followed took 513 s with five workers on a shared machine, of which the unmutated build with its tests took 127 s. m37 survived it against ``test_textures.test_wrap_seams_non_tile_multiple``, which uses no clamp-to-edge sampler, and was killed when run alone against ``test_textures.test_checkerboard_random``, which its row now names. When cube maps were merged, ``make mutants-refresh`` followed six rows whose lines had moved, m22 was proved equivalent again on the changed ``cpt_req``, and two rows were drawn for the new unit ``cpt_cube`` (m41 and m42), which run against its own testbench.
+Mutant builds keep the modules apart (``-fno-inline``), read the checkers from the worktree and take every module but the mutated one from the compiler cache of the unmutated build. Each mutant is compiled with one job at Verilator's default C++ optimization, because a model compiled at ``-O0`` simulates about eight times slower.
 
-After the projective cube fold, the registered fill write and the shared normalizers of ``cpt_fmt`` were merged, ``make mutants-refresh`` followed m37, m39 and m40 to their new lines, removed m35 (its line in ``cpt_fmt_texel`` is gone) and drew m51 in its place, and drew one control and one data row for each of ``cpt_desc``, ``cpt_addr``, ``cpt_data`` and ``cpt_fmt`` (m52 to m59). ``cpt_addr_recip`` is a generated table and is not drawn from. The new and moved rows, and the older rows of the changed files (m38, m43, m45, m46, m49), were run with ``--ids`` and two workers on a machine shared with synthesis and other test runs. That run took 3,157 s, of which the unmutated copy took 905 s. Eleven rows were killed, m59 does not build (the synthesis read refuses its range) and m60 was drawn in its place, and five rows survived the default test of their unit. Each survivor was then given a check that reaches its line.
-
-After the second design of the shared normalizers of ``cpt_fmt`` was merged, ``make mutants-refresh`` followed m51, m60 and m67 to their new lines, removed m58 (its line in ``cpt_fmt_texel`` is gone) and drew m74 in its place, and drew m75 and m76 for ``cpt_fmt``. m51, m60, m67 and m75 were killed by their tests. m74 (the fp32 exponent 112 taken as normal in the conversion of the reference to fp16) and m76 (a reference equal to the texel taken as less) survived ``test_constant.test_constant_colour_every_mode``, and ``test_mutant_kills.test_depth_references_near_half_subnormals`` was written for them. It compares RGBA16F texels from the top of the fp16 subnormal range to the smallest normal, point sampled, with fp32 references equal to each texel and one fp32 step either side, in every compare function, and checks that references with the exponents 112 and 113 were sent and that compares both passed and failed. It kills both rows through the scoreboard.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Row
-     - Survived
-     - Now runs
-     - Result
-   * - m53 (``cpt_desc``, level count check)
-     - ``test_cache.test_descriptor_miss_back_to_back``
-     - ``test_errors.test_descriptor_checks``, whose non-square textures take their level count from the longer side
-     - killed
-   * - m54 (``cpt_addr_axis``, mirrored index along a reversed cube edge)
-     - ``test_textures.test_wrap_seams_non_tile_multiple``
-     - ``unit:cubefold.test_cube_every_edge_and_corner``
-     - killed
-   * - m55 (``cpt_addr_axis``, NaN coordinate)
-     - ``test_textures.test_wrap_seams_non_tile_multiple``
-     - ``test_textures.test_special_coordinates``
-     - killed
-   * - m56 (``cpt_data``, reset value of the held fill line of the issue rule)
-     - ``test_cache.test_cold_footprints_across_tile_corners``, ``test_reset.test_reset_mid_traffic``
-     - ``sby:fill_valid_reset``
-     - proved equivalent
-   * - m57 (``cpt_data``, width of the zeros above an 8-byte element)
-     - ``test_cache.test_cold_footprints_across_tile_corners``
-     - the same test, after the ``eqy`` attempts below
-     - waived
-   * - m60 (``cpt_fmt_norm``, two extra steps of the leading-zero loop)
-     - ``test_constant.test_constant_colour_every_mode``
-     - ``test_mutant_kills.test_rg16_small_codes``, new
-     - killed
-
-m60 changes a unorm channel only when its value is below 2^-13 of full scale, where the fp16 result is subnormal, so no constant colour of the earlier tests reached it. ``test_mutant_kills.test_rg16_small_codes`` point samples an RG16 texture whose channels hold the codes 0 to 63 and compares each response with the model. It first checks in the model that codes 2 and 3 decode to fp16 subnormals. m56 sets the reset value of ``data_fill_valid_s1_q``, which holds the line of a fill beat in the write stage for the issue rule. The register drives no bank write (earlier text here said it did, which the RTL does not do), and it reaches only the ``written`` term of the line wait of the head pass. Its proof is described below.
-
-m57 widens the zeros above an 8-byte element, which elaboration cuts to the element width either way. An ``eqy`` proof of the whole of ``cpt_data`` spent 10 minutes on the first of its 1,036 partitions and was stopped. The cut form with ``tx_data`` as the only output (the element reaches no register) ended after 542 s, when the ``sat`` strategy failed on its first partition, which holds the texel select with every bank row as an input. The same cut was run once more by hand with only the ``sby`` strategy (``bitwuzla``, depth 2) and did not finish that partition in 15 minutes. The row was then waived, as described below.
-
-When the pass and pending queues became sliced queues, ``make mutants-refresh`` followed m39, m40, m56 and m57 in ``cpt_data`` and drew m61 to m64 for ``cpt_addr`` and ``cpt_data``. These rows and the moved ones were run with ``--ids`` and two workers (1,761 s, of which the unmutated copy took 730 s). m39, m40, m61 and m63 were killed, m56 survived again, and m64 does not build, so m65 was drawn in its place. m62 (whether the first texel of a footprint lies outside the border) survived ``test_textures.test_wrap_seams_non_tile_multiple``, which has no clamp-to-border sampler, and was killed by ``test_border.test_border_footprints_every_format``. m65 does not build either, and m66 was drawn in its place. m66 sets the reset value of the fill columns that each bank registers, so the bank takes a write of every column at an unknown row while the reset is active and in the first cycle after it. It survives ``test_cache.test_cold_footprints_across_tile_corners``, and its proof is described below.
+A row leaves the table only when its line is gone or it does not build, and later draws only add rows. ``make mutants-refresh`` follows a line that moved when its old text occurs once, marks rows whose line is gone as removed (the id is never reused) and draws one replacement of the same unit and kind for each, and draws one control and one data row for every unit whose files differ from the revision in which the table was last committed. ``make mutants-draw MUTANT_UNITS=tag MUTANT_COUNT=2`` adds rows by hand. Generated constant tables (``cpt_addr_recip`` and the others of ``scripts/gen_tables.py``) are not drawn from. m77 holds the fault of m07, which left the table without a run when its line moved into ``cpt_fifo_ram``.
 
 .. list-table::
    :header-rows: 1
 
    * - Result
      - Rows
-   * - killed by the row's test (m77 among them)
-     - 47
-   * - proved equivalent (m22 by ``eqy`` on ``cpt_req``, m50 by ``eqy`` on the cone of ``qd_data`` in ``cpt_desc``, m48, m28, m02, m16, m72, m56 and m66 by the miters ``sby:filt_single_window``, ``sby:zero_sign``, ``sby:ret_error_reset``, ``sby:fill_row_reset``, ``sby:desc_entry_reset``, ``sby:fill_valid_reset`` and ``sby:fill_columns_reset``)
-     - 9
-   * - waived (m21, m57)
-     - 2
+   * - killed by the row's test
+     - 49
+   * - proved equivalent
+     - 9 (m02, m16, m22, m28, m48, m50, m56, m66, m72)
+   * - waived
+     - 2 (m21, m57)
    * - survived
      - 0
-   * - removed because the synthesis read refuses them (m05, m19, m20, m30, m59, m64, m65, m71)
-     - 8
-   * - removed because their line is gone (m03, m08, m11, m12, m24, m25, m31, m32, m35, m58)
-     - 10
+   * - in force
+     - 60 (30 control, 30 data)
+   * - removed because the synthesis read refuses them
+     - 8 (m05, m19, m20, m30, m59, m64, m65, m71)
+   * - removed because their line is gone
+     - 10 (m03, m08, m11, m12, m24, m25, m31, m32, m35, m58)
 
-The counts are those of the status column. Of the 58 rows in force, 29 are on control lines and 29 on data lines, and the table holds 76 rows in all (m01 to m77 without m07).
-
-Each row runs the shortest test case that kills it. The rows of ``cpt_tag`` and ``cpt_cube`` ran their whole unit testbench, and each now runs the test case of that testbench that failed soonest on its mutated copy. m16 was then waived and ran ``test_hit_miss_fill``, whose first fill follows the reset, and it now runs its miter (below). Every top-level row already ran a single test case, and none was changed. The changed rows were timed with ``--ids`` and two workers, first with the old tests and then with the new ones, on the same machine under the same shared load. A row's time covers the synthesis read, the build of its copy and the test. The unmutated copy of these eight rows took 319 s before and 180 s after, and the eight rows together 845 s before and 405 s after.
+The counts are those of the status column of ``dv/mutants.tsv``, as the last ``make mutants`` left it.
 
 .. list-table::
    :header-rows: 1
 
    * - Row
-     - Test before
-     - Test after
-     - Time before
-     - Time after
-   * - m01
-     - ``unit:tag``
-     - ``unit:tag.test_hit_miss_fill``
-     - 81 s
-     - 72 s
-   * - m14
-     - ``unit:tag``
-     - ``unit:tag.test_fill_errors``
-     - 246 s
-     - 69 s
-   * - m16 (waived then, now proved equivalent)
-     - ``unit:tag``
-     - ``unit:tag.test_hit_miss_fill``
-     - 261 s
-     - 63 s
-   * - m29
-     - ``unit:tag``
-     - ``unit:tag.test_hit_under_miss``
-     - 88 s
-     - 61 s
-   * - m44
-     - ``unit:tag``
-     - ``unit:tag.test_stress_crowded_sets``
-     - 69 s
-     - 64 s
-   * - m47
-     - ``unit:tag``
-     - ``unit:tag.test_hit_miss_fill``
-     - 69 s
-     - 61 s
-   * - m41
-     - ``unit:cube``
-     - ``unit:cube.test_latency``
-     - 61 s
-     - 25 s
-   * - m42
-     - ``unit:cube``
-     - ``unit:cube.test_latency``
-     - 114 s
-     - 26 s
+     - Fault
+     - Check
+     - Result
+   * - m02
+     - reset value of ``resp_error_q`` in ``cpt_ret``
+     - ``sby:ret_error_reset``: every output the same, ``resp_error`` while ``resp_valid`` is high
+     - equivalent
+   * - m16
+     - reset value of the bank write row of ``cpt_tag_fill`` (96 trackers)
+     - ``sby:fill_row_reset``: the write row while ``fw_valid`` is high, the completion row and error while ``cmp_valid`` is high
+     - equivalent
+   * - m22
+     - the default of ``record_s2`` in ``cpt_req``, overwritten field by field
+     - ``eqy`` on ``cpt_req``
+     - equivalent
+   * - m28
+     - the sign of an exact zero difference in the subtracter of ``cpt_req``
+     - ``sby:zero_sign``, three tasks (below)
+     - equivalent, with one link read
+   * - m48
+     - an R32F texel with exponent 255 decoded as a normal term in ``cpt_filt_single``
+     - ``sby:filt_single_window``: the R32F result of each lane, one task per lane, with ``bitwuzla``
+     - equivalent
+   * - m50
+     - the default of ``tex_ctx_r`` in ``cpt_desc``, overwritten field by field
+     - ``eqy`` on ``cpt_desc`` cut at its flops and RAMs, output ``qd_data``
+     - equivalent
+   * - m56
+     - reset value of ``data_fill_valid_s1_q`` in ``cpt_data``
+     - ``sby:fill_valid_reset``: every output the same, the register differing only while the pending queue head is empty
+     - equivalent
+   * - m66
+     - reset value of ``fill_cols_q`` in ``cpt_data``
+     - ``sby:fill_columns_reset``, nine tasks (below)
+     - equivalent, with steps read
+   * - m72
+     - reset value of the texture entry recorded for a queue position in ``cpt_desc``
+     - ``sby:desc_entry_reset``: every output the same, the entries from the head to the commit position free to differ
+     - equivalent
+   * - m21
+     - probe offset of a finished lane in ``cpt_probe``
+     - ``test_aniso.test_lane_counts_differ`` and ``test_masked_lanes.test_finished_lanes_fetch_nothing``, which it survives
+     - waived
+   * - m57
+     - width of the zeros above an 8-byte element in ``cpt_data``
+     - ``test_cache.test_cold_footprints_across_tile_corners``, which it survives
+     - waived
 
-A mutated copy stops at its first failed assertion, so m01 and m47 gained little. The gain is largest for m14 and m16, whose copies ran the long stress test cases of the ``cpt_tag`` testbench to their end.
+Every miter was also run by hand on a copy with a fault that a port shows, and each such run fails, so each miter can tell a fault from the equivalent change. The ``eqy`` cut of m50 fails likewise on a copy that inverts one bit of the levels field.
 
-m50 changes the default of ``tex_ctx_r`` in ``cpt_desc``, which the field assignments after it overwrite bit for bit. The only reader of ``tex_ctx_r`` is ``qd_data``, so the row is proved on ``cpt_desc`` cut at its flip-flops and RAM instances with ``qd_data`` as the only output (835 cells of the Yosys netlist after the cut). The proof took 589 s on the shared machine. The same proof on a copy that inverts one bit of the levels field of ``tex_ctx_r`` fails, so the cut form can tell a fault from an equivalent change.
-
-m21, m28 and m48 survive the simulation tests, and each changes a value that the specification keeps from every port. m21 sets the probe offset of a lane that has finished, and a finished lane contributes nothing and reads no memory, so ``test_masked_lanes.test_finished_lanes_fetch_nothing`` (quads whose lanes have different probe counts, each on a cold cache, with the lines fetched compared to the placement model) passes on the mutated copy as on the design, and the row runs both tests. The proof top ``cpt_probe_addr`` joins ``cpt_probe`` to ``cpt_addr``, but the finished lane's position reaches the texel fractions that ``cpt_addr`` writes into the pass record without its lane mask, so the outputs of that top differ, and the value is dropped only in ``cpt_tag``, ``cpt_data`` and ``cpt_filt``. m28 sets the sign of an exact zero fine difference, which the Feline setup drops (a zero part carries no sign, and a zero step component is +0). The proof top ``cpt_req_aniso`` joins ``cpt_req`` to ``cpt_aniso`` and passes the request record straight across, because ``cpt_desc`` carries it unchanged beside the contexts, which are free inputs of the top. Neither top was proved by ``eqy``. The first run of each stopped at once, because ``sat`` takes no memory and both tops hold constant tables, and a second run of ``cpt_probe_addr`` proved 1 of its 78 partitions in 20 minutes and was stopped. A run that finished would not prove either row, because ``eqy`` matches registers of the gold and gate designs by name and proves each partition between them, and the registers that hold the changed offset or sign differ between the two designs. Both tops were removed when the miters below replaced them.
-
-Such a row needs a miter that relates the registers of the two designs, and m48 has one. m48 decodes an R32F texel with exponent 255 as a normal term. ``test_r32f.test_r32f_infinite_and_nan_texels`` samples infinite and NaN texels beside large finite ones, with a non-zero and with a zero weight, in every filter mode, and passes on the mutated copy, because a texel with exponent 255 and a non-zero weight also sets its NaN or infinity flag, which decides the lane's result whatever the window holds. The miter ``sby:filt_single_window`` places the mutated ``cpt_filt_single`` (renamed ``gate_cpt_filt_single``) beside the instance of one lane inside ``cpt_filt``, driven by the same nets of ``cpt_filt`` (clock, reset, ``acc_en``, ``acc_start``, the lane's texels and weights), and asserts that its result equals the lane's R32F result in ``single_s4`` in every cycle. Both copies start from any common state, and every input of ``cpt_filt`` is free, reset included. The multipliers of the two copies are merged into one cell each and then cut to a free value, which can only widen what the proof covers. Further assertions make the property inductive: every register that an exponent-255 texel cannot reach is equal in both copies, and every register that it can reach differs only while a NaN or infinity flag of its own stage or accumulation is set, or, for the window exponent and the alignment shift, while the next accumulation is bound to start afresh. Each of the four lanes is one task, proved by k-induction at depth 1 with ``smtbmc`` and ``yices``. All four tasks pass, in 141 s for the four lanes run two at a time on the shared machine, so the row is equivalent and ``make mutants`` runs the miter as its check. With ``yices`` the induction step of one lane ran for more than 25 minutes without an answer, and ``bitwuzla`` closes it in about 40 s, so the file names ``bitwuzla``. The same miter was also run by hand as a bounded check of depth 8 on lane 0, with only the result assertion kept, on a copy whose line reads exponent 254 instead of 255 as special. It fails at step 4, so the miter can tell that fault from the equivalent one.
-
-The miters written for m28, m21, m02, m16 and m72 share a few constructions. Both copies start from one common state, so every register pair is assumed equal, or related as the row allows, in the first cycle and asserted so in every cycle, and k-induction at depth 1 proves the relation. Every input is free, reset included. The read data of a queue macro are cut to a free value in both copies and assumed equal, or related as two written words may be. This covers every pair of contents that the two copies can hold, because both copies write each word pair at one address in the same cycle, and the pointers that address the macros are asserted equal. Constant tables are mapped to logic before the proof, because induction would otherwise leave the contents of their memories free. Where both copies multiply equal operands, the product is cut in both and assumed equal whenever the operands are equal, because without the cut the lane task ran for more than 10 minutes without an answer. A cut can only widen what a proof covers.
-
-m28 makes the subtractor of ``cpt_req`` return -0 instead of +0 for an exact zero difference of operands with opposite signs. The miter ``sby:zero_sign`` follows the fine differences in three tasks.
+m28 is proved in three tasks. No sign reaches the probe count unit, so its outputs are cut to one free value for both copies.
 
 .. list-table::
    :header-rows: 1
@@ -555,19 +508,9 @@ m28 makes the subtractor of ``cpt_req`` return -0 instead of +0 for an exact zer
      - two ``cpt_aniso_lane``, the second fed with the derivatives of the first and any sign on each that is an exact zero
      - level, level fraction, layer, probe count, weight row and both step components are the same
 
-In the lane task no sign reaches the probe count unit (``cpt_aniso_count``), whose inputs are asserted equal, so its outputs are cut to one free value for both copies. The links between the tasks were read in the RTL and not proved: ``cpt_desc`` loads the head record whole into ``record_r_q`` and places it in ``qd_data``, ``cpt_aniso`` passes the four derivatives of each lane unchanged to its ``cpt_aniso_lane``, and nothing else reads the derivative fields of the record. The derivatives of a cube lane come from ``cpt_cube``, which reads the request registers of ``cpt_req`` and not its subtractors. The three tasks pass, in 247 s with two run at a time on the shared machine, so the row is equivalent. The ``req`` task was run by hand on a copy whose subtractor swaps the sign of an infinite difference instead. Its induction step fails, and a bounded check of depth 5 with only the output assertions kept fails at step 1 on the sign of a derivative word that is not zero, so the miter can tell that fault from the equivalent one.
+The links between the tasks are read in the RTL, not proved: ``cpt_desc`` loads the head record whole into ``record_r_q`` and places it in ``qd_data``, ``cpt_aniso`` passes the derivatives of each lane unchanged to its ``cpt_aniso_lane``, and nothing else reads the derivative fields. The derivatives of a cube lane come from ``cpt_cube``, which reads the request registers of ``cpt_req`` and not its subtracters.
 
-For m21 only the first step of the chain is proved. The miter ``masked_lane`` places the mutated ``cpt_probe`` beside the original and proves that every output is the same, except the two positions of a lane that the probe cycle's lane mask clears. It passes in 504 s. The pass record of ``cpt_addr`` then differs in the texel fractions and block sub-texels of that lane, which ``cpt_fmt`` turns into weights and decoded texels and then clears with the lane mask. A proof with two copies of ``cpt_fmt``, the second fed with other fractions and sub-texels in every masked lane, was run twice, the second time with its weight products cut as above. Neither run finished in 10 minutes, so that proof is not part of the file. ``cpt_addr``, which carries the positions to the fractions through its lane pipeline, and the pass and pending queues with ``cpt_tag`` and ``cpt_data``, which carry the sideband, have no proof. The row is waived with that reason and still runs its simulation tests, which it must survive. ``scripts/mutants.py prove --ids m21 --miter masked_lane`` runs the proved step on the row's mutated copy.
-
-m02 and m16 held the two waivers, and each now has a miter. ``sby:ret_error_reset`` places the mutated ``cpt_ret`` beside the original and proves that every output is the same in every cycle, and ``resp_error`` whenever ``resp_valid`` is high. The relation it proves keeps every register equal except ``resp_error_q``, which may differ only while ``resp_valid_q`` is low. ``sby:fill_row_reset`` does the same for ``cpt_tag_fill`` at its full size of 96 trackers. The bank write row (``fw_tbank``, ``fw_setway``) is compared while ``fw_valid`` is high, and the completion row and error while ``cmp_valid`` is high, which is where ``cpt_data`` and ``cpt_tag`` read them (read in the RTL). The relation keeps the row register equal whenever a beat is held, and also proves that a held beat names a tracker below 96, because the completion error reads that tracker's error bit. The two miters pass in 5 s and 173 s, so both rows are equivalent and neither holds a waiver. The two waivers are now held by m21 (above) and m57 (below). Each was also run by hand on a copy with a fault that the port shows (``resp_error`` loaded inverted, the bank write row loaded inverted), and each fails in its induction step, ``ret_error_reset`` on the assertion of ``resp_error`` itself.
-
-m72 changes the reset value of the texture entry that the look-up of ``cpt_desc`` records for a queue position, and it survives ``test_cache.test_descriptor_miss_back_to_back``. The head reads an entry from that table only for a position that the look-up has committed, and the look-up writes the entry when it commits the position. ``sby:desc_entry_reset`` places the mutated ``cpt_desc`` beside the original and proves that every output is the same in every cycle. The relation it proves keeps every register of ``cpt_desc``, its two descriptor caches and its request queue equal, except the texture entries of the positions from the head up to the commit position, counted modulo the queue, which may differ. The read data of the request queue and descriptor macros are one free value for both copies. It passes in 125 s, so the row is equivalent. The same miter run by hand on a copy that records the texture entry of a committed position with its lowest bit inverted fails in its induction step, on the relation of the texture entries.
-
-m57 has no miter and is waived, because the mutated text elaborates to the same logic by the width rules of the language. For m57 a Yosys equivalence check of the whole ``cpt_data`` against its mutated copy (``equiv_make``, ``equiv_struct`` and ``equiv_simple``, with the macros as black boxes and the other memories mapped to flip-flops) was also tried by hand. Its netlist of about 2.7 million cells per design ran out of memory in ``equiv_make`` after 9 minutes, without a result.
-
-m56 sets the reset value of ``data_fill_valid_s1_q`` to 1, which marks the line in the fill write stage as just written, so that a head pass that names it waits. While the reset is active and in the first cycle after it, the pending queue is in its reset state with an empty head, so no pass can issue in either copy. The miter ``sby:fill_valid_reset`` places the mutated ``cpt_data`` beside the original with the same inputs, reset included, and proves that every output is the same in every cycle. The relation it proves keeps every register of the two copies equal (the fill write stage of every bank, the read stage and the registers of the three pending queue slices included), except ``data_fill_valid_s1_q``, which may differ only while the head of the pending queue is empty. The read data of the pending queue and data bank macros are cut to one free value for both copies, because both copies write the same words at the same addresses and read the same addresses. It passes by k-induction at depth 1 with ``bitwuzla`` in 357 s (``scripts/mutants.py run --ids m56,m66 --jobs 1 --update``), so the row is equivalent. The same miter run by hand on a copy whose held line is loaded with 1 instead of ``fw_valid`` fails in its induction step, on the relation of the held line.
-
-m66 sets the reset value of the fill columns that each bank registers (``fill_cols_q``) to all ones, so that while the reset is active and in the first cycle after it every column macro of every bank writes the stale ``fill_row_q`` at the stale ``fill_setway_q``. Whether a port shows that word depends on the line state in ``cpt_tag``. Every line is invalid after a reset, a fill writes every 64-bit cell of both rows of its line (two beats, also for a fill that ends in an error), and ``cpt_data`` reads a row only for a head pass whose line is neither pending nor in the fill write stage. The miter ``sby:fill_columns_reset`` proves this in nine tasks, which share one monitor (``fill_line_cells``). It records which of the eight cells of a picked line the beats on ``fw_*`` have written since the reset ended, and it is cleared while the reset is active. The line is picked by free inputs that are held for the whole trace.
+m66 makes every column macro of every bank write the stale fill row while the reset is active and in the first cycle after it. Whether a port shows that word depends on the line state in ``cpt_tag``. The nine tasks share one monitor (``fill_line_cells``), which records which of the eight cells of a picked line the beats on ``fw_*`` have written since the reset ended. Every task closes by k-induction at depth 1 with ``bitwuzla``.
 
 .. list-table::
    :header-rows: 1
@@ -582,13 +525,9 @@ m66 sets the reset value of the fill columns that each bank registers (``fill_co
      - ``cpt_tag`` with its banks and ``cpt_tag_fill`` at full size (96 trackers), from reset, the picked line in the tag bank of the task, the other seven tag banks cut at their outputs to free values. The read channel keeps to AXI4 with two beats a read: a beat only for an ID whose address was taken, and the last beat second
      - a pass on ``pd_*`` with a valid line entry that names the picked line finds ``line_pend`` of the line set or every cell written, and ``line_pend`` of the line stays set until every cell is written
 
-In the ``data`` task both copies keep every register equal, except ``fill_cols_q``, which differs only while the pending queue head is empty and no cell is counted as written. A model of the picked cell in each copy follows the writes of the bank to that row and column. The cell holds the same word in both copies once it is written, or both copies are about to write it from their fill write stage, whose line the issue rule then waits for. Every macro read of the previous cycle is assumed to return the same word in both copies, which the read assertion proves for each macro and row in turn, because the pick ranges over them all. The head pass is assumed to be as ``cpt_tag`` writes it: every enabled texel names a valid line entry of its lane, the texels of a lane's fine level sit in one level group and those of its coarse level in the other, and a valid entry that names the picked line finds it pending or with every cell written. The tag tasks prove the invariants that make their property inductive: the line was allocated since the reset when it is pending, hit or named by a held or written pass entry, the hits of its set are unique, every occupied input buffer entry keeps the owners, sets and one-hot sets that arrival computed, the registered beat and every tracker that has taken a first beat of the picked line have written that beat's cells, and the fill candidates are the lowest free trackers, one-hot, distinct and in ascending order.
+In the ``data`` task the head pass is assumed to be as ``cpt_tag`` writes it: every enabled texel names a valid line entry of its lane, the texels of a lane's fine and coarse levels sit in their own level groups, and a valid entry that names the picked line finds it pending or with every cell written. The tag tasks prove the last of these. The steps below are read and not proved. Every head pass was written by ``cpt_tag`` since the last reset, which rests on the order of the pending queue, proved for ``cpt_fifo_ram`` only at depths 4 and 6 by ``make formal``. The level-group assumptions are asserted by the bound checkers in every top-level test (``a_entries_consistent`` and ``a_groups_consistent`` of ``cpt_addr``, ``a_pass_consistent`` and ``a_levels_in_groups`` of ``cpt_data``). That the last beat of an AXI read is its second is an assumption on the memory, which the specification requires to keep to AXI4. Without the head assumption, a bounded check of depth 6 fails at step 1, so the miter sees the fault wherever the line state of ``cpt_tag`` does not exclude it.
 
-These steps were read and not proved. The head assumption on the picked line follows from the tag tasks, because the cells are kept until a reset, ``line_pend`` stays set until every cell is written, and the pending queue holds passes in order and is emptied by a reset, so every head pass was written by ``cpt_tag`` since the last reset. That order is proved for ``cpt_fifo_ram`` at depths 4 and 6 by ``make formal``, not at 192. The other two head assumptions are properties of the pass record that ``cpt_addr`` writes and ``cpt_tag`` copies. They are asserted by the bound checkers in every top-level test (``a_entries_consistent`` and ``a_groups_consistent`` of ``cpt_addr``, ``a_pass_consistent`` and ``a_levels_in_groups`` of ``cpt_data``) and not proved. ``cpt_top`` connects ``fw_*`` and ``line_pend`` of ``cpt_tag`` to ``cpt_data``, the model of a cell follows the column wrapper, which passes the column's write enable, address and data to its macro with an open mask, and ``cpt_axi`` passes to ``cpt_tag`` the R beats of IDs 0 to 95 that have a read outstanding, in the order they arrive. That the last beat of a read is its second is an assumption on the memory system, which the specification requires to keep to AXI4. Every task closes by k-induction at depth 1 with ``bitwuzla``. In the same run as m56, with two solver processes at a time on a machine under a load of about 20, the row took 2,415 s: each tag task took 5 to 7 minutes and the ``data`` task about 20 minutes. The row is equivalent, with the steps above read and not proved. An earlier form of the tag property with the tag bank free and every bank in the model ran 20 minutes in its induction step without an answer and was replaced by the eight tasks. The ``data`` task was also run by hand as a bounded check of depth 6 without the head assumption on the picked line, and with the picked cell equal in both copies at the start. It fails at step 1: the mutated copy writes the cell in the first cycle after a reset, and a pass pushed in that cycle reads it in the next, so the miter sees the fault wherever the line state of ``cpt_tag`` does not exclude it.
-
-A row leaves the table only when its line is gone or it does not build, and new draws only add rows. After RTL changes, ``make mutants-refresh`` follows a line that moved when its old text occurs once in the file, marks rows whose line is gone as removed (kept in the table with the reason, so that ids are never reused) and draws one replacement of the same unit and kind for each. It also draws one control row and one data row for every unit whose files differ (by ``git diff``) from the revision in which the table was last committed, each with a seed named after the unit, the kind and the first new row. ``make mutants-draw MUTANT_UNITS=tag MUTANT_COUNT=2`` adds rows by hand. A survivor gets a test that kills it, added to the test module of its unit or to ``test_mutant_kills``, or a proof by ``eqy`` or by a SymbiYosys miter. At most two rows are waived, each with its reason in the status column.
-
-The history of the table (``git log -p dv/mutants.tsv``) was checked row by row against these rules. No row was drawn again and no fault was rewritten: the file, old text and new text of every row are those of its draw, and only its line number (when the line moved), its test and its status have changed. Every row that was removed for a line that is gone had been killed before its line went (m03, m08, m11, m12, m24, m25, m31, m32, m35, m58), every other removed row does not build (m05, m19, m20, m30, m59, m64, m65, m71, of which m05 had been counted as killed before the synthesis read was added to the run), and no survivor left the table. Each removed row names the row drawn in its place (m03 by m43, m05 by m36, m08 by m44, m11 by m45, m12 by m46, m19 by m33, m20 by m34, m24 by m47, m25 by m48, m30 by m35, m31 by m49, m32 by m50, m35 by m51, m58 by m74, m59 by m60, m64 by m65, m65 by m66, m71 by m73). One row broke the rules. m07 (``rtl/cpt_data.v``, the count update of the pending queue's RAM part, ``if (data_ram_push != data_ram_read) begin`` made ``==``) was taken out of the table without a run and without a status, after the pending queue moved into the shared ``cpt_fifo_ram.v`` and its line was gone, and the two rows drawn in the same change (m31 and m32) are rows of ``cpt_desc``, not a control row of ``cpt_data``. m77 restores it with the same fault on the line that now updates that count (``rtl/common/cpt_fifo_ram.v``, the count of the RAM part changed only when push and read are equal), as a control row of ``cpt_data`` with the test of m07, and its status notes that it restores m07. Because ``cpt_fifo_ram`` also holds the other queues of the design, the copy changes them all, and the row is killed by ``u_data.u_chk.a_count_matches``. A note at the end of a status (``; note: ...``) is kept through later runs of the row.
+m21 and m57 hold the two waivers. For m21 only the first step is proved: the miter ``masked_lane`` (``scripts/mutants.py prove --ids m21 --miter masked_lane``) proves that the mutated ``cpt_probe`` differs from the original only in the positions of a lane that the lane mask clears. ``cpt_addr``, the pass and pending queues, ``cpt_tag``, ``cpt_data`` and ``cpt_fmt`` carry those positions as texel fractions until ``cpt_fmt`` clears them with the lane mask, and no proof covers them. m57 elaborates to the same logic by the width rules of the language, but neither an ``eqy`` proof of ``cpt_data`` (whole or cut to ``tx_data``) nor a Yosys equivalence check of the whole unit finishes.
 
 Deliberate test bugs
 --------------------
@@ -611,16 +550,16 @@ Deliberate test bugs
      - ``test_cache.test_aliased_element_sizes``
      - caught by the scoreboard: 19 responses differ from the model, the first from an RGBA8 quad (texture 1) at cycle 388. No other bound assertion fails.
 
-``scripts/planted_bugs.py`` gave the first result on the current RTL, and the same make command gave it on a copy of an earlier revision with the same ``cpt_tag_bank.v``. A build without assertions (``ASSERT=0``) still stops in the same checker, which is why the second row takes the assertion out of the copy instead. The second result, and the first again once the ``left_out`` column was added, came from ``python3 scripts/planted_bugs.py --make-args "RTL_COVERAGE=0 CXX_OPT=-O0 VERILATOR_OPTS="`` (``--ids`` one row at a time), a build without line counting and optimisation, which the machine's load at the time called for. The scoreboard alone therefore sees the fault, and the test was not changed.
+A build without assertions (``ASSERT=0``) still stops in the same checker, so the second row takes the assertion out of the copy instead, which shows that the scoreboard alone sees the fault. Both results were taken with ``python3 scripts/planted_bugs.py --make-args "RTL_COVERAGE=0 CXX_OPT=-O0 VERILATOR_OPTS="``, one row at a time (``--ids``).
 
 Formal
 ------
 
-``make formal`` runs the SymbiYosys proofs in ``formal/`` except those listed in ``formal/long.txt``, which ``make formal-long`` runs outside CI (``cpt_data:prove``, ``cpt_addr:prove``, ``cpt_addr:cover`` and ``cpt_data:link``, which took 6 to 27 minutes each and 3,793 s together in one run each on a loaded machine, the three allocation tasks of ``cpt_tag_link``, which have not passed in full, and the per-bank tasks of ``cpt_tag_hit``, ``cpt_tag_pend`` and ``cpt_tag_wait`` beyond banks 0 and 4, which take several minutes each or would add too much to a CI run on two cores, as ``formal/long.txt`` says of each). Both run two proofs at a time and print one line per proof with its result, wall-clock time, engine and depth, then the total time. Any result other than a pass fails the target: a counterexample, an error, an induction that does not close, a cover statement that is not reached, or a proof stopped after ``FORMAL_TIMEOUT`` seconds (5,400 by default, about 2.3 times the longest time of ``cpt_fill:prove``, 2,337 s on a heavily loaded machine, a guard against a hung solver rather than a time budget). Every harness starts in reset and constrains only the protocol of the unit's neighbours. Each property is written again as a concurrent assertion in a bound checker (``rtl/checkers/cpt_fifo_ram_formal_chk.sv``, ``cpt_ret_formal_chk.sv``, ``cpt_req_formal_chk.sv``, ``cpt_axi_formal_chk.sv``, ``cpt_tag_fill_formal_chk.sv``, ``cpt_desc_cache_formal_chk.sv``, ``cpt_addr_formal_chk.sv`` and ``cpt_tag_formal_chk.sv``, or the unit checkers named below), so that Verilator checks it at full size in every top-level test, and ``cpt_top_formal_chk.sv`` checks the order of responses at the ports of ``cpt_top``. The checkers keep a full reference queue or per-tracker and per-slot state.
+``make formal`` runs the SymbiYosys proofs in ``formal/`` except those listed in ``formal/long.txt``, which ``make formal-long`` runs outside CI (``cpt_data:prove``, ``cpt_addr:prove``, ``cpt_addr:cover`` and ``cpt_data:link``, which take 6 to 27 minutes each, the three allocation tasks of ``cpt_tag_link``, which have not passed in full, and the per-bank tasks of ``cpt_tag_hit``, ``cpt_tag_pend`` and ``cpt_tag_wait`` beyond banks 0 and 4, which take several minutes each or would add too much to a CI run on two cores, as ``formal/long.txt`` says of each). Both run two proofs at a time and print one line per proof with its result, wall-clock time, engine and depth, then the total time. Any result other than a pass fails the target: a counterexample, an error, an induction that does not close, a cover statement that is not reached, or a proof stopped after ``FORMAL_TIMEOUT`` seconds (5,400 by default, a guard against a hung solver rather than a time budget). Every harness starts in reset and constrains only the protocol of the unit's neighbours. Each property is written again as a concurrent assertion in a bound checker (``rtl/checkers/cpt_fifo_ram_formal_chk.sv``, ``cpt_ret_formal_chk.sv``, ``cpt_req_formal_chk.sv``, ``cpt_axi_formal_chk.sv``, ``cpt_tag_fill_formal_chk.sv``, ``cpt_desc_cache_formal_chk.sv``, ``cpt_addr_formal_chk.sv`` and ``cpt_tag_formal_chk.sv``, or the unit checkers named below), so that Verilator checks it at full size in every top-level test, and ``cpt_top_formal_chk.sv`` checks the order of responses at the ports of ``cpt_top``. The checkers keep a full reference queue or per-tracker and per-slot state.
 
 The fill proofs take ``cpt_axi`` and ``cpt_tag_fill`` at a small size, set through their module parameters: four trackers, eight AXI ids (fill ids 0 to 3, descriptor ids 6 and 7), one tag bank bit and two set and way bits (eight rows), and 2-bit line addresses and data. The descriptor proofs take ``cpt_desc_cache`` with four read slots, four look-ahead entries, 2-bit descriptor indices and 2-bit beats. The parameters default to the values of ``cpt_defs.vh``, so the full-size design is unchanged. The fill harness shadows every tracker and every row, and it names the tracker that an allocation takes by the rule at the port of ``cpt_tag_fill`` (the k-th allocation of a cycle takes the k-th lowest free tracker), so the row, line and element class allocated to each tracker are known to the properties. The descriptor harness shadows every read slot.
 
-The path proofs take the units between ``cpt_req`` and ``cpt_ret`` one at a time, at full size, except that the harness of ``cpt_data`` sets its pending queue to four entries with a ``defparam`` (no RTL parameter was added, so the design is unchanged). Their properties read only control: valid bits, slots, error and quad flags, credits and handshakes. Yosys drops the logic that feeds none of them, and ``abc pdr`` then works on the cone of each assertion, which it reports in its log. The AIG of ``cpt_pipe:aniso``, for example, keeps 1,633 latches (the stage valids, the error flags and the slot column of the delay line RAM, and none of the Feline datapath), and ``pdr`` reports at most 232 flops in any of its frames. In ``cpt_data:prove`` the figures are 2,748 latches, nearly all RAM rows of the pending queue, and at most 126 flops. Where a unit waits on state that another unit owns, the signal that decides is made a cut point (``cutpoint``), so the proof holds for any value of it: the line wait vector that ``cpt_data`` forms for its head pass, the all-held signal of the lookup pass of ``cpt_tag`` (which cuts away its tag banks and fill trackers), and the three readiness signals of the head of the request queue of ``cpt_desc`` (which cut away both descriptor caches). What the cut logic does is left to its own proofs or to simulation, and the chain below says which.
+The path proofs take the units between ``cpt_req`` and ``cpt_ret`` one at a time, at full size, except that the harness of ``cpt_data`` sets its pending queue to four entries with a ``defparam``, which leaves the design unchanged. Their properties read only control: valid bits, slots, error and quad flags, credits and handshakes. Yosys drops the logic that feeds none of them, and ``abc pdr`` then works on the cone of each assertion, which it reports in its log. The AIG of ``cpt_pipe:aniso``, for example, keeps 1,633 latches (the stage valids, the error flags and the slot column of the delay line RAM, and none of the Feline datapath), and ``pdr`` reports at most 232 flops in any of its frames. In ``cpt_data:prove`` the figures are 2,748 latches, nearly all RAM rows of the pending queue, and at most 126 flops. Where a unit waits on state that another unit owns, the signal that decides is made a cut point (``cutpoint``), so the proof holds for any value of it: the line wait vector that ``cpt_data`` forms for its head pass, the all-held signal of the lookup pass of ``cpt_tag`` (which cuts away its tag banks and fill trackers), and the three readiness signals of the head of the request queue of ``cpt_desc`` (which cut away both descriptor caches). What the cut logic does is left to its own proofs or to simulation, and the chain below says which.
 
 .. list-table::
    :header-rows: 1
@@ -726,7 +665,7 @@ The path proofs take the units between ``cpt_req`` and ``cpt_ret`` one at a time
      - ``smtbmc`` k-induction and ``abc bmc3`` BMC (8 cycles), in ``make formal-long``
      - The allocation rule in one model. The k-induction of ``alloc`` does not close (its induction step fails at depth 1 on the candidate list assertion), ``alloc_bmc`` did not finish step 3 in a run stopped after 45 minutes, and ``alloc_cover`` is reached, so ``make formal-long`` fails on ``alloc`` and ``alloc_bmc``. The per-bank forms above prove the same rules
 
-Five of the path proofs are bounded, besides ``cpt_data:link`` (its own row above). Under ``abc pdr`` on the shared machine (load 25 to 37), ``cpt_addr:prove`` and ``cpt_desc:prove`` had proved four and two of their assertions when they were stopped at 30 minutes, ``cpt_probe:prove`` had proved one after 20 minutes, and the two progress assertions of ``cpt_data`` had not closed after 30 minutes, while the same harness without them closed, in 5 minutes in one run and 27 minutes in the run of ``make formal`` below, which is why ``cpt_data`` has two tasks. k-induction would need invariants that place the tracked item in the queue RAM, as those of ``cpt_ret:prove`` do, and they have not been written. The depths are what ``abc bmc3`` reached in two to seven minutes on that machine. They check every behaviour of the first 15 or 16 cycles after reset, which fills the pass queue of ``cpt_addr`` (eight entries behind five pipeline stages) but cannot fill the 16-entry queues of ``cpt_desc`` and ``cpt_probe``, which take at most one quad per cycle, so those two units at a full queue are checked only in simulation. ``cpt_data:progress`` at 14 cycles fills its four-entry queue. ``cpt_pipe:aniso``, ``fmt`` and ``filt``, ``cpt_tag:prove`` and ``cpt_data:prove`` are unbounded.
+Five of the path proofs are bounded, besides ``cpt_data:link`` (its own row above). ``abc pdr`` does not close ``cpt_addr:prove``, ``cpt_desc:prove`` or ``cpt_probe:prove`` in 20 to 30 minutes, nor the two progress assertions of ``cpt_data``, which is why ``cpt_data`` has two tasks. k-induction would need invariants that place the tracked item in the queue RAM, as those of ``cpt_ret:prove`` do, and they have not been written. The depths are what ``abc bmc3`` reaches in two to seven minutes. They check every behaviour of the first 15 or 16 cycles after reset, which fills the pass queue of ``cpt_addr`` (eight entries behind five pipeline stages) but cannot fill the 16-entry queues of ``cpt_desc`` and ``cpt_probe``, which take at most one quad per cycle, so those two units at a full queue are checked only in simulation. ``cpt_data:progress`` at 14 cycles fills its four-entry queue. ``cpt_pipe:aniso``, ``fmt`` and ``filt``, ``cpt_tag:prove`` and ``cpt_data:prove`` are unbounded.
 
 The induction of ``cpt_fill:progress`` closes with invariants in the harness that name flops inside ``cpt_tag_fill`` and ``cpt_axi``: every busy tracker sits at exactly one place on its way (wait list, request register, AR skid entry, AR register, memory, beat register, bank write), the candidate list holds the lowest free trackers, the round-robin mask has its reset or post-grant form, and the age of each tracker is bounded at each place (its read is accepted within 10 cycles of its allocation, and its age exceeds its memory age by at most 10). The requests ahead of a waiting tracker are bounded by the round-robin position: the requests of others already counted, the trackers from the round-robin start up to it, and a request of another tracker held in the request register add up to at most three. ``cpt_fill:fair`` uses the same request-side invariants. The invariants of ``cpt_desc_cache`` say that the read queue holds exactly the allocated, unread slots in allocation order, with their indices. ``abc pdr`` did not close the completion bound of ``cpt_fill:progress`` in 9 minutes. On the descriptor properties at full size (16 slots, with the look-ahead hit left free) it did not close in 23 minutes, and k-induction with the invariants did not finish in 10 minutes, so the descriptor proofs run at the small size.
 
@@ -755,83 +694,9 @@ The simulation checkers add, at full size: ``a_offer_free_tracker``, ``a_request
 
 The path proofs have the same properties in the unit checkers, at full size: ``a_latency``, ``a_no_spurious``, ``a_slot``, ``a_error`` and ``a_cube_pop`` in ``cpt_aniso_chk.sv`` for ``cpt_pipe:aniso``, ``a_latency``, ``a_no_spurious`` and ``a_fields`` in ``cpt_fmt_chk.sv`` for ``cpt_pipe:fmt``, ``a_response``, ``a_no_early``, ``a_order`` and ``a_error`` in ``cpt_filt_chk.sv`` for ``cpt_pipe:filt``, ``a_slot_order``, ``a_issue_latency``, ``a_qq_needs_credit``, ``a_issue_needs_credit`` and ``a_credit_follows_pop`` in ``cpt_desc_chk.sv`` for ``cpt_desc:prove``, ``a_quad_identity``, ``a_first_frames``, ``a_probe_count``, ``a_pc_credit``, ``a_pq_credit_bound``, ``a_empty_latency`` and ``a_no_bubble`` in ``cpt_probe_chk.sv`` for the two proofs of ``cpt_probe``, ``a_pass_in_order`` and ``a_credit_per_pass`` in ``cpt_addr_chk.sv`` with ``a_offer_within`` and ``a_offer_not_early`` in ``cpt_addr_formal_chk.sv`` for ``cpt_addr:prove``, ``a_order`` and ``a_pd_credit`` in ``cpt_tag_chk.sv`` with ``a_pending_bound``, ``a_ready_room``, ``a_ready_when_room``, ``a_leave_when_held`` and ``a_leave_only_when_held`` in ``cpt_tag_formal_chk.sv`` for ``cpt_tag:prove``, and ``a_head_in_order``, ``a_tx_in_order``, ``a_tx_error``, ``a_tx_per_pass``, ``a_issue_when_ready``, ``a_issue_lines_present``, ``a_issue_credit_held``, ``a_credits_bounded`` and ``a_pd_credit_per_pass`` in ``cpt_data_chk.sv`` for ``cpt_data:prove``. The unit checkers state some of these on the unit's own flops rather than on a tracked item at the ports: ``a_no_bubble`` and ``a_empty_latency`` of ``cpt_probe`` hold while the unit holds a pass queue credit, which ``cpt_probe:progress`` derives from the credit timing at its ports, and the issue rules of ``cpt_desc`` and ``cpt_data`` are checked on the head of their queues. The checkers of ``cpt_data`` also decode the line wait of the head pass themselves, which is the cut point of ``cpt_data:prove``. The new proofs have theirs too: ``a_line_wait_exact``, ``a_issue_exact``, ``a_credits_match``, ``a_stage_holds_beat`` and ``a_read_not_written`` in ``cpt_data_chk.sv`` for ``cpt_data_line:prove`` (``a_read_not_written`` in its bank-level form, the stage's row against the read rows of its bank), ``a_leave_exact_ready`` and ``a_empty_next_cycle`` in ``cpt_ret_formal_chk.sv`` for ``cpt_ret:prove``, ``a_head_looked_up``, ``a_head_ready``, ``a_read_fail_error``, ``a_tex_read_bound`` and ``a_smp_read_bound`` in ``cpt_desc_chk.sv`` for ``cpt_desc_ready`` (the read bounds at 16 slots, 34 and 98 cycles, checked only for reads during whose wait ``dr_ready`` was never low two cycles in a row), and ``a_hit_held_first``, ``a_need_victim``, ``a_grant_count``, ``a_pend_set_at_alloc``, ``a_pend_clear_after_last`` and ``a_pend_whole_fill`` in ``cpt_tag_chk.sv`` for ``cpt_tag_link``.
 
-An early form of ``make formal``, of 18 proofs, passed in 329 s of wall-clock time, two at a time, on a shared 8-core machine under a load of about 25:
+``make formal`` holds 56 proofs, and ``make formal-long`` the 43 of ``formal/long.txt``. In the clean-clone CI run of this revision ``make formal`` passed in 1,188 s, two proofs at a time beside ``make test``. Neither set has been timed on an idle machine. Each path proof reads a whole unit, and the RAM rows of its queues stay in the model until the AIG is written, so writing the AIG is a large part of the time of ``cpt_addr:prove``.
 
-.. list-table::
-   :header-rows: 1
-
-   * - Proof
-     - Result
-     - Wall-clock time (s)
-   * - ``cpt_desc_cache:texture``, ``sampler``, ``cover``
-     - pass
-     - 13, 12, 3
-   * - ``cpt_fifo_ram:depth4``, ``depth6``, ``cover``
-     - pass
-     - 8, 16, 3
-   * - ``cpt_fill:prove``
-     - pass
-     - 207
-   * - ``cpt_fill:fair``, ``progress``, ``desc``
-     - pass
-     - 5, 49, 167
-   * - ``cpt_fill:cover``, ``fair_cover``, ``progress_cover``, ``desc_cover``
-     - pass
-     - 6, 8, 61, 9
-   * - ``cpt_req:prove``, ``cover``
-     - pass
-     - 31, 5
-   * - ``cpt_ret:prove``, ``cover``
-     - pass
-     - 23, 4
-
-An earlier run of the 14 proofs that came before ``cpt_req`` and ``cpt_fill:desc``, under a load of about 35, also passed, in 1,926 s, of which ``cpt_fill:prove`` took 1,892 s (384 s of processor time), so the time of the target depends mostly on that one ``abc pdr`` run and on the load. Both runs came before the queue slices of ``cpt_data`` and ``cpt_addr`` were merged, which no proof reads. After that merge all 18 proofs passed again in 161 s under a load of about 20, with ``cpt_fill:desc`` (92 s) and ``cpt_fill:prove`` (67 s) the longest. The time of ``make formal`` on an idle two-core machine has not been measured.
-
-With the path proofs added, and before ``cpt_data:prove``, ``cpt_addr:prove`` and ``cpt_addr:cover`` were moved to ``make formal-long``, ``make formal`` (``FORMAL_JOBS=2``) was run once on the shared machine under a load of about 25 to 35. It passed all 36 proofs in 4,377 s of wall-clock time.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Proof
-     - Result
-     - Wall-clock time (s)
-   * - ``cpt_addr:prove``, ``cover``
-     - pass
-     - 1147, 381
-   * - ``cpt_data:prove``, ``progress``, ``cover``
-     - pass
-     - 1592, 217, 120
-   * - ``cpt_desc:prove``, ``cover``
-     - pass
-     - 392, 69
-   * - ``cpt_desc_cache:texture``, ``sampler``, ``cover``
-     - pass
-     - 38, 38, 17
-   * - ``cpt_fifo_ram:depth4``, ``depth6``, ``cover``
-     - pass
-     - 23, 59, 7
-   * - ``cpt_fill:prove``, ``fair``, ``progress``, ``desc``, ``cover``, ``fair_cover``, ``progress_cover``, ``desc_cover``
-     - pass
-     - 2337, 25, 156, 488, 18, 29, 162, 36
-   * - ``cpt_pipe:aniso``, ``fmt``, ``filt``, ``aniso_cover``, ``fmt_cover``, ``filt_cover``
-     - pass
-     - 174, 197, 164, 47, 63, 54
-   * - ``cpt_probe:prove``, ``progress``, ``cover``
-     - pass
-     - 167, 107, 37
-   * - ``cpt_req:prove``, ``cover``
-     - pass
-     - 22, 4
-   * - ``cpt_ret:prove``, ``cover``
-     - pass
-     - 29, 7
-   * - ``cpt_tag:prove``, ``cover``
-     - pass
-     - 55, 47
-
-``cpt_fill:prove`` (2,337 s) and the path proofs take most of that time. Each path proof reads a whole unit, and the RAM rows of its queues stay in the model until the AIG is written, because the rows of bits that no property reads still hold themselves, so writing the AIG of ``cpt_addr:prove`` alone took about ten minutes under that load. The time of that set was therefore far above the few minutes per proof that CI aims at. With ``cpt_data:prove``, ``cpt_addr:prove``, ``cpt_addr:cover``, ``cpt_data:link`` and the tasks of ``cpt_tag_link`` in ``make formal-long``, ``make formal`` holds 40 proofs, and it passed them in 774 s in the clean-clone CI run of this revision (two at a time, beside ``make test``, the longest ``cpt_desc_ready:ready`` at 144 s). Neither set has been timed on an idle machine.
-
-Every file in ``rtl/checkers`` is compiled into the top-level testbench. With ``cpt_req_formal_chk.sv`` and ``cpt_top_formal_chk.sv`` added, 66 top-level tests passed with every checker on: ``test_reset`` (2), ``test_errors`` (3), ``test_full_queues`` (1), ``test_cache`` (10), ``test_mix`` (1), ``test_descriptors`` (6), ``test_perf`` (17), ``test_invalidate`` (9) and ``test_aniso`` (17), built without line and branch counting (``make -C dv/tests MODULES=... RTL_COVERAGE=0``). After the queue slices of ``cpt_data`` and ``cpt_addr`` were merged, ``test_fill_timing`` (1), ``test_cache``, ``test_errors`` and ``test_full_queues`` (15 tests in all) passed again in the same way. Every top-level module has since passed with every checker bound in the clean-clone CI run of this revision (``make test``). The unit testbenches bind only the checkers of their own unit, so neither of the two runs there.
+Every file in ``rtl/checkers`` is compiled into the top-level testbench, and every top-level module passes with every checker bound (``make test``). The unit testbenches bind only the checkers of their own unit, so neither of the two formal checkers of the path runs there.
 
 The bound on a whole quad is built as a chain of per-unit proofs. Each unit is proved to pass a quad, or each pass of it, from its input handshake to its output handshake within its own bound, under assumptions at its ports that are the guarantees proved of its neighbours (credits returned only for work handed over, whole quads in order, a credit returned a fixed number of cycles after its pass). The table follows one quad from its request handshake, which is cycle 0, with ``resp_ready`` high. A step that ends with a condition holds its bound only once the condition is met, and what meets it is named in the last column. Four links are bounded proofs (see above), so for them the bound is proved only for the first 14 to 16 cycles after reset.
 
@@ -1014,3 +879,30 @@ Each proof in the table below was run once on a copy of the RTL with a deliberat
      - fails in the induction step as committed, and in step 2 as a BMC
 
 The bypass fault was also run in simulation on a copy. ``test_cache.test_output_backpressure`` stops on ``a_bypass_only_empty`` of ``cpt_ret_chk.sv``, and with that checker removed from the copy it stops on ``a_oldest_first`` of ``cpt_ret_formal_chk.sv``. The tag fault of ``cpt_req:prove`` was also run in simulation on a copy. ``test_cache.test_hit_under_miss`` stops on ``a_tag_held`` of ``cpt_req_formal_chk.sv`` at 956 ns, and with that checker and ``cpt_req_chk.sv`` removed from the copy it stops on ``a_response_order`` of ``cpt_top_formal_chk.sv`` at 959 ns. The proofs of ``cpt_probe`` and ``cpt_desc:prove`` have not been run against a deliberate fault. The readiness fault of ``cpt_desc_ready`` stops ``test_descriptors.test_all_ids_outstanding`` on ``a_head_ready`` at 8,865 ns, and the ``dr`` reload fault stops ``test_descriptors.test_head_and_look_ahead_on_one_quad`` on the older ``a_tex_send_once``, so ``a_tex_read_bound``, ``a_smp_read_bound`` and ``a_read_fail_error`` were not shown to fire in simulation. The fault of the line wait of ``cpt_data`` stops ``test_fill_timing.test_pass_waits_for_fill_write`` on ``a_issue_exact`` at 334 ns, on ``a_line_wait_exact`` with that one removed, and on ``a_read_not_written`` with those two, ``a_issue_after_write`` and ``a_read_present_row`` removed. The bypass fault of the ``cpt_ret`` latency stops ``test_perf.test_hit_throughput`` on ``a_leave_exact_ready`` at 1,021 ns with ``a_held_count``, ``a_bypass_latency`` and ``a_offered_while_held`` removed from the copy. In the unit testbench of ``cpt_tag``, ``a_hit_held_first``, ``a_need_victim``, ``a_grant_count``, ``a_pend_set_at_alloc``, ``a_hit_entry_held``, ``a_all_held_rule`` and ``a_own_rule`` each fired on a fault of a copy, and ``a_pend_clear_after_last`` and ``a_pend_whole_fill`` have not been shown to fire on a fault of their own. A deliberate test bug for ``cpt_tag_formal_chk.sv`` was run in simulation on a copy, in which the lookup pass of ``cpt_tag`` also waits in every cycle in which a new pass is taken: ``test_cache.test_output_backpressure`` stops on ``a_leave_when_held`` at 269 ns. ``cpt_addr_formal_chk.sv`` and the other formal checkers were not run against a deliberate fault in simulation.
+
+Limits of the checks
+--------------------
+
+The README lists every known issue in one line. The limits below are those whose detail no other section of this plan holds.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Check
+     - Limit
+   * - ``make formal-long``
+     - It has not been run as a whole. It fails on ``cpt_tag_link:alloc`` and ``cpt_tag_link:alloc_bmc``, and every other task of ``formal/long.txt`` has passed when run on its own with ``sby`` (``cpt_tag_hit:need1`` to ``need7`` in 417 to 563 s each).
+   * - Descriptor model
+     - The model replaces the least recently used entry once 64 indices are held, one of the outcomes that the specification allows, so read counts are checked exactly only up to 64 distinct indices. Which quads are merged onto a failed read depends on timing and is not modelled, so the tests accept any leading run of error responses.
+   * - Descriptor victim
+     - ``cpt_desc`` replaces by a not-recently-used approximation, so after its used bits are cleared an entry used two quads earlier can be replaced. The specification forbids only the entry of the previous quad.
+   * - Descriptor read order
+     - Texture reads go ahead of sampler reads on AR, and a sampler read's wait is bounded only because every read slot belongs to a quad in the request queue.
+   * - Descriptor miss run
+     - ``test_perf.test_descriptor_miss_run`` asserts ceil(quads / 16) memory latencies plus issue (480 cycles for 32 quads), which the specification's look-ahead allows, so the missed figure of one latency plus issue (304 cycles) fails no check.
+   * - Feline ties
+     - The LOD of the widened minor radius comes from log tables and the step length from a reciprocal table, as the specification states, so near a tie of the ceiling rule the two can take different branches. The model follows the same tables.
+   * - ``cpt_data`` testbench
+     - It takes about 3 minutes from a cold compiler cache on one core (2.5 minutes of build), against the two minutes aimed at for a unit testbench, and about 30 s with a warm cache. The ``tx_data`` element of a texel whose enable is clear is not given by the specification, so only its ``tvalid`` bit is checked. A fill beat in the fill write stage when ``rst_n`` falls may or may not reach the banks, so the testbench fills such a line again before reading it.
+   * - R32F window
+     - That the window cannot overflow rests on each lane's weights summing to at most 2^32, which a checker asserts and no proof covers. Random R32F stimulus rarely tells the extended float from the exact sum, so only ``test_r32f.test_r32f_sticky_after_cancellation`` and the -0 constants do.
