@@ -137,6 +137,56 @@ The block figures come from one ``make synth`` build in which some unit netlists
      - +1,269 ps
      - ``s_apb_paddr`` (port) to a table base register
 
+The table above is from the RTL before the queue write register. The units that hold a RAM-backed queue were synthesized again alone with it (``make synth-unit UNIT=<unit>``, ``NUM_CORES=2``). A unit alone takes the port budgets on every port, so its worst path can start or end at a port where the linked netlist has a neighbour's flop. The register-to-register slack is given beside it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Macros
+     - Setup slack WC, worst and register to register
+     - Worst path
+     - Hold slack BC
+   * - ``cpt_ret``
+     - 7,470
+     - 6
+     - +908.1 ps, +1,596.9 ps
+     - ``rs_data`` (port) to ``tag_rd_slot`` (port)
+     - -1.6 ps
+   * - ``cpt_desc``
+     - 57,998
+     - 42
+     - +673.0 ps, the request queue +815.8 ps
+     - ``la_valid_q`` of the texture cache to the read address of its descriptor RAM macro
+     - -10.7 ps (port ``dd_data`` to a descriptor cache macro)
+   * - ``cpt_probe``
+     - 67,253
+     - 32
+     - +111.4 ps, +574.4 ps
+     - ``qa_data`` (port, the empty-queue bypass) to the position logic of lane 3
+     - -1.6 ps
+   * - ``cpt_data``
+     - 226,671
+     - 292
+     - +850.9 ps, +1,333.0 ps
+     - ``line_pend`` (port) through ``pop`` to a head flop of the pending queue
+     - +1.7 ps
+   * - ``cpt_cube``
+     - 403,927
+     - 20
+     - +251.0 ps, +640.5 ps, the queue +862.8 ps
+     - ``cr_deriv_explicit`` (port) to a cross product of lane 1
+     - -1.6 ps
+   * - ``cpt_addr``
+     - 398,451
+     - 45
+     - +110.9 ps, the pass queue +1,165.3 ps
+     - stage 4 texel index to stage 5 line address
+     - -1.6 ps
+
+Every input pin of every queue macro in these six units has one start point, ``rd_en_q``, ``rd_ptr_q``, ``wr_en_q``, ``wr_addr_q`` or ``wr_data_q`` of its wrapper, with at most an inverter or a row select gate between, and the write masks are constants (traced with OpenSTA on the netlists). The read enable of the quad queue of ``cpt_probe``, which was its worst path, now has +1,336.7 ps. A write register flop drives its macro's write data pin directly, with 48.4 ps clock-to-output against the 50 ps hold of ``fakeregfile_32x46``, so these units miss hold by 1.6 ps before layout repairs it.
+
 Units timed alone against their own port delays miss hold where a port or flop drives a macro data pin with no gate between: ``cpt_data`` by 15.6 ps, ``cpt_addr`` by 1.9 ps and ``cpt_cube`` by 1.4 ps (``make synth-unit UNIT=<unit>``). The ``cpt_addr`` figure predates the present form of its probe fold. Hold is repaired in layout.
 
 Most of ``cpt_aniso`` is its eight exact centre dividers. The 32 texel decoders of ``cpt_fmt`` share one set of normalizers per decoder across formats, but most of the unit is the BC decoders, the sRGB tables and the weight products. ABC crashed with "ABC failed with status B" while mapping an earlier form of that decoder, and the cause is not known.
@@ -379,7 +429,7 @@ Synthesized alone by ``make synth-unit UNIT=<run>`` and timed against the port b
      - +342.0 ps
      - ``make synth-unit UNIT=cpt_tag/cpt_tag_bank``
 
-``cpt_tag_bank`` has not been laid out, because it needs about 18 GB and over an hour beside other work.
+TAGBANK_IMPL
 
 Gate-level checks
 -----------------

@@ -330,7 +330,49 @@ Every simulator build uses ``--x-initial unique --x-assign unique``, and every r
 
 Verilator models an asynchronous clear as an edge on the reset. The reset synchroniser comes up random like every other flop, and when its output starts low no unit flop or checker sees a falling reset, so the checkers that are disabled through a flop cleared by reset fired at the first clock edge. The testbench therefore sets the two synchroniser flops high at time zero, before ``rst_n`` falls. The synchronised reset then falls and clears every unit flop at once, as the asynchronous clear does in silicon. No other state is set by the testbench.
 
+The unit testbench of the RAM-backed queues (``dv/units/fifo``) holds ``cpt_fifo_ram`` at 16 x 265 and 192 x 383 bits and ``cpt_fifo_sliced`` with three slices at 16 x 1,321 and 192 x 1,149 bits, the sizes of the return, request and pending queues, and checks valid, count, full and the head word in every cycle against a Python queue. ``test_push_into_ram_while_head_drains`` pushes into the RAM while the head drains one entry a cycle, in 24 orders of push and pop, from row 0 and across the row wrap, so that the head takes a row in the cycle its write register writes it. A random test of 20,000 cycles fills and drains each queue at least three times, and a reset test releases eleven resets in traffic with a push in the first cycle after each. The two deliberate test bugs of the forward path (the head takes the write register, nothing is forwarded) fail the first test with 176 and 272 mismatches and stop on ``a_order`` of the bound checker.
+
 The unit testbenches start from random initial state as well. A ``rst_n`` that comes up low gives no falling edge, so the asynchronously reset flops would keep their random values until the first rising clock edge, and a checker that is disabled through such a flop fires at that edge. Every unit testbench therefore drives ``rst_n`` high for 1 ps and then low before its clock starts (``dv/units/reset_start.py``, and the same lines in the ``cpt_tag`` testbench).
+
+Test lengths
+------------
+
+The longest random tests run at a CI length in ``make test`` and at twice that in ``make test-long`` (``CPT_TEST_LENGTH=long``, outside CI), which writes into the same results folders. Coverage and the cover points are taken from the CI lengths. A value of ``CPT_TEST_LENGTH`` other than ``ci`` or ``long`` fails the test.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - CI length
+     - ``make test-long``
+   * - ``test_cache.test_long_random_stream_with_evictions``
+     - 500 quads
+     - 1,000 quads
+   * - ``test_aniso.test_random_aniso_traffic_gaussian``
+     - 150 quads
+     - 300 quads
+   * - ``test_mix.test_random_mix``
+     - 6 steps of 60 quads
+     - 6 steps of 120 quads
+   * - ``test_errors.test_random_fill_errors``
+     - 5 segments
+     - 8 segments
+   * - ``test_cube.test_cube_random_*`` (five tests)
+     - 3 phases of 24 quads
+     - 3 phases of 48 quads
+   * - ``test_formats.test_random_formats_2d``, ``test_random_formats_array``
+     - 18 and 15 quads per format
+     - 36 and 30 quads per format
+   * - ``cpt_data`` unit testbench, random traffic and mostly hits
+     - 4,000 and 3,000 cycles
+     - 8,000 and 6,000 cycles
+   * - ``cpt_fmt`` unit testbench, ``test_block_channel_pairs``
+     - every pair with an end at 0, 1, 254 or 255, every pair whose ends differ by at most one, and every fifth other pair, with every selector
+     - every endpoint pair
+
+Every mode, phase, invalidate kind and error phase of these tests runs at the CI length. The tests that a mutant row names, ``test_perf`` and the tests whose reach checks need their full length (``cpt_tag`` ``test_stress_wide_and_resets``, ``test_random_odd_sizes``, ``test_random_fill_errors_per_copy`` and ``test_cube_fill_error_per_copy``) run at one length only.
+
+The top-level and unit testbench models are built with ``--output-split-cfuncs 3000``, so that no generated scheduling function holds one compiler for minutes. A cold top-level build on two cores took 199 s with it and 681 s without (``make -C dv/tests build``, ``BUILD_JOBS=2``, on a shared machine), for 1 to 2.5% more processor time in simulation.
 
 Coverage
 --------
@@ -339,7 +381,7 @@ Coverage
 
 The target is 90% of lines and 90% of branches for the block. The report gives the same figures for each unit and holds each unit to 90% as well. Branches are the two arms of every ``if``, and every ``case`` item counts as a line. Exclusions are listed in ``dv/coverage_exclusions.tsv``, one file or one exactly matching source line per row, each with its reason. The generated constant tables are excluded whole, and so is the default of the cube edge table in ``cpt_addr_cube_edge``, which only the face codes 6 and 7 reach and ``cpt_cube`` never sends. A shortfall or an unhit cover point fails the target unless it is listed in ``dv/coverage_misses.tsv`` with its figure and reason. A listed miss is reported without failing, and a listed miss that is met is reported so that its row can be removed. The report also writes annotated sources and the list of unhit lines to ``build/coverage``.
 
-Coverage costs little in the test builds: the ``cpt_tag`` testbench (27 tests) runs in 1,100 s with it and 967 s without, and the top-level model grows from 82 MB to 106 MB of C++. The generated tables are built without coverage points, because with them the ``cpt_fmt`` model alone has 16 MB of C++ against 6.9 MB.
+Coverage costs little in the test builds: the ``cpt_tag`` testbench (27 tests) runs in 1,100 s with it and 967 s without, and the top-level model grows from 82 MB to about 125 MB of C++. The generated tables are built without coverage points, because with them the ``cpt_fmt`` model alone has 16 MB of C++ against 6.9 MB.
 
 The cover points are ``cover property`` statements in ``rtl/checkers/cpt_cover.sv``, which is bound into ``cpt_top`` and reads only its ports and the nets between the units. Descriptor fields are sampled on ``qd_data`` of quads without an error, probe counts and cube faces on ``qa_data``. The fill level of each credit loop is counted in the checker from the valid and credit nets of the loop, and fills and descriptor reads in flight from the AXI handshakes.
 
@@ -402,17 +444,17 @@ The mutant table (``dv/mutants.tsv``) holds one-line faults in the RTL, drawn wi
    * - ``sby:filt_single_window``
      - a SymbiYosys miter in ``dv/mutant_proofs/`` (a ``.sby`` file and one proof top per task). A proof top places the mutated module beside the original, or two copies of a unit that carries or reads the changed value with inputs that differ as that value may, and asserts that the values named in the row's status agree. Every task of the file must pass
 
-``make mutants`` first builds the unmutated copy and runs every row's check on it, which must pass and which times each step for the hang guards. It then takes every row on its own copy, side by side on all cores (``MUTANT_ARGS="--jobs N"`` limits them). The synthesis front end (``read_slang`` in Yosys) elaborates the mutated unit as its own top, and a mutant that it refuses does not build. The simulator is then built and the row's test is run. A row is killed when its test fails through the scoreboard, a bound assertion or the cycle watchdog of the testbench. A build error, a missing results file or a hang guard is no kill.
+``make mutants`` first checks every row's test on the unmutated design. A test that passed in the test step of the same run (``make test``, results in ``build/dv/results`` and ``build/units/results``) is taken from those results, with its time there, when every test case it names passed and the results are newer than every file under ``rtl/`` and ``dv/`` (the table and ``dv/mutant_proofs`` aside). Any other test runs on the unmutated copy, and a test that fails there fails the step. The unmutated copy is read by the synthesis front end, and its top-level model is built with the mutant build options, which fills the compiler cache for the mutant builds. The step then takes every row on its own copy, side by side on all cores (``MUTANT_ARGS="--jobs N"`` limits them). The synthesis front end (``read_slang`` in Yosys) elaborates the mutated unit as its own top, and a mutant that it refuses does not build. The simulator is then built and the row's test is run. A row is killed when its test fails through the scoreboard, a bound assertion or the cycle watchdog of the testbench. A build error, a missing results file or a hang guard is no kill.
 
 For an ``eqy`` or ``sby`` row the proof directory holds the original sources and the sources of the mutated copy with every module renamed ``gate_cpt_*``, so that one proof top can instantiate both. An ``eqy`` partition is proved by ``sat`` induction to depth 5, or by ``sby`` with ``smtbmc`` when it holds a constant table. The cut form proves the whole mutated unit equivalent only when the mutated net reaches nothing but the named outputs. A miter starts both copies from one common state, with every input free (reset included), assumes every register pair equal or related as the row allows, and proves the relation in every cycle by k-induction at depth 1. The read data of a queue macro are cut to one free value in both copies, because both copies write the same words at the same addresses. Constant tables are mapped to logic, and products of equal operands are cut to one free value. A cut can only widen what a proof covers.
 
-The run fails when a row's result differs from its status, when a row does not build or has no result, when a row in force is undecided, when more than two rows are waived and when fewer than 30 rows are in force. Each step of a row has a hang guard of four times the same step on the unmutated copy and at least 600 s. The top-level build of a mutated copy has its own guard of four times the unmutated build and at least an hour, because the compiler cache cannot serve the mutated unit. A proof has a guard of 5,400 s. A row that reaches a guard fails the run as a check that could not run. ``MUTANT_ARGS=--update`` writes the results into the status column, ``scripts/mutants.py prove --ids m22`` runs the proof of a row, and ``--miter NAME`` runs a named miter on the row's copy without changing the table.
+The run fails when a row's result differs from its status, when a row does not build or has no result, when a row in force is undecided, when more than two rows are waived and when fewer than 30 rows are in force. A row's test has a hang guard of four times its time in the test step (or on the unmutated copy) and at least 600 s. The model of a mutated copy is built first under a guard of its own: four times the unmutated top-level build and at least an hour for a top-level model, and an hour for a unit testbench model, because the compiler cache cannot serve the mutated unit. Every build, test and proof holds as many cores as it runs jobs, so the step never asks for more cores than the run has. Proofs start first, then top-level rows by the size of the mutated module's C++ in the unmutated build, then unit rows. A proof has a guard of 5,400 s. A row that reaches a guard fails the run as a check that could not run. ``MUTANT_ARGS=--update`` writes the results into the status column, ``scripts/mutants.py prove --ids m22`` runs the proof of a row, and ``--miter NAME`` runs a named miter on the row's copy without changing the table.
 
 A proof that has passed is not run again while nothing it reads has changed. ``scripts/mutants.py`` writes a record for each passing proof into ``dv/mutant_proofs/records.tsv`` (a generated file, committed): a SHA-256 key over the row, the proof's configuration, every file that the proof reads and the first version lines of ``yosys``, ``sby``, ``eqy``, ``yices-smt2`` and ``bitwuzla``. A row whose key equals its record is taken as equivalent without a run, and the run lists it. ``MUTANT_ARGS=--reprove`` runs every proof. A tool rebuilt under the same version line is not noticed. ``MUTANT_PROOF_JOBS`` (2 by default) sets the solver processes of one ``sby`` proof.
 
-Mutant builds keep the modules apart (``-fno-inline``), read the checkers from the worktree and take every module but the mutated one from the compiler cache of the unmutated build. Each mutant is compiled with one job at Verilator's default C++ optimization, because a model compiled at ``-O0`` simulates about eight times slower.
+Mutant builds keep the modules apart (``-fno-inline``) and leave out the dataflow pass (``-fno-dfg``), which renumbers temporaries across modules, so a mutant recompiles little more than its own module. They read the checkers from the worktree and take every module but the mutated one from the compiler cache of the unmutated build. Each mutant is compiled with one job at Verilator's default C++ optimization, because a model compiled at ``-O0`` simulates about eight times slower.
 
-A row leaves the table only when its line is gone or it does not build, and later draws only add rows. ``make mutants-refresh`` follows a line that moved when its old text occurs once, marks rows whose line is gone as removed (the id is never reused) and draws one replacement of the same unit and kind for each, and draws one control and one data row for every unit whose files differ from the revision in which the table was last committed. ``make mutants-draw MUTANT_UNITS=tag MUTANT_COUNT=2`` adds rows by hand. Generated constant tables (``cpt_addr_recip`` and the others of ``scripts/gen_tables.py``) are not drawn from. m77 holds the fault of m07, which left the table without a run when its line moved into ``cpt_fifo_ram``.
+A row leaves the table only when its line is gone or it does not build, and later draws only add rows. ``make mutants-refresh`` follows a line that moved when its old text occurs once, marks rows whose line is gone as removed (the id is never reused) and draws one replacement of the same unit and kind for each, and draws one control and one data row for every unit whose files differ from the revision in which the table was last committed. ``make mutants-draw MUTANT_UNITS=tag MUTANT_COUNT=2`` adds rows by hand. Generated constant tables (``cpt_addr_recip`` and the others of ``scripts/gen_tables.py``) are not drawn from. m81 holds the count fault of m07 and m77, whose lines are gone: the count update of the pending queue moved into ``cpt_fifo_ram`` (m77) and then into its ``ram_count_next`` line (m81), which the queue testbench kills. Every row of a unit with a testbench of its own runs against that testbench, except m53 and m74, which survive their unit testbench and keep their top-level test, and m57, which survives both.
 
 .. list-table::
    :header-rows: 1
@@ -420,7 +462,7 @@ A row leaves the table only when its line is gone or it does not build, and late
    * - Result
      - Rows
    * - killed by the row's test
-     - 49
+     - 50
    * - proved equivalent
      - 9 (m02, m16, m22, m28, m48, m50, m56, m66, m72)
    * - waived
@@ -428,11 +470,11 @@ A row leaves the table only when its line is gone or it does not build, and late
    * - survived
      - 0
    * - in force
-     - 60 (30 control, 30 data)
+     - 61 (31 control, 30 data)
    * - removed because the synthesis read refuses them
      - 8 (m05, m19, m20, m30, m59, m64, m65, m71)
    * - removed because their line is gone
-     - 10 (m03, m08, m11, m12, m24, m25, m31, m32, m35, m58)
+     - 11 (m03, m08, m11, m12, m24, m25, m31, m32, m35, m58, m77)
 
 The counts are those of the status column of ``dv/mutants.tsv``, as the last ``make mutants`` left it.
 
@@ -555,7 +597,7 @@ A build without assertions (``ASSERT=0``) still stops in the same checker, so th
 Formal
 ------
 
-``make formal`` runs the SymbiYosys proofs in ``formal/`` except those listed in ``formal/long.txt``, which ``make formal-long`` runs outside CI (``cpt_data:prove``, ``cpt_addr:prove``, ``cpt_addr:cover`` and ``cpt_data:link``, which take 6 to 27 minutes each, the three allocation tasks of ``cpt_tag_link``, which have not passed in full, and the per-bank tasks of ``cpt_tag_hit``, ``cpt_tag_pend`` and ``cpt_tag_wait`` beyond banks 0 and 4, which take several minutes each or would add too much to a CI run on two cores, as ``formal/long.txt`` says of each). Both run two proofs at a time and print one line per proof with its result, wall-clock time, engine and depth, then the total time. Any result other than a pass fails the target: a counterexample, an error, an induction that does not close, a cover statement that is not reached, or a proof stopped after ``FORMAL_TIMEOUT`` seconds (5,400 by default, a guard against a hung solver rather than a time budget). Every harness starts in reset and constrains only the protocol of the unit's neighbours. Each property is written again as a concurrent assertion in a bound checker (``rtl/checkers/cpt_fifo_ram_formal_chk.sv``, ``cpt_ret_formal_chk.sv``, ``cpt_req_formal_chk.sv``, ``cpt_axi_formal_chk.sv``, ``cpt_tag_fill_formal_chk.sv``, ``cpt_desc_cache_formal_chk.sv``, ``cpt_addr_formal_chk.sv`` and ``cpt_tag_formal_chk.sv``, or the unit checkers named below), so that Verilator checks it at full size in every top-level test, and ``cpt_top_formal_chk.sv`` checks the order of responses at the ports of ``cpt_top``. The checkers keep a full reference queue or per-tracker and per-slot state.
+``make formal`` runs the SymbiYosys proofs in ``formal/`` except those listed in ``formal/long.txt``, which ``make formal-long`` runs outside CI (``cpt_data:prove``, ``cpt_addr:prove``, ``cpt_addr:cover`` and ``cpt_data:link``, which take 6 to 27 minutes each, the three allocation tasks of ``cpt_tag_link``, which have not passed in full, and the per-bank tasks of ``cpt_tag_hit``, ``cpt_tag_pend`` and ``cpt_tag_wait`` beyond banks 0 and 4, which take several minutes each or would add too much to a CI run on two cores, as ``formal/long.txt`` says of each). Both run two proofs at a time, the proofs that ``formal/run.sh`` lists as the longest first and the rest in file order, and print one line per proof with its result, wall-clock time, engine and depth, then the total time. Any result other than a pass fails the target: a counterexample, an error, an induction that does not close, a cover statement that is not reached, or a proof stopped after ``FORMAL_TIMEOUT`` seconds (5,400 by default, a guard against a hung solver rather than a time budget). Every harness starts in reset and constrains only the protocol of the unit's neighbours. Each property is written again as a concurrent assertion in a bound checker (``rtl/checkers/cpt_fifo_ram_formal_chk.sv``, ``cpt_ret_formal_chk.sv``, ``cpt_req_formal_chk.sv``, ``cpt_axi_formal_chk.sv``, ``cpt_tag_fill_formal_chk.sv``, ``cpt_desc_cache_formal_chk.sv``, ``cpt_addr_formal_chk.sv`` and ``cpt_tag_formal_chk.sv``, or the unit checkers named below), so that Verilator checks it at full size in every top-level test, and ``cpt_top_formal_chk.sv`` checks the order of responses at the ports of ``cpt_top``. The checkers keep a full reference queue or per-tracker and per-slot state.
 
 The fill proofs take ``cpt_axi`` and ``cpt_tag_fill`` at a small size, set through their module parameters: four trackers, eight AXI ids (fill ids 0 to 3, descriptor ids 6 and 7), one tag bank bit and two set and way bits (eight rows), and 2-bit line addresses and data. The descriptor proofs take ``cpt_desc_cache`` with four read slots, four look-ahead entries, 2-bit descriptor indices and 2-bit beats. The parameters default to the values of ``cpt_defs.vh``, so the full-size design is unchanged. The fill harness shadows every tracker and every row, and it names the tracker that an allocation takes by the rule at the port of ``cpt_tag_fill`` (the k-th allocation of a cycle takes the k-th lowest free tracker), so the row, line and element class allocated to each tracker are known to the properties. The descriptor harness shadows every read slot.
 
@@ -758,7 +800,7 @@ Descriptor reads take priority over fills on the AR channel, so in ``cpt_fill:de
 
 The induction invariants of ``cpt_req:prove``, ``cpt_ret:prove``, ``cpt_fill:fair``, ``cpt_fill:progress``, ``cpt_tag:prove`` and the descriptor proofs name flops inside the units, so a change to those internals needs the invariants updated. The invariants of ``cpt_tag:prove`` place the tracked pass in the two-entry input buffer of ``cpt_tag`` by its read pointer and tie the pending queue credit counter to the count of passes held by ``cpt_data``. The path harnesses also name the cut points and a few internal signals in their properties (the read stage valid of ``cpt_desc`` and ``cpt_data``, the readiness of the head of ``cpt_desc``, the line wait vector of ``cpt_data`` and the all-held signal of ``cpt_tag``). ``cpt_fill:prove`` uses only the ports of ``cpt_axi`` and ``cpt_tag_fill``.
 
-Each proof in the table below was run once on a copy of the RTL with a deliberate test bug, which is never applied to the design. ``cpt_fifo_ram:depth6``, ``cpt_desc_cache:sampler``, ``cpt_pipe:fmt``, ``cpt_data:progress``, ``cpt_desc:prove``, ``cpt_probe:prove``, ``cpt_probe:progress`` and the k-induction tasks of ``cpt_tag_link`` have not been run against a deliberate fault. These runs have no make target, and their copies are not kept in the repository (``dv/planted_bugs.tsv`` holds only the two simulation rows of Deliberate test bugs). The new proofs were run as a BMC of the copy, with the induction invariants taken out of the copied harness so that the failing assertion is the property itself, and the path proofs as BMCs with ``abc bmc3`` (``cpt_tag:prove`` with ``smtbmc``):
+Each proof in the table below was run once on a copy of the RTL with a deliberate test bug, which is never applied to the design. ``cpt_desc_cache:sampler``, ``cpt_pipe:fmt``, ``cpt_data:progress``, ``cpt_desc:prove``, ``cpt_probe:prove``, ``cpt_probe:progress`` and the k-induction tasks of ``cpt_tag_link`` have not been run against a deliberate fault. These runs have no make target, and their copies are not kept in the repository (``dv/planted_bugs.tsv`` holds only the two simulation rows of Deliberate test bugs). The new proofs were run as a BMC of the copy, with the induction invariants taken out of the copied harness so that the failing assertion is the property itself, and the path proofs as BMCs with ``abc bmc3`` (``cpt_tag:prove`` with ``smtbmc``):
 
 .. list-table::
    :header-rows: 1
@@ -769,6 +811,12 @@ Each proof in the table below was run once on a copy of the RTL with a deliberat
    * - ``cpt_fifo_ram:depth4``
      - the second head flop loads the push data where it should load the RAM word
      - fails on the order assertion at cycle 7
+   * - ``cpt_fifo_ram:depth4``, ``depth6``
+     - the head takes the write register in place of the forward register when the row being read is the one being written
+     - both fail on the order assertion at step 7
+   * - ``cpt_fifo_ram:depth4``, ``depth6``
+     - nothing is forwarded, so a read of the row being written takes the macro's old word
+     - fail on the order assertion at steps 7 and 8
    * - ``cpt_ret:prove``
      - the bypass is taken while the return queue holds quads
      - induction fails, and a 12-cycle BMC of the copy breaks the count of held quads at cycle 5
@@ -903,6 +951,6 @@ The README lists every known issue in one line. The limits below are those whose
    * - Feline ties
      - The LOD of the widened minor radius comes from log tables and the step length from a reciprocal table, as the specification states, so near a tie of the ceiling rule the two can take different branches. The model follows the same tables.
    * - ``cpt_data`` testbench
-     - It takes about 3 minutes from a cold compiler cache on one core (2.5 minutes of build), against the two minutes aimed at for a unit testbench, and about 30 s with a warm cache. The ``tx_data`` element of a texel whose enable is clear is not given by the specification, so only its ``tvalid`` bit is checked. A fill beat in the fill write stage when ``rst_n`` falls may or may not reach the banks, so the testbench fills such a line again before reading it.
+     - The ``tx_data`` element of a texel whose enable is clear is not given by the specification, so only its ``tvalid`` bit is checked. A fill beat in the fill write stage when ``rst_n`` falls may or may not reach the banks, so the testbench fills such a line again before reading it.
    * - R32F window
      - That the window cannot overflow rests on each lane's weights summing to at most 2^32, which a checker asserts and no proof covers. Random R32F stimulus rarely tells the extended float from the exact sum, so only ``test_r32f.test_r32f_sticky_after_cancellation`` and the -0 constants do.
