@@ -356,15 +356,15 @@ A part's ports get the block's port budgets, which is more than its neighbours i
      - 84.8 min, 7.2 GB
      - ``make pnr PNR_RUNS=cpt_addr/cpt_addr_probe_fold``
    * - ``cpt_tag/cpt_tag_bank``
-     - not run
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     - ``make pnr PNR_RUNS=cpt_tag/cpt_tag_bank``
+     - 40,282
+     - 0
+     - 8,637 um2
+     - -1.1 ps, +485.3 ps
+     - +83.3 ps, +37.3 ps
+     - +953.1 ps, +1,357.1 ps; +22.1 ps, +15.5 ps (736 reset pins)
+     - 0 (every net routed)
+     - 38.2 min, 11.0 GB
+     - ``make pnr PNR_RUNS=cpt_tag/cpt_tag_bank CPT_FLOW_ARGS="CORE_UTILIZATION=55 SETUP_SLACK_MARGIN=40"``
    * - ``cpt_fmt/cpt_fmt_texel``
      - 9,816
      - 0
@@ -429,7 +429,7 @@ Synthesized alone by ``make synth-unit UNIT=<run>`` and timed against the port b
      - +342.0 ps
      - ``make synth-unit UNIT=cpt_tag/cpt_tag_bank``
 
-TAGBANK_IMPL
+The tag bank misses setup at the slow corner in both of its attempts, on the combinational path from the input ``lk_set_oh`` (the one-hot set of a lookup) through the victim choice to the output ``lk_vic_way``. At the default 40% utilization it routed 40,649 cells on 11,869 um2 with -24.0 ps (60.7 min, 12.2 GB), a quarter of the path being the fanout buffers of the set input. At 55% with a setup repair margin of 40 ps (the row above) it misses by 1.1 ps. Inside ``cpt_tag`` the set comes from the lookup buffer registers and the victim way goes on into stage 1 logic, so the part's two port budgets of 750 ps each stand for neighbours that take less. The fix in the RTL is a register at the bank's set input, which moves the buffer register of the lookup into the bank, and it has not been made.
 
 Gate-level checks
 -----------------

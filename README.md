@@ -107,7 +107,7 @@ The block is far past 40,000 cells, so `make pnr` lays it out unit by unit. `cpt
 | `cpt_desc`, request queue | failed before the queue write register (routing congestion at 40%, hold repair at 20% utilization) | `make pnr PNR_RUNS=cpt_desc/cpt_fifo_sliced:DEPTH=16,WIDTH=1321,SLICES=3` |
 | `cpt_probe`, quad queue | failed before the queue write register (routing congestion at 30%, detailed routing unfinished at 35%) | `make pnr PNR_RUNS=cpt_probe/cpt_fifo_ram:DEPTH=16,WIDTH=1429` |
 | `cpt_data`, pending queue | failed before the queue write register (hold repair at 30%, detailed placement at 40%) | `make pnr PNR_RUNS=cpt_data/cpt_fifo_sliced:DEPTH=192,WIDTH=1149,SLICES=3` |
-| `cpt_tag`, one of 8 tag banks | TAGBANK_RESULT | `make pnr PNR_RUNS=cpt_tag/cpt_tag_bank` |
+| `cpt_tag`, one of 8 tag banks | failed in two attempts, best setup -1.1 ps at WC (port `lk_set_oh` to port `lk_vic_way`), hold +37.3 ps, 0 DRC | `make pnr PNR_RUNS=cpt_tag/cpt_tag_bank` |
 
 Slack is the worst of the WC and BC corners.
 
@@ -151,7 +151,7 @@ Each line is a failing or missing check, a missed figure or a weakness, with its
 - Layout covers each unit but three only in part, because the units are too large to route here, so the rest (the data banks among it) is not placed or routed.
 - The queue runs of `cpt_desc`, `cpt_probe` and `cpt_data` failed before the queue write register, because a wide queue alone has over 2,300 edge pins and ports that drive macro data pins, and they have not been run with it.
 - `cpt_desc`, `cpt_probe` and `cpt_req` are not laid out whole, the data bank, pending queue, pass queue, delay RAM and cube queue are in no run, and `cpt_data_bank` and a module of the `cpt_aniso` delay RAM do not exist yet, because the layout of the block as parts is not finished.
-- TAGBANK_ISSUE
+- The tag bank run misses setup at WC by 1.1 ps after two attempts, on the combinational path from the input `lk_set_oh` to the output `lk_vic_way`, because a part laid out alone gives each port 30% of the cycle where its neighbours in `cpt_tag` take less.
 - `make synth` of the whole block, `make gl-reset` and `make gl-test` have not been run on the six units with the queue write register, and `cpt_ret` has not been laid out again, because they need long runs that this revision has not had.
 - The write register drives each queue macro's write data from a flop with 48.4 ps clock-to-output against the 50 ps hold of `fakeregfile_32x46`, so the units alone miss hold by 1.6 ps before layout repairs it (`make synth-unit`).
 - The queue macros read their oldest row in every cycle in which the RAM holds an entry, even while the head is full, so they spend read power that a read decided from `pop` would save.
