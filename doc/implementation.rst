@@ -429,7 +429,7 @@ Synthesized alone by ``make synth-unit UNIT=<run>`` and timed against the port b
      - +342.0 ps
      - ``make synth-unit UNIT=cpt_tag/cpt_tag_bank``
 
-The tag bank misses setup at the slow corner in both of its attempts, on the combinational path from the input ``lk_set_oh`` (the one-hot set of a lookup) through the victim choice to the output ``lk_vic_way``. At the default 40% utilization it routed 40,649 cells on 11,869 um2 with -24.0 ps (60.7 min, 12.2 GB), a quarter of the path being the fanout buffers of the set input. At 55% with a setup repair margin of 40 ps (the row above) it misses by 1.1 ps. Inside ``cpt_tag`` the set comes from the lookup buffer registers and the victim way goes on into stage 1 logic, so the part's two port budgets of 750 ps each stand for neighbours that take less. The fix in the RTL is a register at the bank's set input, which moves the buffer register of the lookup into the bank, and it has not been made.
+The tag bank misses setup at the slow corner in both of its attempts, on the combinational path from the input ``lk_set_oh`` (the one-hot set of a lookup) through the victim choice to the output ``lk_vic_way``. At the default 40% utilization it routed 40,649 cells on 11,869 um2 with -24.0 ps (60.7 min, 12.2 GB), a quarter of the path being the fanout buffers of the set input. At 55% with a setup repair margin of 40 ps (the row above) it misses by 1.1 ps. Inside ``cpt_tag`` the set comes from the lookup buffer registers and the victim way goes on into stage 1 logic, so the part's two port budgets of 750 ps each stand for neighbours that take less. A fix in the RTL would place a register at the bank boundary on this path without adding a cycle to the lookup, and none has been made.
 
 Gate-level checks
 -----------------
