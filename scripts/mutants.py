@@ -734,10 +734,34 @@ def prove_copy(row, name, timeout, use_records, record):
     return row, "not proved", "%s, see %s" % (description, os.path.relpath(log, ROOT)), elapsed
 
 
+def prune_tree(name):
+    """Removes a row's copy once its result is in, all but the logs at its top, so that the run holds the models of
+    the rows in progress only and not of every row (a top-level model takes about a gigabyte)."""
+    tree = os.path.join(BUILD, name)
+    if not os.path.isdir(tree):
+        return
+    for entry in os.listdir(tree):
+        path = os.path.join(tree, entry)
+        if os.path.islink(path) or (os.path.isfile(path) and entry.endswith(".log")):
+            continue
+        if os.path.isdir(path):
+            shutil.rmtree(path, ignore_errors=True)
+        else:
+            os.remove(path)
+
+
 def run_one(row, jobs, guards, use_records=True):
     """Result of one row. guards holds the hang guard of each step: read, build and test."""
     if is_proof(row):
         return prove_one(row, PROOF_GUARD, use_records)
+    try:
+        return run_in_tree(row, jobs, guards)
+    finally:
+        prune_tree(row["id"])
+
+
+def run_in_tree(row, jobs, guards):
+    """Result of one simulated row, in its own copy of the rtl."""
     tree = make_tree(row["id"], row)
     if tree is None:
         return row, "line gone", "old text not at line %s, run make mutants-refresh" % row["line"], 0.0
