@@ -335,8 +335,18 @@ A part's ports get the block's port budgets, which is more than its neighbours i
      -
      -
      - ``make pnr PNR_RUNS=cpt_probe/cpt_fifo_ram:DEPTH=16,WIDTH=1429``
+   * - ``cpt_cube/cpt_fifo_ram``
+     - 24,207
+     - 20
+     - 11,963 um2
+     - +679.9 ps, +1,230.7 ps
+     - +51.8 ps, +15.7 ps
+     - recovery +1,633.9 ps, +1,702.5 ps; removal +67.9 ps, +28.9 ps
+     - 0 (every net routed)
+     - 37.9 min, 8.9 GB
+     - ``make pnr PNR_RUNS=cpt_cube/cpt_fifo_ram:DEPTH=32,WIDTH=916``
    * - ``cpt_data/cpt_fifo_sliced``
-     - failed
+     - failed: clock tree synthesis stops at the flow's buffer limit after 7,113 hold buffers (40% utilization, with the write register)
      -
      -
      -

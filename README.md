@@ -106,7 +106,8 @@ The block is far past 40,000 cells, so `make pnr` lays it out unit by unit. `cpt
 | `cpt_fmt`, one of 32 texel decoders | pass, setup +121.0 ps, hold +32.7 ps, 0 DRC | `make pnr PNR_RUNS=cpt_fmt/cpt_fmt_texel` |
 | `cpt_desc`, request queue | failed before the queue write register (routing congestion at 40%, hold repair at 20% utilization) | `make pnr PNR_RUNS=cpt_desc/cpt_fifo_sliced:DEPTH=16,WIDTH=1321,SLICES=3` |
 | `cpt_probe`, quad queue | failed before the queue write register (routing congestion at 30%, detailed routing unfinished at 35%) | `make pnr PNR_RUNS=cpt_probe/cpt_fifo_ram:DEPTH=16,WIDTH=1429` |
-| `cpt_data`, pending queue | failed before the queue write register (hold repair at 30%, detailed placement at 40%) | `make pnr PNR_RUNS=cpt_data/cpt_fifo_sliced:DEPTH=192,WIDTH=1149,SLICES=3` |
+| `cpt_data`, pending queue | failed: clock tree synthesis stops at the flow's hold buffer limit (7,113 buffers inserted, 40% utilization) | `make pnr PNR_RUNS=cpt_data/cpt_fifo_sliced:DEPTH=192,WIDTH=1149,SLICES=3` |
+| `cpt_cube`, cube queue (32 x 916) | pass, setup +679.9 ps, hold +15.7 ps, recovery +1,633.9 ps, removal +28.9 ps, 0 DRC, 24,207 cells, 20 macros | `make pnr PNR_RUNS=cpt_cube/cpt_fifo_ram:DEPTH=32,WIDTH=916` |
 | `cpt_tag`, one of 8 tag banks | failed in two attempts, best setup -1.1 ps at WC (port `lk_set_oh` to port `lk_vic_way`), hold +37.3 ps, 0 DRC | `make pnr PNR_RUNS=cpt_tag/cpt_tag_bank` |
 
 Slack is the worst of the WC and BC corners.
@@ -150,9 +151,10 @@ Each line is a failing or missing check, a missed figure or a weakness, with its
 - After cancellation an R32F result can differ from the rounded exact sum in its last bit, because the specification's formula decides (`test_r32f_sticky_after_cancellation`).
 - Layout covers each unit but three only in part, because the units are too large to route here, so the rest (the data banks among it) is not placed or routed.
 - The queue runs of `cpt_desc`, `cpt_probe` and `cpt_data` failed before the queue write register, because a wide queue alone has over 2,300 edge pins and ports that drive macro data pins, and they have not been run with it.
-- `cpt_desc`, `cpt_probe` and `cpt_req` are not laid out whole, the data bank, pending queue, pass queue, delay RAM and cube queue are in no run, and `cpt_data_bank` and a module of the `cpt_aniso` delay RAM do not exist yet, because the layout of the block as parts is not finished.
+- `cpt_desc`, `cpt_probe` and `cpt_req` are not laid out whole, the data bank, pending queue, pass queue and delay RAM are in no passing run, and `cpt_data_bank` and a module of the `cpt_aniso` delay RAM do not exist yet, because the layout of the block as parts is not finished.
 - The tag bank run misses setup at WC by 1.1 ps after two attempts, on the combinational path from the input `lk_set_oh` to the output `lk_vic_way`, because a part laid out alone gives each port 30% of the cycle where its neighbours in `cpt_tag` take less.
 - `make synth` of the whole block, `make gl-reset` and `make gl-test` have not been run on the six units with the queue write register, and `cpt_ret` has not been laid out again, because they need long runs that this revision has not had.
+- The pending queue of `cpt_data` laid out alone fails hold repair at clock tree synthesis: its 1,149 input ports take the port budgets of the SDC, and repair reaches the flow's buffer limit; not yet attempted with the write register at a second setting.
 - The write register drives each queue macro's write data from a flop with 48.4 ps clock-to-output against the 50 ps hold of `fakeregfile_32x46`, so the units alone miss hold by 1.6 ps before layout repairs it (`make synth-unit`).
 - The queue macros read their oldest row in every cycle in which the RAM holds an entry, even while the head is full, so they spend read power that a read decided from `pop` would save.
 - No layout run holds the worst synthesis path (`cpt_addr`, stage 4 to 5), because its part was chosen by an earlier worst path.
