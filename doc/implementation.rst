@@ -230,7 +230,7 @@ The block is far past 40,000 cells, so it is laid out unit by unit, and ``PNR_RU
    * - ``cpt_req``
      - one of its twelve fine-difference subtracters
 
-A part's ports get the block's port budgets, which is more than its neighbours inside the unit take. ``cpt_rst_sync`` has a fixed 20 x 20 um die, because a core sized by utilization for two flops leaves no room between the tap cells. No run holds the worst path of ``cpt_addr`` (stage 4 to stage 5), the hold misses of synthesis, the 256 data bank macros of ``cpt_data``, the pass queue of ``cpt_addr``, the delay RAM of ``cpt_aniso`` or the cube queue of ``cpt_cube``, so those have not been placed or routed at any size.
+A part's ports get the block's port budgets, which is more than its neighbours inside the unit take. ``cpt_rst_sync`` has a fixed 20 x 20 um die, because a core sized by utilization for two flops leaves no room between the tap cells. No run holds the worst path of ``cpt_addr`` (stage 4 to stage 5), the hold misses of synthesis, the 256 data bank macros of ``cpt_data``, the pass queue of ``cpt_addr`` or the delay RAM of ``cpt_aniso``, so those have not been placed or routed at any size.
 
 .. list-table::
    :header-rows: 1
