@@ -75,7 +75,7 @@ The targets are those of the specification. The tests that measure them are list
 | The same, maxProbes 8 and 4 | 0.02, 0.03 | high quality 0.0221 to 0.0305, high efficiency at most 0.0300, custom at most 0.0310 | `make test` (`dv/model/tests/test_ewa.py`) |
 | The same on cube maps, 64-texel faces, maxProbes 16 | 0.02, 0.03 | high quality 0.0171 to 0.0207, high efficiency at most 0.0237 | `make test` (`dv/model/tests/test_ewa_cube.py`) |
 | Line and branch coverage of the shipped RTL | 90% of lines and branches, every cover point | 99.8% of lines (2,521 of 2,527), 99.9% of branches (2,880 of 2,883), every unit at 96.6% or more, 77 of 77 cover points, at the CI lengths, in the clean-clone CI run on 8 cores | `make coverage` |
-| CI run from a clean clone | within 120 minutes on 2 cores, about 30 minutes on 8 cores (aim) | 2 cores: 1,353 s (23 minutes; lint 27, elab 19, formal 319, test 403, coverage 0, mutants 578), with no other job of the project running. 8 cores: 1,531 s (test 656, lint, elab and formal beside it 1,038, mutants 468), with no other job running. Both passed, on 2486419 and ad0d0e5 (the 8-core run holds each mutant row's copy only while the row runs); later commits change documents and the layout list only | `env HOME= taskset -c 0,1 .ci/run`, `env HOME= .ci/run` |
+| CI run from a clean clone | within 120 minutes on 2 cores, about 30 minutes on 8 cores (aim) | 2 cores: 1,353 s (23 minutes; lint 27, elab 19, formal 319, test 403, coverage 0, mutants 578), with no other job of the project running. 8 cores: 1,531 s (test 656, lint, elab and formal beside it 1,038, mutants 468), with no other job running. Both passed, on 2486419 and 14ed248 (the 8-core run holds each mutant row's copy only while the row runs); later commits change documents and the layout list only | `env HOME= taskset -c 0,1 .ci/run`, `env HOME= .ci/run` |
 | Mutants | every row killed, proved equivalent or waived (at most two) | 61 rows in force: 50 killed, 9 proved equivalent, 2 waived | `make mutants` |
 
 ### Synthesis
