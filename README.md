@@ -2,6 +2,8 @@
 
 Capraia-TMU is an anisotropic texture mapping unit for the shader cluster of a headset GPU. It accepts one 2x2 pixel quad per clock on a valid/ready request port, filters each lane through a 32 KB non-blocking texel cache, and returns one response per quad in request order. Texels and descriptors are read over a 256-bit AXI4 read port with 96 line fills in flight. An APB4 slave holds the descriptor table bases, the invalidate command and the anisotropy parameter sets. The design is hand-written Verilog-2005 for one 400 MHz clock on ASAP7.
 
+Version: 1.0 (release gate not yet met)
+
 ```
  req --> cpt_req --> cpt_desc --> cpt_aniso --> cpt_probe --> cpt_addr --> cpt_tag ---------+
          slots       descriptor   Feline setup, probe         coordinates, tags, refs,     | fills
@@ -29,7 +31,7 @@ Capraia-TMU is an anisotropic texture mapping unit for the shader cluster of a h
 
 ## Running
 
-The test command is `make test`. CI calls `.ci/run`, which installs the pinned Python packages into `build/venv` (and `ccache` when it is missing), runs `make lint elab formal`, `make -k test`, `make coverage-report` and `make mutants`, prints the time of each step and fails at the end if any step failed.
+CI calls `.ci/run`. It installs the pinned Python packages of `dv/requirements.txt` into `build/venv` (and `ccache` when it is missing), runs `make lint elab formal` beside `make -k test` on four or more cores and one after the other on fewer, then `make coverage-report` and `make mutants`. It prints the time of each step and fails at the end if any step failed. The test command, as `.ci/run` calls it, is `make -k test`.
 
 | Target | What it does |
 |---|---|
@@ -52,7 +54,7 @@ Verilator 5.052 (with `verilator_coverage`), slang, Yosys 0.69 with `yosys-smtbm
 
 ## Measured results
 
-The targets are those of the specification. The tests that measure them are listed in the test plan, and the synthesis, layout and gate-level runs in the implementation chapter.
+The targets are those of the specification. The test plan names the tests that measure them, and the implementation chapter gives the method and the per-unit detail of every synthesis, layout and gate-level run. A layout run meets its target when every net is routed with no DRC violation and no setup, hold, recovery or removal slack is negative at the WC or BC corner. Layout slacks below are the worst of the two corners.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
@@ -74,55 +76,47 @@ The targets are those of the specification. The tests that measure them are list
 | Mean error against the float EWA reference, 2D, maxProbes 16 | 0.02 (high quality), 0.03 (high efficiency, custom) | high quality 0.0194 to 0.0233, others at most 0.0232 | `make test` (`dv/model/tests/test_ewa.py`) |
 | The same, maxProbes 8 and 4 | 0.02, 0.03 | high quality 0.0221 to 0.0305, high efficiency at most 0.0300, custom at most 0.0310 | `make test` (`dv/model/tests/test_ewa.py`) |
 | The same on cube maps, 64-texel faces, maxProbes 16 | 0.02, 0.03 | high quality 0.0171 to 0.0207, high efficiency at most 0.0237 | `make test` (`dv/model/tests/test_ewa_cube.py`) |
-| Line and branch coverage of the shipped RTL | 90% of lines and branches, every cover point | 99.8% of lines (2,521 of 2,527), 99.9% of branches (2,880 of 2,883), every unit at 96.6% or more, 77 of 77 cover points, at the CI lengths, in the clean-clone CI run on 8 cores | `make coverage` |
-| CI run from a clean clone | within 120 minutes on 2 cores, about 30 minutes on 8 cores (aim) | 2 cores: 1,353 s (23 minutes; lint 27, elab 19, formal 319, test 403, coverage 0, mutants 578), with no other job of the project running. 8 cores: 1,531 s (test 656, lint, elab and formal beside it 1,038, mutants 468), with no other job running. Both passed, on 2486419 and 14ed248 (the 8-core run holds each mutant row's copy only while the row runs); later commits change documents and the layout list only | `env HOME= taskset -c 0,1 .ci/run`, `env HOME= .ci/run` |
+| Line and branch coverage of the shipped RTL | 90% of lines and branches, every cover point | 99.8% of lines (2,521 of 2,527), 99.9% of branches (2,880 of 2,883), every unit at 96.6% or more, 77 of 77 cover points, at the CI lengths, in the 8-core CI run below | `make coverage` |
 | Mutants | every row killed, proved equivalent or waived (at most two) | 61 rows in force: 50 killed, 9 proved equivalent, 2 waived | `make mutants` |
+| CI run from a clean clone, 2 cores | within 120 minutes | 1,353 s (23 minutes), passed on 2486419 with no other job of the project running. Steps: lint 27 s, elab 19 s, formal 319 s, test 403 s, coverage 0 s, mutants 578 s | `env HOME= taskset -c 0,1 .ci/run` |
+| CI run from a clean clone, 8 cores | about 30 minutes (aim) | 1,531 s, passed on 14ed248 with no other job running. Steps: test 656 s, lint, elab and formal beside it 1,038 s, mutants 468 s | `env HOME= .ci/run` |
+| Synthesis, cells of the whole block | none | 3,533,597 (RTL before the queue write register) | `make synth` |
+| Synthesis, RAM macros | none | 460 (the same run) | `make synth` |
+| Synthesis, worst setup slack at WC, 2.5 ns clock | at least 0 ps | +110.9 ps, `cpt_addr` stage 4 texel index to stage 5 line address (the same run) | `make synth` |
+| Synthesis, worst hold slack at BC | at least 0 ps | -1.9 ps, `cpt_desc` to a delay RAM macro of `cpt_aniso`, before hold repair (the same run) | `make synth` |
+| Synthesis, worst setup slack at WC of the six units with a RAM-backed queue, each alone with the queue write register | at least 0 ps | +110.9 ps (`cpt_addr`), every unit positive | `make synth-unit UNIT=<unit>` |
+| Layout, `cpt_rst_sync` whole | pass | pass, setup +2,360.3 ps, hold +34.2 ps, 0 DRC | `make pnr PNR_RUNS=cpt_rst_sync` |
+| Layout, `cpt_req`, one of 12 subtracters | pass | pass, setup +103.8 ps, hold +41.2 ps, 0 DRC | `make pnr PNR_RUNS=cpt_req/cpt_fp32_sub` |
+| Layout, `cpt_axi` whole | pass | pass, setup +667.1 ps, hold +27.9 ps, 0 DRC | `make pnr PNR_RUNS=cpt_axi` |
+| Layout, `cpt_ret` whole | pass | pass on the RTL before the queue write register, setup +743.3 ps, hold +14.0 ps, 0 DRC, not laid out with it | `make pnr PNR_RUNS=cpt_ret` |
+| Layout, `cpt_filt`, one term of an R32F lane | pass | pass, setup +273.5 ps, hold +29.1 ps, 0 DRC | `make pnr PNR_RUNS=cpt_filt/cpt_filt_term:EXP_W=8,MANT_W=23,KEEP_SUBNORMAL=0,LOW_W=17` |
+| Layout, `cpt_cube`, one cross-product block | pass | pass, setup +192.0 ps, hold +35.5 ps, 0 DRC | `make pnr PNR_RUNS=cpt_cube/cpt_cube_cross` |
+| Layout, `cpt_aniso`, one of 8 centre dividers | pass | pass, setup +222.8 ps, hold +38.6 ps, 0 DRC | `make pnr PNR_RUNS=cpt_aniso/cpt_aniso_centre` |
+| Layout, `cpt_desc`, request queue | pass | failed on the RTL before the queue write register (routing congestion at 40%, hold repair at 20% utilization), not run with it | `make pnr PNR_RUNS=cpt_desc/cpt_fifo_sliced:DEPTH=16,WIDTH=1321,SLICES=3` |
+| Layout, `cpt_probe`, quad queue | pass | failed on the RTL before the queue write register (routing congestion at 30%, detailed routing unfinished at 35%), not run with it | `make pnr PNR_RUNS=cpt_probe/cpt_fifo_ram:DEPTH=16,WIDTH=1429` |
+| Layout, `cpt_data`, pending queue | pass | failed: clock tree synthesis stops at the flow's hold buffer limit (7,113 buffers inserted, 40% utilization) | `make pnr PNR_RUNS=cpt_data/cpt_fifo_sliced:DEPTH=192,WIDTH=1149,SLICES=3` |
+| Layout, `cpt_addr`, probe fold of one lane | pass | pass, setup +170.1 ps, hold +21.7 ps, 0 DRC | `make pnr PNR_RUNS=cpt_addr/cpt_addr_probe_fold` |
+| Layout, `cpt_tag`, one of 8 tag banks | pass | failed in two attempts, best setup -1.1 ps at WC (port `lk_set_oh` to port `lk_vic_way`), hold +37.3 ps, 0 DRC | `make pnr PNR_RUNS=cpt_tag/cpt_tag_bank` |
+| Layout, `cpt_fmt`, one of 32 texel decoders | pass | pass, setup +121.0 ps, hold +32.7 ps, 0 DRC | `make pnr PNR_RUNS=cpt_fmt/cpt_fmt_texel` |
+| Layout, `cpt_cube`, cube queue (32 x 916) | pass | pass, setup +679.9 ps, hold +15.7 ps, recovery +1,633.9 ps, removal +28.9 ps, 0 DRC, 24,207 cells, 20 macros | `make pnr PNR_RUNS=cpt_cube/cpt_fifo_ram:DEPTH=32,WIDTH=916` |
+| Gate level, `cpt_rst_sync` netlist | pass | reset pass, stream pass | `make gl-reset gl-test GL_UNIT=cpt_rst_sync` |
+| Gate level, `cpt_axi` netlist | pass | reset pass, stream pass | `make gl-reset gl-test GL_UNIT=cpt_axi` |
+| Gate level, `cpt_ret` netlist | pass | reset pass, stream pass (netlist before the queue write register) | `make gl-reset gl-test GL_UNIT=cpt_ret` |
+| Gate level, `cpt_desc` netlist | pass | reset pass, stream pass (netlist before the queue write register) | `make gl-reset gl-test GL_UNIT=cpt_desc` |
+| Gate level, `cpt_probe` netlist | pass | reset pass, stream pass (netlist before the queue write register, the stream run on an earlier build with the same reuse key) | `make gl-reset gl-test GL_UNIT=cpt_probe` |
+| Gate level, `cpt_req` netlist | pass | reset pass, stream pass (the stream run on an earlier build with the same reuse key) | `make gl-reset gl-test GL_UNIT=cpt_req` |
+| Gate level, `cpt_data` netlist | pass | reset pass, stream pass (netlist before the queue write register) | `make gl-reset gl-test GL_UNIT=cpt_data` |
+| Gate level, `cpt_aniso` netlist | pass | reset pass, stream pass (the stream run on an earlier build with the same reuse key) | `make gl-reset gl-test GL_UNIT=cpt_aniso` |
+| Gate level, `cpt_addr` netlist | pass | reset pass, stream pass (netlist before the queue write register) | `make gl-reset gl-test GL_UNIT=cpt_addr` |
+| Gate level, `cpt_cube` netlist | pass | reset pass, stream pass (netlist before the queue write register) | `make gl-reset gl-test GL_UNIT=cpt_cube` |
+| Gate level, `cpt_tag` netlist | pass | reset pass, stream pass (the stream run on an earlier build with the same reuse key) | `make gl-reset gl-test GL_UNIT=cpt_tag` |
+| Gate level, `cpt_fmt` netlist | pass | reset pass, stream pass | `make gl-reset gl-test GL_UNIT=cpt_fmt` |
+| Gate level, `cpt_filt` netlist | pass | reset pass, stream pass | `make gl-reset gl-test GL_UNIT=cpt_filt` |
+| Gate level, whole `cpt_top` netlist | pass | not run | `make gl-reset gl-test` |
 
-### Synthesis
+Layout is done unit by unit, because the block is far past 40,000 cells. `cpt_rst_sync`, `cpt_axi` and `cpt_ret` are laid out whole, and every other unit as the parts that hold its worst synthesis path or its macros. In the gate-level runs each unit's netlist from `make synth` runs in place of its RTL in Icarus, one unit at a time, through reset from unknown state (`make gl-reset`) and through `test_gl_stream` (`make gl-test`).
 
-| Figure | Target | Measured | Make target |
-|---|---|---|---|
-| Cells of the whole block | none | 3,533,597 | `make synth` |
-| RAM macros | none | 460 | `make synth` |
-| Worst setup slack, WC corner, 2.5 ns clock | at least 0 ps | +110.9 ps (`cpt_addr`, stage 4 texel index to stage 5 line address) | `make synth` |
-| Worst hold slack, BC corner | at least 0 ps | -1.9 ps (`cpt_desc` to a delay RAM macro of `cpt_aniso`, before hold repair) | `make synth` |
-
-These whole-block figures are from the RTL before the queue write register. The six units that hold a RAM-backed queue (`cpt_ret`, `cpt_desc`, `cpt_probe`, `cpt_data`, `cpt_cube`, `cpt_addr`) were synthesized again alone with it, and every setup slack at WC is positive (worst +110.9 ps in `cpt_addr`, as before); the implementation chapter gives each unit (`make synth-unit UNIT=<unit>`).
-
-### Layout
-
-The block is far past 40,000 cells, so `make pnr` lays it out unit by unit. `cpt_rst_sync`, `cpt_axi` and `cpt_ret` are laid out whole, and each other unit as the part that holds its worst path or its macros.
-
-| Run | Result | Make target |
-|---|---|---|
-| `cpt_rst_sync` (whole) | pass, setup +2,360.3 ps, hold +34.2 ps, 0 DRC | `make pnr PNR_RUNS=cpt_rst_sync` |
-| `cpt_axi` (whole) | pass, setup +667.1 ps, hold +27.9 ps, 0 DRC | `make pnr PNR_RUNS=cpt_axi` |
-| `cpt_ret` (whole) | pass before the queue write register, setup +743.3 ps, hold +14.0 ps, 0 DRC; not laid out again | `make pnr PNR_RUNS=cpt_ret` |
-| `cpt_req`, one of 12 subtracters | pass, setup +103.8 ps, hold +41.2 ps, 0 DRC | `make pnr PNR_RUNS=cpt_req/cpt_fp32_sub` |
-| `cpt_filt`, one term of an R32F lane | pass, setup +273.5 ps, hold +29.1 ps, 0 DRC | `make pnr PNR_RUNS=cpt_filt/cpt_filt_term:EXP_W=8,MANT_W=23,KEEP_SUBNORMAL=0,LOW_W=17` |
-| `cpt_cube`, one cross-product block | pass, setup +192.0 ps, hold +35.5 ps, 0 DRC | `make pnr PNR_RUNS=cpt_cube/cpt_cube_cross` |
-| `cpt_aniso`, one of 8 centre dividers | pass, setup +222.8 ps, hold +38.6 ps, 0 DRC | `make pnr PNR_RUNS=cpt_aniso/cpt_aniso_centre` |
-| `cpt_addr`, probe fold of one lane | pass, setup +170.1 ps, hold +21.7 ps, 0 DRC | `make pnr PNR_RUNS=cpt_addr/cpt_addr_probe_fold` |
-| `cpt_fmt`, one of 32 texel decoders | pass, setup +121.0 ps, hold +32.7 ps, 0 DRC | `make pnr PNR_RUNS=cpt_fmt/cpt_fmt_texel` |
-| `cpt_desc`, request queue | failed before the queue write register (routing congestion at 40%, hold repair at 20% utilization) | `make pnr PNR_RUNS=cpt_desc/cpt_fifo_sliced:DEPTH=16,WIDTH=1321,SLICES=3` |
-| `cpt_probe`, quad queue | failed before the queue write register (routing congestion at 30%, detailed routing unfinished at 35%) | `make pnr PNR_RUNS=cpt_probe/cpt_fifo_ram:DEPTH=16,WIDTH=1429` |
-| `cpt_data`, pending queue | failed: clock tree synthesis stops at the flow's hold buffer limit (7,113 buffers inserted, 40% utilization) | `make pnr PNR_RUNS=cpt_data/cpt_fifo_sliced:DEPTH=192,WIDTH=1149,SLICES=3` |
-| `cpt_cube`, cube queue (32 x 916) | pass, setup +679.9 ps, hold +15.7 ps, recovery +1,633.9 ps, removal +28.9 ps, 0 DRC, 24,207 cells, 20 macros | `make pnr PNR_RUNS=cpt_cube/cpt_fifo_ram:DEPTH=32,WIDTH=916` |
-| `cpt_tag`, one of 8 tag banks | failed in two attempts, best setup -1.1 ps at WC (port `lk_set_oh` to port `lk_vic_way`), hold +37.3 ps, 0 DRC | `make pnr PNR_RUNS=cpt_tag/cpt_tag_bank` |
-
-Slack is the worst of the WC and BC corners.
-
-### Gate-level checks
-
-Each unit's netlist from `make synth` runs in place of its RTL in Icarus, one unit at a time.
-
-| Unit | `make gl-reset GL_UNIT=<unit>` | `make gl-test GL_UNIT=<unit>` |
-|---|---|---|
-| `cpt_rst_sync`, `cpt_axi`, `cpt_ret`, `cpt_desc`, `cpt_data`, `cpt_addr`, `cpt_cube`, `cpt_fmt`, `cpt_filt` | pass | pass |
-| `cpt_probe`, `cpt_req`, `cpt_aniso`, `cpt_tag` | pass | pass (netlist of an earlier build with the same reuse key) |
-
-The netlists of `cpt_ret`, `cpt_desc`, `cpt_probe`, `cpt_data`, `cpt_cube` and `cpt_addr` in these runs predate the queue write register.
-| `cpt_top` (whole netlist) | not run | not run |
+The two CI runs differ in the mutant step, which on 14ed248 keeps each row's copy of the RTL only while the row runs. Commits after 14ed248 change documents and the layout list only.
 
 ## Known issues
 
@@ -140,8 +134,8 @@ Each line is a failing or missing check, a missed figure or a weakness, with its
 - The proofs of m28 and m66 each rest on steps read in the RTL, not proved.
 - A mutant proof whose record matches is not rerun, so a tool rebuilt under the same version goes unnoticed.
 - `make synth` misses hold at BC by 1.9 ps, because hold is repaired only in layout, and no layout run holds that path.
-- Units timed alone miss hold at macro data pins (`cpt_data` -15.6 ps, `cpt_addr` -1.9 ps, `cpt_cube` -1.4 ps), for the same reason.
-- The hold of `cpt_addr` alone predates its present probe fold and has not been measured again.
+- Units timed alone miss hold at macro data pins, for the same reason. On the RTL before the queue write register `cpt_data` misses by 15.6 ps, `cpt_addr` by 1.9 ps and `cpt_cube` by 1.4 ps, and with it `cpt_desc` misses by 10.7 ps (port `dd_data` to a descriptor cache macro).
+- The hold of `cpt_addr` alone of -1.9 ps predates its present probe fold. With the present fold it is measured only with the queue write register (-1.6 ps).
 - Synthesis uses the area mapping, because the timing mapping does not finish `cpt_tag` or `cpt_filt` in 90 minutes.
 - The synthesis reuse key finds sources by a text scan of instantiations, so a source read otherwise does not change it.
 - `cpt_aniso` and `cpt_fmt` are large (346,811 and 457,699 cells), because of eight exact centre dividers and of BC decode, sRGB tables and weight products.
@@ -150,11 +144,11 @@ Each line is a failing or missing check, a missed figure or a weakness, with its
 - That the R32F window cannot overflow is asserted by a checker, not proved.
 - After cancellation an R32F result can differ from the rounded exact sum in its last bit, because the specification's formula decides (`test_r32f_sticky_after_cancellation`).
 - Layout covers each unit but three only in part, because the units are too large to route here, so the rest (the data banks among it) is not placed or routed.
-- The queue runs of `cpt_desc`, `cpt_probe` and `cpt_data` failed before the queue write register, because a wide queue alone has over 2,300 edge pins and ports that drive macro data pins, and they have not been run with it.
+- The queue runs of `cpt_desc` and `cpt_probe` fail, because a wide queue alone has over 2,300 edge pins and ports that drive macro data pins. Both ran on the RTL before the queue write register and have not been run with it.
 - `cpt_desc`, `cpt_probe` and `cpt_req` are not laid out whole, the data bank, pending queue, pass queue and delay RAM are in no passing run, and `cpt_data_bank` and a module of the `cpt_aniso` delay RAM do not exist yet, because the layout of the block as parts is not finished.
 - The tag bank run misses setup at WC by 1.1 ps after two attempts, on the combinational path from the input `lk_set_oh` to the output `lk_vic_way`, because a part laid out alone gives each port 30% of the cycle where its neighbours in `cpt_tag` take less.
 - `make synth` of the whole block, `make gl-reset` and `make gl-test` have not been run on the six units with the queue write register, and `cpt_ret` has not been laid out again, because they need long runs that this revision has not had.
-- The pending queue of `cpt_data` laid out alone fails hold repair at clock tree synthesis: its 1,149 input ports take the port budgets of the SDC, and repair reaches the flow's buffer limit; not yet attempted with the write register at a second setting.
+- The pending queue of `cpt_data` laid out alone fails hold repair at clock tree synthesis, because its 1,149 input ports take the port budgets of the SDC and repair reaches the flow's buffer limit. With the write register it has been run at one setting only.
 - The write register drives each queue macro's write data from a flop with 48.4 ps clock-to-output against the 50 ps hold of `fakeregfile_32x46`, so the units alone miss hold by 1.6 ps before layout repairs it (`make synth-unit`).
 - The queue macros read their oldest row in every cycle in which the RAM holds an entry, even while the head is full, so they spend read power that a read decided from `pop` would save.
 - No layout run holds the worst synthesis path (`cpt_addr`, stage 4 to 5), because its part was chosen by an earlier worst path.
