@@ -1,7 +1,7 @@
 Implementation
 ==============
 
-The block is implemented with the stock OpenROAD flow on ASAP7 at one 2.5 ns clock, using the PDK's one-read one-write register file macros behind ``cpt_ram_1r1w``. One configuration (``syn/config.mk``) and one constraint file (``syn/constraints.sdc``) serve synthesis, layout and the gate-level checks. The figures in this chapter were measured on this revision by the make targets named with them.
+The block is implemented with the stock OpenROAD flow on ASAP7 at one 2.5 ns clock, using the PDK's one-read one-write register file macros behind ``cpt_ram_1r1w``. One configuration (``syn/config.mk``) and one constraint file (``syn/constraints.sdc``) serve synthesis, layout and the gate-level checks. Every figure in this chapter names the make target that measured it. A figure measured on the RTL before the write register of ``cpt_fifo_ram`` (the queue write register, described under Storage in the microarchitecture) says so.
 
 Constraints
 -----------
@@ -26,18 +26,18 @@ Every port of the block, and of a unit or part synthesized or laid out alone, ha
    * - Hold corner
      - BC
 
-Port delays are taken from the clock at one register of the design, which is the ideal edge before clock tree synthesis and the insertion delay of the tree after it. The neighbours of the block sit on the same tree. With port delays taken from the ideal clock, clock tree synthesis of ``cpt_ret`` finds 1,081 hold endpoints at up to -167 ps and stops at the flow's buffer limit. Before placement only data pins are timed. Recovery and removal at the asynchronous reset pins are left out of synthesis, and paths from ``rst_n`` and through the unbuffered ``rst_sync_n`` are false paths, because the reset tree is built only in layout.
+Port delays are taken from the clock at one register of the design, which is the ideal edge before clock tree synthesis and the insertion delay of the tree after it, because the neighbours of the block sit on the same tree. With port delays taken from the ideal clock instead, clock tree synthesis of ``cpt_ret`` finds 1,081 hold endpoints at up to -167 ps and stops at the flow's buffer limit. Before placement only data pins are timed. Recovery and removal at the asynchronous reset pins are left out of synthesis, and paths from ``rst_n`` and through the unbuffered ``rst_sync_n`` are false paths, because the reset tree is built only in layout.
 
 Synthesis
 ---------
 
 ``make synth`` synthesizes each of the thirteen units that ``cpt_top`` instantiates (``cpt_rst_sync`` and ``cpt_cube`` included) as its own top with the flow's synthesis. Up to ``SYN_JOBS`` units run at once (three by default), and a unit starts only while enough memory is free. The top's own logic is then mapped with every unit as a black box, the unit netlists are linked into it, and OpenSTA times the linked netlist at both corners. Paths between units are timed through the linked netlist, so no share of the cycle is assumed at a unit boundary. Arrays over 4,096 bits become RAM macros behind the wrapper in every unit, and the report checks this per unit. ``make synth-unit UNIT=cpt_tag`` runs one unit or part alone against its own port delays.
 
-Technology mapping uses the flow's area script (one mapping pass) rather than its timing script, which repeats resynthesis and mapping five times. The timing script did not finish ``cpt_tag`` or ``cpt_filt`` within 90 minutes, so the slack figures below are those of the area mapping.
+Technology mapping uses the flow's area script (one mapping pass) rather than its timing script, which repeats resynthesis and mapping five times. The timing script does not finish ``cpt_tag`` or ``cpt_filt`` within 90 minutes, so the slack figures below are those of the area mapping.
 
 A unit keeps the netlist of its last run while a hash of its sources, the include files, ``syn/config.mk`` and the constraints is unchanged, and the report names the units that were reused. The sources of a unit are the files of ``rtl/cpt_top.f`` that a text scan of module instantiations finds under it. ``SYN_REUSE_FROM`` names another build directory whose netlists of the same hash are copied. The report reader fails on a missing report, a missing section or a line that it cannot parse.
 
-The block figures come from one ``make synth`` build in which some unit netlists were taken from builds with the same reuse key. The linked netlist of that build was timed at the slow corner by ``syn/synth_block.py --relink`` and at the fast corner alone by the same timing function, because the machine had too little free memory to time both corners in one run. Figures are unplaced and before any buffer tree or hold repair, so nets of high fanout are buffered only by the mapper.
+The block figures come from one ``make synth`` build on the RTL before the queue write register, in which some unit netlists are taken from builds with the same reuse key. Its linked netlist is timed at the slow corner by ``syn/synth_block.py --relink`` and at the fast corner by the same timing function in a separate run. The figures are unplaced and before any buffer tree or hold repair, so nets of high fanout are buffered only by the mapper.
 
 .. list-table::
    :header-rows: 1
@@ -62,6 +62,8 @@ The block figures come from one ``make synth`` build in which some unit netlists
      - at least 0 ps
      - -1.9 ps, from ``record_r_q`` of ``cpt_desc`` to the write data of the delay RAM of ``cpt_aniso``, a macro with a 50 ps hold requirement
      - ``make synth``
+
+The units of the same build:
 
 .. list-table::
    :header-rows: 1
@@ -137,7 +139,7 @@ The block figures come from one ``make synth`` build in which some unit netlists
      - +1,269 ps
      - ``s_apb_paddr`` (port) to a table base register
 
-The table above is from the RTL before the queue write register. The units that hold a RAM-backed queue were synthesized again alone with it (``make synth-unit UNIT=<unit>``, ``NUM_CORES=2``). A unit alone takes the port budgets on every port, so its worst path can start or end at a port where the linked netlist has a neighbour's flop. The register-to-register slack is given beside it.
+The six units that hold a RAM-backed queue are also synthesized alone with the queue write register (``make synth-unit UNIT=<unit>``, ``NUM_CORES=2``). A unit alone takes the port budgets on every port, so its worst path can start or end at a port where the linked netlist has a neighbour's flop. The register-to-register slack is given beside it.
 
 .. list-table::
    :header-rows: 1
@@ -185,11 +187,11 @@ The table above is from the RTL before the queue write register. The units that 
      - stage 4 texel index to stage 5 line address
      - -1.6 ps
 
-Every input pin of every queue macro in these six units has one start point, ``rd_en_q``, ``rd_ptr_q``, ``wr_en_q``, ``wr_addr_q`` or ``wr_data_q`` of its wrapper, with at most an inverter or a row select gate between, and the write masks are constants (traced with OpenSTA on the netlists). The read enable of the quad queue of ``cpt_probe``, which was its worst path, now has +1,336.7 ps. A write register flop drives its macro's write data pin directly, with 48.4 ps clock-to-output against the 50 ps hold of ``fakeregfile_32x46``, so these units miss hold by 1.6 ps before layout repairs it.
+Every input pin of every queue macro in these six units has one start point, ``rd_en_q``, ``rd_ptr_q``, ``wr_en_q``, ``wr_addr_q`` or ``wr_data_q`` of its wrapper, with at most an inverter or a row select gate between, and the write masks are constants (traced with OpenSTA on the netlists). The read enable of the quad queue of ``cpt_probe``, the worst path of that unit in the block build, has +1,336.7 ps. A write register flop drives its macro's write data pin directly, with 48.4 ps clock-to-output against the 50 ps hold of ``fakeregfile_32x46``, so these units miss hold by 1.6 ps before layout repairs it. In ``cpt_desc`` alone the port ``dd_data`` drives a descriptor cache macro with no gate between and misses hold by 10.7 ps.
 
-Units timed alone against their own port delays miss hold where a port or flop drives a macro data pin with no gate between: ``cpt_data`` by 15.6 ps, ``cpt_addr`` by 1.9 ps and ``cpt_cube`` by 1.4 ps (``make synth-unit UNIT=<unit>``). The ``cpt_addr`` figure predates the present form of its probe fold. Hold is repaired in layout.
+On the RTL before the queue write register, units timed alone against their own port delays miss hold where a port or flop drives a macro data pin with no gate between, ``cpt_data`` by 15.6 ps, ``cpt_addr`` by 1.9 ps and ``cpt_cube`` by 1.4 ps (``make synth-unit UNIT=<unit>``). The ``cpt_addr`` figure also predates the present form of its probe fold. Hold is repaired in layout.
 
-Most of ``cpt_aniso`` is its eight exact centre dividers. The 32 texel decoders of ``cpt_fmt`` share one set of normalizers per decoder across formats, but most of the unit is the BC decoders, the sRGB tables and the weight products. ABC crashed with "ABC failed with status B" while mapping an earlier form of that decoder, and the cause is not known.
+Most of ``cpt_aniso`` is its eight exact centre dividers. The 32 texel decoders of ``cpt_fmt`` share one set of normalizers per decoder across formats, but most of the unit is the BC decoders, the sRGB tables and the weight products.
 
 The pass queue of ``cpt_addr`` keeps 8 entries of 2,049 bits (the pass record less the fields rebuilt at its head) in 45 ``fakeregfile_32x46`` macros, with three quarters of their rows unused. A one-read one-write macro takes one row per cycle, so the macro count follows the entry width. The line addresses (1,088 of the bits) cannot share a base, because the lines of one footprint can be a level apart at a repeat seam and a layer stride apart at a cube edge.
 
@@ -202,40 +204,49 @@ After routing, the script times the routed design with its extracted parasitics 
 
 The constraints leave the synchronized reset untimed until its tree is built, so the layout timing removes those exceptions on the routed design: through ``rst_sync_n`` where the design holds the synchronizer, and from ``rst_n`` where a unit or part is laid out alone, because that port then stands for the synchronized reset and takes the port budgets. The two flops of ``cpt_rst_sync`` take the raw ``rst_n``, which has no timing relation to the clock, and stay untimed. The reset flop of the library (``DFFASRHQNx1_ASAP7_75t_R``) has recovery and removal arcs at both corners, and the script reports the worst recovery and removal slack at each corner with its path. The reader fails on a negative slack, and on any asynchronous reset pin that is not tied off and lacks either check at a corner.
 
-The block is far past 40,000 cells, so it is laid out unit by unit, and ``PNR_RUNS`` (the default of ``make pnr``) holds one run for every unit. ``cpt_rst_sync``, ``cpt_axi`` and ``cpt_ret`` are laid out whole. The other units are past the roughly 30,000 cells that route in an hour, and none has a size parameter that would bring it under that, so each is laid out as one part, with the parameters that the part has inside the unit and its own ports constrained by the same SDC (``unit/module:PARAM=value,...`` in ``PNR_RUNS``). The part is the one that holds the unit's worst path in synthesis, or its macros where one part holds them.
+Parts
+~~~~~
+
+The block is far past 40,000 cells, so it is laid out unit by unit, and ``PNR_RUNS`` (the default of ``make pnr``) holds at least one run for every unit. ``cpt_rst_sync``, ``cpt_axi`` and ``cpt_ret`` are laid out whole. The other units are past the roughly 30,000 cells that route in an hour, and none has a size parameter that would bring it under that, so each is laid out as parts, with the parameters that a part has inside the unit and its own ports constrained by the same SDC (``unit/module:PARAM=value,...`` in ``PNR_RUNS``). A part is the one that holds the unit's worst path in synthesis, or its macros where one part holds them.
 
 .. list-table::
    :header-rows: 1
 
    * - Unit
      - Part laid out
+   * - ``cpt_req``
+     - one of its twelve fine-difference subtracters
+   * - ``cpt_filt``
+     - a term of an R32F lane
+   * - ``cpt_cube``
+     - a stage 1 cross-product block, and the cube queue (all 20 macros)
+   * - ``cpt_aniso``
+     - one of the eight centre dividers, the largest replicated part (the worst path and the 23 macros sit in the shared delay RAM logic)
    * - ``cpt_desc``
      - the request queue (30 of its 42 macros)
    * - ``cpt_probe``
      - the quad queue (all 32 macros)
    * - ``cpt_data``
      - the pending queue (36 of 292 macros)
-   * - ``cpt_filt``
-     - a term of an R32F lane
-   * - ``cpt_cube``
-     - a stage 1 cross-product block
    * - ``cpt_addr``
      - the probe fold of one lane
-   * - ``cpt_fmt``
-     - one texel decoder
-   * - ``cpt_aniso``
-     - one of the eight centre dividers, the largest replicated part (the worst path and the 23 macros sit in the shared delay RAM logic)
    * - ``cpt_tag``
      - one of its eight tag banks
-   * - ``cpt_req``
-     - one of its twelve fine-difference subtracters
+   * - ``cpt_fmt``
+     - one texel decoder
 
-A part's ports get the block's port budgets, which is more than its neighbours inside the unit take. ``cpt_rst_sync`` has a fixed 20 x 20 um die, because a core sized by utilization for two flops leaves no room between the tap cells. No run holds the worst path of ``cpt_addr`` (stage 4 to stage 5), the hold misses of synthesis, the 256 data bank macros of ``cpt_data``, the pass queue of ``cpt_addr`` or the delay RAM of ``cpt_aniso``, so those have not been placed or routed at any size.
+A part's ports get the block's port budgets, which is more than its neighbours inside the unit take. ``cpt_rst_sync`` has a fixed 20 x 20 um die, because a core sized by utilization for two flops leaves no room between the tap cells. No run holds the worst path of ``cpt_addr`` (stage 4 to stage 5), the hold misses of synthesis, the 256 data bank macros of ``cpt_data``, the pass queue of ``cpt_addr`` or the delay RAM of ``cpt_aniso``, so those are not placed or routed at any size. The request queue of ``cpt_desc``, the quad queue of ``cpt_probe`` and the pending queue of ``cpt_data`` are in failing runs only.
+
+Runs
+~~~~
+
+The table has one row for each entry of ``PNR_RUNS``.
 
 .. list-table::
    :header-rows: 1
 
    * - Run
+     - Result
      - Cells
      - Macros
      - Core area
@@ -246,6 +257,7 @@ A part's ports get the block's port budgets, which is more than its neighbours i
      - Flow time, peak memory
      - Make target
    * - ``cpt_rst_sync``
+     - pass
      - 12
      - 0
      - 249 um2
@@ -256,6 +268,7 @@ A part's ports get the block's port budgets, which is more than its neighbours i
      - 5.0 min, 1.1 GB
      - ``make pnr PNR_RUNS=cpt_rst_sync``
    * - ``cpt_req/cpt_fp32_sub``
+     - pass
      - 2,621
      - 0
      - 673 um2
@@ -266,6 +279,7 @@ A part's ports get the block's port budgets, which is more than its neighbours i
      - 27.0 min, 2.0 GB
      - ``make pnr PNR_RUNS=cpt_req/cpt_fp32_sub``
    * - ``cpt_axi``
+     - pass
      - 5,284
      - 0
      - 1,431 um2
@@ -276,6 +290,7 @@ A part's ports get the block's port budgets, which is more than its neighbours i
      - 24.4 min, 2.8 GB
      - ``make pnr PNR_RUNS=cpt_axi``
    * - ``cpt_ret``
+     - pass on the RTL before the queue write register, not laid out with it
      - 6,823
      - 6
      - 3,379 um2
@@ -286,6 +301,7 @@ A part's ports get the block's port budgets, which is more than its neighbours i
      - 49.7 min, 3.3 GB
      - ``make pnr PNR_RUNS=cpt_ret``
    * - ``cpt_filt/cpt_filt_term`` (R32F parameters)
+     - pass
      - 8,489
      - 0
      - 2,271 um2
@@ -296,6 +312,7 @@ A part's ports get the block's port budgets, which is more than its neighbours i
      - 57.2 min, 3.2 GB
      - ``make pnr PNR_RUNS=cpt_filt/cpt_filt_term:EXP_W=8,MANT_W=23,KEEP_SUBNORMAL=0,LOW_W=17``
    * - ``cpt_cube/cpt_cube_cross``
+     - pass
      - 14,876
      - 0
      - 3,773 um2
@@ -306,6 +323,7 @@ A part's ports get the block's port budgets, which is more than its neighbours i
      - 66.7 min, 4.4 GB
      - ``make pnr PNR_RUNS=cpt_cube/cpt_cube_cross``
    * - ``cpt_aniso/cpt_aniso_centre``
+     - pass
      - 14,150
      - 0
      - 4,067 um2
@@ -316,7 +334,8 @@ A part's ports get the block's port budgets, which is more than its neighbours i
      - 18.3 min, 5.7 GB
      - ``make pnr PNR_RUNS=cpt_aniso/cpt_aniso_centre``
    * - ``cpt_desc/cpt_fifo_sliced``
-     - failed
+     - failed on the RTL before the queue write register (see Runs that fail)
+     -
      -
      -
      -
@@ -326,7 +345,8 @@ A part's ports get the block's port budgets, which is more than its neighbours i
      -
      - ``make pnr PNR_RUNS=cpt_desc/cpt_fifo_sliced:DEPTH=16,WIDTH=1321,SLICES=3``
    * - ``cpt_probe/cpt_fifo_ram``
-     - failed
+     - failed on the RTL before the queue write register (see Runs that fail)
+     -
      -
      -
      -
@@ -335,18 +355,9 @@ A part's ports get the block's port budgets, which is more than its neighbours i
      -
      -
      - ``make pnr PNR_RUNS=cpt_probe/cpt_fifo_ram:DEPTH=16,WIDTH=1429``
-   * - ``cpt_cube/cpt_fifo_ram``
-     - 24,207
-     - 20
-     - 11,963 um2
-     - +679.9 ps, +1,230.7 ps
-     - +51.8 ps, +15.7 ps
-     - recovery +1,633.9 ps, +1,702.5 ps; removal +67.9 ps, +28.9 ps
-     - 0 (every net routed)
-     - 37.9 min, 8.9 GB
-     - ``make pnr PNR_RUNS=cpt_cube/cpt_fifo_ram:DEPTH=32,WIDTH=916``
    * - ``cpt_data/cpt_fifo_sliced``
-     - failed: clock tree synthesis stops at the flow's buffer limit after 7,113 hold buffers (40% utilization, with the write register)
+     - failed with the queue write register: clock tree synthesis stops at the flow's buffer limit after 7,113 hold buffers (40% utilization)
+     -
      -
      -
      -
@@ -356,6 +367,7 @@ A part's ports get the block's port budgets, which is more than its neighbours i
      -
      - ``make pnr PNR_RUNS=cpt_data/cpt_fifo_sliced:DEPTH=192,WIDTH=1149,SLICES=3``
    * - ``cpt_addr/cpt_addr_probe_fold``
+     - pass
      - 25,183
      - 0
      - 6,483 um2
@@ -366,6 +378,7 @@ A part's ports get the block's port budgets, which is more than its neighbours i
      - 84.8 min, 7.2 GB
      - ``make pnr PNR_RUNS=cpt_addr/cpt_addr_probe_fold``
    * - ``cpt_tag/cpt_tag_bank``
+     - failed: setup at WC, the better of two runs (see Runs that fail)
      - 40,282
      - 0
      - 8,637 um2
@@ -376,6 +389,7 @@ A part's ports get the block's port budgets, which is more than its neighbours i
      - 38.2 min, 11.0 GB
      - ``make pnr PNR_RUNS=cpt_tag/cpt_tag_bank CPT_FLOW_ARGS="CORE_UTILIZATION=55 SETUP_SLACK_MARGIN=40"``
    * - ``cpt_fmt/cpt_fmt_texel``
+     - pass
      - 9,816
      - 0
      - 2,506 um2
@@ -385,35 +399,68 @@ A part's ports get the block's port budgets, which is more than its neighbours i
      - 0 (every net routed)
      - 44.1 min, 6.9 GB
      - ``make pnr PNR_RUNS=cpt_fmt/cpt_fmt_texel``
+   * - ``cpt_cube/cpt_fifo_ram``
+     - pass
+     - 24,207
+     - 20
+     - 11,963 um2
+     - +679.9 ps, +1,230.7 ps
+     - +51.8 ps, +15.7 ps
+     - recovery +1,633.9 ps, +1,702.5 ps; removal +67.9 ps, +28.9 ps
+     - 0 (every net routed)
+     - 37.9 min, 8.9 GB
+     - ``make pnr PNR_RUNS=cpt_cube/cpt_fifo_ram:DEPTH=32,WIDTH=916``
 
-Cells are the placed standard cells less fillers, tap cells and decaps, so they include the buffers of layout. The flow time is the sum of the wall-clock times of the steps on a machine shared with other jobs, except the ``cpt_aniso`` run, which had the machine to itself with ``NUM_CORES=8``, so the times say little about the flow itself. The runs of ``cpt_req``, ``cpt_filt`` and ``cpt_cube`` were laid out before the recovery and removal check existed, and their parts have no asynchronous reset pin in their RTL. The runs of ``cpt_aniso`` and ``cpt_fmt`` were timed again with ``PNR_STA_ONLY=1`` under that check. The worst setup path of ``cpt_axi`` is the combinational path from the input ``dr_valid`` to the output ``fr_ready``, which spends 60% of the cycle in the two port budgets.
+Cells are the placed standard cells less fillers, tap cells and decaps, so they include the buffers of layout. The flow time is the sum of the wall-clock times of the steps on a machine shared with other jobs, except for the ``cpt_aniso`` run, which had the machine alone with ``NUM_CORES=8``, so the times are only a rough guide to the flow itself. The runs of ``cpt_req``, ``cpt_filt`` and ``cpt_cube/cpt_cube_cross`` are not timed with the recovery and removal check, and their parts have no asynchronous reset pin in their RTL. The runs of ``cpt_aniso`` and ``cpt_fmt`` are timed under that check with ``PNR_STA_ONLY=1``. The worst setup path of ``cpt_axi`` is the combinational path from the input ``dr_valid`` to the output ``fr_ready``, which spends 60% of the cycle in the two port budgets.
 
-The three queue runs fail. Each is a wide queue laid out alone (1,321, 1,429 and 1,149 bits), so over 2,300 of its port pins sit on the die edge and most of its input ports drive macro data pins with a 20 ps minimum input delay against the 50 ps hold of the macros. Two attempts were made for each.
+Runs that fail
+~~~~~~~~~~~~~~
+
+The three queue parts and the tag bank fail. Each queue part is a wide queue laid out alone (1,321, 1,429 and 1,149 bits), so over 2,300 of its port pins sit on the die edge, and most of its input ports drive macro data pins with a 20 ps minimum input delay against the 50 ps hold of the macros. The table lists every run of these parts. ``cpt_desc`` and ``cpt_probe`` have not been run with the queue write register, and ``cpt_data`` has been run with it at one setting only.
 
 .. list-table::
    :header-rows: 1
 
    * - Run
-     - Utilization
+     - RTL
+     - Utilization and margins
      - Result
    * - ``cpt_desc/cpt_fifo_sliced``
+     - before the queue write register
      - 40%
      - global routing ends with 409 overflowing edges (worst 9 horizontal, 6 vertical) beside the port pins
    * - ``cpt_desc/cpt_fifo_sliced``
+     - before the queue write register
      - 20%
      - clock tree synthesis stops at the flow's buffer limit while repairing hold from the ports to the macro data pins (-25.8 ps after 4,672 buffers)
-   * - ``cpt_data/cpt_fifo_sliced``
-     - 30%
-     - clock tree synthesis stops at the buffer limit (-36.1 ps after 5,404 buffers)
-   * - ``cpt_data/cpt_fifo_sliced``
-     - 40%, hold margin 10 ps
-     - global routing has no overflow, but the repair after it cannot place its buffers (detailed placement fails)
    * - ``cpt_probe/cpt_fifo_ram``
+     - before the queue write register
      - 30%
      - global routing leaves 917 overflowing edges
    * - ``cpt_probe/cpt_fifo_ram``
+     - before the queue write register
      - 35%, hold margin 10 ps
      - detailed routing unfinished: 9,253 violations after the first iteration, 2,213 after the second and 2,009 at 80% of the third, when the run was stopped after 133 minutes of detailed routing
+   * - ``cpt_data/cpt_fifo_sliced``
+     - before the queue write register
+     - 30%
+     - clock tree synthesis stops at the buffer limit (-36.1 ps after 5,404 buffers)
+   * - ``cpt_data/cpt_fifo_sliced``
+     - before the queue write register
+     - 40%, hold margin 10 ps
+     - global routing has no overflow, but the repair after it cannot place its buffers (detailed placement fails)
+   * - ``cpt_data/cpt_fifo_sliced``
+     - with the queue write register
+     - 40%
+     - clock tree synthesis stops at the flow's buffer limit after 7,113 hold buffers
+   * - ``cpt_tag/cpt_tag_bank``
+     - this revision
+     - 40%
+     - every net routed with 0 DRC, 40,649 cells on 11,869 um2, setup -24.0 ps at WC (60.7 min, 12.2 GB)
+   * - ``cpt_tag/cpt_tag_bank``
+     - this revision
+     - 55%, setup repair margin 40 ps
+     - every net routed with 0 DRC, setup -1.1 ps at WC (the row of the table above)
 
 Synthesized alone by ``make synth-unit UNIT=<run>`` and timed against the port budgets, these parts and the tag bank meet setup at the slow corner.
 
@@ -439,7 +486,7 @@ Synthesized alone by ``make synth-unit UNIT=<run>`` and timed against the port b
      - +342.0 ps
      - ``make synth-unit UNIT=cpt_tag/cpt_tag_bank``
 
-The tag bank misses setup at the slow corner in both of its attempts, on the combinational path from the input ``lk_set_oh`` (the one-hot set of a lookup) through the victim choice to the output ``lk_vic_way``. At the default 40% utilization it routed 40,649 cells on 11,869 um2 with -24.0 ps (60.7 min, 12.2 GB), a quarter of the path being the fanout buffers of the set input. At 55% with a setup repair margin of 40 ps (the row above) it misses by 1.1 ps. Inside ``cpt_tag`` the set comes from the lookup buffer registers and the victim way goes on into stage 1 logic, so the part's two port budgets of 750 ps each stand for neighbours that take less. A fix in the RTL would place a register at the bank boundary on this path without adding a cycle to the lookup, and none has been made.
+The tag bank misses setup at the slow corner in both of its runs, on the combinational path from the input ``lk_set_oh`` (the one-hot set of a lookup) through the victim choice to the output ``lk_vic_way``. In the run at 40% utilization a quarter of that path is the fanout buffers of the set input. Inside ``cpt_tag`` the set comes from the lookup buffer registers and the victim way goes on into stage 1 logic, so the part's two port budgets of 750 ps each stand for neighbours that take less. A fix in the RTL would place a register at the bank boundary on this path without adding a cycle to the lookup, and none has been made.
 
 Gate-level checks
 -----------------
@@ -450,7 +497,7 @@ The whole netlist cannot be simulated on this machine, so each unit's synthesize
 
 ``make gl-reset GL_UNIT=<unit>`` starts from unknown state, asserts ``rst_n`` with every other input idle and checks the valid and ready outputs of the block (``req_ready``, ``resp_valid``, ``m_axi_arvalid``, ``m_axi_rready`` and ``s_apb_pready``) at every edge against the Reset section of the specification. They must be low in reset, ``req_ready``, ``m_axi_rready`` and ``s_apb_pready`` must be high from edge 3 to edge 40, and ``s_apb_pslverr`` must be known while ``s_apb_pready`` is high. The testbench also checks that the valid, ready, credit, invalidate, error and register outputs of every unit instance have no unknown bit at any edge from the assertion of reset on, so an unknown handshake between units is reported at the unit that drives it, whether that unit is RTL or netlist. It does not check data outputs, state inside a unit that reaches none of those outputs within 40 idle cycles, or unknown values that appear only with traffic, which ``make gl-test`` covers in part. Without ``GL_UNIT`` it builds the whole linked netlist. The testbench passes on the RTL in Icarus. It simulates 87.5 ns.
 
-The runs took their netlists from the ``make synth`` build of the synthesis section. The ``make gl-test`` runs marked as from an earlier build took netlists with the same reuse key. Peak memory is the largest resident set of the run, which for the large units is the Icarus compile. Most of each wall time is the compile, on a machine shared with other builds.
+The runs take their netlists from the ``make synth`` build of Synthesis, so the netlists of ``cpt_ret``, ``cpt_desc``, ``cpt_probe``, ``cpt_data``, ``cpt_cube`` and ``cpt_addr`` are from the RTL before the queue write register, and none of the six has been run with it. The ``make gl-test`` runs marked as from an earlier build take netlists with the same reuse key. Peak memory is the largest resident set of the run, which for the large units is the Icarus compile. Most of each wall time is the compile, on a machine shared with other builds.
 
 .. list-table::
    :header-rows: 1
@@ -512,4 +559,4 @@ The runs took their netlists from the ``make synth`` build of the synthesis sect
      - pass, 27.1 min, 12.6 GB
      - pass, 31.2 min, 12.6 GB
 
-The whole linked netlist (3,533,597 cells) has not been simulated. The Icarus builds of the ``cpt_filt``, ``cpt_tag`` and ``cpt_cube`` netlists took about 11 kB of memory per cell (12.6 GB at the peak for ``cpt_filt``), so the whole netlist would need about 40 GB, against 23 GB on this machine.
+The whole linked netlist (3,533,597 cells) is not simulated. The Icarus builds of the ``cpt_filt``, ``cpt_tag`` and ``cpt_cube`` netlists take about 11 kB of memory per cell (12.6 GB at the peak for ``cpt_filt``), so the whole netlist would need about 40 GB, against 23 GB on this machine.
