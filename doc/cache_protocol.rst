@@ -1,7 +1,7 @@
 Cache protocol
 --------------
 
-``cpt_tag`` keeps the tags and line state of the texel cache, looks up one pass per clock, allocates lines and fill trackers on a miss, issues fill requests to ``cpt_axi``, turns fill beats into data bank writes, and writes each resolved pass into the pending queue of ``cpt_data``. ``cpt_data`` writes fill beats into its data banks one cycle after ``cpt_tag`` sends them, reads a pass only when none of its lines is pending or still being written, and then releases its references. This section gives the protocol between those parties, the timing of ``cpt_tag`` at its ports, and what the two Murphi models of the protocol checked.
+``cpt_tag`` keeps the tags and line state of the texel cache, looks up one pass per clock, allocates lines and fill trackers on a miss, issues fill requests to ``cpt_axi``, turns fill beats into data bank writes, and writes each resolved pass into the pending queue of ``cpt_data``. ``cpt_data`` writes fill beats into its data banks one cycle after ``cpt_tag`` sends them, reads a pass only when none of its lines is pending or still being written, and then releases its references. This section gives the protocol between those parties, the timing of ``cpt_tag`` at its ports, and what the two Murphi models of the protocol check.
 
 Line state
 ~~~~~~~~~~
@@ -163,7 +163,7 @@ Murphi models
 
 The protocol is model-checked with Rumur at the smallest sizes at which requests collide. ``model/murphi/run.sh`` installs Rumur when it is missing, generates and compiles both verifiers (``cc -O2 -mcx16``), runs each with a limit of five minutes, and fails on a violation, a deadlock, a time-out or a missing tool. ``make model`` calls it. Idle fields are undefined after every step, so equal states compare equal.
 
-The message model (``fill_protocol.m``) is per line. It has one set of two ways, three line addresses, two trackers, two lanes, a pending queue of two passes, a release channel of one pass and one invalidate. Ways, addresses and trackers are scalarsets. Lookups, allocations, fill requests, beats on any outstanding ID with or without an error, pending-queue reads, releases and the invalidate are separate events that interleave freely. A message that its receiver's state does not expect is an error: a beat for a free tracker or for a line without ``pend``, a request on an ID with a read outstanding, a release of a count of zero. A copy of a line in another tag bank, and a line of the same address under another element class, are other lines to this model, with their own state, so the model needed no change for them. A last beat writes the bank and clears ``pend`` in one event, so the fill write stage of ``cpt_data`` is checked only by the cycle model.
+The message model (``fill_protocol.m``) is per line. It has one set of two ways, three line addresses, two trackers, two lanes, a pending queue of two passes, a release channel of one pass and one invalidate. Ways, addresses and trackers are scalarsets. Lookups, allocations, fill requests, beats on any outstanding ID with or without an error, pending-queue reads, releases and the invalidate are separate events that interleave freely. A message that its receiver's state does not expect is an error: a beat for a free tracker or for a line without ``pend``, a request on an ID with a read outstanding, a release of a count of zero. A copy of a line in another tag bank, and a line of the same address under another element class, are other lines to this model, with their own state, so the model covers them as it stands. A last beat writes the bank and clears ``pend`` in one event, so the fill write stage of ``cpt_data`` is checked only by the cycle model.
 
 The cycle model (``tag_pipeline.m``) fires one rule per clock and contains the input buffer with its registered ready, the lookup stage with its held entries, the victim pointers, the shared tracker pool with the offer, rank and lowest-free rule, the round-robin request register with ``fr_ready``, the beat register, the fill write stage of ``cpt_data``, the pending queue with ``cpt_data``'s read and release, the credits and the invalidate, with no other stall or bypass. Its size is two tag banks of one set of two ways sharing two trackers, with two allocations per cycle, two line addresses, a pass of up to two entries in which entry k looks up tag bank k (so one address can be looked up in both tag banks, as a corner-placed footprint does), an input buffer of one pass and a pending queue of one pass.
 
@@ -199,9 +199,9 @@ Both models check the following.
      - 242 s
      - no violation
 
-Times are for ``make model`` with two threads on the shared development machine while other jobs kept its load average between 15 and 20, so they are longer than on an idle machine. With the fill write stage left out of the issue rule (``DATA_STAGE_WAIT`` false) it fails as the findings below state.
+Run times are for ``make model`` with two threads. With the fill write stage left out of the issue rule (``DATA_STAGE_WAIT`` false) the cycle model fails as the findings below state.
 
-The cycle model was cut down to stay within five minutes. It leaves out the following.
+The cycle model is cut down to run within five minutes. It leaves out the following.
 
 - Two lanes in one tag bank. Lane k looks up only tag bank k, so lanes never share a lookup and a pass never needs two lines of one set. The owner rule and the victim that skips a way matched by the same pass are therefore not covered here. The unit tests ``test_lanes_share_one_reference``, ``test_same_pass_victim`` and ``test_counterexample_victim_matched_by_pass`` and the checker assertion on victims cover them in simulation.
 - More than two trackers and the limit of four allocations per cycle. With two tag banks an offer never has a rank above 1, so the limit never binds here, and only the shortage of free trackers stops an offer. ``test_four_allocations_per_cycle`` and ``test_tracker_exhaustion`` cover the rank rule at full size, and the checker asserts at most four allocations per cycle, each to its own tracker.
@@ -252,7 +252,7 @@ Each counterexample below is what the cycle model finds for a design alternative
      - The term is kept, and the checker asserts that no pending line has a count of zero.
      - No directed test. The bound checker asserts it in every unit and top-level test.
 
-The shared pool was checked against one design alternative.
+The shared pool is checked against one design alternative.
 
 .. list-table::
    :header-rows: 1
@@ -264,11 +264,11 @@ The shared pool was checked against one design alternative.
      - The offer of rank k takes the k-th lowest free tracker.
      - ``test_four_allocations_per_cycle``. One pass with a miss in each of the eight tag banks, then one pass naming one line in tag banks 0 to 3. Expected: trackers 0 to 3 for tag banks 0 to 3 in one cycle, 4 to 7 for tag banks 4 to 7 in the next, and trackers 8 to 11 for the four copies in one cycle.
 
-Decisions that go beyond the architecture and should be stated in the specification:
+Decisions that go beyond the architecture, which this chapter states as rules of ``cpt_tag``:
 
 - Lanes share a lookup only when tag bank, address and set are equal, because two descriptors aliasing one buffer can place one address in two sets.
 - The stored tag includes the element class, and a line of another class never hits.
-- The allocation rule above (offer per tag bank, rank in tag bank order, k-th lowest free tracker), the rotating victim pointer and the round-robin request order. The testbench needs them to predict ``fr_id`` and the resolved ways.
+- The allocation rule above (offer per tag bank, rank in tag bank order, k-th lowest free tracker), the rotating victim pointer and the round-robin request order. The ``cpt_tag`` unit testbench needs them to predict ``fr_id`` and the resolved ways.
 - A beat for an unallocated tracker is dropped.
 - ``err_fill`` is high in the cycle after the last beat of a failed fill leaves on ``fw_*``.
 
