@@ -287,7 +287,7 @@ A ``cpt_fifo_ram`` writes its macros one cycle after the push, from a write regi
 Macro pin fanout
 ~~~~~~~~~~~~~~~~
 
-The technology mapper of the synthesis flow treats a macro input pin as an unloaded output of its logic, so it neither sizes nor buffers a flop or gate that drives macro pins directly. Each such pin adds about 5 fF, and a NOR2x1 that drives the write enables of 18 macros sees 90 fF and takes 583 ps with a 1,249 ps slew at the slow corner. A net that reaches many macro pins is therefore driven from registers or gates that are replicated per bank or per small group of macros, at the same latency and rate.
+The technology mapper of the synthesis flow treats a macro input pin as an unloaded output of its logic, so it neither sizes nor buffers a flop or gate that drives macro pins directly. Each such pin adds about 5 fF, so a NOR2x1 that drives the write enables of 18 macros sees 90 fF and takes 583 ps with a 1,249 ps slew at the slow corner. A net that reaches many macro pins is therefore driven from registers or gates that are replicated per bank or per small group of macros, at the same latency and rate.
 
 The table counts the macro pins that one flop or gate drives directly, at every place that has more than a few macros on one control net.
 
@@ -327,6 +327,8 @@ The table counts the macro pins that one flop or gate drives directly, at every 
      - 23 ``fakeregfile_32x46`` (32 x 1,024)
      - 23 per read enable (a stage 8 valid flop), write enable (``qd_valid``, a flop of ``cpt_desc``), read and write pointer bit
      - about 0.75 ns from a flop at 32 ps per pin, which fits the cycle
+
+The timing figures of the ``cpt_data`` rows are from ``make synth-unit UNIT=cpt_data`` on the RTL before the queue write register.
 
 A queue slice of ``cpt_fifo_sliced`` is a whole ``cpt_fifo_ram`` over part of the entry width, with its own pointers, counts, enables and flop head. Every slice sees the same push and pop, so the slices hold the same entries, and slice 0 drives the valid, full and count outputs. The slices cannot be merged by synthesis, because each slice's control flops are fed from its own flops. A bound checker asserts that the slices agree on valid, full and count in every cycle, and the order checker of ``cpt_fifo_ram`` checks each slice.
 
