@@ -1,10 +1,10 @@
 Design review
 =============
 
-The plan was reviewed twice before and during design, its texel cache once more when it changed, the cube change before its RTL, the descriptor, R32F and cube-fold changes before theirs, and the registered fill write and the cube face at the handshake before they landed. Reviewers who had no part in it worked concrete cases through it (operations meeting on one state, full queues, errors and resets in mid-operation) and recomputed its budgets. Every fault that could be shown with a failing case is listed here with the fix and the test or run that covers it. Tests are named as ``module.test`` under ``dv/tests``.
+The plan is reviewed twice, and every later change to the architecture once, by reviewers with no part in the work. They work concrete cases through it (operations meeting on one state, full queues, errors and resets in mid-operation) and recompute its budgets. Every fault that they show with a failing case is listed here with its severity, the fix or the reason for none, and the test or run that covers it. Faults that full-size synthesis shows are listed in the same form. Tests are named as ``module.test`` under ``dv/tests``.
 
-First review
-------------
+Plan, first review
+------------------
 
 .. list-table::
    :header-rows: 1
@@ -36,7 +36,7 @@ First review
      - ``test_aniso.test_derivatives_13_0_12_5`` and ``test_aniso.test_derivatives_13_0_12_5_gaussian`` (one level and a full chain, both presets), model tests in ``dv/model/tests/test_feline.py``
    * - A probe cycle split into two passes reads one bank twice for different lines, and the second read overwrites the texels of the first.
      - serious
-     - Superseded by the texel cache change below. No probe cycle is split any more, and each texel entry of a pass names its own tag bank, row parity and column, so no read can overwrite another.
+     - Every hitting probe cycle is one pass (see Texel cache placement and tracker pool below), and each texel entry of a pass names its own tag bank, row parity and column, so no read can overwrite another.
      - ``test_textures.test_wrap_seams_non_tile_multiple``, ``test_perf.test_seam_hits``, ``test_cube.test_cube_edges_corners_rgba8`` (and the RGBA16F and BC3 variants), ``test_perf.test_cube_hit_latency``, the ``cpt_data`` checker that compares every texel read with the bytes its fill wrote.
    * - Four cold lines of one footprint in four tag banks with the same set and way are written into one bank row, and three return another line's texels.
      - serious
@@ -49,14 +49,14 @@ First review
    * - The quad and pass queues exceed the 4,096-bit flop limit.
      - moderate
      - Both are RAM-backed with a flop head and bypass.
-     - ``test_perf.test_hit_latency``. The ``make synth`` memory check flagged the two-entry flop head of the pass queue, then the two-entry input buffer of ``cpt_tag`` and the probe weight table of ``cpt_probe``. Each is now written so that no array outside a RAM wrapper exceeds 4,096 bits, and the latest full-size run passed the check. That run had not finished its technology mapping when this revision was committed.
+     - ``test_perf.test_hit_latency``, and the memory check of ``make synth``, which finds no array over 4,096 bits outside a RAM wrapper in the full-size build (the two-entry flop head of the pass queue, the two-entry input buffer of ``cpt_tag`` and the probe weight table of ``cpt_probe`` included).
    * - Three rounded weighted sums in ``cpt_filt`` overrun its 5-cycle budget.
      - moderate
      - One exact combined weight per texel and one rounding at the end.
      - ``test_perf.test_hit_latency``, ``test_constant.test_constant_colour_every_mode``, single-unit synthesis of the ``cpt_filt`` R32F lane at the slow corner (worst stage 2.07 ns), and the full-size ``make synth`` (``cpt_filt`` +1,240 ps at the slow corner).
 
-Second review
--------------
+Plan, second review
+-------------------
 
 .. list-table::
    :header-rows: 1
@@ -72,11 +72,11 @@ Second review
      - Murphi cycle model (``make model``), ``cpt_tag`` unit tests ``test_tag.test_same_pass_victim``, ``test_tag.test_misses_in_one_set`` and ``test_tag.test_counterexample_victim_matched_by_pass``, ``test_cache.test_four_ways_of_a_set``
    * - A 12-texel repeat texture with a vertical 16-probe footprint on the u seam reads line columns 2 and 0 in one tag bank, so every probe cycle takes two passes and the quad misses its latency and rate targets.
      - serious
-     - Fixed by the texel cache change below. A footprint whose lines collide in a tag bank, or whose element rows in one line share a parity, is placed by corner, so every hitting probe cycle is one pass.
+     - A footprint whose lines collide in a tag bank, or whose element rows in one line share a parity, is placed by corner, so every hitting probe cycle is one pass.
      - ``test_perf.test_seam_sixteen_probes`` (the 12-wide case by name, 47 cycles), ``test_perf.test_seam_hits``
    * - An anisotropic cube probe 88 texels past a 64-texel face edge folds into the adjacent face outside its level.
      - serious
-     - The specification folds a probe once onto the adjacent face and holds it in the near half of that face (see the review of the cube change below), and folds each texel that leaves the probe's face once.
+     - The specification folds a probe once onto the adjacent face and holds it short of the centre line of that face (see Cube maps below), and folds each texel that leaves the probe's face once.
      - ``test_cube.test_cube_probe_88_texels_past_edge`` (the case by name on a 64-texel face, every response against the model), model test ``test_cube.test_probe_far_past_the_edge_folds_once_short_of_the_centre_line`` (every texel read lies inside its level)
    * - Cube derivatives by the quotient rule at 8-bit precision cancel to a value of about 10 texels where the true value is zero.
      - moderate
@@ -87,10 +87,10 @@ Second review
      - Each table base (address bits 39:8) and each parameter set is one 32-bit register, replaced whole in one cycle.
      - ``test_invalidate.test_table_base_write_under_traffic``, ``test_invalidate.test_parameter_write_under_traffic``
 
-Review of the texel cache change
---------------------------------
+Texel cache placement and tracker pool
+--------------------------------------
 
-The texel cache was changed after the first landing: corner placement for footprints whose lines collide, data banks owned by tag banks by element-row parity, and one shared pool of fill trackers. One reviewer who had no part in the change worked cases through it.
+This review covers corner placement for footprints whose lines collide, data banks owned by tag banks by element-row parity, and one shared pool of fill trackers. A reviewer with no part in the change worked cases through it.
 
 .. list-table::
    :header-rows: 1
@@ -103,8 +103,8 @@ The texel cache was changed after the first landing: corner placement for footpr
    * - An RGBA8 descriptor and an RGBA16F descriptor alias one buffer. Line (0,0) has the same tag bank, set and tag under both, and an RGBA16F lookup hits a line filled with the RGBA8 row layout and reads the wrong bytes.
      - serious
      - The stored tag and the fill tracker hold the element-size class, so a lookup matches only a line filled with its own row layout.
-     - ``test_cache.test_aliased_element_sizes``, ``cpt_tag`` unit test ``test_tag.test_class_match``. The top-level test also passes on the earlier bank layout, which did not depend on the element size, so it has not been shown to catch a missing class on its own.
-   * - A 9x8 RGBA8 repeat texture is warmed by interior quads. A quad on the u seam is placed by corner, finds line (0,0) in its natural tag bank only, and misses in the others, so "all texels hitting" no longer implies the latency bound.
+     - ``test_cache.test_aliased_element_sizes``, ``cpt_tag`` unit test ``test_tag.test_class_match``. The top-level test also passes on a bank layout that does not depend on the element size, so it is not shown to catch a missing class on its own.
+   * - A 9x8 RGBA8 repeat texture is warmed by interior quads. A quad on the u seam is placed by corner, finds line (0,0) in its natural tag bank only, and misses in the others, so "all texels hitting" does not imply the latency bound.
      - moderate
      - A hit is defined per placement, and the specification and the reference model say so. The model also decides which quads see a fill error on one copy of a line.
      - ``test_placement.test_fill_error_on_one_copy``, ``test_placement.test_fills_per_placement``, ``test_placement.test_random_fill_errors_per_copy``, ``test_perf.test_seam_hits`` (warmed by the measured quads), ``cpt_tag`` unit test ``test_tag.test_line_in_two_tag_banks``
@@ -113,10 +113,10 @@ The texel cache was changed after the first landing: corner placement for footpr
      - The specification states the workload behind the streaming target (a tiled walk of 8x8-quad tiles, or a scanline walk up to 512 texels wide). The tracker pool is shared so that no walk order is held by the tag-bank columns it touches.
      - ``test_perf.test_streaming_trilinear_throughput``, ``test_perf.test_streaming_trilinear_scanline_throughput``, ``test_perf.test_streaming_trilinear_scanline_wide`` (reported without a target), ``cpt_tag`` unit test ``test_tag.test_two_column_stream``
 
-Review of the cube change
--------------------------
+Cube maps
+---------
 
-Cube maps moved the face selection and the quotient-rule derivatives out of ``cpt_aniso`` into ``cpt_cube``, which runs beside ``cpt_req`` and ``cpt_desc`` from the request handshake and hands its results over through the cube queue, and the specification gained exact rules for the centre, the derivatives and the folding. One reviewer who had no part in the change read the requirements, the plan and the change and worked cases through them.
+This review covers ``cpt_cube``, which forms the face selection and the quotient-rule derivatives beside ``cpt_req`` and ``cpt_desc`` from the request handshake and hands them to ``cpt_aniso`` through the cube queue, and the exact rules of the specification for the centre, the derivatives and the folding. A reviewer with no part in the change read the requirements, the plan and the change and worked cases through them.
 
 .. list-table::
    :header-rows: 1
@@ -128,7 +128,7 @@ Cube maps moved the face selection and the quotient-rule derivatives out of ``cp
      - Covered by
    * - An anisotropic probe 88 texels past edge s1 of a 64-texel +X face is clamped to the far edge of the adjacent face, and its footprint then folds again onto the face opposite the lane's own. No direction past an edge projects beyond the centre line of the adjacent face.
      - moderate
-     - The fold depth is held to half a face, so a folded probe stays in the near half of the adjacent face and no texel of the opposite face is read. The fold stays linear, which places a deep probe further from the edge than the projection would.
+     - A probe is folded once, projectively, so it lands short of the centre line of the adjacent face and no texel of the opposite face is read (Folding in the specification, and the projective fold under Descriptor look-ahead, R32F accumulation and cube fold below).
      - ``test_cube.test_cube_probe_88_texels_past_edge``, model test ``test_cube.test_probe_far_past_the_edge_folds_once_short_of_the_centre_line``, ``cpt_addr`` unit test ``test_cubefold.test_cube_random`` (coordinates from -2.5 to 3.5 faces)
    * - A direction of magnitude 2^70 with an explicit derivative of the same size gives a numerator of 2^140, which an fp32 numerator turns into infinity, and a direction of 2^-64 flushes it to zero, where the derivative is -0.5 in both cases.
      - minor
@@ -147,12 +147,12 @@ Cube maps moved the face selection and the quotient-rule derivatives out of ``cp
      - The push is driven by the stage 4 logic at edge 4 with no register of its own, the record carries the quad's slot, and the checker of ``cpt_aniso`` compares the slot at every pop and forbids a pop of an empty queue.
      - the ``cpt_aniso`` checker (``a_cube_head_valid``, ``a_cube_pop``, ``a_cube_head_slot``) and the ``cpt_cube`` checker in every top-level test, ``test_perf.test_cube_hit_latency`` and ``test_perf.test_cube_hit_throughput`` (back-to-back quads at the minimum latency), ``cpt_cube`` unit test ``test_cube.test_latency``
 
-Also checked and found sound: the cube edge table (all 24 entries derived from the face table, the table is its own inverse and every corner joins the right three faces); texel indices in [-1, W] after the fold and agreement of probe and texel folds at a seam; point filtering at s = 1.0; zero-weight texels at the 1x1 level; BC faces whose size is not a multiple of 4; face selection on ties, -0 and NaN; the implicit and explicit numerators against the quotient rule and their continuity across an edge; the parallel-derivative case (numerators near 4.5e-10, about 4e-6 texels on a 16384 face); the GQ table (19 bits, neighbour differences at most 2036, relative error of q at most 2.5e-5); the cube queue depth (at most 13 records wait, through a descriptor miss, and every quad pushes and pops once); descriptor invalidation; the unchanged 32-cycle budget; corner placement with texels from two or three faces.
+Also checked and found sound: the cube edge table (all 24 entries derived from the face table, the table is its own inverse and every corner joins the right three faces); texel indices in [-1, W] after the fold and agreement of probe and texel folds at a seam; point filtering at s = 1.0; zero-weight texels at the 1x1 level; BC faces whose size is not a multiple of 4; face selection on ties, -0 and NaN; the implicit and explicit numerators against the quotient rule and their continuity across an edge; the parallel-derivative case (numerators near 4.5e-10, about 4e-6 texels on a 16384 face); the GQ table (19 bits, neighbour differences at most 2036, relative error of q at most 2.5e-5); the cube queue depth (at most 13 records wait, through a descriptor miss, and every quad pushes and pops once); descriptor invalidation; the 32-cycle budget; corner placement with texels from two or three faces.
 
-Review of the descriptor, R32F and cube-fold changes
-----------------------------------------------------
+Descriptor look-ahead, R32F accumulation and cube fold
+------------------------------------------------------
 
-Three parts of the plan changed after every feature was built: descriptor misses are fetched ahead of the oldest quad on IDs 96 to 127, R32F lanes accumulate in an extended float in place of a 311-bit exact sum, and the linear cube fold is measured against the float EWA reference, with a projective fold as the fallback. One reviewer who had no part in the change read the requirements and the whole plan and worked cases through it.
+This review covers the descriptor misses fetched ahead of the oldest quad on IDs 96 to 127, the accumulation of R32F lanes in an extended float, and the cube fold measured against the float EWA reference. A reviewer with no part in the change read the requirements and the whole plan and worked cases through it.
 
 .. list-table::
    :header-rows: 1
@@ -162,19 +162,19 @@ Three parts of the plan changed after every feature was built: descriptor misses
      - Severity
      - Fix or reason
      - Covered by
-   * - Textures 5 and 69 share entry 5 of a direct-mapped descriptor cache. A shader that alternates them, with every texel resident, misses on every quad, fills every texture read slot and drains one group of quads per memory latency, about 0.1 quads per clock with no end. The blocking design had the same fault.
+   * - Textures 5 and 69 share entry 5 of a direct-mapped descriptor cache. A shader that alternates them, with every texel resident, misses on every quad, fills every texture read slot and drains one group of quads per memory latency, about 0.1 quads per clock with no end.
      - serious
      - Both descriptor caches are fully associative on the 8-bit index (64 tags in flops each), and a miss replaces an entry that is not the previous quad's. Any victim is safe, because every quad that recorded a hit on it is ahead of the quad that replaces it. A failed read clears the look-up state of its entry, not of an index.
      - ``test_perf.test_d1_alternating_indices`` (5, 69, 133 and 197 after warm-up), ``test_perf.test_d1_sixty_four_then_another``, ``cpt_desc`` unit tests ``test_desc.test_alternating_indices`` and ``test_desc.test_first_use_count``, model tests ``test_descriptor_cache.test_indices_sharing_low_bits_are_held_together`` and ``test_descriptor_cache.test_sixty_four_held_then_a_sixty_fifth_replaces_one_not_the_previous``
-   * - On face +X of a 256-texel level a probe lands 8 texels past the edge at 0.9 of the half face from the centre along the edge. The projection puts it at depth 7.53 and 0.847 along the edge, the linear fold at 8 and 0.9, about 6.8 texels off along the edge. A fallback that corrects only the depth leaves the larger error.
+   * - On face +X of a 256-texel level a probe lands 8 texels past the edge at 0.9 of the half face from the centre along the edge. The projection puts it at depth 7.53 and 0.847 along the edge, a linear fold at 8 and 0.9, about 6.8 texels off along the edge. A fold that corrects only the depth leaves the larger error.
      - moderate
-     - The projective fold scales both the depth past the edge and the offset along the edge by 1/(1+d), d in half-face units, through the interpolated reciprocal table of the Folding steps of the specification. A probe past both edges of a corner is folded across the edge of its greater depth. The fold lands within 2^12 of the projection (1/64 texel at 16384 texels). The float EWA comparison of cube maps still shows the high-quality preset with bilinear probes outside its bound on corners, which is listed as a known issue.
+     - The projective fold scales both the depth past the edge and the offset along the edge by 1/(1+d), d in half-face units, through the interpolated reciprocal table of the Folding steps of the specification. A probe past both edges of a corner is folded across the edge of its greater depth. The fold lands within 2^12 of the projection (1/64 texel at 16384 texels). The float EWA comparison of cube maps shows the high-quality preset with bilinear probes outside its bound on corners, which is listed as a known issue.
      - model tests ``test_ewa_cube.test_d2_projection_figures``, ``test_ewa_cube.test_d2_projective_fold_against_projection`` and ``test_ewa_cube.test_cube_mean_error_against_ewa`` (edges, far along edges, corners and face interiors); ``cpt_addr`` unit tests ``test_cubefold.test_cube_fold_review_case`` (the case above on +X), ``test_cubefold.test_cube_fold_every_edge``, ``test_cubefold.test_cube_fold_corners``, ``test_cubefold.test_cube_fold_on_edge`` and ``test_cubefold.test_fold_projection_rule``; top-level tests ``test_cube.test_cube_probes_deep_past_edges_and_corners`` (probes where the projective and linear folds differ by a texel or more, and past both edges of every corner), ``test_cube.test_cube_probe_88_texels_past_edge`` and ``test_cube.test_cube_edges_corners_rgba8``, ``test_cube.test_cube_edges_corners_rgba16f`` and ``test_cube.test_cube_edges_corners_bc3``, each checked against the model
    * - An R32F buffer cleared to FLT_MAX beside a texel of 5.0, sampled at the texel centre (weights 1, 0, 0, 0) or trilinearly at a whole LOD. A zero-weight FLT_MAX texel sets the window exponent, the 5.0 product falls into the sticky bit and the lane returns 0. The model would follow the same rule, so bit-exact checks would pass.
      - moderate
      - The window aligns only to texels with a non-zero weight, and a texel with a zero weight takes no part, in the exponent or in any flag.
      - ``test_r32f.test_r32f_zero_weight_extreme_d3``, model tests ``test_r32f_filter.test_zero_weight_extremes_take_no_part`` and ``test_r32f_filter.test_zero_weight_extremes_at_texel_centres_and_whole_lods``
-   * - A constant R32F texture of +inf, NaN or -0.0 cannot come back from a finite window, so "a constant R32F texture is returned exactly" did not hold as written, and the width needed for exactness was not stated.
+   * - A constant R32F texture of +inf, NaN or -0.0 cannot come back from a finite window, so "a constant R32F texture is returned exactly" does not hold for the window alone, and the width that exactness needs is not given.
      - minor
      - NaN, both infinities and the sign of zero are flags beside the window, set only by weighted texels, with the outcomes the specification states. The window is 64 bits: 24 bits of significand, 32 fraction bits of the weight, 7 carry bits for 128 terms and a sign, so a constant finite texture is exact.
      - ``test_r32f.test_r32f_constant_specials_d4`` (+inf, -inf, NaN, -0.0, the largest finite and the smallest normal values in every filter mode), model test ``test_r32f_filter.test_constant_textures_in_every_mode``, ``cpt_filt`` unit tests
@@ -184,7 +184,7 @@ Also checked and found sound: aliasing indices with quads merged onto a read; a 
 Fill write and macro fanout
 ---------------------------
 
-The first full-size synthesis found a fault that the reviews had not shown, in the fill write of ``cpt_data``. The same shape was then looked for wherever one control net reaches many RAM macros, as the Macro pin fanout section of the microarchitecture describes.
+Full-size synthesis shows a fault that the reviews do not, in the fill write of ``cpt_data``, and the same shape wherever one control net reaches many RAM macros, as the Macro pin fanout section of the microarchitecture describes.
 
 .. list-table::
    :header-rows: 1
@@ -194,19 +194,19 @@ The first full-size synthesis found a fault that the reviews had not shown, in t
      - Severity
      - Fix or reason
      - Covered by
-   * - A fill beat from ``cpt_tag`` drove the write pins of the data macros in the cycle it arrived. ``fw_beat`` reached 520 macro write-enable pins through one inverter, which the mapper does not buffer, and ``cpt_data`` missed setup at the slow corner by 20,539 ps (18,176 endpoints) in ``make synth``.
+   * - A fill beat from ``cpt_tag`` drives the write pins of the data macros in the cycle it arrives. ``fw_beat`` reaches 520 macro write-enable pins through one inverter, which the mapper does not buffer, and ``cpt_data`` misses setup at the slow corner by 20,539 ps (18,176 endpoints) in ``make synth``.
      - serious
-     - ``cpt_data`` registers the beat once per data bank (row, column enables and data) and writes the macros from that stage at the next edge. Each 64-bit column has its own wrapper, whose enable drives the macro write enable with the mask open, and a bank's stage loads only for a beat that writes it. A line whose beat is in the stage is held back from issue for that cycle, so a waiting pass reads one edge after the write. The specification and the cache protocol chapter give the new timing.
-     - ``test_fill_timing.test_pass_waits_for_fill_write`` (good beats, SLVERR on beat 0, SLVERR on beat 1, response 13 edges after the last R beat); the Murphi cycle model (``make model``), which stops at a read of an unwritten line when the stage is left out of the issue rule; ``a_issue_after_write``, ``a_read_present_row`` and ``a_tx_texels`` of the ``cpt_data`` checker, bound in every top-level test and run here with ``test_cache``, ``test_errors``, ``test_invalidate``, ``test_placement``, ``test_perf`` and ``test_fill_timing``; ``make synth-unit UNIT=cpt_data`` (setup met by 788 ps at the slow corner, unplaced)
-   * - The pending queue of ``cpt_data`` drove 36 macro pins from each pointer bit and 18 from each row enable, and the gate on the row write enable (18 pins, 583 ps) was the worst path of the unit once the fill write was registered. The pass queue of ``cpt_addr`` drove 45 macro pins from each pointer bit and from its read and write enables.
+     - ``cpt_data`` registers the beat once per data bank (row, column enables and data) and writes the macros from that stage at the next edge. Each 64-bit column has its own wrapper, whose enable drives the macro write enable with the mask open, and a bank's stage loads only for a beat that writes it. A line whose beat is in the stage is held back from issue for that cycle, so a waiting pass reads one edge after the write. The specification and the cache protocol chapter give this timing.
+     - ``test_fill_timing.test_pass_waits_for_fill_write`` (good beats, SLVERR on beat 0, SLVERR on beat 1, response 13 edges after the last R beat); the Murphi cycle model (``make model``), which stops at a read of an unwritten line when the stage is left out of the issue rule; ``a_issue_after_write``, ``a_read_present_row`` and ``a_tx_texels`` of the ``cpt_data`` checker, bound in every top-level test and run here with ``test_cache``, ``test_errors``, ``test_invalidate``, ``test_placement``, ``test_perf`` and ``test_fill_timing``; ``make synth-unit UNIT=cpt_data`` (setup met by 788 ps at the slow corner, unplaced, on the RTL before the queue write register, and by 850.9 ps with it)
+   * - A pending queue of ``cpt_data`` built as one queue drives 36 macro pins from each pointer bit and 18 from each row enable, and with the fill write registered the gate on the row write enable (18 pins, 583 ps) is the worst path of the unit. A pass queue of ``cpt_addr`` built as one queue drives 45 macro pins from each pointer bit and from its read and write enables.
      - moderate
      - Both queues are built as three slices of ``cpt_fifo_sliced``, each a whole queue over a third of the entry width with its own pointers, counts, enables and flop head, so one control flop or gate drives 12 (pending queue) or 15 (pass queue) macro pins. Depth, latency and rate are unchanged.
-     - the slice checker (``a_slices_in_step``) and the order checker of every slice, bound in every top-level test and run with the same modules; ``test_perf.test_hit_latency``, ``test_perf.test_hit_throughput`` and the streaming tests of ``test_perf``; ``make synth-unit UNIT=cpt_data`` (the worst path moved from 384 ps to 788 ps of slack). ``cpt_addr`` has not been synthesized with the change
+     - the slice checker (``a_slices_in_step``) and the order checker of every slice, bound in every top-level test and run with the same modules; ``test_perf.test_hit_latency``, ``test_perf.test_hit_throughput`` and the streaming tests of ``test_perf``; ``make synth-unit UNIT=cpt_data`` (788 ps of slack at the worst path, against 384 ps with one queue, on the RTL before the queue write register), ``make synth-unit UNIT=cpt_addr`` (the pass queue +1,165.3 ps with the queue write register)
 
-Review of the registered fill write and the cube face at the handshake
-----------------------------------------------------------------------
+Fill write stage and cube face at the handshake
+-----------------------------------------------
 
-Two changes were reviewed before they landed: ``cpt_data`` registers each fill beat once per data bank before its macros and holds back a pass whose line is in that stage, so that the fill write no longer drives every macro pin of the array from one net, and each lane of ``cpt_cube`` chooses its face from the request port in the handshake cycle, so that its first stage forms only the four products per derivative pair that the face needs. One reviewer who had no part in either change read the requirements, the plan and the two changes, worked cases through them on a scratch copy, ran lint, the ``cpt_cube`` unit testbench and the Murphi cycle model, and synthesised the handshake-cycle face logic alone. No fault of the RTL was found.
+This review covers two changes. ``cpt_data`` registers each fill beat once per data bank before its macros and holds back a pass whose line is in that stage, so that no single net drives every macro pin of the array. Each lane of ``cpt_cube`` chooses its face from the request port in the handshake cycle, so that its first stage forms only the four products per derivative pair that the face needs. A reviewer with no part in either change read the requirements, the plan and the two changes, worked cases through them on a scratch copy, ran lint, the ``cpt_cube`` unit testbench and the Murphi cycle model, and synthesized the handshake-cycle face logic alone. The review found no fault of the RTL.
 
 .. list-table::
    :header-rows: 1
@@ -216,37 +216,37 @@ Two changes were reviewed before they landed: ``cpt_data`` registers each fill b
      - Severity
      - Fix or reason
      - Covered by
-   * - The ``cpt_cube`` unit testbench drives only the request registers of ``cpt_req``. With the new request-port inputs undriven, the face register never loads, ``a_request_registered`` fires at the first cycle, and with assertions off every record carries the face of another direction.
+   * - A ``cpt_cube`` unit testbench that drives only the request registers of ``cpt_req`` leaves the request-port inputs undriven, so the face register never loads, ``a_request_registered`` fires at the first cycle, and with assertions off every record carries the face of another direction.
      - moderate (testbench)
      - The testbench registers the request as ``cpt_req`` does and presents the handshake one cycle ahead of the request registers, and its latency count starts at the handshake.
      - ``dv/units/cube`` (every case, ``test_reset_in_traffic`` included); ``a_request_registered`` and ``a_request_source`` of the ``cpt_cube`` checker
-   * - ``cpt_top`` rebuilt the handshake from ``req_valid`` and ``req_ready``, so the face register and the request registers of ``cpt_req`` would drift apart if the accept rule of ``cpt_req`` changed.
+   * - ``cpt_top`` rebuilds the handshake from ``req_valid`` and ``req_ready``, so the face register and the request registers of ``cpt_req`` would drift apart if the accept rule of ``cpt_req`` changed.
      - minor
-     - Not changed. The ``cpt_cube`` checker asserts that the face register loads exactly when the request registers of ``cpt_req`` do, and from the same port values, so a drift fails every test.
+     - None in the RTL. The ``cpt_cube`` checker asserts that the face register loads exactly when the request registers of ``cpt_req`` do, and from the same port values, so a drift fails every test.
      - ``a_request_registered`` and ``a_request_source``, bound in every top-level test
-   * - The architecture said that ``cpt_data`` reads a row only after ``pend`` clears, which no longer keeps a read away from the write of its own row: ``pend`` clears one edge before the stage writes the macros, and a pass issued on ``pend`` alone reads the row at the edge of its write, the counterexample of the cycle model.
+   * - An architecture that lets ``cpt_data`` read a row as soon as ``pend`` clears does not keep a read away from the write of its own row: ``pend`` clears one edge before the stage writes the macros, and a pass issued on ``pend`` alone reads the row at the edge of its write, the counterexample of the cycle model.
      - serious if built from the text
      - The architecture states the rule: a line counts as pending while ``pend`` is set or while one of its beats is in the fill write stage, and the macros are written one edge after ``pend`` clears.
      - ``a_issue_after_write`` of the ``cpt_data`` checker; the Murphi cycle model (``make model``), which reaches a read of an unwritten line when the stage is left out of the issue rule; ``test_fill_timing.test_pass_waits_for_fill_write``
-   * - The cache protocol chapter still tied the clearing of ``pend``, the freeing of a tracker and ``err_fill`` to the last bank write, which now falls a cycle later, so a testbench written from it would check ``err_fill`` one cycle late.
+   * - A cache protocol chapter that ties the clearing of ``pend``, the freeing of a tracker and ``err_fill`` to the last bank write, which falls a cycle after the last beat leaves ``cpt_tag``, makes a testbench written from it check ``err_fill`` one cycle late.
      - moderate (documentation)
      - The chapter gives these events by the cycle in which the last beat is on ``fw_*``, and describes ``fw_*`` as the write request to the fill write stage.
      - ``dv/units/tag`` (its cycle model follows the chapter); ``test_fill_timing.test_pass_waits_for_fill_write``
-   * - A fill error that meets the fill write stage is checked by neither Murphi model, and the stage's counterexample had no directed test.
+   * - A fill error that meets the fill write stage is checked by neither Murphi model, and the stage's counterexample needs a directed test.
      - moderate (verification gap)
-     - A directed test of the counterexample, with good beats and with SLVERR on either beat. The cycle model was cut again (only the last beat of a fill passes through the stage, with no address) and still runs without fill errors; a fill error meeting the stage is covered in simulation only, as the cache protocol chapter says.
+     - A directed test of the counterexample, with good beats and with SLVERR on either beat. The cycle model passes only the last beat of a fill through the stage, with no address, and runs without fill errors, so a fill error meeting the stage is covered in simulation only, as the cache protocol chapter says.
      - ``test_fill_timing.test_pass_waits_for_fill_write``, ``test_errors.test_random_fill_errors``, ``make model`` (367,132 states of the cycle model)
-   * - The two changes move four rows of the mutant table (m39 and m40 in ``cpt_data``, m41 and m42 in ``cpt_cube``), so ``make mutants`` stops on them until the rows follow their lines.
+   * - The two changes move the lines of four rows of the mutant table (m39 and m40 in ``cpt_data``, m41 and m42 in ``cpt_cube``), so ``make mutants`` stops on them until the rows follow their lines.
      - minor
-     - ``make mutants-refresh`` in the same landing.
+     - ``make mutants-refresh`` moves the rows with the change.
      - ``make mutants``
 
-Also checked and found sound: the face register and the request registers load on the same signal, through back-to-back handshakes, backpressure, reset in mid-traffic and the first cycle after it, error quads and 2D quads; the pairing of explicit and implicit derivatives with the lane's own face; the new operand selection against the old cross products; the face logic from the port (+815 ps at the slow corner with 750 ps of input delay, the reviewer's own synthesis of that logic alone). For the fill register: hit under miss with the lookup one, two or three cycles after the last beat; reads of other rows of a bank in the write cycle; reference counts and release (a way cannot be reallocated while its old beat is in the stage); fill errors on either beat; an invalidate in either cycle of the stage; a held head changes no state; nothing is written in reset or in the first cycle after it; streaming about 0.958 quads per cycle by the reviewer's estimate.
+Also checked and found sound: the face register and the request registers load on the same signal, through back-to-back handshakes, backpressure, reset in mid-traffic and the first cycle after it, error quads and 2D quads; the pairing of explicit and implicit derivatives with the lane's own face; the operand selection by face against the cross products of every face; the face logic from the port (+815 ps at the slow corner with 750 ps of input delay, the reviewer's own synthesis of that logic alone). For the fill register: hit under miss with the lookup one, two or three cycles after the last beat; reads of other rows of a bank in the write cycle; reference counts and release (a way cannot be reallocated while its old beat is in the stage); fill errors on either beat; an invalidate in either cycle of the stage; a held head changes no state; nothing is written in reset or in the first cycle after it; streaming about 0.958 quads per cycle by the reviewer's estimate.
 
-Review of the queue write register
-----------------------------------
+Queue write register
+--------------------
 
-For layout, every RAM-backed queue writes its macros from a write register inside ``cpt_fifo_ram``, a cycle after the push. The RAM count still moves at the push, so count and full include the entry in the write register. A read of the row that the write register writes in the same cycle captures the write register into a forward register, and the head takes the forward register in place of the macro data. One reviewer who had no part in the change read the requirements, the plan and the queue wrapper and worked cases through it.
+For layout, every RAM-backed queue writes its macros from a write register inside ``cpt_fifo_ram``, a cycle after the push. The RAM count moves at the push, so count and full include the entry in the write register. A read of the row that the write register writes in the same cycle captures the write register into a forward register, and the head takes the forward register in place of the macro data. A reviewer with no part in the change read the requirements, the plan and the queue wrapper and worked cases through it.
 
 .. list-table::
    :header-rows: 1
@@ -260,11 +260,11 @@ For layout, every RAM-backed queue writes its macros from a write register insid
      - serious
      - The forward register (``fwd_data_q``) captures the write register in the read cycle whenever the write register writes the row being read (``fwd_hit``), and the head takes ``fwd_data_q`` while ``fwd_sel_q`` is set. A later push changes only the write register.
      - The order proofs of ``formal/cpt_fifo_ram.sby``, tasks ``depth4`` and ``depth6`` (``make formal``), which fail at the order assertion when the head takes the write register in place of the forward register and when nothing is forwarded. The ``fifo`` unit testbench (``make -C dv/units UNITS=fifo``) pushes into the RAM while the head drains one entry a cycle.
-   * - The read enable of a queue's macros is decided from ``pop`` in the same cycle. In the quad queue of ``cpt_probe`` the path runs from ``pop`` through ``head_room`` to the read enable of 32 macros, the worst synthesized path of the unit, and the write register does not touch it.
+   * - A read enable of a queue's macros decided from ``pop`` in the same cycle puts, in the quad queue of ``cpt_probe``, a path from ``pop`` through ``head_room`` to the read enable of 32 macros, the worst path of the unit in the block synthesis, and the write register does not touch it.
      - moderate
      - The read enable is a flop (``rd_en_q``), set while the RAM holds an entry, and the read address is the read pointer, so the macros read the oldest row in every cycle that the RAM holds one. The word is taken only when the head has room (``rd_pending_q``).
      - ``make synth-unit`` of the units that hold a RAM-backed queue (``cpt_addr``, ``cpt_cube``, ``cpt_data``, ``cpt_desc``, ``cpt_probe``, ``cpt_ret``)
-   * - The ``cpt_ret`` proof rebuilds the return queue from the macro model's array, so the entry just pushed is missing from the array while it waits in the write register, and the proof fails. The mutant miters that read the queue list its flops as matching state and miss the new registers.
+   * - A ``cpt_ret`` proof that rebuilds the return queue from the macro model's array alone misses the entry just pushed while it waits in the write register, and fails. Mutant miters that read the queue and list only its flops as matching state miss the write and forward registers.
      - moderate
      - The ``cpt_ret`` proof takes the newest RAM entry from the write register while its enable is set, and the read in flight from the forward register while ``fwd_sel_q`` is set. Its invariants hold the read enable equal to a non-zero RAM count, and a set write enable to a RAM entry whose row is one behind the write pointer. The miters compare the write register, the forward register and the read enable of both copies as state. Their cut stays at the macro read data, so the forward path is part of each proof and only the macro contents are taken as equal, which the compared write registers justify.
      - ``make formal`` (``cpt_ret``, ``cpt_desc_ready`` and every task that reads ``cpt_fifo_ram.v``); the mutant proofs of m02, m28, m56, m66 and m72 (``scripts/mutants.py prove``), and the ``masked_lane`` miter of m21
