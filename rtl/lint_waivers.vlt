@@ -1,17 +1,11 @@
 `verilator_config
 // the shared record and parameter includes declare every field for every unit
 lint_off -rule UNUSEDPARAM -file "*/rtl/*" -match "Parameter is not used: 'CPT_*"
-lint_off -rule UNUSEDPARAM -file "*/rtl/*" -match "Parameter is not used: 'TC_*"
-lint_off -rule UNUSEDPARAM -file "*/rtl/*" -match "Parameter is not used: 'SC_*"
 lint_off -rule UNUSEDPARAM -file "*/rtl/*" -match "Parameter is not used: 'QC_*"
-lint_off -rule UNUSEDPARAM -file "*/rtl/*" -match "Parameter is not used: 'QR_*"
 lint_off -rule UNUSEDPARAM -file "*/rtl/*" -match "Parameter is not used: 'QD_*"
 lint_off -rule UNUSEDPARAM -file "*/rtl/*" -match "Parameter is not used: 'QA_*"
 lint_off -rule UNUSEDPARAM -file "*/rtl/*" -match "Parameter is not used: 'PC_*"
-lint_off -rule UNUSEDPARAM -file "*/rtl/*" -match "Parameter is not used: 'SB_*"
 lint_off -rule UNUSEDPARAM -file "*/rtl/*" -match "Parameter is not used: 'LE_*"
-lint_off -rule UNUSEDPARAM -file "*/rtl/*" -match "Parameter is not used: 'BE_*"
-lint_off -rule UNUSEDPARAM -file "*/rtl/*" -match "Parameter is not used: 'TM_*"
 lint_off -rule UNUSEDPARAM -file "*/rtl/*" -match "Parameter is not used: 'TE_*"
 lint_off -rule UNUSEDPARAM -file "*/rtl/*" -match "Parameter is not used: 'PS_*"
 lint_off -rule UNUSEDPARAM -file "*/rtl/*" -match "Parameter is not used: 'PL_*"

@@ -110,18 +110,6 @@ def peak_memory(log_dir):
     return max(peaks) // 1024 if peaks else None
 
 
-def elapsed(log_dir):
-    total = 0.0
-    for log in log_dir.glob("1_*.log"):
-        for stamp in re.findall(r"Elapsed time: ([\d:.]+)\[h:\]min:sec", log.read_text(errors="replace")):
-            parts = [float(p) for p in stamp.split(":")]
-            seconds = 0.0
-            for part in parts:
-                seconds = seconds * 60 + part
-            total += seconds
-    return total
-
-
 def pid_alive(pid):
     try:
         os.kill(pid, 0)

@@ -4,7 +4,6 @@ import numpy as np
 
 ALPHA = 2.0
 MINOR_LOW = 1.5
-MINOR_HIGH = 3.0
 
 
 def footprint(ux, vx, uy, vy):

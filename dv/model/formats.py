@@ -30,8 +30,6 @@ FORMAT_NAMES = {
     FORMAT_BC5: "bc5",
 }
 
-BUILT_FORMATS = tuple(FORMAT_NAMES)
-
 F16_ONE = 0x3C00
 
 

@@ -6,7 +6,6 @@ import numpy as np
 F32_QNAN = 0x7FC00000
 F16_QNAN = 0x7E00
 F16_INF = 0x7C00
-F16_MAX_FINITE = 65504
 
 
 # fp32 fields

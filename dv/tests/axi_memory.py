@@ -6,7 +6,7 @@ from cocotb.triggers import Event, FallingEdge, First, RisingEdge, Timer
 from cocotbext.axi import AxiReadBus
 from cocotbext.axi.axi_channels import AxiARSink, AxiRSource
 
-from model.memory import BEAT_BYTES, RESP_DECERR, RESP_OKAY, RESP_SLVERR
+from model.memory import BEAT_BYTES, RESP_SLVERR
 from signals import SampledSignal
 
 PERIOD_PS = 2500
@@ -14,9 +14,6 @@ PERIOD_PS = 2500
 FILL_IDS = range(0, 96)
 TEXTURE_IDS = range(96, 112)
 SAMPLER_IDS = range(112, 128)
-# first ID of each kind of descriptor read
-TEXTURE_ID = TEXTURE_IDS.start
-SAMPLER_ID = SAMPLER_IDS.start
 
 
 @dataclass
@@ -296,7 +293,3 @@ class AxiReadMemory:
                 self.pending.remove(burst)
                 self.outstanding_ids.pop(burst.arid, None)
                 self.current = None
-
-
-__all__ = ["AxiReadMemory", "RESP_OKAY", "RESP_SLVERR", "RESP_DECERR", "FILL_IDS", "TEXTURE_IDS", "SAMPLER_IDS", "TEXTURE_ID",
-           "SAMPLER_ID"]

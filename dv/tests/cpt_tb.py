@@ -85,8 +85,7 @@ class Scoreboard:
     Each accepted request holds a list of acceptable responses, normally one.
     An invalidation window (open_window, close_window) adds the outcome with
     the new memory and cleared caches for every quad in flight or accepted
-    while the window is open. allow_error adds the error response for quads
-    that read a given line.
+    while the window is open.
     """
 
     def __init__(self, tb):
@@ -97,7 +96,6 @@ class Scoreboard:
         self.failures = []
         self.window_old = None
         self.window_new = None
-        self.line_errors = []
         self.max_failures_logged = 20
 
     def accepted(self, request, cycle):
@@ -117,24 +115,7 @@ class Scoreboard:
             entry.expected = [error]
         elif override == "either" and error not in entry.expected:
             entry.expected.append(error)
-        self._apply_line_errors(entry)
         self.outstanding.append(entry)
-
-    def _apply_line_errors(self, entry):
-        if not self.line_errors or entry.trace is None:
-            return
-        lines = set(entry.trace.lines)
-        for line in self.line_errors:
-            if line in lines:
-                error = Response(lanes=((0, 0, 0, 0),) * 4, error=True, tag=entry.request.tag)
-                if error not in entry.expected:
-                    entry.expected.append(error)
-
-    def allow_error(self, line):
-        """Accept an error response from every quad in flight or later that reads ``line``."""
-        self.line_errors.append(line)
-        for entry in self.outstanding:
-            self._apply_line_errors(entry)
 
     def open_window(self, mask, memory_change=None, register_change=None):
         """Start a window in which quads may see the old or the new state."""

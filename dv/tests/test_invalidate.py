@@ -18,10 +18,6 @@ from model.memory import LINE_BYTES
 from quads import quad, random_cube_quad, random_quad
 
 
-def centre(x, y, width, height):
-    return (x + 0.5) / width, (y + 0.5) / height
-
-
 @cocotb.test(timeout_time=10, timeout_unit="ms")
 async def test_descriptor_invalidate_in_flight(dut):
     """A descriptor and a sampler are rewritten and invalidated while quads use them."""

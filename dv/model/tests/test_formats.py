@@ -1,5 +1,3 @@
-import hashlib
-import random
 import sys
 from pathlib import Path
 
@@ -37,10 +35,6 @@ sys.path.insert(0, str(Path(__file__).resolve().parents[2] / "tests"))
 from cases import textures  # noqa: E402
 
 ONE = 0x3C00
-
-
-def seeded(name):
-    return random.Random(int.from_bytes(hashlib.sha256(name.encode()).digest()[:8], "little"))
 
 
 def half(value):

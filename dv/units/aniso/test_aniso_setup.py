@@ -26,7 +26,6 @@ from units.reset_start import start_in_reset
 
 LANES = 4
 FP32_BITS = 32
-LANE_VECTOR = LANES * FP32_BITS
 SLOT_W = P["CPT_SLOT_W"]
 # a quad that hits leaves the block 32 cycles after its request, so no unit on the way may take longer
 HIT_LATENCY = 32

@@ -93,7 +93,6 @@ class TagSide:
         self.fills = []
         self.credits = PEND_DEPTH
         self.credit_returns = []
-        self.quads_done = 0
         self.quad = None
         self.slot = 0
         self.pushed = 0
@@ -376,7 +375,6 @@ class TagSide:
             low, high = self.profile.credit_delay
             self.credit_returns.append(cycle + self.rng.randint(low, high))
             self.credit_returns.sort()
-            self.quads_done += 1
 
     def next_credit(self, cycle):
         if self.hold_credits or not self.credit_returns or self.credit_returns[0] > cycle:
