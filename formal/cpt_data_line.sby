@@ -12,7 +12,7 @@ cover: depth 20
 smtbmc yices
 
 [script]
-read_slang -I . fakeregfile_32x46.v fakeregfile_64x64.v fakeregfile_128x64.v cpt_ram_1r1w.v cpt_fifo_ram.v cpt_fifo_sliced.v cpt_data.v cpt_data_line_formal.sv --top cpt_data_line_formal
+read_slang -I . fakeregfile_32x46.v fakeregfile_64x64.v fakeregfile_128x64.v cpt_ram_1r1w.v cpt_fifo_ram.v cpt_fifo_sliced.v cpt_data_bank.v cpt_data.v cpt_data_line_formal.sv --top cpt_data_line_formal
 hierarchy -top cpt_data_line_formal
 proc
 flatten
@@ -36,5 +36,6 @@ setundef -anyseq
 ../rtl/common/cpt_ram_1r1w.v
 ../rtl/common/cpt_fifo_ram.v
 ../rtl/common/cpt_fifo_sliced.v
+../rtl/cpt_data_bank.v
 ../rtl/cpt_data.v
 cpt_data_line_formal.sv

@@ -223,13 +223,13 @@ module cpt_data_line_formal (
       for (parity = 0; parity < PARITIES; parity = parity + 1) begin : g_parity
         for (lane = 0; lane < CPT_LANES; lane = lane + 1) begin : g_lane
           for (column = 0; column < COLUMNS; column = column + 1) begin : g_column
-            wire rd_en = u_dut.g_bank_tbank[tbank].g_bank[parity].g_copy[lane].g_column[column]
-                .u_column.rd_en;
-            wire [CPT_SETWAY_W-1:0] rd_addr = u_dut.g_bank_tbank[tbank].g_bank[parity]
+            wire rd_en = u_dut.g_bank_tbank[tbank].g_bank[parity].u_bank.g_copy[lane]
+                .g_column[column].u_column.rd_en;
+            wire [CPT_SETWAY_W-1:0] rd_addr = u_dut.g_bank_tbank[tbank].g_bank[parity].u_bank
                 .g_copy[lane].g_column[column].u_column.rd_addr;
-            wire wr_en = u_dut.g_bank_tbank[tbank].g_bank[parity].g_copy[lane]
+            wire wr_en = u_dut.g_bank_tbank[tbank].g_bank[parity].u_bank.g_copy[lane]
                 .g_column[column].u_column.wr_en;
-            wire [CPT_SETWAY_W-1:0] wr_addr = u_dut.g_bank_tbank[tbank].g_bank[parity]
+            wire [CPT_SETWAY_W-1:0] wr_addr = u_dut.g_bank_tbank[tbank].g_bank[parity].u_bank
                 .g_copy[lane].g_column[column].u_column.wr_addr;
 
             always @(*) begin

@@ -74,6 +74,7 @@ cpt_units.f
 ../rtl/cpt_tag_bank.v
 ../rtl/cpt_tag_fill.v
 ../rtl/cpt_tag.v
+../rtl/cpt_data_bank.v
 ../rtl/cpt_data.v
 ../rtl/cpt_fmt_half.v
 ../rtl/cpt_fmt_norm.v

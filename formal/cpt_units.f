@@ -41,6 +41,7 @@ cpt_addr.v
 cpt_tag_bank.v
 cpt_tag_fill.v
 cpt_tag.v
+cpt_data_bank.v
 cpt_data.v
 cpt_fmt_half.v
 cpt_fmt_norm.v

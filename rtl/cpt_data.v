@@ -55,8 +55,8 @@ module cpt_data (
   localparam TEXELS = CPT_LANES * CPT_TEXELS;
   localparam SETWAY_W = CPT_SETWAY_W;
   localparam ROW_W = CPT_DROW_BITS;
-  localparam ROWS = CPT_SETS * CPT_WAYS;
   localparam PARITIES = 2;
+  localparam PARITY_W = $clog2(PARITIES);
   localparam COLUMN_W = 64;
   localparam COLUMNS = ROW_W / COLUMN_W;
   localparam WORD_W = 32;
@@ -127,7 +127,6 @@ module cpt_data (
   genvar lane;
   genvar tbank;
   genvar parity;
-  genvar column;
   genvar texel;
   generate
     for (lane = 0; lane < CPT_LANES; lane = lane + 1) begin : g_line_lane
@@ -259,72 +258,43 @@ module cpt_data (
   /* verilator lint_on UNUSEDSIGNAL */
   wire [CPT_LANES*LANE_ROWS_W-1:0] data_row_s1;
 
-  // data banks: tag bank by row parity, one read copy per lane, one macro per column
+  // data banks: tag bank by row parity, one read copy per lane
   generate
     for (tbank = 0; tbank < CPT_TBANKS; tbank = tbank + 1) begin : g_bank_tbank
       for (parity = 0; parity < PARITIES; parity = parity + 1) begin : g_bank
         localparam BANK = tbank * PARITIES + parity;
-        localparam [TE_TB_W-1:0] TB = tbank;
-
-        // fill write stage of this bank. each bank keeps its own copy, so that a flop drives
-        // the pins of one bank's macros only. the stage loads only for a beat that writes the
-        // bank, which also keeps synthesis from merging the row registers of the two parities
+        localparam [CPT_TBANK_W-1:0] TB = tbank;
+        localparam [PARITY_W-1:0] PAR = parity;
         wire [COLUMNS-1:0] fill_cols = (parity == 0) ? data_fw_even_cols : data_fw_odd_cols;
-        wire fill_load = fw_valid & (fw_tbank == TB[CPT_TBANK_W-1:0]) & (|fill_cols);
-        reg [COLUMNS-1:0] fill_cols_q;
-        reg [SETWAY_W-1:0] fill_setway_q;
-        reg [ROW_W-1:0] fill_row_q;
+        wire [ROW_W-1:0] fill_row = (parity == 0) ? data_fw_even : data_fw_odd;
+        wire [CPT_LANES*SETWAY_W-1:0] setway;
+        wire [CPT_LANES-1:0] read_en;
+        wire [CPT_LANES*ROW_W-1:0] rows;
 
-        always @(posedge clk or negedge rst_n) begin
-          if (!rst_n) begin
-            fill_cols_q <= {COLUMNS{1'b0}};
-          end else begin
-            fill_cols_q <= fill_load ? fill_cols : {COLUMNS{1'b0}};
-          end
-        end
-
-        always @(posedge clk) begin
-          if (fill_load) begin
-            fill_setway_q <= fw_setway;
-            fill_row_q <= (parity == 0) ? data_fw_even : data_fw_odd;
-          end
-        end
-
-        for (lane = 0; lane < CPT_LANES; lane = lane + 1) begin : g_copy
+        // lanes in the line order of the pass
+        for (lane = 0; lane < CPT_LANES; lane = lane + 1) begin : g_lane
           localparam LINE = lane * CPT_TBANKS + tbank;
-          wire [SETWAY_W-1:0] setway = data_line_setway_s0[LINE*SETWAY_W+:SETWAY_W];
-          reg used;
-          integer t;
-          always @(*) begin
-            used = 1'b0;
-            for (t = 0; t < CPT_TEXELS; t = t + 1) begin
-              if (data_head_s0[PD_TEX_LSB+(lane*CPT_TEXELS+t)*TE_W+TE_EN_BIT] &&
-                  (data_head_s0[PD_TEX_LSB+(lane*CPT_TEXELS+t)*TE_W+TE_TB_LSB+:TE_TB_W] == TB) &&
-                  (data_head_s0[PD_TEX_LSB+(lane*CPT_TEXELS+t)*TE_W+TE_PAR_BIT] == parity[0])) begin
-                used = 1'b1;
-              end
-            end
-          end
-          wire read_en = data_issue_s0 & used;
-          assign data_read_en_s0[LINE*PARITIES+parity] = read_en;
-
-          // a wrapper per column drives the macro write enable and leaves its mask open, so no
-          // flop reaches the 64 mask pins of a macro
-          for (column = 0; column < COLUMNS; column = column + 1) begin : g_column
-            cpt_ram_1r1w #(
-                .DEPTH(ROWS),
-                .WIDTH(COLUMN_W)
-            ) u_column (
-                .clk(clk),
-                .rd_en(read_en),
-                .rd_addr(setway),
-                .rd_data(data_row_s1[lane*LANE_ROWS_W+BANK*ROW_W+column*COLUMN_W+:COLUMN_W]),
-                .wr_en(fill_cols_q[column]),
-                .wr_addr(fill_setway_q),
-                .wr_data(fill_row_q[column*COLUMN_W+:COLUMN_W])
-            );
-          end
+          assign setway[lane*SETWAY_W+:SETWAY_W] = data_line_setway_s0[LINE*SETWAY_W+:SETWAY_W];
+          assign data_read_en_s0[LINE*PARITIES+parity] = read_en[lane];
+          assign data_row_s1[lane*LANE_ROWS_W+BANK*ROW_W+:ROW_W] = rows[lane*ROW_W+:ROW_W];
         end
+
+        cpt_data_bank u_bank (
+            .clk(clk),
+            .rst_n(rst_n),
+            .tbank(TB),
+            .parity(PAR),
+            .data_head_s0(data_head_s0[PD_TEX_LSB+:TEXELS*TE_W]),
+            .data_issue_s0(data_issue_s0),
+            .data_setway_s0(setway),
+            .fw_valid(fw_valid),
+            .fw_tbank(fw_tbank),
+            .fw_setway(fw_setway),
+            .fw_cols(fill_cols),
+            .fw_row(fill_row),
+            .data_read_en_s0(read_en),
+            .data_row_s1(rows)
+        );
       end
     end
   endgenerate

@@ -40,6 +40,7 @@ ${CPT_ROOT}/rtl/cpt_addr.v
 ${CPT_ROOT}/rtl/cpt_tag_bank.v
 ${CPT_ROOT}/rtl/cpt_tag_fill.v
 ${CPT_ROOT}/rtl/cpt_tag.v
+${CPT_ROOT}/rtl/cpt_data_bank.v
 ${CPT_ROOT}/rtl/cpt_data.v
 ${CPT_ROOT}/rtl/cpt_fmt_half.v
 ${CPT_ROOT}/rtl/cpt_fmt_norm.v
