@@ -181,16 +181,19 @@ module fill_columns_data (
       for (parity = 0; parity < PARITIES; parity = parity + 1) begin : g_parity
         localparam BANK = tbank * PARITIES + parity;
         wire same_bank =
-            gold.g_bank_tbank[tbank].g_bank[parity].fill_setway_q ==
-                gate.g_bank_tbank[tbank].g_bank[parity].fill_setway_q &&
-            gold.g_bank_tbank[tbank].g_bank[parity].fill_row_q ==
-                gate.g_bank_tbank[tbank].g_bank[parity].fill_row_q;
+            gold.g_bank_tbank[tbank].g_bank[parity].u_bank.fill_setway_q ==
+                gate.g_bank_tbank[tbank].g_bank[parity].u_bank.fill_setway_q &&
+            gold.g_bank_tbank[tbank].g_bank[parity].u_bank.fill_row_q ==
+                gate.g_bank_tbank[tbank].g_bank[parity].u_bank.fill_row_q;
 
-        assign gold_cols[BANK*COLUMNS+:COLUMNS] = gold.g_bank_tbank[tbank].g_bank[parity].fill_cols_q;
-        assign gate_cols[BANK*COLUMNS+:COLUMNS] = gate.g_bank_tbank[tbank].g_bank[parity].fill_cols_q;
+        assign gold_cols[BANK*COLUMNS+:COLUMNS] =
+            gold.g_bank_tbank[tbank].g_bank[parity].u_bank.fill_cols_q;
+        assign gate_cols[BANK*COLUMNS+:COLUMNS] =
+            gate.g_bank_tbank[tbank].g_bank[parity].u_bank.fill_cols_q;
         assign gold_setway[BANK*CPT_SETWAY_W+:CPT_SETWAY_W] =
-            gold.g_bank_tbank[tbank].g_bank[parity].fill_setway_q;
-        assign gold_row[BANK*ROW_W+:ROW_W] = gold.g_bank_tbank[tbank].g_bank[parity].fill_row_q;
+            gold.g_bank_tbank[tbank].g_bank[parity].u_bank.fill_setway_q;
+        assign gold_row[BANK*ROW_W+:ROW_W] =
+            gold.g_bank_tbank[tbank].g_bank[parity].u_bank.fill_row_q;
 
         // the mutated copy writes every column while the reset is active and in the first
         // cycle after it, when the pending queue is empty and no cell is counted as written

@@ -18,7 +18,7 @@ depth 1
 smtbmc bitwuzla
 
 [script]
-data: read_slang -I . --top fill_columns_data cpt_data.v cpt_fifo_sliced.v cpt_fifo_ram.v cpt_ram_1r1w.v gate_cpt_data.v gate_cpt_fifo_sliced.v gate_cpt_fifo_ram.v gate_cpt_ram_1r1w.v fakeregfile_32x46.v fakeregfile_64x64.v fakeregfile_128x64.v fill_line_cells.sv fill_columns_data.sv
+data: read_slang -I . --top fill_columns_data cpt_data.v cpt_data_bank.v cpt_fifo_sliced.v cpt_fifo_ram.v cpt_ram_1r1w.v gate_cpt_data.v gate_cpt_data_bank.v gate_cpt_fifo_sliced.v gate_cpt_fifo_ram.v gate_cpt_ram_1r1w.v fakeregfile_32x46.v fakeregfile_64x64.v fakeregfile_128x64.v fill_line_cells.sv fill_columns_data.sv
 tag0: read_slang -I . --top fill_columns_tag -G TBANK=0 cpt_tag.v cpt_tag_bank.v cpt_tag_fill.v fill_line_cells.sv fill_columns_tag.sv
 tag1: read_slang -I . --top fill_columns_tag -G TBANK=1 cpt_tag.v cpt_tag_bank.v cpt_tag_fill.v fill_line_cells.sv fill_columns_tag.sv
 tag2: read_slang -I . --top fill_columns_tag -G TBANK=2 cpt_tag.v cpt_tag_bank.v cpt_tag_fill.v fill_line_cells.sv fill_columns_tag.sv
@@ -46,10 +46,12 @@ opt_clean
 cpt_defs.vh
 cpt_rec.vh
 cpt_data.v
+cpt_data_bank.v
 cpt_fifo_sliced.v
 cpt_fifo_ram.v
 cpt_ram_1r1w.v
 gate_cpt_data.v
+gate_cpt_data_bank.v
 gate_cpt_fifo_sliced.v
 gate_cpt_fifo_ram.v
 gate_cpt_ram_1r1w.v

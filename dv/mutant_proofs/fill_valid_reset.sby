@@ -7,7 +7,7 @@ depth 1
 smtbmc bitwuzla
 
 [script]
-read_slang -I . --top fill_valid_reset cpt_data.v cpt_fifo_sliced.v cpt_fifo_ram.v cpt_ram_1r1w.v gate_cpt_data.v gate_cpt_fifo_sliced.v gate_cpt_fifo_ram.v gate_cpt_ram_1r1w.v fakeregfile_32x46.v fakeregfile_64x64.v fakeregfile_128x64.v fill_valid_reset.sv
+read_slang -I . --top fill_valid_reset cpt_data.v cpt_data_bank.v cpt_fifo_sliced.v cpt_fifo_ram.v cpt_ram_1r1w.v gate_cpt_data.v gate_cpt_data_bank.v gate_cpt_fifo_sliced.v gate_cpt_fifo_ram.v gate_cpt_ram_1r1w.v fakeregfile_32x46.v fakeregfile_64x64.v fakeregfile_128x64.v fill_valid_reset.sv
 prep
 flatten
 # the pending queue and data bank macros read back a free value that the proof top constrains
@@ -18,10 +18,12 @@ opt_clean
 cpt_defs.vh
 cpt_rec.vh
 cpt_data.v
+cpt_data_bank.v
 cpt_fifo_sliced.v
 cpt_fifo_ram.v
 cpt_ram_1r1w.v
 gate_cpt_data.v
+gate_cpt_data_bank.v
 gate_cpt_fifo_sliced.v
 gate_cpt_fifo_ram.v
 gate_cpt_ram_1r1w.v

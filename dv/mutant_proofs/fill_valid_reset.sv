@@ -118,12 +118,12 @@ module fill_valid_reset (
     for (tbank = 0; tbank < CPT_TBANKS; tbank = tbank + 1) begin : g_tbank
       for (parity = 0; parity < PARITIES; parity = parity + 1) begin : g_parity
         wire same_bank =
-            gold.g_bank_tbank[tbank].g_bank[parity].fill_cols_q ==
-                gate.g_bank_tbank[tbank].g_bank[parity].fill_cols_q &&
-            gold.g_bank_tbank[tbank].g_bank[parity].fill_setway_q ==
-                gate.g_bank_tbank[tbank].g_bank[parity].fill_setway_q &&
-            gold.g_bank_tbank[tbank].g_bank[parity].fill_row_q ==
-                gate.g_bank_tbank[tbank].g_bank[parity].fill_row_q;
+            gold.g_bank_tbank[tbank].g_bank[parity].u_bank.fill_cols_q ==
+                gate.g_bank_tbank[tbank].g_bank[parity].u_bank.fill_cols_q &&
+            gold.g_bank_tbank[tbank].g_bank[parity].u_bank.fill_setway_q ==
+                gate.g_bank_tbank[tbank].g_bank[parity].u_bank.fill_setway_q &&
+            gold.g_bank_tbank[tbank].g_bank[parity].u_bank.fill_row_q ==
+                gate.g_bank_tbank[tbank].g_bank[parity].u_bank.fill_row_q;
 
         always @(*) begin
           if (first) assume (same_bank);
