@@ -150,6 +150,8 @@ A lane reads at most one line per tag bank and at most one row per data bank in 
 
 A fill beat of 256 bits is written to all four copies through their write ports, by 64-bit column, so fills never block reads and no fill needs a read-modify-write. A 4-byte beat b carries element rows 2b and 2b + 1, which are written to columns 2b and 2b + 1 of the even and the odd data bank. An 8- or 16-byte beat b carries element row b, the whole row of data bank b. Each copy is built from four column wrappers of one ``fakeregfile_64x64`` each, and a column's enable drives its macro's write enable with the mask pins tied open. The beat arrives from ``cpt_tag`` on ``fw_*`` and is first loaded into a fill write stage, one per data bank (row, column enables and data), which writes the macros at the next edge. The stage of a bank loads only for a beat that writes that bank. ``cpt_tag`` clears ``pend`` at the edge that loads the last beat into the stage, so the macros are written one edge after ``pend`` clears. ``cpt_data`` therefore counts a line as pending while its ``pend`` bit is set or while one of its beats is in the fill write stage, and issues a pass only when none of its lines is pending, so a read never meets a write of its own row.
 
+Each data bank, with its fill write stage, the read enable decode of its four copies and their sixteen column wrappers, is one module, ``cpt_data_bank``, which ``cpt_data`` instantiates once per tag bank and parity. Its tag bank and parity arrive on ports that ``cpt_data`` ties off, so the 16 banks are one module and layout takes one part for all of them.
+
 In the read stage each lane reads, for every tag bank that one of its texels names, the row {set, way} of its line in the parity banks that its texels name. In the next cycle each lane's sixteen rows are first split by level: a lane's fine level is in one group and its coarse level in the other, so the eight rows of the fine level's group go to texels 0 to 3 and the other eight to texels 4 to 7. Every texel then picks its 256-bit row among the eight of its level by bank in the group and parity, and its element from its column, and 4- and 8-byte elements are zero-extended to 128 bits. The group of the fine level is taken from the enabled texel entries of the pass, which the checkers of ``cpt_addr`` and ``cpt_data`` hold to one group per level and opposite groups for the two levels.
 
 Every line has ``hit``, ``pend`` and ``err`` bits and an 8-bit reference count. The protocol between lookups, fills, releases and invalidation is described in the cache protocol chapter, with what its Murphi models check.
@@ -262,7 +264,7 @@ Storage
      - Implementation
    * - Data banks
      - 16 x 64 x 256, four read copies
-     - 256 ``fakeregfile_64x64`` behind ``cpt_ram_1r1w``
+     - 256 ``fakeregfile_64x64`` behind ``cpt_ram_1r1w``, 16 per ``cpt_data_bank``
    * - Pending queue
      - 192 passes of 1,149 bits
      - 36 ``fakeregfile_128x64`` in three slices of ``cpt_fifo_sliced``, each slice a ``cpt_fifo_ram`` with its own flop head

@@ -1060,7 +1060,7 @@ A proof directory holds the original sources and the mutated ones renamed ``gate
 
 A row leaves the table only when its line is gone or it does not build, and later draws only add rows. ``make mutants-refresh`` follows a moved line whose old text occurs once, marks rows whose line is gone as removed (ids are never reused), draws a replacement of the same unit and kind for each, and draws one control and one data row for every unit changed since the table was last committed. ``make mutants-draw MUTANT_UNITS=tag MUTANT_COUNT=2`` adds rows. Generated constant tables are not drawn from. m81 carries the count fault of m07 and m77, whose lines are gone, onto ``ram_count_next`` of ``cpt_fifo_ram``.
 
-The status column of each proved row names its proof. Two rest on steps read in the RTL. m28 (the sign of an exact zero difference in the ``cpt_req`` subtracter) is proved in three tasks of ``sby:zero_sign``: ``req`` shows every output of ``cpt_req`` the same except the sign of an exact-zero derivative word, ``queue`` that the request queue of ``cpt_desc`` carries such words only as written, and ``lane`` that ``cpt_aniso_lane`` gives the same level, fraction, layer, probe count, weight row and steps for either sign. The links between them are read: ``cpt_desc`` loads the head record whole into ``qd_data``, ``cpt_aniso`` passes derivatives unchanged to its lanes, and cube derivatives come from ``cpt_cube``, not the subtracters. m66 (the reset value of ``fill_cols_q`` in ``cpt_data``, so every column macro writes a stale row during and just after reset) is proved in nine tasks of ``sby:fill_columns_reset`` with a shared monitor of the cells of a picked line. ``data`` proves every output of ``cpt_data`` the same given that the head pass is as ``cpt_tag`` writes it, and ``tag0`` to ``tag7`` prove for ``cpt_tag`` at full size that a pass naming the picked line finds it pending or fully written. That every head pass was written by ``cpt_tag`` since reset rests on the queue order, proved only at depths 4 and 6, the level-group assumptions are asserted by ``a_entries_consistent``, ``a_groups_consistent``, ``a_pass_consistent`` and ``a_levels_in_groups``, and two beats per read is an assumption on the memory. Without the head assumption a depth-6 check fails at step 1.
+The status column of each proved row names its proof. Two rest on steps read in the RTL. m28 (the sign of an exact zero difference in the ``cpt_req`` subtracter) is proved in three tasks of ``sby:zero_sign``: ``req`` shows every output of ``cpt_req`` the same except the sign of an exact-zero derivative word, ``queue`` that the request queue of ``cpt_desc`` carries such words only as written, and ``lane`` that ``cpt_aniso_lane`` gives the same level, fraction, layer, probe count, weight row and steps for either sign. The links between them are read: ``cpt_desc`` loads the head record whole into ``qd_data``, ``cpt_aniso`` passes derivatives unchanged to its lanes, and cube derivatives come from ``cpt_cube``, not the subtracters. m66 (the reset value of ``fill_cols_q`` in ``cpt_data_bank``, so every column macro writes a stale row during and just after reset) is proved in nine tasks of ``sby:fill_columns_reset`` with a shared monitor of the cells of a picked line. ``data`` proves every output of ``cpt_data`` the same given that the head pass is as ``cpt_tag`` writes it, and ``tag0`` to ``tag7`` prove for ``cpt_tag`` at full size that a pass naming the picked line finds it pending or fully written. That every head pass was written by ``cpt_tag`` since reset rests on the queue order, proved only at depths 4 and 6, the level-group assumptions are asserted by ``a_entries_consistent``, ``a_groups_consistent``, ``a_pass_consistent`` and ``a_levels_in_groups``, and two beats per read is an assumption on the memory. Without the head assumption a depth-6 check fails at step 1.
 
 m21 (the probe offset of a finished lane in ``cpt_probe``) is waived. It survives ``test_aniso.test_lane_counts_differ`` and ``test_masked_lanes.test_finished_lanes_fetch_nothing``, because a finished lane contributes nothing and reads no memory. The miter ``masked_lane`` proves that ``cpt_probe`` changes only the positions of a masked lane, but no proof follows them through ``cpt_addr``, the queues, ``cpt_tag`` and ``cpt_data`` to ``cpt_fmt``, which clears them. m57 (the width of the zeros above an 8-byte element in ``cpt_data``) is waived. It survives ``test_cache.test_cold_footprints_across_tile_corners`` and elaborates to the same logic by the width rules of the language, but no ``eqy`` proof of ``cpt_data`` (whole or cut to ``tx_data``) and no Yosys equivalence check finishes. The status column gives the attempts.
 
