@@ -91,13 +91,13 @@ synth-unit:
 
 # layout, one run at a time. a run is a unit, unit:PARAM=value,... for a reduced size, or
 # unit/module:PARAM=value,... for one part of a unit with the parameters it has in the unit
-# the queue widths are QR_W, QA_W and PD_W of cpt_rec.vh and must follow them
-PNR_RUNS ?= cpt_rst_sync cpt_req/cpt_fp32_sub cpt_axi cpt_ret \
+# the queue widths are PD_W of cpt_rec.vh and PQ_W of cpt_addr and must follow them
+PNR_RUNS ?= cpt_rst_sync cpt_req cpt_axi cpt_ret cpt_desc cpt_probe \
   cpt_filt/cpt_filt_term:EXP_W=8,MANT_W=23,KEEP_SUBNORMAL=0,LOW_W=17 cpt_cube/cpt_cube_cross \
-  cpt_aniso/cpt_aniso_centre cpt_desc/cpt_fifo_sliced:DEPTH=16,WIDTH=1321,SLICES=3 \
-  cpt_probe/cpt_fifo_ram:DEPTH=16,WIDTH=1429 cpt_data/cpt_fifo_sliced:DEPTH=192,WIDTH=1149,SLICES=3 \
-  cpt_data/cpt_data_bank cpt_addr/cpt_addr_probe_fold cpt_tag/cpt_tag_bank cpt_fmt/cpt_fmt_texel \
-  cpt_cube/cpt_fifo_ram:DEPTH=32,WIDTH=916
+  cpt_cube/cpt_fifo_ram:DEPTH=32,WIDTH=916 cpt_aniso/cpt_aniso_centre \
+  cpt_data/cpt_fifo_sliced:DEPTH=192,WIDTH=1149,SLICES=3 cpt_data/cpt_data_bank \
+  cpt_addr/cpt_addr_probe_fold cpt_addr/cpt_fifo_sliced:DEPTH=8,WIDTH=2049,SLICES=3 \
+  cpt_tag/cpt_tag_bank cpt_fmt/cpt_fmt_texel
 
 # PNR_STA_ONLY=1 only times the runs that are already laid out
 PNR_STA_ONLY ?= 0
