@@ -28,6 +28,13 @@ if [ "$unit" = cpt_rst_sync ]; then
   orfs+=(CORE_UTILIZATION= "DIE_AREA=0 0 20 20" "CORE_AREA=2 2 18 18")
 fi
 
+# the macro wrappers tie the open mask pins of their macros high, and the flow gives every
+# pin its own tie cell beside it. where many macros stand together, the legalizer cannot
+# find a site for some of those cells within its default reach, so it may look further
+if [ "$unit" = cpt_desc ]; then
+  orfs+=("DETAIL_PLACEMENT_ARGS=-max_displacement {2000 400}")
+fi
+
 # flow settings of one run, for example CORE_UTILIZATION=30
 read -r -a flow_args <<<"${CPT_FLOW_ARGS:-}"
 orfs+=("${flow_args[@]}")
