@@ -29,11 +29,14 @@ if [ "$unit" = cpt_rst_sync ]; then
 fi
 
 # the macro wrappers tie the open mask pins of their macros high, and the flow gives every
-# pin its own tie cell beside it. where many macros stand together, the legalizer cannot
-# find a site for some of those cells within its default reach, so it may look further
-if [ "$unit" = cpt_desc ]; then
-  orfs+=("DETAIL_PLACEMENT_ARGS=-max_displacement {2000 400}")
-fi
+# pin its own tie cell beside it. where many macros stand close together, the legalizer
+# cannot find a site within its default reach for some of those cells and for some buffers
+# of repair, so it may look further
+case "$unit" in
+  cpt_desc | cpt_data_bank)
+    orfs+=("DETAIL_PLACEMENT_ARGS=-max_displacement {2000 400}")
+    ;;
+esac
 
 # flow settings of one run, for example CORE_UTILIZATION=30
 read -r -a flow_args <<<"${CPT_FLOW_ARGS:-}"
