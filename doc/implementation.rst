@@ -227,7 +227,7 @@ The block is far past 40,000 cells, so it is laid out unit by unit, and ``PNR_RU
    * - ``cpt_probe``
      - the quad queue (all 32 macros)
    * - ``cpt_data``
-     - the pending queue (36 of 292 macros)
+     - the pending queue (36 of 292 macros), and one of its 16 data banks
    * - ``cpt_addr``
      - the probe fold of one lane
    * - ``cpt_tag``
@@ -235,7 +235,7 @@ The block is far past 40,000 cells, so it is laid out unit by unit, and ``PNR_RU
    * - ``cpt_fmt``
      - one texel decoder
 
-A part's ports get the block's port budgets, which is more than its neighbours inside the unit take. ``cpt_rst_sync`` has a fixed 20 x 20 um die, because a core sized by utilization for two flops leaves no room between the tap cells. No run holds the worst path of ``cpt_addr`` (stage 4 to stage 5), the hold misses of synthesis, the 256 data bank macros of ``cpt_data``, the pass queue of ``cpt_addr`` or the delay RAM of ``cpt_aniso``, so those are not placed or routed at any size. The request queue of ``cpt_desc``, the quad queue of ``cpt_probe`` and the pending queue of ``cpt_data`` are in failing runs only.
+A part's ports get the block's port budgets, which is more than its neighbours inside the unit take. ``cpt_rst_sync`` has a fixed 20 x 20 um die, because a core sized by utilization for two flops leaves no room between the tap cells. The probe fold of ``cpt_addr`` held the unit's worst path in an earlier synthesis and does not hold the present one (stage 4 to stage 5). No run holds that path, the hold misses of synthesis, the pass queue of ``cpt_addr`` or the delay RAM of ``cpt_aniso``, which has no module of its own, so those are not placed or routed at any size. The data bank run of ``cpt_data`` has not been made, so its 256 data bank macros are not placed or routed either. The request queue of ``cpt_desc``, the quad queue of ``cpt_probe`` and the pending queue of ``cpt_data`` are in failing runs only.
 
 Runs
 ~~~~
@@ -366,6 +366,17 @@ The table has one row for each entry of ``PNR_RUNS``.
      -
      -
      - ``make pnr PNR_RUNS=cpt_data/cpt_fifo_sliced:DEPTH=192,WIDTH=1149,SLICES=3``
+   * - ``cpt_data/cpt_data_bank``
+     - not run
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     - ``make pnr PNR_RUNS=cpt_data/cpt_data_bank``
    * - ``cpt_addr/cpt_addr_probe_fold``
      - pass
      - 25,183
@@ -411,12 +422,12 @@ The table has one row for each entry of ``PNR_RUNS``.
      - 37.9 min, 8.9 GB
      - ``make pnr PNR_RUNS=cpt_cube/cpt_fifo_ram:DEPTH=32,WIDTH=916``
 
-Cells are the placed standard cells less fillers, tap cells and decaps, so they include the buffers of layout. The flow time is the sum of the wall-clock times of the steps on a machine shared with other jobs, except for the ``cpt_aniso`` run, which had the machine alone with ``NUM_CORES=8``, so the times are only a rough guide to the flow itself. The runs of ``cpt_req``, ``cpt_filt`` and ``cpt_cube/cpt_cube_cross`` are not timed with the recovery and removal check, and their parts have no asynchronous reset pin in their RTL. The runs of ``cpt_aniso`` and ``cpt_fmt`` are timed under that check with ``PNR_STA_ONLY=1``. The worst setup path of ``cpt_axi`` is the combinational path from the input ``dr_valid`` to the output ``fr_ready``, which spends 60% of the cycle in the two port budgets.
+Cells are the placed standard cells less fillers, tap cells and decaps, so they include the buffers of layout. The flow time is the sum of the wall-clock times of the steps, which depend on the other load of the machine, so it is only a rough guide to the flow itself. The ``cpt_aniso`` run used ``NUM_CORES=8``. The runs of ``cpt_req``, ``cpt_filt`` and ``cpt_cube/cpt_cube_cross`` are not timed with the recovery and removal check, and their parts have no asynchronous reset pin in their RTL. The runs of ``cpt_aniso`` and ``cpt_fmt`` are timed under that check with ``PNR_STA_ONLY=1``. The worst setup path of ``cpt_axi`` is the combinational path from the input ``dr_valid`` to the output ``fr_ready``, which spends 60% of the cycle in the two port budgets.
 
 Runs that fail
 ~~~~~~~~~~~~~~
 
-The three queue parts and the tag bank fail. Each queue part is a wide queue laid out alone (1,321, 1,429 and 1,149 bits), so over 2,300 of its port pins sit on the die edge, and most of its input ports drive macro data pins with a 20 ps minimum input delay against the 50 ps hold of the macros. The table lists every run of these parts. ``cpt_desc`` and ``cpt_probe`` have not been run with the queue write register, and ``cpt_data`` has been run with it at one setting only.
+The three queue parts and the tag bank fail. Each queue part is a wide queue laid out alone (1,321, 1,429 and 1,149 bits), so over 2,300 of its port pins sit on the die edge, and most of its input ports drive macro data pins with a 20 ps minimum input delay against the 50 ps hold of the macros. The table lists the runs behind each result. ``cpt_desc`` and ``cpt_probe`` have not been run with the queue write register, and ``cpt_data`` has been run with it at one setting only.
 
 .. list-table::
    :header-rows: 1
@@ -441,14 +452,6 @@ The three queue parts and the tag bank fail. Each queue part is a wide queue lai
      - before the queue write register
      - 35%, hold margin 10 ps
      - detailed routing unfinished: 9,253 violations after the first iteration, 2,213 after the second and 2,009 at 80% of the third, when the run was stopped after 133 minutes of detailed routing
-   * - ``cpt_data/cpt_fifo_sliced``
-     - before the queue write register
-     - 30%
-     - clock tree synthesis stops at the buffer limit (-36.1 ps after 5,404 buffers)
-   * - ``cpt_data/cpt_fifo_sliced``
-     - before the queue write register
-     - 40%, hold margin 10 ps
-     - global routing has no overflow, but the repair after it cannot place its buffers (detailed placement fails)
    * - ``cpt_data/cpt_fifo_sliced``
      - with the queue write register
      - 40%
@@ -497,7 +500,7 @@ The whole netlist cannot be simulated on this machine, so each unit's synthesize
 
 ``make gl-reset GL_UNIT=<unit>`` starts from unknown state, asserts ``rst_n`` with every other input idle and checks the valid and ready outputs of the block (``req_ready``, ``resp_valid``, ``m_axi_arvalid``, ``m_axi_rready`` and ``s_apb_pready``) at every edge against the Reset section of the specification. They must be low in reset, ``req_ready``, ``m_axi_rready`` and ``s_apb_pready`` must be high from edge 3 to edge 40, and ``s_apb_pslverr`` must be known while ``s_apb_pready`` is high. The testbench also checks that the valid, ready, credit, invalidate, error and register outputs of every unit instance have no unknown bit at any edge from the assertion of reset on, so an unknown handshake between units is reported at the unit that drives it, whether that unit is RTL or netlist. It does not check data outputs, state inside a unit that reaches none of those outputs within 40 idle cycles, or unknown values that appear only with traffic, which ``make gl-test`` covers in part. Without ``GL_UNIT`` it builds the whole linked netlist. The testbench passes on the RTL in Icarus. It simulates 87.5 ns.
 
-The runs take their netlists from the ``make synth`` build of Synthesis, so the netlists of ``cpt_ret``, ``cpt_desc``, ``cpt_probe``, ``cpt_data``, ``cpt_cube`` and ``cpt_addr`` are from the RTL before the queue write register, and none of the six has been run with it. The ``make gl-test`` runs marked as from an earlier build take netlists with the same reuse key. Peak memory is the largest resident set of the run, which for the large units is the Icarus compile. Most of each wall time is the compile, on a machine shared with other builds.
+The runs take their netlists from the ``make synth`` build of Synthesis, so the netlists of ``cpt_ret``, ``cpt_desc``, ``cpt_probe``, ``cpt_data``, ``cpt_cube`` and ``cpt_addr`` are from the RTL before the queue write register, and none of the six has been run with it. The ``make gl-test`` runs marked as from an earlier build take netlists with the same reuse key. Peak memory is the largest resident set of the run, which for the large units is the Icarus compile. Most of each wall time is the compile, and wall times depend on the other load of the machine.
 
 .. list-table::
    :header-rows: 1
