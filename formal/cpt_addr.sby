@@ -57,6 +57,7 @@ cpt_units.f
 ../rtl/cpt_aniso_centre_srt.v
 ../rtl/cpt_aniso_centre.v
 ../rtl/cpt_aniso_lane.v
+../rtl/cpt_aniso_delay.v
 ../rtl/cpt_aniso.v
 ../rtl/cpt_probe_pos.v
 ../rtl/cpt_probe_weight.v

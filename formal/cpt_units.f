@@ -26,6 +26,7 @@ cpt_aniso_count.v
 cpt_aniso_centre_srt.v
 cpt_aniso_centre.v
 cpt_aniso_lane.v
+cpt_aniso_delay.v
 cpt_aniso.v
 cpt_probe_pos.v
 cpt_probe_weight.v

@@ -73,8 +73,6 @@ module cpt_aniso (
   localparam DL_SCTX_LSB = DL_TCTX_LSB + TC_W;
   localparam DL_W = DL_SCTX_LSB + SC_W;
   localparam DL_DEPTH = 32;
-  localparam DL_PTR_W = 5;
-  localparam [DL_PTR_W-1:0] DL_READ_LAG = STAGES - 1;
 
   // request and context fields
   wire [QR_W-1:0] qd_req = qd_data[QD_REQ_LSB+:QR_W];
@@ -484,7 +482,6 @@ module cpt_aniso (
   assign cube_pop = valid_q[1];
 
   // delay line for the fields that pass through
-  reg [DL_PTR_W-1:0] delay_ptr_q;
   wire [DL_W-1:0] delay_wr_data;
   wire [DL_W-1:0] delay_rd_data;
 
@@ -495,27 +492,19 @@ module cpt_aniso (
   assign delay_wr_data[DL_TCTX_LSB+:TC_W] = qd_tctx;
   assign delay_wr_data[DL_SCTX_LSB+:SC_W] = qd_sctx;
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      delay_ptr_q <= {DL_PTR_W{1'b0}};
-    end else begin
-      delay_ptr_q <= delay_ptr_q + 1'b1;
-    end
-  end
-
-  // written at the input edge and read one edge before the output so the
-  // registered read lines up with stage 9
-  cpt_ram_1r1w #(
+  // written from a register a cycle after the input edge and read one edge before the output,
+  // so the registered read lines up with stage 9
+  cpt_aniso_delay #(
+      .WIDTH(DL_W),
       .DEPTH(DL_DEPTH),
-      .WIDTH(DL_W)
+      .LAG  (STAGES - 1)
   ) u_delay (
       .clk(clk),
-      .rd_en(valid_q[STAGES-1]),
-      .rd_addr(delay_ptr_q - DL_READ_LAG),
-      .rd_data(delay_rd_data),
+      .rst_n(rst_n),
       .wr_en(qd_valid),
-      .wr_addr(delay_ptr_q),
-      .wr_data(delay_wr_data)
+      .wr_data(delay_wr_data),
+      .rd_en(valid_q[STAGES-1]),
+      .rd_data(delay_rd_data)
   );
 
   // output record

@@ -25,6 +25,7 @@ ${CPT_ROOT}/rtl/cpt_aniso_count.v
 ${CPT_ROOT}/rtl/cpt_aniso_centre_srt.v
 ${CPT_ROOT}/rtl/cpt_aniso_centre.v
 ${CPT_ROOT}/rtl/cpt_aniso_lane.v
+${CPT_ROOT}/rtl/cpt_aniso_delay.v
 ${CPT_ROOT}/rtl/cpt_aniso.v
 ${CPT_ROOT}/rtl/cpt_probe_pos.v
 ${CPT_ROOT}/rtl/cpt_probe_weight.v
