@@ -94,7 +94,7 @@ synth-unit:
 # the queue widths are QR_W, QA_W and PD_W of cpt_rec.vh and must follow them
 PNR_RUNS ?= cpt_rst_sync cpt_req/cpt_fp32_sub cpt_axi cpt_ret \
   cpt_filt/cpt_filt_term:EXP_W=8,MANT_W=23,KEEP_SUBNORMAL=0,LOW_W=17 cpt_cube/cpt_cube_cross \
-  cpt_aniso/cpt_aniso_centre cpt_desc/cpt_fifo_sliced:DEPTH=16,WIDTH=1321,SLICES=3 \
+  cpt_aniso/cpt_aniso_centre cpt_aniso/cpt_aniso_delay:WIDTH=1024 cpt_desc/cpt_fifo_sliced:DEPTH=16,WIDTH=1321,SLICES=3 \
   cpt_probe/cpt_fifo_ram:DEPTH=16,WIDTH=1429 cpt_data/cpt_fifo_sliced:DEPTH=192,WIDTH=1149,SLICES=3 \
   cpt_addr/cpt_addr_probe_fold cpt_tag/cpt_tag_bank cpt_fmt/cpt_fmt_texel \
   cpt_cube/cpt_fifo_ram:DEPTH=32,WIDTH=916

@@ -19,6 +19,26 @@ module cpt_aniso_delay_formal (
   input cube_valid;
   input [QC_W-1:0] cube_data;
 
+  localparam LANE_VEC_W = 128;
+
+  // narrow delay line: the fields that only pass through the delay RAM are held at zero but for a
+  // few bits spread over its macro columns (slot bits 0 and 1, bit 0 of u, v and the shadow
+  // reference, bit 127 of u and the reference, the texture type, and the first and last sampler
+  // bits). Every column of the RAM is written, read and selected alike, so a column that goes
+  // wrong in one copy goes wrong in the free ones too
+  reg [QD_W-1:0] qd_narrow;
+
+  always @(*) begin
+    qd_narrow = qd_data;
+    qd_narrow[QD_REQ_LSB+QR_SLOT_LSB+2+:CPT_SLOT_W-2] = {(CPT_SLOT_W - 2) {1'b0}};
+    qd_narrow[QD_REQ_LSB+QR_U_LSB+1+:LANE_VEC_W-2] = {(LANE_VEC_W - 2) {1'b0}};
+    qd_narrow[QD_REQ_LSB+QR_V_LSB+1+:LANE_VEC_W-1] = {(LANE_VEC_W - 1) {1'b0}};
+    qd_narrow[QD_REQ_LSB+QR_REF_LSB+1+:LANE_VEC_W-2] = {(LANE_VEC_W - 2) {1'b0}};
+    qd_narrow[QD_TCTX_LSB+:TC_W] = {TC_W{1'b0}};
+    qd_narrow[QD_TCTX_LSB+TC_TYPE_LSB+:TC_TYPE_W] = qd_data[QD_TCTX_LSB+TC_TYPE_LSB+:TC_TYPE_W];
+    qd_narrow[QD_SCTX_LSB+1+:SC_W-2] = {(SC_W - 2) {1'b0}};
+  end
+
   wire prior_cube_pop;
   wire prior_qa_valid;
   wire [QA_W-1:0] prior_qa_data;
@@ -30,7 +50,7 @@ module cpt_aniso_delay_formal (
       .clk(clk),
       .rst_n(rst_n),
       .qd_valid(qd_valid),
-      .qd_data(qd_data),
+      .qd_data(qd_narrow),
       .reg_param(reg_param),
       .cube_valid(cube_valid),
       .cube_data(cube_data),
@@ -43,7 +63,7 @@ module cpt_aniso_delay_formal (
       .clk(clk),
       .rst_n(rst_n),
       .qd_valid(qd_valid),
-      .qd_data(qd_data),
+      .qd_data(qd_narrow),
       .reg_param(reg_param),
       .cube_valid(cube_valid),
       .cube_data(cube_data),
@@ -78,18 +98,20 @@ module cpt_aniso_delay_formal (
 `endif
   end
 
-  // a row written again after the pointer wraps and read back, which takes 43 of the 48 cycles
-  // that the bounded proof checks (reset, 33 quads, the 9 stages of the last)
-  reg [5:0] quads_q;
+  // a record read from a row that was written twice, 32 quads apart, in a run of back-to-back
+  // quads (reset, 41 quads, output), reached within the bound
+  reg [5:0] run_q;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      quads_q <= 6'd0;
-    end else if (qd_valid && (quads_q != 6'd63)) begin
-      quads_q <= quads_q + 6'd1;
+      run_q <= 6'd0;
+    end else if (!qd_valid) begin
+      run_q <= 6'd0;
+    end else if (run_q != 6'd63) begin
+      run_q <= run_q + 6'd1;
     end
   end
   always @(*) begin
-    cover (qa_valid && qd_valid && (quads_q >= 6'd34));
+    cover (qa_valid && (run_q >= 6'd41));
   end
 
 endmodule

@@ -517,6 +517,7 @@ class Bench:
         self.pops = 0
         self.classes = Counter()
         self.latencies = Counter()
+        self.abandoned = 0
 
     async def start(self):
         dut = self.dut
@@ -595,8 +596,31 @@ class Bench:
             if feline.i_probes > 1 and expect["probes"] == 1:
                 self.classes["single probe at the 1x1 level"] += 1
 
-    async def run(self, quads, issue_rate=0.8):
-        """Offer the quads with random gaps and check every output record in order."""
+    async def reset_in_flight(self, cycles):
+        """Holds rst_n low for some clock edges from just after an edge, dropping every quad in flight."""
+        dut = self.dut
+        dut.rst_n.value = 0
+        dut.qd_valid.value = 0
+        dut.qd_data.value = self.rng.getrandbits(P["QD_W"])
+        self.abandoned += len(self.expected)
+        self.expected.clear()
+        self.cube_queue.clear()
+        self.pending_pop = False
+        # a dropped quad may have popped its cube record already
+        self.pops = self.checked
+        for _ in range(cycles):
+            await RisingEdge(dut.clk)
+            self.cycle += 1
+            await ReadOnly()
+            assert not int(dut.qa_valid.value), f"qa_valid in reset at cycle {self.cycle}"
+            assert not int(dut.cube_pop.value), f"cube_pop in reset at cycle {self.cycle}"
+            await Timer(1, unit="ps")
+            self.drive_cube_head()
+        dut.rst_n.value = 1
+
+    async def run(self, quads, issue_rate=0.8, reset_after=None, reset_cycles=2):
+        """Offer the quads with random gaps and check every output record in order. With reset_after, a reset
+        starts that many cycles into the run, and the next quad is offered in the first cycle after it."""
         dut = self.dut
         quads = list(quads)
         limit = 4 * len(quads) + 100
@@ -613,7 +637,10 @@ class Bench:
             if self.pending_pop:
                 self.cube_queue.pop(0)
                 self.pops += 1
-            if quads and self.rng.random() < issue_rate:
+            after_reset = reset_after is not None and self.cycle - start == reset_after
+            if after_reset:
+                await self.reset_in_flight(reset_cycles)
+            if quads and (after_reset or self.rng.random() < issue_rate):
                 quad = quads.pop(0)
                 dut.qd_valid.value = 1
                 dut.qd_data.value = quad.pack()
@@ -770,6 +797,29 @@ async def test_single_probe_level(dut):
     quads = lod_edge_quads(rng, 400, 0)
     await bench.run(quads, issue_rate=1.0)
     bench.report()
+
+
+@cocotb.test(timeout_time=2000, timeout_unit="ms")
+async def test_reset_under_traffic(dut):
+    """Resets with quads in flight and the delay RAM pointer at several rows, before and after it wraps, each followed
+    by a quad in the first cycle after the reset: the quads in flight are dropped, and every later quad leaves with its
+    own fields and none of a dropped quad."""
+    bench = Bench(dut, "aniso reset under traffic", PRESETS)
+    await bench.start()
+    rng = seeded("aniso reset under traffic quads")
+    total = 0
+    # (quads, issue rate, cycles into the run at which reset starts, reset cycles)
+    for count, rate, reset_after, reset_cycles in ((60, 1.0, 5, 2), (60, 1.0, 40, 1), (80, 1.0, 33, 3), (20, 1.0, 9, 2),
+                                                   (50, 1.0, 1, 1), (90, 0.7, 47, 2), (70, 1.0, 31, 1)):
+        quads = [random_quad(rng, (total + index) % 256) for index in range(count)]
+        for quad in quads:
+            if rng.random() < 0.05:
+                make_error_quad(rng, quad)
+        total += count
+        await bench.run(quads, issue_rate=rate, reset_after=reset_after, reset_cycles=reset_cycles)
+    bench.report()
+    assert bench.abandoned >= 30, f"only {bench.abandoned} quads were in flight at a reset"
+    assert bench.checked + bench.abandoned == total, f"{bench.checked} checked and {bench.abandoned} dropped of {total}"
 
 
 @cocotb.test(timeout_time=2000, timeout_unit="ms")
