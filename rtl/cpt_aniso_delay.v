@@ -13,11 +13,12 @@ module cpt_aniso_delay #(
 
   localparam PTR_W = $clog2(DEPTH);
   localparam [PTR_W-1:0] READ_START = DEPTH[PTR_W-1:0] - LAG[PTR_W-1:0];
+  localparam [PTR_W-1:0] WRITE_START = {PTR_W{1'b1}};
 
   // write pointer and read row
-  // the read row is reset LAG rows behind the pointer and steps with it, so the read address
-  // comes from a flop. A row is written one cycle after its quad arrives, so LAG must be at least
-  // 2, and DEPTH a power of two above LAG
+  // the read row starts LAG rows behind the pointer and steps with it, so the read address comes
+  // from a flop. A row reaches the macro one cycle after its quad, so LAG must be at least 2 to
+  // keep the read off the row being written, and DEPTH a power of two no smaller than LAG
   reg [PTR_W-1:0] wr_ptr_q;
   reg [PTR_W-1:0] rd_row_q;
 
@@ -38,15 +39,16 @@ module cpt_aniso_delay #(
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      wr_en_q <= 1'b0;
+      wr_en_q  <= 1'b0;
+      wr_row_q <= WRITE_START;
     end else begin
-      wr_en_q <= wr_en;
+      wr_en_q  <= wr_en;
+      wr_row_q <= wr_ptr_q;
     end
   end
 
   always @(posedge clk) begin
     if (wr_en) begin
-      wr_row_q  <= wr_ptr_q;
       wr_data_q <= wr_data;
     end
   end
