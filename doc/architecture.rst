@@ -184,6 +184,8 @@ The Feline setup works on 8-bit setup values and 9-bit radius mantissas, as the 
 
 Every lane runs the same nine stages in ``cpt_aniso_lane`` and ``cpt_aniso_count``. Values that depend only on the parameter set and maxProbes (the thresholds of the ceiling rule, the log2 of the factors, the widened ratio and step factor of a clamped ceiling count) are formed once per quad in ``cpt_aniso`` while the lanes work on the radii.
 
+The request fields that only pass through (slot, u, v, shadow reference and the descriptor copies) wait in a 32-row delay RAM (``cpt_aniso_delay``), which writes each quad's row from a write register one cycle after the quad arrives and reads it eight cycles after arrival from a read row counter that runs eight rows behind the write pointer, so the read never meets the row being written.
+
 .. list-table::
    :header-rows: 1
 
@@ -280,6 +282,9 @@ Storage
    * - Sampler descriptor rows (64 entries and 16 read slots)
      - 80 x 256
      - 4 ``fakeregfile_128x64`` behind ``cpt_ram_1r1w``
+   * - ``cpt_aniso`` delay RAM
+     - 32 x 1,024
+     - 23 ``fakeregfile_32x46`` behind ``cpt_ram_1r1w`` in ``cpt_aniso_delay``, written from a write register
    * - Tags, line state, trackers, slots
      - under 4,096 bits each
      - flops
@@ -327,7 +332,7 @@ The table counts the macro pins that one flop or gate drives directly, at every 
      - few pins
    * - ``cpt_aniso`` delay RAM
      - 23 ``fakeregfile_32x46`` (32 x 1,024)
-     - 23 per read enable (a stage 8 valid flop), write enable (``qd_valid``, a flop of ``cpt_desc``), read and write pointer bit
+     - 23 per read enable (a stage 8 valid flop of ``cpt_aniso``), and 23 per write enable, read row bit and write row bit, which are flops of ``cpt_aniso_delay``. Each write data pin has a flop of the write register
      - about 0.75 ns from a flop at 32 ps per pin, which fits the cycle
 
 The timing figures of the ``cpt_data`` rows are from ``make synth-unit UNIT=cpt_data`` on the RTL before the queue write register.

@@ -615,6 +615,8 @@ After the reset of ``test_banks_kept_across_reset`` every line filled before it 
      - explicit LODs at and one step either side of the 1x1 level
    * - ``test_cube_faces``
      - cube quads on every face, records from directions and from raw face operands
+   * - ``test_reset_under_traffic``
+     - seven resets of one to three cycles with quads in flight, at delay RAM rows before and after the pointer wraps, each followed by a quad in the first cycle after it. The quads in flight leave no record, and every later record carries its own quad's fields
 
 ``cpt_cube`` (``dv/units/cube``), the centre divider of ``cpt_aniso`` (``dv/units/centre``) and the ``cpt_addr`` coordinate path (``dv/units/cubefold``) are checked against exact Python implementations of the specification written in the tests.
 
@@ -776,7 +778,7 @@ The cover points are ``cover property`` statements in ``rtl/checkers/cpt_cover.s
 Formal
 ------
 
-``make formal`` runs the 56 SymbiYosys proofs of ``formal/`` that ``formal/long.txt`` does not list, and ``make formal-long`` runs the 43 that it lists, outside CI. ``formal/long.txt`` gives each of those its reason and last time. Both targets run two proofs at a time, the longest first, and print one line per proof with its result, time, engine and depth. Any result other than a pass fails: a counterexample, an error, an induction that does not close, an unreached cover, or a proof stopped after ``FORMAL_TIMEOUT`` seconds (5,400 by default, a guard against a hung solver). In a clean-clone CI run ``make formal`` passed in 1,188 s beside ``make test``.
+``make formal`` runs the 61 SymbiYosys proofs of ``formal/`` that ``formal/long.txt`` does not list, and ``make formal-long`` runs the 43 that it lists, outside CI. ``formal/long.txt`` gives each of those its reason and last time. Both targets run two proofs at a time, the longest first, and print one line per proof with its result, time, engine and depth. Any result other than a pass fails: a counterexample, an error, an induction that does not close, an unreached cover, or a proof stopped after ``FORMAL_TIMEOUT`` seconds (5,400 by default, a guard against a hung solver). In a clean-clone CI run ``make formal`` passed in 1,188 s beside ``make test``.
 
 Every harness starts in reset and constrains only the protocol of the unit's neighbours. The fill proofs take ``cpt_axi`` and ``cpt_tag_fill`` at a small size set through module parameters: four trackers (the least, because the candidate list resets to four free entries), eight AXI IDs (fills 0 to 3, descriptors 6 and 7), eight rows, and 2-bit line addresses and data. The descriptor proofs take ``cpt_desc_cache`` with four read slots, four look-ahead entries, 2-bit indices and 2-bit beats. The parameters default to ``cpt_defs.vh``, so the design is unchanged. The fill harness names the tracker that an allocation takes by the port rule of ``cpt_tag_fill`` (the k-th allocation of a cycle takes the k-th lowest free tracker) and shadows every tracker and row, and the descriptor harness shadows every read slot.
 
@@ -827,6 +829,14 @@ The table gives each proof with its engine and depth. "k" is the induction depth
      - ``cpt_aniso``, ``cpt_fmt``, ``cpt_filt``, full size
      - ``abc pdr``
      - Every quad leaves ``cpt_aniso`` exactly nine cycles later with its slot and error flag, and the cube queue is popped once per quad, a cycle after arrival. Every pass leaves ``cpt_fmt`` exactly two cycles later with slot, error and quad-last flags. ``cpt_filt`` gives one response per quad five cycles after its last probe cycle, with that slot and the OR of the error flags. Nothing else leaves.
+   * - ``cpt_aniso_delay:any_start``, ``zero_start``
+     - ``cpt_aniso`` beside the ``cpt_aniso`` of the revision before ``cpt_aniso_delay`` was added, both with stub Feline lanes and centre dividers and 11 of the 1,024 delay line bits free
+     - ``abc bmc3``, 48 cycles
+     - The two copies give the same ``qa_valid`` and ``cube_pop`` in every cycle, and the same record while it is valid from any start state (``any_start``) or in every cycle from all zero (``zero_start``), with reset free after the first cycle. The bound passes the first rewrite of a row (the 33rd quad after a reset) and that record's exit 9 cycles later.
+   * - ``cpt_aniso_delay_rows:prove``
+     - ``cpt_aniso_delay``, 32 rows, lag 8, 2-bit data, write, read and reset free
+     - ``abc pdr``
+     - A row read 8 cycles after its quad arrived returns that quad's data a cycle later, for any traffic and after any reset, so a quad's row is never read before or in the cycle of its write.
    * - ``cpt_desc:prove``
      - ``cpt_desc``, full size, head readiness cut
      - ``abc bmc3``, 15 cycles
@@ -876,11 +886,13 @@ The table gives each proof with its engine and depth. "k" is the induction depth
      - bitwuzla k = 1, ``abc bmc3`` 8 cycles
      - The allocation rule in one model. Neither passes (Limits of the checks), and the per-bank tasks prove the same rules.
 
-Every proof file also has cover tasks, which must reach among others a full queue, a tracked entry leaving at full occupancy, a failed fill completing, every tracker or read slot busy, a fill completing in its 20th cycle, a look-ahead hit, a request accepted with 15 quads queued, reads of both kinds in flight beside a fill, and a pass still taking lines in its 28th lookup cycle (``cpt_tag_wait:bound_cover``, 34 cycles). ``cpt_addr:cover``, ``cpt_tag_hit:need0_cover`` and ``cpt_tag_link:alloc_cover`` are long.
+Every proof file also has cover tasks, which must reach among others a full queue, a tracked entry leaving at full occupancy, a failed fill completing, every tracker or read slot busy, a fill completing in its 20th cycle, a look-ahead hit, a request accepted with 15 quads queued, reads of both kinds in flight beside a fill, a pass still taking lines in its 28th lookup cycle (``cpt_tag_wait:bound_cover``, 34 cycles), and a ``cpt_aniso`` record read from a delay RAM row written again after the pointer wrapped (``cpt_aniso_delay:cover``, ``cpt_aniso_delay_rows:cover``). ``cpt_addr:cover``, ``cpt_tag_hit:need0_cover`` and ``cpt_tag_link:alloc_cover`` are long.
 
 Six path proofs are bounded (``cpt_desc:prove``, ``cpt_probe:prove``, ``cpt_probe:progress``, ``cpt_addr:prove``, ``cpt_data:progress`` and ``cpt_data:link``), because ``abc pdr`` does not close ``cpt_addr:prove``, ``cpt_desc:prove``, ``cpt_probe:prove`` or the progress assertions of ``cpt_data`` in 20 to 30 minutes and the invariants that would place the tracked item in the queue RAM, as those of ``cpt_ret:prove`` do, are not written. The depths are what ``abc bmc3`` reaches in two to seven minutes. They fill the pass queue of ``cpt_addr`` and the four-entry queue of ``cpt_data``, but not the 16-entry queues of ``cpt_desc`` and ``cpt_probe``, which are checked full only in simulation. ``cpt_fill:desc`` is bounded because no invariant bounds the AR cycles that descriptor reads take from a waiting fill. With one-cycle ``ARREADY`` stalls beside descriptor reads, a bound of 36 fails at step 47 and a bound of 40 holds to 64 cycles in a 26-minute run, so that environment is not in the target. ``abc pdr`` does not close the bound of ``cpt_fill:progress`` in 9 minutes, and on the descriptor properties at full size it does not close in 23 minutes nor k-induction in 10, which is why those proofs run small.
 
 The inductions of ``cpt_req:prove``, ``cpt_ret:prove``, ``cpt_fill:fair``, ``cpt_fill:progress``, ``cpt_tag:prove`` and the descriptor proofs close with invariants in the harness that name flops inside the units, so a change to those internals needs them updated. The path harnesses also name their cut points and a few internal signals. ``cpt_fill:prove`` uses only ports.
+
+The ``cpt_aniso_delay`` miter is bounded because it compares two whole pipelines with their RAMs, and ``cpt_aniso_delay_rows:prove`` gives the unbounded result for the delay RAM alone. The miter takes the earlier unit from the repository history (``formal/cpt_aniso_prior.sh``), so it fails in a copy without that history.
 
 Environment
 ~~~~~~~~~~~
@@ -918,6 +930,8 @@ Each property is also a concurrent assertion in a bound checker, so Verilator ch
      - ``cpt_desc_cache_formal_chk.sv``, and ``cpt_desc_chk.sv`` for ``cpt_desc:prove`` and ``cpt_desc_ready`` (the read bounds at 16 slots, 34 and 98 cycles, checked only for reads during whose wait ``dr_ready`` was never low two cycles in a row)
    * - ``cpt_pipe``
      - ``cpt_aniso_chk.sv``, ``cpt_fmt_chk.sv``, ``cpt_filt_chk.sv``
+   * - ``cpt_aniso_delay_rows:prove``
+     - ``cpt_aniso_delay_chk.sv`` (``a_read_data`` and ``a_read_clear_of_write``), also in the ``cpt_aniso`` unit testbench
    * - ``cpt_probe``
      - ``cpt_probe_chk.sv``
    * - ``cpt_addr:prove``
