@@ -892,7 +892,7 @@ Six path proofs are bounded (``cpt_desc:prove``, ``cpt_probe:prove``, ``cpt_prob
 
 The inductions of ``cpt_req:prove``, ``cpt_ret:prove``, ``cpt_fill:fair``, ``cpt_fill:progress``, ``cpt_tag:prove`` and the descriptor proofs close with invariants in the harness that name flops inside the units, so a change to those internals needs them updated. The path harnesses also name their cut points and a few internal signals. ``cpt_fill:prove`` uses only ports.
 
-The ``cpt_aniso_delay`` miter is bounded because it compares two whole pipelines with their RAMs, and ``cpt_aniso_delay_rows:prove`` gives the unbounded result for the delay RAM alone. The miter takes the earlier unit from the repository history (``formal/cpt_aniso_prior.sh``), so it fails in a copy without that history and runs in ``make formal-long``. It passed there with its cover task, and ``cpt_aniso_delay_rows`` runs in CI.
+The ``cpt_aniso_delay`` miter is bounded because it compares two whole pipelines with their RAMs, and ``cpt_aniso_delay_rows:prove`` gives the unbounded result for the delay RAM alone. The miter takes the earlier unit from the repository history (``formal/cpt_aniso_prior.sh``), so it fails in a copy without that history and runs in ``make formal-long``. Its three tasks pass when run on their own, and ``cpt_aniso_delay_rows`` runs in CI.
 
 Environment
 ~~~~~~~~~~~
