@@ -5,6 +5,7 @@ from dataclasses import dataclass, field
 from .formats import element_size
 from .memory import LINE_BYTES
 
+# ways of a tag bank set, from the architecture (the specification does not state them)
 WAYS = 4
 
 

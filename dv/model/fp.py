@@ -77,25 +77,34 @@ def fp32_sub(a_bits, b_bits):
     return bits
 
 
+def round_significand(magnitude, fraction_bits, min_exponent=None):
+    """Round a positive exact rational to fraction_bits + 1 significant bits, nearest even.
+
+    Returns (exponent, integer) with magnitude ~ integer * 2**(exponent - fraction_bits). Below
+    min_exponent the exponent is held there and the integer loses bits, as for a subnormal.
+    """
+    exponent = magnitude.numerator.bit_length() - magnitude.denominator.bit_length()
+    if Fraction(2) ** exponent > magnitude:
+        exponent -= 1
+    if min_exponent is not None:
+        exponent = max(exponent, min_exponent)
+    scaled = magnitude / Fraction(2) ** (exponent - fraction_bits)
+    integer = scaled.numerator // scaled.denominator
+    remainder = scaled - integer
+    if remainder > Fraction(1, 2) or (remainder == Fraction(1, 2) and integer & 1):
+        integer += 1
+    if integer == 1 << (fraction_bits + 1):
+        integer >>= 1
+        exponent += 1
+    return exponent, integer
+
+
 def fp32_round_fraction(value):
     """Round an exact rational to binary32, nearest even, with gradual underflow."""
     if value == 0:
         return 0
     sign = 0x80000000 if value < 0 else 0
-    magnitude = abs(value)
-    exponent = magnitude.numerator.bit_length() - magnitude.denominator.bit_length()
-    if Fraction(2) ** exponent > magnitude:
-        exponent -= 1
-    exponent = max(exponent, -126)
-    quantum = Fraction(2) ** (exponent - 23)
-    scaled = magnitude / quantum
-    integer = scaled.numerator // scaled.denominator
-    remainder = scaled - integer
-    if remainder > Fraction(1, 2) or (remainder == Fraction(1, 2) and integer & 1):
-        integer += 1
-    if integer == 1 << 24:
-        integer >>= 1
-        exponent += 1
+    exponent, integer = round_significand(abs(value), 23, -126)
     if exponent > 127:
         return sign | 0x7F800000
     if integer < (1 << 23):
@@ -189,11 +198,7 @@ def f16_round_scaled(numerator, shift):
     if integer == 1 << 11:
         integer >>= 1
         exponent += 1
-    if exponent > 15:
-        return sign | F16_INF
-    if integer < (1 << 10):
-        return sign | integer
-    return sign | ((exponent + 15) << 10) | (integer & 0x3FF)
+    return f16_pack(sign, exponent, integer)
 
 
 def f16_round_fraction(value):
@@ -202,19 +207,12 @@ def f16_round_fraction(value):
     if value == 0:
         return 0
     sign = 0x8000 if value < 0 else 0
-    magnitude = abs(value)
-    exponent = magnitude.numerator.bit_length() - magnitude.denominator.bit_length()
-    if Fraction(2) ** exponent > magnitude:
-        exponent -= 1
-    exponent = max(exponent, -14)
-    scaled = magnitude / Fraction(2) ** (exponent - 10)
-    integer = scaled.numerator // scaled.denominator
-    remainder = scaled - integer
-    if remainder > Fraction(1, 2) or (remainder == Fraction(1, 2) and integer & 1):
-        integer += 1
-    if integer == 1 << 11:
-        integer >>= 1
-        exponent += 1
+    exponent, integer = round_significand(abs(value), 10, -14)
+    return f16_pack(sign, exponent, integer)
+
+
+def f16_pack(sign, exponent, integer):
+    """fp16 word of a rounded significand, subnormal below 2**10 and infinity past the top exponent."""
     if exponent > 15:
         return sign | F16_INF
     if integer < (1 << 10):

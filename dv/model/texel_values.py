@@ -14,6 +14,7 @@ from .fp import (
     f32_fraction,
     f32_is_inf,
     f32_is_nan,
+    round_significand,
 )
 
 F16_ONE = 0x3C00
@@ -225,18 +226,7 @@ def round_single(value):
     if value == 0:
         return 0
     sign = 0x80000000 if value < 0 else 0
-    magnitude = abs(value)
-    exponent = magnitude.numerator.bit_length() - magnitude.denominator.bit_length()
-    if Fraction(2) ** exponent > magnitude:
-        exponent -= 1
-    scaled = magnitude / Fraction(2) ** (exponent - 23)
-    integer = scaled.numerator // scaled.denominator
-    remainder = scaled - integer
-    if remainder > Fraction(1, 2) or (remainder == Fraction(1, 2) and integer & 1):
-        integer += 1
-    if integer == 1 << 24:
-        integer >>= 1
-        exponent += 1
+    exponent, integer = round_significand(abs(value), 23)
     if exponent < -126:
         return 0
     if exponent > 127:

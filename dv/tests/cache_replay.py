@@ -4,11 +4,9 @@ from dataclasses import dataclass, field, replace
 
 from axi_memory import FILL_IDS
 from cpt_tb import results_dir
-from model.cache import passes, set_key
+from model.cache import WAYS, passes, set_key
 from model.memory import LINE_BYTES, RESP_SLVERR
 
-# ways of a tag bank set, from the architecture (the specification does not state them)
-WAYS = 4
 # edges from the last R beat of a fill to the earliest read and the earliest response of a quad that waits for it
 # (Performance section)
 FILL_TO_READ = 4
