@@ -74,3 +74,15 @@ def border_for(fmt, channels):
     if fmt == FORMAT_R32F:
         return (channels[0], 0, 0, 0)
     return tuple(f32_bits(f16_value(half)) for half in channels)
+
+
+def assert_constant_colours(tb, colours, kind):
+    """Every completed quad returns colours[tex][0] on all its lanes, without an error."""
+    wrong = 0
+    for done in tb.scoreboard.completed:
+        colour = colours[done.request.tex][0]
+        if done.response.error or any(lane != colour for lane in done.response.lanes):
+            wrong += 1
+            if wrong < 5:
+                tb.log.error("constant %s %d returned %s, colour %s", kind, done.request.tex, done.response.describe(), colour)
+    assert wrong == 0, f"{wrong} responses differ from the constant colour"

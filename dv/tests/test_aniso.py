@@ -4,6 +4,7 @@ import cocotb
 
 from cases import textures
 from cpt_tb import CptTb
+from elements import assert_constant_colours
 from lengths import by_length
 from model import REG_PARAM, Request
 from model.descriptors import FILTER_ANISOTROPIC, FILTER_BILINEAR, FILTER_POINT, FILTER_TRILINEAR
@@ -333,16 +334,8 @@ async def test_constant_colour_every_preset(dut):
             lanes.append((tb.rng.uniform(-width, 2 * width), tb.rng.uniform(-height, 2 * height), x, y))
         tb.send(aniso_request(lanes, width, height, tex=index, smp=tb.rng.randrange(smp), lod=tb.rng.choice([0.0, 0.0, -1.5, 2.25])))
     await tb.finish()
-    wrong = 0
-    multi = 0
-    for done in tb.scoreboard.completed:
-        colour = colours[done.request.tex][0]
-        multi += max(lane_counts(done)) > 1
-        if done.response.error or any(lane != colour for lane in done.response.lanes):
-            wrong += 1
-            if wrong < 5:
-                tb.log.error("constant texture %d returned %s, colour %s", done.request.tex, done.response.describe(), colour)
-    assert wrong == 0, f"{wrong} responses differ from the constant colour"
+    assert_constant_colours(tb, colours, "texture")
+    multi = sum(max(lane_counts(done)) > 1 for done in tb.scoreboard.completed)
     assert multi > 40, f"only {multi} quads took more than one probe"
 
 

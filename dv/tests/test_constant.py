@@ -2,7 +2,7 @@ import cocotb
 
 from cases import textures
 from cpt_tb import CptTb
-from elements import add_element_texture, border_for, constant_element, element_colour
+from elements import add_element_texture, assert_constant_colours, border_for, constant_element, element_colour
 from model.descriptors import FILTER_ANISOTROPIC, FILTER_BILINEAR, FILTER_POINT, FILTER_TRILINEAR
 from model.formats import (
     FORMAT_BC1,
@@ -91,14 +91,7 @@ async def constant_colours(tb, cases, filters, count, sizes=SIZES):
                               explicit_probability=0.3, layers=layers, levels=max(width, height).bit_length())
         tb.send(request)
     await tb.finish()
-    wrong = 0
-    for done in tb.scoreboard.completed:
-        colour = colours[done.request.tex][0]
-        if done.response.error or any(lane != colour for lane in done.response.lanes):
-            wrong += 1
-            if wrong < 5:
-                tb.log.error("constant texture %d returned %s, colour %s", done.request.tex, done.response.describe(), colour)
-    assert wrong == 0, f"{wrong} responses differ from the constant colour"
+    assert_constant_colours(tb, colours, "texture")
 
 
 @cocotb.test(timeout_time=10, timeout_unit="ms")

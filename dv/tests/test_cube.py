@@ -6,7 +6,7 @@ import cocotb
 
 from cases import cubes, textures
 from cpt_tb import CptTb
-from elements import add_element_texture, constant_element, element_colour
+from elements import add_element_texture, assert_constant_colours, constant_element, element_colour
 from lengths import by_length
 from model import INVALIDATE_SAMPLERS, INVALIDATE_TEXELS, INVALIDATE_TEXTURES, REG_ERROR, REG_PARAM, Request, SamplerDescriptor
 from model.descriptors import FILTER_ANISOTROPIC, FILTER_BILINEAR, FILTER_POINT, FILTER_TRILINEAR, TYPE_CUBE
@@ -898,14 +898,7 @@ async def constant_cubes(tb, filters, count):
         size = colours[index][1]
         tb.send(random_cube_quad(tb.rng, size, index, tb.rng.choice(samplers), size.bit_length()))
     await tb.finish()
-    wrong = 0
-    for done in tb.scoreboard.completed:
-        colour = colours[done.request.tex][0]
-        if done.response.error or any(lane != colour for lane in done.response.lanes):
-            wrong += 1
-            if wrong < 5:
-                tb.log.error("constant cube %d returned %s, colour %s", done.request.tex, done.response.describe(), colour)
-    assert wrong == 0, f"{wrong} responses differ from the constant colour"
+    assert_constant_colours(tb, colours, "cube")
 
 
 @cocotb.test(timeout_time=20, timeout_unit="ms")
