@@ -3,27 +3,14 @@ import re
 import sys
 from pathlib import Path
 
+sys.path.insert(0, str(Path(__file__).resolve().parent))
+from report import ReportError, read, sections  # noqa: E402
 
 CORNERS = ("WC", "BC")
 
 
-class ReportError(Exception):
-    pass
-
-
 def read_sections(path):
-    if not path.is_file():
-        raise ReportError(f"missing report {path}")
-    found, name = {}, None
-    for line in path.read_text(errors="replace").splitlines():
-        if line.startswith("== "):
-            name = line[3:].strip()
-            found[name] = []
-        elif name is not None:
-            found[name].append(line)
-    if "end" not in found:
-        raise ReportError(f"{path} stops before its end marker")
-    return found
+    return sections(read(path), path)
 
 
 def value(found, section, key, path, kind=float):

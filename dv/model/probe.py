@@ -92,7 +92,6 @@ def probe_position_exact(centre, step, n):
     return fp32_round_fraction(exact)
 
 
-PROBE_BILINEAR = 0
 PROBE_GAUSSIAN = 1
 
 # weight of column 0 for a fraction f in 1/256, the two-texel Gaussian exp(-2 d^2) normalised
