@@ -464,6 +464,82 @@ async def test_refused_and_ignored_register_writes(dut):
     await tb.finish()
 
 
+class ApbAccesses:
+    """Completed APB accesses as (cycle, write, address, read data), sampled at every rising edge."""
+
+    def __init__(self, tb):
+        self.tb = tb
+        self.log = []
+        self.running = True
+        cocotb.start_soon(self._run())
+
+    async def _run(self):
+        dut = self.tb.dut
+        while self.running:
+            await RisingEdge(dut.clk)
+            if signal_int(dut.s_apb_psel) == 1 and signal_int(dut.s_apb_penable) == 1 and signal_int(dut.s_apb_pready) == 1:
+                self.log.append((self.tb.cycle(), signal_int(dut.s_apb_pwrite), signal_int(dut.s_apb_paddr),
+                                 signal_int(dut.s_apb_prdata)))
+
+    def stop(self):
+        self.running = False
+
+
+@cocotb.test(timeout_time=10, timeout_unit="ms")
+async def test_error_event_beside_clear(dut):
+    """A write-one-to-clear of ERROR bit 2 lands at a different edge of each of 48 runs of quads with an invalid texture
+    descriptor, every quad raising that bit, and a read follows the write directly. The read returns the value after
+    the write's edge, so where an error event met the write the bit stays set. A quad accepted after the write sets
+    the bit again, and a write after the run clears it."""
+    tb = CptTb(dut, "error_event_beside_clear", latency=60)
+    await tb.start()
+    bad = TextureDescriptor(base=0, width=8, height=8, valid=False)
+    tb.memory.write(tb.model.texture_address(1), bad.pack())
+    tb.add_sampler(0, filter=FILTER_BILINEAR)
+    tb.send(point_quad(0.5, 0.5, tex=1, smp=0))
+    await tb.drain()
+    assert tb.model.error & ERROR_TEX_INVALID, "the model raises no check error for the invalid texture descriptor"
+    await tb.apb_write(REG_ERROR, ERROR_TEX_INVALID)
+    await tb.apb_read(REG_ERROR, 0)
+    accesses = ApbAccesses(tb)
+    run = 40
+    inside = []
+    outcomes = []
+    for offset in range(0, 96, 2):
+        first = len(tb.scoreboard.completed)
+        start = len(accesses.log)
+        for _ in range(run):
+            tb.send(point_quad(0.5, 0.5, tex=1, smp=0))
+        await tb.cycles(offset)
+        tb.apb.write_nowait(REG_ERROR, ERROR_TEX_INVALID)
+        tb.apb.read_nowait(REG_ERROR)
+        await tb.apb.wait()
+        await tb.drain()
+        await tb.cycles(4)
+        entries = tb.scoreboard.completed[first:]
+        assert len(entries) == run and all(entry.response.error for entry in entries), "a quad of the run did not fail"
+        pair = accesses.log[start:start + 2]
+        assert [(write, address) for _, write, address, _ in pair] == [(1, REG_ERROR), (0, REG_ERROR)], f"APB accesses {pair}"
+        (cleared, _, _, _), (read, _, _, value) = pair
+        assert read == cleared + 2, f"the read ended at edge {read}, not directly after the write at edge {cleared}"
+        final = await tb.apb_read(REG_ERROR)
+        accepts = [entry.accept_cycle for entry in entries]
+        outcomes.append(f"{cleared - accepts[0]}:{(value >> 2) & 1}")
+        if accepts[0] + 16 <= cleared < accepts[-1]:
+            inside.append(bool(value & ERROR_TEX_INVALID))
+        if cleared < accepts[-1]:
+            assert final & ERROR_TEX_INVALID, f"offset {offset}: quads accepted after the clear at edge {cleared} left bit 2 clear"
+        await tb.apb_write(REG_ERROR, ERROR_TEX_INVALID)
+        await tb.apb_read(REG_ERROR, 0)
+    accesses.stop()
+    await tb.finish()
+    tb.log.info("bit 2 read directly after each clear, by the clear's edge from the run's first acceptance: %s",
+                " ".join(outcomes))
+    tb.log.info("%d clears inside a run, bit 2 read back set after %d of them", len(inside), sum(inside))
+    assert len(inside) >= 8, f"only {len(inside)} clears landed inside a run of error quads"
+    assert any(inside), "every read directly after a clear inside a run shows bit 2 clear, so the clear won over the events"
+
+
 @cocotb.test(timeout_time=10, timeout_unit="ms")
 async def test_base_write_keeps_cached_descriptors(dut):
     """A table base write alone keeps the cached descriptors: held indices are used as they were and read no memory,
@@ -507,6 +583,50 @@ async def test_base_write_keeps_cached_descriptors(dut):
     expected = sorted([("texture", 3, tb.model.texture_address(3)), ("texture", 4, tb.model.texture_address(4))])
     assert reads == expected, f"descriptor reads after the texture invalidate {reads}, expected textures 3 and 4 at the new base"
     assert_id_table(tb)
+    await tb.finish()
+
+
+@cocotb.test(timeout_time=10, timeout_unit="ms")
+async def test_memory_write_seen_after_invalidate(dut):
+    """Texels, the texture descriptor and the sampler descriptor are rewritten in memory while every line and
+    descriptor that a set of quads uses is held. Sent again, the quads read no memory and return the results of the
+    old bytes, and after an invalidate of all three kinds they read and return the new ones."""
+    tb = CptTb(dut, "memory_write_seen_after_invalidate", latency=80)
+    await tb.start()
+    size = 16
+    texture = tb.add_texture(0, size, size, textures.noise("memory_write_old"), levels=5)
+    tb.add_sampler(0, filter=FILTER_TRILINEAR)
+    requests = [random_quad(tb.rng, size, size, tex=0, smp=0, levels=5, span=(0.1, 0.9)) for _ in range(24)]
+    residency, _ = await warm(tb, requests)
+
+    # the model keeps the old image, the AXI memory takes the new bytes
+    tb.model.memory = tb.memory.snapshot()
+    for level in range(texture.levels):
+        level_width, level_height = texture.level_size(level)
+        codes = textures.noise("memory_write_new_texels")(level, 0, level_width, level_height)
+        tb.memory.write(texture.level_start(level, 0), tiled_bytes(codes, 4))
+    tb.add_texture(0, size, size, textures.noise("memory_write_new_texture"), levels=3)
+    tb.add_sampler(0, filter=FILTER_BILINEAR, wrap_u=WRAP_MIRROR)
+
+    since = len(tb.axi.log)
+    held = await send_back_to_back(tb, requests, 1)
+    reads = len(tb.axi.log) - since
+    misses = sum(1 for entry in held if not residency.access(entry.trace).all_hit)
+    assert misses == 0, f"{misses} quads miss in the residency model, the case needs every line held"
+    assert reads == 0, f"{reads} AXI reads with every line and descriptor held and nothing invalidated"
+
+    tb.model.memory = tb.memory
+    await tb.invalidate(INVALIDATE_TEXTURES | INVALIDATE_SAMPLERS | INVALIDATE_TEXELS)
+    since = len(tb.axi.log)
+    fresh = await send_back_to_back(tb, requests, 1)
+    fetched = {(read.kind, read.index) for read in descriptor_reads(tb, since)}
+    fills = sum(1 for _, arid, _, _ in tb.axi.log[since:] if arid in FILL_IDS)
+    differ = sum(1 for old, new in zip(held, fresh) if old.response.lanes != new.response.lanes)
+    tb.log.info("%d of %d quads differ between the held and the new bytes, %d fills after the invalidate", differ,
+                len(requests), fills)
+    assert fetched == {("texture", 0), ("sampler", 0)}, f"descriptor reads after the invalidate: {sorted(fetched)}"
+    assert fills > 0, "no line was fetched after the texel invalidate"
+    assert differ >= len(requests) // 2, f"only {differ} quads tell the old bytes from the new ones"
     await tb.finish()
 
 
