@@ -16,7 +16,7 @@ Capraia-TMU is tested at the top level against the Python reference model (``dv/
      - the ten unit testbenches of ``dv/units``, side by side
      - yes
    * - ``make test-top``
-     - every top-level module on the default initial state, and the tests of ``dv/tests/xfail.txt`` apart without failing the run (the file lists none)
+     - every top-level module on the default initial state, and the tests of ``dv/tests/xfail.txt`` apart without failing the run (the file lists one, Limits of the checks)
      - yes
    * - ``make test-init-seeds``
      - ``test_reset``, ``test_registers``, ``test_errors`` and ``test_mix`` again on the initial states ``libeccio``, ``maestrale`` and ``scirocco``
@@ -1064,6 +1064,382 @@ The status column of each proved row names its proof. Two rest on steps read in 
 
 m21 (the probe offset of a finished lane in ``cpt_probe``) is waived. It survives ``test_aniso.test_lane_counts_differ`` and ``test_masked_lanes.test_finished_lanes_fetch_nothing``, because a finished lane contributes nothing and reads no memory. The miter ``masked_lane`` proves that ``cpt_probe`` changes only the positions of a masked lane, but no proof follows them through ``cpt_addr``, the queues, ``cpt_tag`` and ``cpt_data`` to ``cpt_fmt``, which clears them. m57 (the width of the zeros above an 8-byte element in ``cpt_data``) is waived. It survives ``test_cache.test_cold_footprints_across_tile_corners`` and elaborates to the same logic by the width rules of the language, but no ``eqy`` proof of ``cpt_data`` (whole or cut to ``tx_data``) and no Yosys equivalence check finishes. The status column gives the attempts.
 
+Interface rules and their checks
+--------------------------------
+
+The tables below take the rules of the interface specification that can be seen at the ports, section by section, and give the checks of each: a top-level test, a proof of ``formal/`` or a concurrent assertion of a bound checker (named with its file under ``rtl/checkers``). "Every top-level test" means the comparison of each response with the model, the request driver and response monitor of ``dv/tests/cpt_tb.py``, the AR checks of the testbench memory (``dv/tests/axi_memory.py``) or the port check that ``m_axi_rready`` and ``s_apb_pready`` stay high from edge 4 after reset. The arithmetic of the Sampling sections is checked through the model in every test and listed in Top-level tests, so only its rules on memory reads appear here. A rule marked none has no check, and the row gives the reason.
+
+Clock, reset, request and response
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Rule
+     - Check
+     - Kind
+   * - Lane l of a per-lane field is at bits [32l +: 32] and of a result at [64l +: 64], lane 0 top left to lane 3 bottom right
+     - every top-level test, with the lane order through the implicit derivatives of quad requests (``test_textures.test_checkerboard_random``); ``a_implicit_pairs`` (``cpt_req_chk.sv``)
+     - test, assertion
+   * - A result lane holds R, G, B and A as fp16 from bit 0
+     - every top-level test, ``test_textures.test_formats``
+     - test
+   * - A transfer happens at a rising edge at which valid and ready are both high
+     - every top-level test
+     - test
+   * - ``req_valid`` may be raised at any time and the request fields are held until the transfer
+     - every top-level test (idle request fields carry noise), ``test_reset.test_reset_release_every_port`` (a request offered before ``rst_n`` rises); ``a_req_hold`` (``cpt_req_chk.sv``) holds the testbench to the rule
+     - test, assertion
+   * - ``resp_valid`` and the response fields stay stable until the transfer
+     - every top-level test (a change or a drop while stalled fails), ``test_cache.test_output_backpressure``; ``a_resp_stable`` (``cpt_ret_chk.sv``)
+     - test, assertion
+   * - The block accepts one request per cycle when it has room
+     - ``test_perf.test_hit_throughput``, ``test_full_queues.test_backpressure_every_queue_full``; ``a_ready_slot``, ``a_ready_credit`` (``cpt_req_chk.sv``), ``a_accept_slot_free`` (``cpt_top_formal_chk.sv``); ``cpt_req:prove``
+     - test, assertion, proof
+   * - ``resp_tag`` is the tag of the request
+     - every top-level test; ``a_response_order`` (``cpt_top_formal_chk.sv``); ``cpt_ret:prove``
+     - test, assertion, proof
+   * - ``resp_error`` marks a failed request, whose ``resp_data`` is zero
+     - ``test_errors.test_descriptor_checks``, ``test_errors.test_fill_errors``; ``a_error_zero`` (``cpt_ret_chk.sv``)
+     - test, assertion
+   * - All ports are synchronous to ``clk`` at 400 MHz
+     - none in simulation. The clock is a timing figure of ``make synth`` and ``make pnr`` (implementation chapter)
+     - none
+
+AXI4 read master
+~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Rule
+     - Check
+     - Kind
+   * - ``m_axi_arsize`` is 5, ``m_axi_arburst`` INCR, ``m_axi_arlock`` 0, ``m_axi_arcache`` 4'b0010 and ``m_axi_arprot`` 3'b000
+     - every top-level test; ``a_ar_fixed`` (``cpt_axi_chk.sv``)
+     - test, assertion
+   * - IDs 0 to 95 are fills of 64 bytes in 2 beats, 96 to 111 texture descriptor reads of 64 bytes in 2 beats, and 112 to 127 sampler descriptor reads of 32 bytes in 1 beat
+     - every top-level test (ID range, ``m_axi_arlen`` and alignment per ID), the ID table check by address of the descriptor tests (Descriptors, registers, invalidation and reset); ``a_ar_shape`` (``cpt_axi_chk.sv``)
+     - test, assertion
+   * - At most one read is outstanding per ID
+     - every top-level test; ``a_ar_no_reuse`` (``cpt_axi_chk.sv``); ``cpt_fill:prove``
+     - test, assertion, proof
+   * - All 128 IDs can be outstanding at once
+     - ``test_descriptors.test_all_ids_outstanding``
+     - test
+   * - Descriptor reads take priority over fills on the AR channel
+     - ``test_interface_rules.test_descriptor_read_ahead_of_waiting_fills``, an expected failure (Limits of the checks); ``a_desc_first`` (``cpt_axi_chk.sv``), which checks the requests into ``cpt_axi``, not the AR channel
+     - test, assertion
+   * - An address offered on AR stays offered, unchanged, until ``m_axi_arready`` takes it (AXI4)
+     - ``test_interface_rules.test_ar_offer_held_until_taken``; ``a_ar_stable`` (``cpt_axi_chk.sv``)
+     - test, assertion
+   * - Reads with different IDs may complete in any order and their beats may interleave
+     - ``test_cache.test_axi_backpressure_and_interleave``, ``test_interface_rules.test_fills_only_read_lines``, ``test_mix.test_random_mix``
+     - test
+   * - The first beat of a burst carries the lower 32 bytes
+     - every top-level test
+     - test
+   * - SLVERR and DECERR are errors
+     - ``test_errors.test_descriptor_read_errors``, ``test_errors.test_fill_errors``
+     - test
+   * - OKAY and EXOKAY are treated alike
+     - ``test_interface_rules.test_exokay_is_okay``
+     - test
+   * - ``m_axi_rready`` is always high out of reset
+     - every top-level test, ``test_reset.test_reset_release_every_port``; ``a_rready_open`` (``cpt_axi_chk.sv``)
+     - test, assertion
+
+APB4 slave
+~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Rule
+     - Check
+     - Kind
+   * - ``s_apb_pprot`` is ignored
+     - ``test_interface_rules.test_refused_and_ignored_register_writes``
+     - test
+   * - ``s_apb_pready`` is always high out of reset, so every access completes in its first access cycle
+     - every top-level test, ``test_reset.test_reset_release_every_port``; ``a_ready_open`` (``cpt_apb_regs_chk.sv``)
+     - test, assertion
+   * - Read data is the register value at the edge that ends the setup phase
+     - ``a_read_data`` (``cpt_apb_regs_chk.sv``) on every read; ``test_interface_rules.test_error_event_beside_clear``
+     - assertion, test
+   * - A refused access has no effect and reads as zero
+     - ``test_registers.test_register_access_rules``, ``test_interface_rules.test_refused_and_ignored_register_writes``; ``a_slverr``, ``a_refused_zero`` (``cpt_apb_regs_chk.sv``)
+     - test, assertion
+
+Registers
+~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Rule
+     - Check
+     - Kind
+   * - Reset values of ID, TEX_BASE, SMP_BASE, INVALIDATE, STATUS, ERROR and PARAM0 to PARAM3
+     - ``test_registers.test_register_reset_values``, ``test_interface_rules.test_reset_clears_registers_and_caches``
+     - test
+   * - TEX_BASE, SMP_BASE and PARAMk read back what was written, PARAMk bit 30 as zero
+     - ``test_registers.test_register_access_rules``; ``a_tex_base``, ``a_smp_base``, ``a_param`` (``cpt_apb_regs_chk.sv``)
+     - test, assertion
+   * - INVALIDATE reads as zero, and its bits 0, 1 and 2 invalidate texture descriptors, sampler descriptors and texels
+     - ``test_registers.test_register_access_rules``, the tests of ``test_invalidate``, ``test_interface_rules.test_memory_write_seen_after_invalidate``; ``a_invalidate`` (``cpt_apb_regs_chk.sv``)
+     - test, assertion
+   * - Bits of INVALIDATE above bit 2 are ignored
+     - ``test_interface_rules.test_refused_and_ignored_register_writes``
+     - test
+   * - STATUS holds the quad slots in use in bits 7:0 and busy in bit 8
+     - ``test_cache.test_slot_table_and_pending_queue_full``, ``test_full_queues.test_backpressure_every_queue_full``; ``a_read_data`` (``cpt_apb_regs_chk.sv``)
+     - test, assertion
+   * - ERROR bits are sticky and cleared by writing one
+     - ``test_errors.test_descriptor_checks``, ``test_registers.test_register_access_rules``, ``test_interface_rules.test_refused_and_ignored_register_writes``
+     - test
+   * - An error event in the same cycle as a write-one-to-clear of its ERROR bit leaves the bit set
+     - ``test_interface_rules.test_error_event_beside_clear``; ``a_read_data`` (``cpt_apb_regs_chk.sv``)
+     - test, assertion
+   * - PARAMk fields and probe-count rule bit
+     - ``test_aniso.test_parameter_set_below_one_probe``, ``test_aniso.test_constant_colour_every_preset``
+     - test
+   * - An access is refused for an unmapped address (bits 1:0 not zero included), a write of a read-only register, strobes other than 4'b1111, or a PARAM write with a zero factor
+     - ``test_registers.test_register_access_rules``, ``test_interface_rules.test_refused_and_ignored_register_writes``; ``a_slverr`` (``cpt_apb_regs_chk.sv``)
+     - test, assertion
+   * - The block never uses a half-written base or parameter set
+     - ``test_invalidate.test_table_base_write_under_traffic``, ``test_invalidate.test_parameter_write_under_traffic``
+     - test
+   * - A table base must be 256-byte aligned
+     - none. The register holds address bits 39:8, so no other base can be written
+     - none
+   * - Changing a base does not invalidate the descriptor caches
+     - ``test_interface_rules.test_base_write_keeps_cached_descriptors``, ``test_invalidate.test_table_base_write_under_traffic``
+     - test
+
+Descriptors
+~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Rule
+     - Check
+     - Kind
+   * - A texture descriptor is read as 64 bytes at ``TEX_BASE * 256 + req_tex * 64``, a sampler descriptor as 32 bytes at ``SMP_BASE * 256 + req_smp * 32``
+     - the ID table check by address of the descriptor tests, ``test_interface_rules.test_base_write_keeps_cached_descriptors``
+     - test
+   * - Descriptor fields as the tables lay them out
+     - every top-level test, whose descriptors the model packs from their fields
+     - test
+   * - Widths and heights up to 16384 with up to 15 levels
+     - ``test_interface_rules.test_largest_textures``, ``test_edges.test_large_textures``
+     - test
+   * - Reserved descriptor bits must be zero
+     - none. It is a rule for software, and no test sets a reserved bit
+     - none
+   * - Descriptor checks, on every use including hits
+     - ``test_errors.test_descriptor_checks``, ``test_cube.test_cube_descriptor_checks``
+     - test
+   * - 64 descriptors of each kind, fully associative on the 8-bit index
+     - ``test_perf.test_d1_sixty_four_then_another``, ``test_perf.test_d1_alternating_indices``, ``test_descriptors.test_aliasing_indices_merged``
+     - test
+   * - A request queue of 16 quads, so at most 15 requests are accepted behind an oldest quad that waits for a descriptor read
+     - ``test_descriptors.test_all_read_slots_busy``
+     - test
+   * - Quads leave the descriptor stage in request order, one per cycle, once both descriptors are present
+     - ``cpt_desc:prove`` (bounded), ``cpt_desc_ready:ready``
+     - proof
+   * - Look-ups run ahead of the oldest quad and do not wait for the reads of earlier quads
+     - ``test_descriptors.test_head_and_look_ahead_on_one_quad``, ``test_perf.test_descriptor_miss_run``
+     - test
+   * - A hit reads nothing, a look-up of an index being read merges onto that read, and a miss reads the index once
+     - ``test_descriptors.test_aliasing_indices_merged``, ``test_cache.test_descriptor_miss_back_to_back``, ``test_interface_rules.test_refused_and_ignored_register_writes``
+     - test
+   * - A miss needs a free read slot of its kind (16 per kind) and waits with every later look-up while none is free, and a slot is freed when its quad leaves the descriptor stage
+     - ``test_descriptors.test_all_read_slots_busy``; ``cpt_desc_cache:texture``, ``sampler`` (four slots)
+     - test, proof
+   * - A held index is never read again until it is replaced or invalidated
+     - ``test_interface_rules.test_memory_write_seen_after_invalidate``, ``test_perf.test_d1_alternating_indices``
+     - test
+   * - A miss replaces an entry only when all 64 hold an index, and never the entry of the previous quad's index
+     - ``test_perf.test_d1_sixty_four_then_another``
+     - test
+   * - A failed read gives an error to its quad and to every quad merged onto it, and a later look-up reads the index again
+     - ``test_descriptors.test_failed_read_with_merged_quads``, ``test_errors.test_descriptor_read_errors``, ``test_interface_rules.test_quads_after_failed_read_not_merged``
+     - test
+
+Texture memory layout and reads
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Rule
+     - Check
+     - Kind
+   * - Levels are stored in 4x4 tiles of elements of 4, 8 or 16 bytes at the stated address
+     - every top-level test, ``test_placement.test_fills_per_placement``, ``test_interface_rules.test_fills_only_read_lines``, ``test_cache.test_cold_footprints_across_tile_corners``
+     - test
+   * - Addresses wrap modulo 2^40
+     - ``test_edges.test_address_wrap``
+     - test
+   * - Channel layouts of the formats
+     - ``test_textures.test_formats``, ``test_formats.test_random_formats_2d``
+     - test
+   * - A border texel and a texel with zero weight read no memory and cause no error (Texel coordinates, Weights)
+     - ``test_interface_rules.test_fills_only_read_lines``, ``test_masked_lanes.test_finished_lanes_fetch_nothing``, ``test_border.test_border_colour_conversion``
+     - test
+   * - A cube footprint reads no texel outside the addressed level and the six faces (Folding)
+     - ``test_interface_rules.test_fills_only_read_lines``
+     - test
+   * - An anisotropic lane takes one probe from the 1x1 level on, and the clamp to the last stored level keeps its count (Level of detail of Anisotropic filtering)
+     - ``test_interface_rules.test_single_probe_at_1x1_level``
+     - test
+
+Ordering
+~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Rule
+     - Check
+     - Kind
+   * - Responses leave in the order the requests were accepted
+     - every top-level test; ``a_response_order`` (``cpt_top_formal_chk.sv``); the path proofs (Latency and order of a quad)
+     - test, assertion, proof
+   * - A quad whose descriptor read is in flight waits with every later quad, and later quads are still looked up
+     - ``test_descriptors.test_head_and_look_ahead_on_one_quad``, ``test_perf.test_descriptor_miss_run``
+     - test
+   * - Quads that use one index while its read is in flight are merged onto it, one read of the index at a time
+     - ``test_descriptors.test_aliasing_indices_merged``, ``test_cache.test_descriptor_miss_back_to_back``
+     - test
+   * - Quads merged onto a failed read are a leading run, and a quad accepted after its last beat is never merged onto it
+     - ``test_descriptors.test_failed_read_with_merged_quads``, ``test_interface_rules.test_quads_after_failed_read_not_merged``
+     - test
+   * - Descriptor invalidate while quads are in flight
+     - ``test_invalidate.test_descriptor_invalidate_in_flight``, ``test_descriptor_read_in_flight_not_kept``, ``test_invalidate_between_miss_and_return``, ``test_invalidate_between_failed_read_and_head``
+     - test
+   * - Texel invalidate while quads and fills are in flight
+     - ``test_invalidate.test_texel_invalidate_in_flight``, ``test_texel_fill_in_flight_not_kept``, ``test_invalidate_cube_and_block_quads_in_flight``
+     - test
+   * - Parameter set write while quads are in flight
+     - ``test_invalidate.test_parameter_write_under_traffic``
+     - test
+   * - Table base write while quads are in flight
+     - ``test_invalidate.test_table_base_write_under_traffic``, ``test_interface_rules.test_base_write_keeps_cached_descriptors``
+     - test
+   * - Two descriptors aliasing one buffer read the same bytes
+     - ``test_cache.test_aliased_element_sizes``, and the descriptor tests whose textures share one texel image
+     - test
+   * - Fills returning in any order have no visible effect except timing
+     - ``test_cache.test_axi_backpressure_and_interleave``, ``test_mix.test_random_mix``
+     - test
+   * - Memory written by another agent is seen only after an invalidate
+     - ``test_interface_rules.test_memory_write_seen_after_invalidate`` and the invalidate rows above. A fill torn by a write is not exercised, because the testbench memory reads a burst whole when its address is taken
+     - test
+   * - A quad that looks up a line after its fill failed refetches it
+     - ``test_errors.test_fill_errors``, ``test_errors.test_random_fill_errors``, ``test_placement.test_random_fill_errors_per_copy``
+     - test
+
+Errors
+~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Rule
+     - Check
+     - Kind
+   * - Every accepted request gets exactly one response, and an error neither removes a request nor changes the order
+     - every top-level test (a response with none outstanding fails, and so does a request left at the drain); ``a_response_open``, ``a_response_order``, ``a_response_progress`` (``cpt_top_formal_chk.sv``)
+     - test, assertion
+   * - A failed descriptor read sets ERROR bit 0 (texture) or 1 (sampler)
+     - ``test_errors.test_descriptor_read_errors``, ``test_interface_rules.test_quads_after_failed_read_not_merged``
+     - test
+   * - A descriptor that fails a check gives an error response with zero data and sets ERROR bit 2 or 3
+     - ``test_errors.test_descriptor_checks``, ``test_cube.test_cube_descriptor_checks``
+     - test
+   * - A failed fill gives an error response with zero data to every quad that reads a texel with non-zero weight from it, and sets ERROR bit 4
+     - ``test_errors.test_fill_errors``, ``test_errors.test_random_fill_errors``, ``test_placement.test_fill_error_on_one_copy``, ``test_placement.test_random_fill_errors_per_copy``, ``test_fill_timing.test_pass_waits_for_fill_write``
+     - test
+
+Reset
+~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Rule
+     - Check
+     - Kind
+   * - ``rst_n`` clears the block at once
+     - ``test_reset.test_reset_mid_traffic``
+     - test
+   * - ``req_ready``, ``resp_valid``, ``m_axi_arvalid``, ``m_axi_rready`` and ``s_apb_pready`` are low while in reset
+     - ``test_reset.test_reset_release_every_port``, ``test_reset.test_reset_mid_traffic``; ``a_reset_quiet`` (``cpt_axi_chk.sv``, ``cpt_apb_regs_chk.sv``, ``cpt_ret_chk.sv``), ``a_reset_closed`` (``cpt_req_chk.sv``)
+     - test, assertion
+   * - The ready outputs rise at edge 3 after ``rst_n`` rises, so the first transfer completes at edge 4
+     - ``test_reset.test_reset_release_every_port``
+     - test
+   * - A reset abandons every request in flight without a response and clears the descriptor caches, the texel cache and the registers
+     - ``test_reset.test_reset_mid_traffic``, ``test_cube.test_cube_reset_mid_traffic``, ``test_interface_rules.test_reset_clears_registers_and_caches``
+     - test
+   * - Descriptor reads in flight are abandoned and every index is read again at its first use
+     - ``test_descriptors.test_reset_with_descriptor_reads_in_flight``
+     - test
+   * - RAM contents are never read before they are written
+     - every top-level test from random initial state, ``make test-init-seeds``
+     - test
+   * - The AXI interconnect and memory must be reset together with the block
+     - none. It is a rule for the system around the block, and the testbench memory is reset with it
+     - none
+
+Performance
+~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Rule
+     - Check
+     - Kind
+   * - A quad that hits responds 32 + (Nmax - 1) cycles after its request, in every mode, format, wrap and type
+     - ``test_perf.test_hit_latency``, ``test_aniso_hit_latency``, ``test_format_hit_latency``, ``test_cube_hit_latency``, ``test_interface_rules.test_hit_timing_remaining_modes``
+     - test
+   * - Hitting quads issue back to back at one per Nmax cycles
+     - ``test_perf.test_hit_throughput``, ``test_aniso_hit_throughput``, ``test_format_hit_throughput``, ``test_cube_hit_throughput``, ``test_interface_rules.test_hit_timing_remaining_modes``
+     - test
+   * - The same holds at wrap seams and at cube edges and corners
+     - ``test_perf.test_seam_hits``, ``test_seam_sixteen_probes``, ``test_cube_hit_latency``, ``test_cube_format_hits``
+     - test
+   * - A quad that waits for a fill reads the line 4 edges after its last beat at the earliest and responds at edge 13 at the earliest, exactly at 13 for a single-probe quad with nothing older, a failed fill included
+     - ``test_fill_timing.test_pass_waits_for_fill_write``, the 4- and 13-edge bounds of the cache replay (``test_cache.test_long_random_stream_with_evictions``, ``test_errors.test_random_fill_errors``)
+     - test
+   * - A run of quads with N new descriptors of one kind waits about N / 16 memory latencies
+     - ``test_perf.test_descriptor_miss_run`` (Limits of the checks)
+     - test
+   * - At least 0.9 quads per cycle on the streaming workload
+     - ``test_perf.test_streaming_trilinear_throughput``, ``test_perf.test_streaming_trilinear_scanline_throughput``
+     - test
+
+Cache placement
+~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Rule
+     - Check
+     - Kind
+   * - Tag bank groups by level, natural and corner placement, the set of a line, and a match on line address and element size
+     - ``test_placement.test_fills_per_placement``, ``test_cache.test_four_ways_of_a_set``, ``test_cache.test_aliased_element_sizes``, ``test_cache.test_random_odd_sizes``
+     - test
+   * - A failed fill marks only its own copy of a line
+     - ``test_placement.test_fill_error_on_one_copy``, ``test_placement.test_random_fill_errors_per_copy``, ``test_cube.test_cube_fill_error_per_copy``
+     - test
+
 Deliberate test bugs
 --------------------
 
@@ -1109,6 +1485,8 @@ Every known failing, waived or partial check is listed here with its reason. The
      - The model replaces the least recently used entry once 64 indices are held, one of the outcomes the specification allows, so read counts are exact only up to 64 distinct indices. Which quads merge onto a failed read depends on timing and is not modelled, so the tests accept any leading run of error responses.
    * - Descriptor victim
      - ``cpt_desc`` replaces by a not-recently-used approximation, so after its used bits clear an entry used two quads earlier can be replaced. The specification forbids only the entry of the previous quad.
+   * - Descriptor read priority on AR
+     - ``test_interface_rules.test_descriptor_read_ahead_of_waiting_fills`` is an expected failure. With ``m_axi_arready`` held low while four quads wait for sixteen fills, a texture descriptor read that becomes due goes out after two fills, the one already offered and one more, where the specification gives descriptor reads priority over fills. ``a_desc_first`` checks the priority only at the requests into ``cpt_axi``.
    * - Descriptor read order
      - Texture reads go ahead of sampler reads on AR, so a sampler read's wait is bounded only because every read slot belongs to a quad in the request queue.
    * - Cache replay

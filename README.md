@@ -126,6 +126,7 @@ Each line is a failing or missing check, a missed figure or a weakness, with its
 - 2D EWA error, high quality, misses 0.02 at maxProbes 16 under repeat (0.0201) and clamp to edge (0.0233) and at maxProbes 8 and 4, because Feline itself misses (0.0202 in double precision).
 - 2D EWA error at maxProbes 4, clamp to edge, misses 0.03 for high efficiency with Gaussian probes (0.0300) and a custom ceiling-rule set (0.0310), for the same reason.
 - The two-part length approximation errs by up to 1.213%, above the stated 1.2%, because the coefficients that the specification takes from Feline reach it (`test_length_within_stated_bound`, expected failure).
+- A descriptor read that becomes due while fills wait for `m_axi_arready` goes out after two of them, not after the one already offered, against the priority of descriptor reads on AR (`test_descriptor_read_ahead_of_waiting_fills`, expected failure).
 - 32 quads with new descriptors take 446 cycles, not 304, because the look-ahead reaches 16 quads and 16 read slots per kind, as specified.
 - The mutant step takes a test's unmutated result from the test step when the results are newer than the sources, a check by file time only, so a result of other build options newer than the sources would be accepted.
 - `make test-long` writes into the results folders of `make test`, so a `make coverage-report` after it reports the long lengths.
