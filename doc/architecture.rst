@@ -175,7 +175,7 @@ Installs happen only at the head, in queue order. Every quad that recorded a hit
 AXI and APB
 -----------
 
-The AR channel has one registered output stage. Descriptor reads take priority over fills. Fill IDs are the fill tracker numbers and descriptor IDs are 96 plus the texture slot or 112 plus the sampler slot, so the R channel is routed by ID alone and needs no reorder buffer. ``m_axi_rready`` is high out of reset because fills have their own bank write ports. The APB block completes every access in one cycle and drives one-cycle invalidate pulses to ``cpt_desc`` and ``cpt_tag``.
+The AR channel has one registered output stage, with a holding register for a descriptor read and another for a fill beside it, so the ready signals to ``cpt_desc`` and ``cpt_tag`` never depend on ``m_axi_arready``. Descriptor reads take priority over fills. A descriptor read is held in its own register and loaded into the output stage ahead of a fill that waits in the other, so it is issued after the address already on AR and ahead of every fill behind it. Fill IDs are the fill tracker numbers and descriptor IDs are 96 plus the texture slot or 112 plus the sampler slot, so the R channel is routed by ID alone and needs no reorder buffer. ``m_axi_rready`` is high out of reset because fills have their own bank write ports. The APB block completes every access in one cycle and drives one-cycle invalidate pulses to ``cpt_desc`` and ``cpt_tag``.
 
 Numerics
 --------

@@ -198,7 +198,7 @@ AXI4 read master
      - 32
      - 1
 
-At most one read is outstanding per ID, so all 128 IDs can be outstanding at once. Descriptor reads take priority over fills on the AR channel. The order of descriptor reads among themselves, and which free slot a read takes, are not specified. Reads with different IDs may complete in any order and their beats may interleave. The first beat of a burst carries the lower 32 bytes. ``m_axi_rresp`` values OKAY and EXOKAY are treated alike.
+At most one read is outstanding per ID, so all 128 IDs can be outstanding at once. Descriptor reads take priority over fills on the AR channel. A descriptor read that becomes due while fills wait is issued ahead of all of them, behind only earlier descriptor reads and the address already offered on AR, which stays until it is taken. The order of descriptor reads among themselves, and which free slot a read takes, are not specified. Reads with different IDs may complete in any order and their beats may interleave. The first beat of a burst carries the lower 32 bytes. ``m_axi_rresp`` values OKAY and EXOKAY are treated alike.
 
 APB4 slave
 ~~~~~~~~~~

@@ -806,7 +806,7 @@ The table gives each proof with its engine and depth. "k" is the induction depth
    * - ``cpt_fill:prove``
      - ``cpt_axi`` and ``cpt_tag_fill``, small size
      - ``abc pdr``
-     - ``trk_free`` offers exactly the free trackers. Each allocation issues one AR on its own ID for its line, never while the ID is outstanding. Each beat reaches the fill side once, a cycle later, never the descriptor side or a tracker not waiting. Each beat is written once to the row and element class of its tracker, and the last completes the fill once, failed when either beat failed. A tracker is free only after its completion.
+     - ``trk_free`` offers exactly the free trackers. Each allocation issues one AR on its own ID for its line, never while the ID is outstanding. Each beat reaches the fill side once, a cycle later, never the descriptor side or a tracker not waiting. Each beat is written once to the row and element class of its tracker, and the last completes the fill once, failed when either beat failed. A tracker is free only after its completion. An address offered on AR stays unchanged until it is taken. Every descriptor read and fill request taken is offered on AR once, in the order taken within its kind, and AR is offered while one waits. A fill is put on AR only when no descriptor read waited, on ``dr_valid`` or inside ``cpt_axi``, in the cycle before.
    * - ``cpt_fill:fair``
      - as above, any memory latency, descriptor reads
      - yices, k = 4
@@ -913,7 +913,7 @@ Each property is also a concurrent assertion in a bound checker, so Verilator ch
    * - ``cpt_req:prove``, ``cpt_ret:prove``
      - ``cpt_req_formal_chk.sv``, ``cpt_ret_formal_chk.sv``
    * - ``cpt_fill``
-     - ``cpt_tag_fill_formal_chk.sv``, ``cpt_axi_formal_chk.sv``, with ``a_request_fair`` and ``a_request_open`` at 95 requests and 96 open cycles, and ``a_fill_progress`` (no fill open for 4,096 cycles)
+     - ``cpt_tag_fill_formal_chk.sv``, ``cpt_axi_formal_chk.sv``, ``cpt_axi_chk.sv`` for the AR offer and order (``a_ar_stable``, ``a_ar_in_order``, ``a_ar_desc_ahead``, ``a_ar_offered``), with ``a_request_fair`` and ``a_request_open`` at 95 requests and 96 open cycles, and ``a_fill_progress`` (no fill open for 4,096 cycles)
    * - descriptor proofs
      - ``cpt_desc_cache_formal_chk.sv``, and ``cpt_desc_chk.sv`` for ``cpt_desc:prove`` and ``cpt_desc_ready`` (the read bounds at 16 slots, 34 and 98 cycles, checked only for reads during whose wait ``dr_ready`` was never low two cycles in a row)
    * - ``cpt_pipe``
@@ -1003,7 +1003,7 @@ Each proof below was run once on a copy of the RTL with a deliberate fault, neve
    * - ``cpt_ret:prove``
      - bypass taken while the queue holds quads (induction, and cycle 5 of a 12-cycle BMC), bypass only while the output register is empty (step 4)
    * - ``cpt_fill:prove``
-     - tracker freed at its first beat (step 11), last beat written to the previous beat's row (step 13)
+     - tracker freed at its first beat (step 11), last beat written to the previous beat's row (step 13), a descriptor read taken while the hold register is full (step 7), the hold register loaded while AR waits (step 10), a waiting fill loaded beside a new descriptor read (step 8), a fill taken while a descriptor read is held (step 6)
    * - ``cpt_fill:fair``, ``progress``, ``desc``
      - round-robin mask stuck at reset (step 12), last tracker requested only beside a lower one (step 22), fills refused whenever ``dr_kind`` is high (step 24)
    * - ``cpt_desc_cache:texture``

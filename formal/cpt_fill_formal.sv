@@ -353,6 +353,63 @@ module cpt_fill_formal #(
     end
   end
 
+  // the address held on ar while it waits, the fills taken and not yet accepted on ar, and
+  // the descriptor reads taken and not yet accepted on ar, oldest first as {kind, address}
+  reg ar_wait_q;
+  reg dr_seen_q;
+  reg [ID_W-1:0] ar_id_q;
+  reg [ADDR_W-1:0] ar_addr_q;
+  reg [7:0] ar_len_q;
+  reg [1:0] fill_wait_q;
+  reg [1:0] desc_wait_q;
+  reg [ADDR_W:0] desc_first_q;
+  reg [ADDR_W:0] desc_second_q;
+  reg [TRK_W-1:0] fill_first_q;
+  reg [TRK_W-1:0] fill_second_q;
+  wire fill_taken = fr_valid && fr_ready;
+  wire ar_desc = m_axi_arid >= DESC_ID_TEX;
+  wire dr_handshake = dr_valid && dr_ready;
+  wire ar_desc_handshake = ar_handshake && ar_desc;
+  wire ar_fill_handshake = ar_handshake && !ar_desc;
+  wire [ADDR_W:0] dr_entry = {dr_kind, dr_addr};
+  wire [ADDR_W:0] ar_entry = {m_axi_arid == DESC_ID_SMP, m_axi_araddr};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ar_wait_q   <= 1'b0;
+      dr_seen_q   <= 1'b0;
+      fill_wait_q <= 2'd0;
+      desc_wait_q <= 2'd0;
+    end else begin
+      ar_wait_q   <= m_axi_arvalid && !m_axi_arready;
+      dr_seen_q   <= dr_valid;
+      fill_wait_q <= fill_wait_q + fill_taken - ar_fill_handshake;
+      desc_wait_q <= desc_wait_q + dr_handshake - ar_desc_handshake;
+    end
+  end
+
+  always @(posedge clk) begin
+    ar_id_q   <= m_axi_arid;
+    ar_addr_q <= m_axi_araddr;
+    ar_len_q  <= m_axi_arlen;
+    if (ar_desc_handshake) begin
+      desc_first_q  <= (desc_wait_q == 2'd1) ? dr_entry : desc_second_q;
+      desc_second_q <= dr_entry;
+    end else if (dr_handshake && (desc_wait_q == 2'd0)) begin
+      desc_first_q <= dr_entry;
+    end else if (dr_handshake) begin
+      desc_second_q <= dr_entry;
+    end
+    if (ar_fill_handshake) begin
+      fill_first_q  <= (fill_wait_q == 2'd1) ? fr_id : fill_second_q;
+      fill_second_q <= fr_id;
+    end else if (fill_taken && (fill_wait_q == 2'd0)) begin
+      fill_first_q <= fr_id;
+    end else if (fill_taken) begin
+      fill_second_q <= fr_id;
+    end
+  end
+
   // every tracker shadowed: allocated, read issued, row, line, class, failed beat
   reg [TRACKERS-1:0] sh_busy_q;
   reg [TRACKERS-1:0] sh_issued_q;
@@ -498,6 +555,33 @@ module cpt_fill_formal #(
         `FILL_SAFETY (trk_free[k] == (free_count > k));
       end
 
+      // a waiting address stays on ar unchanged, and a fill is put on ar only when no
+      // descriptor read waited, on dr or in cpt_axi, in the cycle before
+      if (ar_wait_q) begin
+        `FILL_SAFETY (m_axi_arvalid && (m_axi_arid == ar_id_q) && (m_axi_araddr == ar_addr_q)
+            && (m_axi_arlen == ar_len_q));
+      end
+      if (m_axi_arvalid && !ar_wait_q && !ar_desc) begin
+        `FILL_SAFETY ((desc_wait_q == 2'd0) && !dr_seen_q);
+      end
+
+      // every descriptor read taken is accepted on ar once, in the order taken, and ar is
+      // offered while one waits
+      `FILL_SAFETY (desc_wait_q <= 2'd2);
+      `FILL_SAFETY ((desc_wait_q == 2'd0) || m_axi_arvalid);
+      if (ar_desc_handshake) begin
+        `FILL_SAFETY ((desc_wait_q != 2'd0) && (ar_entry == desc_first_q));
+        `FILL_SAFETY ((m_axi_arid == DESC_ID_TEX) || (m_axi_arid == DESC_ID_SMP));
+        `FILL_SAFETY (m_axi_arlen == ((m_axi_arid == DESC_ID_SMP) ? 8'd0 : 8'd1));
+      end
+
+      // and so is every fill request taken
+      `FILL_SAFETY (fill_wait_q <= 2'd2);
+      `FILL_SAFETY ((fill_wait_q == 2'd0) || m_axi_arvalid);
+      if (ar_fill_handshake) begin
+        `FILL_SAFETY ((fill_wait_q != 2'd0) && (m_axi_arid < TRACKERS) && (ar_trk == fill_first_q));
+      end
+
       // every allocated tracker issues one read, for its own line
       if (ar_handshake && (m_axi_arid < TRACKERS)) begin
         `FILL_SAFETY (sh_busy_q[ar_trk] && !sh_issued_q[ar_trk]);
@@ -554,6 +638,10 @@ module cpt_fill_formal #(
 `endif
 
       cover (done2 && cmp_err);
+`ifndef FILL_PROGRESS
+      // a descriptor read put on ar ahead of a fill taken before it
+      cover (m_axi_arvalid && !ar_wait_q && ar_desc && (fill_wait_q != 2'd0));
+`endif
       cover (ar_handshake && (m_axi_arid < TRACKERS) && (free_count == 0));
     end
   end
@@ -653,6 +741,7 @@ module cpt_fill_formal #(
       assert (((rr_mask << 1) & ~rr_mask) == {TRACKERS{1'b0}});
       assert (!in_fr_any || (rr_mask == ~((fr_oh << 1) - 1'b1)));
       assert (!in_skid_any || in_out_any);
+      assert (!u_axi.ar_desc_valid_q || (u_axi.ar_desc_id_q >= DESC_ID_TEX));
       for (k = 0; k < SLOTS; k = k + 1) begin
         assert ((free_count <= k) || (cand[k*TRACKERS+:TRACKERS] == rank_oh[k*TRACKERS+:TRACKERS]));
       end
@@ -697,6 +786,7 @@ module cpt_fill_formal #(
     reg [2:0] after;
     if (rst_n) begin
       assert (u_axi.ar_open_q || (sh_busy_q == {TRACKERS{1'b0}}));
+      assert (!u_axi.ar_desc_valid_q);
       assert (!in_skid_any || (in_skid_id < TRACKERS));
       assert (!in_out_any || (in_out_id < TRACKERS));
       for (i = TRACKERS; i < IDS; i = i + 1) begin

@@ -163,64 +163,84 @@ module cpt_axi (
 
   // request arbitration, descriptor reads first
   reg ar_open_q;
+  reg ar_desc_valid_q;
   reg ar_skid_valid_q;
-  wire ar_take_ready = ar_open_q && !ar_skid_valid_q;
-  wire ar_take_desc = ar_take_ready && dr_valid;
-  wire ar_take_fill = ar_take_ready && fr_valid && !dr_valid;
+
+  assign dr_ready = ar_open_q && !ar_desc_valid_q;
+  assign fr_ready = ar_open_q && !ar_desc_valid_q && !ar_skid_valid_q && !dr_valid;
+
+  wire ar_take_desc = dr_valid && dr_ready;
+  wire ar_take_fill = fr_valid && fr_ready;
   wire ar_take = ar_take_desc || ar_take_fill;
 
   wire [ID_W-1:0] desc_id = (dr_kind ? DESC_ID_SMP : DESC_ID_TEX) |
       {{DESC_ID_PAD_W{1'b0}}, dr_slot};
-  wire [ID_W-1:0] ar_new_id = dr_valid ? desc_id : fr_id;
-  wire [ADDR_W-1:0] ar_new_addr = dr_valid ? dr_addr : {fr_line, {AR_LINE_OFFSET_W{1'b0}}};
-  wire [AR_LEN_W-1:0] ar_new_len = dr_valid ? (dr_kind ? AR_LEN_SMP : AR_LEN_TEX) : AR_LEN_LINE;
+  wire [AR_LEN_W-1:0] desc_len = dr_kind ? AR_LEN_SMP : AR_LEN_TEX;
+  wire [ADDR_W-1:0] fill_addr = {fr_line, {AR_LINE_OFFSET_W{1'b0}}};
 
-  assign dr_ready = ar_take_ready;
-  assign fr_ready = ar_take_ready && !dr_valid;
-
-  // ar output stage with one skid entry, which keeps m_axi_arready out of the
-  // combinational ready paths into cpt_desc and cpt_tag
+  // ar output stage with a descriptor hold entry and a fill skid entry, which keep
+  // m_axi_arready out of the ready paths into cpt_desc and cpt_tag. the hold entry loads
+  // first, so a descriptor read passes every fill that is not yet on ar
   reg ar_valid_q;
   reg [ID_W-1:0] ar_id_q;
   reg [ADDR_W-1:0] ar_addr_q;
   reg [AR_LEN_W-1:0] ar_len_q;
+  reg [ID_W-1:0] ar_desc_id_q;
+  reg [ADDR_W-1:0] ar_desc_addr_q;
+  reg [AR_LEN_W-1:0] ar_desc_len_q;
   reg [ID_W-1:0] ar_skid_id_q;
   reg [ADDR_W-1:0] ar_skid_addr_q;
-  reg [AR_LEN_W-1:0] ar_skid_len_q;
 
   wire ar_handshake = ar_valid_q && m_axi_arready;
   wire ar_out_free = !ar_valid_q || m_axi_arready;
-  wire ar_load_skid = ar_out_free && ar_skid_valid_q;
-  wire ar_load_new = ar_out_free && !ar_skid_valid_q && ar_take;
-  wire ar_park_new = ar_take && !ar_load_new;
+  wire ar_load_desc = ar_out_free && ar_desc_valid_q;
+  wire ar_load_skid = ar_out_free && ar_skid_valid_q && !ar_desc_valid_q && !ar_take_desc;
+  wire ar_load_new = ar_out_free && ar_take;
+  wire ar_park_desc = ar_take_desc && !ar_out_free;
+  wire ar_park_fill = ar_take_fill && !ar_out_free;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ar_open_q <= 1'b0;
       ar_valid_q <= 1'b0;
+      ar_desc_valid_q <= 1'b0;
       ar_skid_valid_q <= 1'b0;
       ar_id_q <= {ID_W{1'b0}};
       ar_len_q <= {AR_LEN_W{1'b0}};
+      ar_desc_id_q <= {ID_W{1'b0}};
+      ar_desc_len_q <= {AR_LEN_W{1'b0}};
       ar_skid_id_q <= {ID_W{1'b0}};
-      ar_skid_len_q <= {AR_LEN_W{1'b0}};
     end else begin
       ar_open_q <= 1'b1;
 
       if (ar_out_free) begin
-        ar_valid_q <= ar_skid_valid_q || ar_take;
+        ar_valid_q <= ar_desc_valid_q || ar_skid_valid_q || ar_take;
       end
-      if (ar_load_skid) begin
+      if (ar_load_desc) begin
+        ar_id_q  <= ar_desc_id_q;
+        ar_len_q <= ar_desc_len_q;
+      end else if (ar_load_skid) begin
         ar_id_q  <= ar_skid_id_q;
-        ar_len_q <= ar_skid_len_q;
+        ar_len_q <= AR_LEN_LINE;
+      end else if (ar_load_new && ar_take_desc) begin
+        ar_id_q  <= desc_id;
+        ar_len_q <= desc_len;
       end else if (ar_load_new) begin
-        ar_id_q  <= ar_new_id;
-        ar_len_q <= ar_new_len;
+        ar_id_q  <= fr_id;
+        ar_len_q <= AR_LEN_LINE;
       end
 
-      if (ar_park_new) begin
+      if (ar_park_desc) begin
+        ar_desc_valid_q <= 1'b1;
+        ar_desc_id_q <= desc_id;
+        ar_desc_len_q <= desc_len;
+      end else if (ar_load_desc) begin
+        ar_desc_valid_q <= 1'b0;
+      end
+
+      if (ar_park_fill) begin
         ar_skid_valid_q <= 1'b1;
-        ar_skid_id_q <= ar_new_id;
-        ar_skid_len_q <= ar_new_len;
+        ar_skid_id_q <= fr_id;
       end else if (ar_load_skid) begin
         ar_skid_valid_q <= 1'b0;
       end
@@ -228,13 +248,20 @@ module cpt_axi (
   end
 
   always @(posedge clk) begin
-    if (ar_load_skid) begin
+    if (ar_load_desc) begin
+      ar_addr_q <= ar_desc_addr_q;
+    end else if (ar_load_skid) begin
       ar_addr_q <= ar_skid_addr_q;
+    end else if (ar_load_new && ar_take_desc) begin
+      ar_addr_q <= dr_addr;
     end else if (ar_load_new) begin
-      ar_addr_q <= ar_new_addr;
+      ar_addr_q <= fill_addr;
     end
-    if (ar_park_new) begin
-      ar_skid_addr_q <= ar_new_addr;
+    if (ar_park_desc) begin
+      ar_desc_addr_q <= dr_addr;
+    end
+    if (ar_park_fill) begin
+      ar_skid_addr_q <= fill_addr;
     end
   end
 

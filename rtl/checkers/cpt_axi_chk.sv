@@ -37,6 +37,7 @@ module cpt_axi_chk (
     fb_data,
     fb_err,
     fb_last,
+    ar_desc_valid_q,
     ar_skid_valid_q,
     r_valid_q,
     r_known,
@@ -83,6 +84,7 @@ module cpt_axi_chk (
   input logic [CPT_AXI_DATA_W-1:0] fb_data;
   input logic fb_err;
   input logic fb_last;
+  input logic ar_desc_valid_q;
   input logic ar_skid_valid_q;
   input logic r_valid_q;
   input logic r_known;
@@ -150,31 +152,56 @@ module cpt_axi_chk (
   wire r_beat_known = model_busy[m_axi_rid];
   wire r_beat_last = (model_beats_left[m_axi_rid] == 9'd1);
 
-  // expected ar order, descriptor and fill requests as accepted
-  logic [54:0] ar_expect[AR_QUEUE_DEPTH];
-  logic [1:0] ar_expect_wr;
-  logic [1:0] ar_expect_rd;
-  logic [2:0] ar_expect_count;
-  wire [54:0] ar_desc = {(dr_kind ? ID_SMP : ID_TEX) + {3'd0, dr_slot}, dr_addr, (dr_kind ? 8'd0 : 8'd1)};
+  // expected ar order, descriptor and fill requests each in the order accepted
+  logic [54:0] desc_expect[AR_QUEUE_DEPTH];
+  logic [1:0] desc_expect_wr;
+  logic [1:0] desc_expect_rd;
+  logic [2:0] desc_expect_count;
+  logic [54:0] fill_expect[AR_QUEUE_DEPTH];
+  logic [1:0] fill_expect_wr;
+  logic [1:0] fill_expect_rd;
+  logic [2:0] fill_expect_count;
+  logic ar_waited;
+  logic dr_waited;
+  wire [54:0] ar_desc = {
+    (dr_kind ? ID_SMP : ID_TEX) + {3'd0, dr_slot}, dr_addr, (dr_kind ? 8'd0 : 8'd1)
+  };
   wire [54:0] ar_fill = {fr_id, fr_line, 6'd0, 8'd1};
-  wire [54:0] ar_taken = dr_handshake ? ar_desc : ar_fill;
-  wire ar_taken_any = dr_handshake || fr_handshake;
   wire [54:0] ar_payload = {m_axi_arid, m_axi_araddr, m_axi_arlen};
+  wire ar_is_desc = m_axi_arid >= ID_TEX;
+  wire ar_desc_handshake = ar_handshake && ar_is_desc;
+  wire ar_fill_handshake = ar_handshake && !ar_is_desc;
+  wire ar_offer_new = m_axi_arvalid && !ar_waited;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ar_expect_wr <= '0;
-      ar_expect_rd <= '0;
-      ar_expect_count <= '0;
+      desc_expect_wr <= '0;
+      desc_expect_rd <= '0;
+      desc_expect_count <= '0;
+      fill_expect_wr <= '0;
+      fill_expect_rd <= '0;
+      fill_expect_count <= '0;
+      ar_waited <= 1'b0;
+      dr_waited <= 1'b0;
     end else begin
-      if (ar_taken_any) begin
-        ar_expect[ar_expect_wr] <= ar_taken;
-        ar_expect_wr <= ar_expect_wr + 2'd1;
+      if (dr_handshake) begin
+        desc_expect[desc_expect_wr] <= ar_desc;
+        desc_expect_wr <= desc_expect_wr + 2'd1;
       end
-      if (ar_handshake) begin
-        ar_expect_rd <= ar_expect_rd + 2'd1;
+      if (fr_handshake) begin
+        fill_expect[fill_expect_wr] <= ar_fill;
+        fill_expect_wr <= fill_expect_wr + 2'd1;
       end
-      ar_expect_count <= ar_expect_count + 3'(ar_taken_any) - 3'(ar_handshake);
+      if (ar_desc_handshake) begin
+        desc_expect_rd <= desc_expect_rd + 2'd1;
+      end
+      if (ar_fill_handshake) begin
+        fill_expect_rd <= fill_expect_rd + 2'd1;
+      end
+      desc_expect_count <= desc_expect_count + 3'(dr_handshake) - 3'(ar_desc_handshake);
+      fill_expect_count <= fill_expect_count + 3'(fr_handshake) - 3'(ar_fill_handshake);
+      ar_waited <= m_axi_arvalid && !m_axi_arready;
+      dr_waited <= dr_valid;
     end
   end
 
@@ -207,14 +234,25 @@ module cpt_axi_chk (
       && m_axi_araddr[5:0] == 6'd0) || (m_axi_arid >= ID_TEX && m_axi_arid < ID_SMP
       && m_axi_arlen == 8'd1) || (m_axi_arid >= ID_SMP && m_axi_arlen == 8'd0));
   a_ar_in_order :
-  assert property (m_axi_arvalid |-> ar_expect_count != 3'd0
-      && ar_expect[ar_expect_rd] == ar_payload);
+  assert property (m_axi_arvalid |-> ar_is_desc ? desc_expect_count != 3'd0
+      && desc_expect[desc_expect_rd] == ar_payload : fill_expect_count != 3'd0
+      && fill_expect[fill_expect_rd] == ar_payload);
+  // a fill is put on ar only when no descriptor read waited, on dr or in the unit, as it was loaded
+  a_ar_desc_ahead :
+  assert property (ar_offer_new && !ar_is_desc |-> desc_expect_count == 3'd0 && !dr_waited);
   a_ar_no_reuse :
   assert property (ar_handshake |-> !model_busy[m_axi_arid]);
   a_ar_depth :
-  assert property (ar_expect_count <= 3'd2);
+  assert property (desc_expect_count <= 3'd2 && fill_expect_count <= 3'd2
+      && desc_expect_count + fill_expect_count <= 3'd3);
+  a_ar_offered :
+  assert property (desc_expect_count != 3'd0 || fill_expect_count != 3'd0 |-> m_axi_arvalid);
+  a_ar_no_bubble :
+  assert property (ar_desc_valid_q || ar_skid_valid_q |-> m_axi_arvalid);
   a_ar_rate :
-  assert property (m_axi_arready |=> !ar_skid_valid_q && (dr_ready || !rst_n));
+  assert property (m_axi_arready |=> !ar_desc_valid_q && (dr_ready || !rst_n));
+  a_ar_skid_drain :
+  assert property (m_axi_arready && !ar_desc_valid_q && !dr_handshake |=> !ar_skid_valid_q);
 
   // r channel
   a_rready_open :
@@ -266,6 +304,8 @@ module cpt_axi_chk (
   cover property (m_axi_arvalid && !m_axi_arready ##1 ar_handshake);
   c_desc_over_fill :
   cover property (dr_valid && fr_valid && dr_ready);
+  c_desc_passes_fill :
+  cover property (ar_offer_new && ar_is_desc && fill_expect_count != 3'd0);
   c_back_to_back :
   cover property (ar_handshake [* 3]);
   c_fill_error :
@@ -312,6 +352,7 @@ bind cpt_axi cpt_axi_chk u_chk (
     .fb_data(fb_data),
     .fb_err(fb_err),
     .fb_last(fb_last),
+    .ar_desc_valid_q(ar_desc_valid_q),
     .ar_skid_valid_q(ar_skid_valid_q),
     .r_valid_q(r_valid_q),
     .r_known(r_known),
