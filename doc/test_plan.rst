@@ -1038,7 +1038,7 @@ Mutants
    * - Result
      - Rows
    * - killed
-     - 50
+     - 52
    * - proved equivalent
      - 9 (m02, m16, m22, m28, m48, m50, m56, m66, m72)
    * - waived
@@ -1046,11 +1046,11 @@ Mutants
    * - survived
      - 0
    * - in force
-     - 61 (31 control, 30 data)
+     - 63 (32 control, 31 data)
    * - removed, refused by the synthesis read
      - 8 (m05, m19, m20, m30, m59, m64, m65, m71)
    * - removed, line gone
-     - 11 (m03, m08, m11, m12, m24, m25, m31, m32, m35, m58, m77)
+     - 12 (m03, m08, m11, m12, m15, m24, m25, m31, m32, m35, m58, m77)
 
 The check is a top-level test (``top:test_cache.test_descriptor_miss_back_to_back``, several joined by ``|``), unit tests (``unit:tag.test_hit_miss_fill``, or ``unit:tag`` for the whole testbench), an ``eqy`` proof of a unit or of a proof top in ``dv/mutant_proofs`` (``eqy:cpt_req``), an ``eqy`` proof cut at every flop and RAM instance for the named outputs (``eqy:cpt_desc/qd_data``), or a SymbiYosys miter of ``dv/mutant_proofs`` whose every task must pass (``sby:filt_single_window``). Rows of a unit with a testbench of its own use it, except proof rows and m53, m57, m74 and m80, which run a top-level test (m53 and m74 survive their unit testbench, m57 both).
 
