@@ -16,7 +16,7 @@ Capraia-TMU is tested at the top level against the Python reference model (``dv/
      - the ten unit testbenches of ``dv/units``, side by side
      - yes
    * - ``make test-top``
-     - every top-level module on the default initial state, and the tests of ``dv/tests/xfail.txt`` apart without failing the run (the file lists one, Limits of the checks)
+     - every top-level module on the default initial state, and the tests of ``dv/tests/xfail.txt`` apart without failing the run (the file lists none)
      - yes
    * - ``make test-init-seeds``
      - ``test_reset``, ``test_registers``, ``test_errors`` and ``test_mix`` again on the initial states ``libeccio``, ``maestrale`` and ``scirocco``
@@ -808,7 +808,7 @@ The table gives each proof with its engine and depth. "k" is the induction depth
    * - ``cpt_fill:prove``
      - ``cpt_axi`` and ``cpt_tag_fill``, small size
      - ``abc pdr``
-     - ``trk_free`` offers exactly the free trackers. Each allocation issues one AR on its own ID for its line, never while the ID is outstanding. Each beat reaches the fill side once, a cycle later, never the descriptor side or a tracker not waiting. Each beat is written once to the row and element class of its tracker, and the last completes the fill once, failed when either beat failed. A tracker is free only after its completion.
+     - ``trk_free`` offers exactly the free trackers. Each allocation issues one AR on its own ID for its line, never while the ID is outstanding. Each beat reaches the fill side once, a cycle later, never the descriptor side or a tracker not waiting. Each beat is written once to the row and element class of its tracker, and the last completes the fill once, failed when either beat failed. A tracker is free only after its completion. An address offered on AR stays unchanged until it is taken. Every descriptor read and fill request taken is offered on AR once, in the order taken within its kind, and AR is offered while one waits. A fill is put on AR only when no descriptor read waited, on ``dr_valid`` or inside ``cpt_axi``, in the cycle before.
    * - ``cpt_fill:fair``
      - as above, any memory latency, descriptor reads
      - yices, k = 4
@@ -925,7 +925,7 @@ Each property is also a concurrent assertion in a bound checker, so Verilator ch
    * - ``cpt_req:prove``, ``cpt_ret:prove``
      - ``cpt_req_formal_chk.sv``, ``cpt_ret_formal_chk.sv``
    * - ``cpt_fill``
-     - ``cpt_tag_fill_formal_chk.sv``, ``cpt_axi_formal_chk.sv``, with ``a_request_fair`` and ``a_request_open`` at 95 requests and 96 open cycles, and ``a_fill_progress`` (no fill open for 4,096 cycles)
+     - ``cpt_tag_fill_formal_chk.sv``, ``cpt_axi_formal_chk.sv``, ``cpt_axi_chk.sv`` for the AR offer and order (``a_ar_stable``, ``a_ar_in_order``, ``a_ar_desc_ahead``, ``a_ar_offered``), with ``a_request_fair`` and ``a_request_open`` at 95 requests and 96 open cycles, and ``a_fill_progress`` (no fill open for 4,096 cycles)
    * - descriptor proofs
      - ``cpt_desc_cache_formal_chk.sv``, and ``cpt_desc_chk.sv`` for ``cpt_desc:prove`` and ``cpt_desc_ready`` (the read bounds at 16 slots, 34 and 98 cycles, checked only for reads during whose wait ``dr_ready`` was never low two cycles in a row)
    * - ``cpt_pipe``
@@ -1017,7 +1017,7 @@ Each proof below was run once on a copy of the RTL with a deliberate fault, neve
    * - ``cpt_ret:prove``
      - bypass taken while the queue holds quads (induction, and cycle 5 of a 12-cycle BMC), bypass only while the output register is empty (step 4)
    * - ``cpt_fill:prove``
-     - tracker freed at its first beat (step 11), last beat written to the previous beat's row (step 13)
+     - tracker freed at its first beat (step 11), last beat written to the previous beat's row (step 13), a descriptor read taken while the hold register is full (step 7), the hold register loaded while AR waits (step 10), a waiting fill loaded beside a new descriptor read (step 8), a fill taken while a descriptor read is held (step 6)
    * - ``cpt_fill:fair``, ``progress``, ``desc``
      - round-robin mask stuck at reset (step 12), last tracker requested only beside a lower one (step 22), fills refused whenever ``dr_kind`` is high (step 24)
    * - ``cpt_desc_cache:texture``
@@ -1052,7 +1052,7 @@ Mutants
    * - Result
      - Rows
    * - killed
-     - 50
+     - 52
    * - proved equivalent
      - 9 (m02, m16, m22, m28, m48, m50, m56, m66, m72)
    * - waived
@@ -1060,11 +1060,11 @@ Mutants
    * - survived
      - 0
    * - in force
-     - 61 (31 control, 30 data)
+     - 63 (32 control, 31 data)
    * - removed, refused by the synthesis read
      - 8 (m05, m19, m20, m30, m59, m64, m65, m71)
    * - removed, line gone
-     - 11 (m03, m08, m11, m12, m24, m25, m31, m32, m35, m58, m77)
+     - 12 (m03, m08, m11, m12, m15, m24, m25, m31, m32, m35, m58, m77)
 
 The check is a top-level test (``top:test_cache.test_descriptor_miss_back_to_back``, several joined by ``|``), unit tests (``unit:tag.test_hit_miss_fill``, or ``unit:tag`` for the whole testbench), an ``eqy`` proof of a unit or of a proof top in ``dv/mutant_proofs`` (``eqy:cpt_req``), an ``eqy`` proof cut at every flop and RAM instance for the named outputs (``eqy:cpt_desc/qd_data``), or a SymbiYosys miter of ``dv/mutant_proofs`` whose every task must pass (``sby:filt_single_window``). Rows of a unit with a testbench of its own use it, except proof rows and m53, m57, m74 and m80, which run a top-level test (m53 and m74 survive their unit testbench, m57 both).
 
@@ -1142,8 +1142,8 @@ AXI4 read master
      - ``test_descriptors.test_all_ids_outstanding``
      - test
    * - Descriptor reads take priority over fills on the AR channel
-     - ``test_interface_rules.test_descriptor_read_ahead_of_waiting_fills``, an expected failure (Limits of the checks); ``a_desc_first`` (``cpt_axi_chk.sv``), which checks the requests into ``cpt_axi``, not the AR channel
-     - test, assertion
+     - ``test_interface_rules.test_descriptor_read_ahead_of_waiting_fills``, which holds ``m_axi_arready`` low behind waiting fills; ``a_desc_first`` (``cpt_axi_chk.sv``) at the requests into ``cpt_axi``; ``cpt_fill:prove`` and ``cpt_fill:desc``
+     - test, assertion, proof
    * - An address offered on AR stays offered, unchanged, until ``m_axi_arready`` takes it (AXI4)
      - ``test_interface_rules.test_ar_offer_held_until_taken``; ``a_ar_stable`` (``cpt_axi_chk.sv``)
      - test, assertion
@@ -1499,8 +1499,6 @@ Every known failing, waived or partial check is listed here with its reason. The
      - The model replaces the least recently used entry once 64 indices are held, one of the outcomes the specification allows, so read counts are exact only up to 64 distinct indices. Which quads merge onto a failed read depends on timing and is not modelled, so the tests accept any leading run of error responses.
    * - Descriptor victim
      - ``cpt_desc`` replaces by a not-recently-used approximation, so after its used bits clear an entry used two quads earlier can be replaced. The specification forbids only the entry of the previous quad.
-   * - Descriptor read priority on AR
-     - ``test_interface_rules.test_descriptor_read_ahead_of_waiting_fills`` is an expected failure. With ``m_axi_arready`` held low while four quads wait for sixteen fills, a texture descriptor read that becomes due goes out after two fills, the one already offered and one more, where the specification gives descriptor reads priority over fills. ``a_desc_first`` checks the priority only at the requests into ``cpt_axi``.
    * - Descriptor read order
      - Texture reads go ahead of sampler reads on AR, so a sampler read's wait is bounded only because every read slot belongs to a quad in the request queue.
    * - Cache replay
