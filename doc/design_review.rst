@@ -197,7 +197,7 @@ Full-size synthesis shows a fault that the reviews do not, in the fill write of 
    * - A fill beat from ``cpt_tag`` drives the write pins of the data macros in the cycle it arrives. ``fw_beat`` reaches 520 macro write-enable pins through one inverter, which the mapper does not buffer, and ``cpt_data`` misses setup at the slow corner by 20,539 ps (18,176 endpoints) in ``make synth``.
      - serious
      - ``cpt_data`` registers the beat once per data bank (row, column enables and data) and writes the macros from that stage at the next edge. Each 64-bit column has its own wrapper, whose enable drives the macro write enable with the mask open, and a bank's stage loads only for a beat that writes it. A line whose beat is in the stage is held back from issue for that cycle, so a waiting pass reads one edge after the write. The specification and the cache protocol chapter give this timing.
-     - ``test_fill_timing.test_pass_waits_for_fill_write`` (good beats, SLVERR on beat 0, SLVERR on beat 1, response 13 edges after the last R beat); the Murphi cycle model (``make model``), which stops at a read of an unwritten line when the stage is left out of the issue rule; ``a_issue_after_write``, ``a_read_present_row`` and ``a_tx_texels`` of the ``cpt_data`` checker, bound in every top-level test and run here with ``test_cache``, ``test_errors``, ``test_invalidate``, ``test_placement``, ``test_perf`` and ``test_fill_timing``; ``make synth-unit UNIT=cpt_data`` (setup met by 788 ps at the slow corner, unplaced, on the RTL before the queue write register, and by 850.9 ps with it)
+     - ``test_fill_timing.test_pass_waits_for_fill_write`` (good beats, SLVERR on beat 0, SLVERR on beat 1, response 13 edges after the last R beat); the Murphi cycle model (``make model``), which stops at a read of an unwritten line when the stage is left out of the issue rule; ``a_issue_after_write``, ``a_read_present_row`` and ``a_tx_texels`` of the ``cpt_data`` checker, bound in every top-level test and run here with ``test_cache``, ``test_errors``, ``test_invalidate``, ``test_placement``, ``test_perf`` and ``test_fill_timing``; ``a_read_not_written`` of the ``cpt_data_bank`` checker, which watches the column macros of every read copy of every data bank, bound in every top-level test and in the ``cpt_data`` unit testbench; ``make synth-unit UNIT=cpt_data`` (setup met by 788 ps at the slow corner, unplaced, on the RTL before the queue write register, and by 850.9 ps with it)
    * - A pending queue of ``cpt_data`` built as one queue drives 36 macro pins from each pointer bit and 18 from each row enable, and with the fill write registered the gate on the row write enable (18 pins, 583 ps) is the worst path of the unit. A pass queue of ``cpt_addr`` built as one queue drives 45 macro pins from each pointer bit and from its read and write enables.
      - moderate
      - Both queues are built as three slices of ``cpt_fifo_sliced``, each a whole queue over a third of the entry width with its own pointers, counts, enables and flop head, so one control flop or gate drives 12 (pending queue) or 15 (pass queue) macro pins. Depth, latency and rate are unchanged.
@@ -227,7 +227,7 @@ This review covers two changes. ``cpt_data`` registers each fill beat once per d
    * - An architecture that lets ``cpt_data`` read a row as soon as ``pend`` clears does not keep a read away from the write of its own row: ``pend`` clears one edge before the stage writes the macros, and a pass issued on ``pend`` alone reads the row at the edge of its write, the counterexample of the cycle model.
      - serious if built from the text
      - The architecture states the rule: a line counts as pending while ``pend`` is set or while one of its beats is in the fill write stage, and the macros are written one edge after ``pend`` clears.
-     - ``a_issue_after_write`` of the ``cpt_data`` checker; the Murphi cycle model (``make model``), which reaches a read of an unwritten line when the stage is left out of the issue rule; ``test_fill_timing.test_pass_waits_for_fill_write``
+     - ``a_issue_after_write`` of the ``cpt_data`` checker; ``a_read_not_written`` of the ``cpt_data_bank`` checker, at the column macros of every read copy; the Murphi cycle model (``make model``), which reaches a read of an unwritten line when the stage is left out of the issue rule; ``test_fill_timing.test_pass_waits_for_fill_write``
    * - A cache protocol chapter that ties the clearing of ``pend``, the freeing of a tracker and ``err_fill`` to the last bank write, which falls a cycle after the last beat leaves ``cpt_tag``, makes a testbench written from it check ``err_fill`` one cycle late.
      - moderate (documentation)
      - The chapter gives these events by the cycle in which the last beat is on ``fw_*``, and describes ``fw_*`` as the write request to the fill write stage.

@@ -570,6 +570,35 @@ The unit testbenches start from random initial state like the top level. Each bi
 
 After the reset of ``test_banks_kept_across_reset`` every line filled before it returns its bytes, because the Reset section does not clear RAMs, the line whose beat was cut is filled again before it is read, and no queued pass leaves.
 
+Besides ``cpt_data_chk.sv`` and the queue checkers, the testbench binds ``cpt_data_bank_chk.sv`` into each of the 16 ``cpt_data_bank`` instances, as every top-level test does. It reads the bank's ports and the ports of its 16 column wrappers, and checks them against the pass at the head and the fill beat of the cycle before. Each assertion was shown to fire in this testbench on a copy of the RTL with the deliberate fault of its row, never applied to the design, and with the ``cpt_data_chk.sv`` assertions named in the row taken out of the copy, so that the bank checker is the first to stop the test. Each fires in ``test_fill_rows_every_class``, except ``a_read_row``, which fires in ``test_wait_for_fill_write``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Assertion
+     - Checks
+     - Deliberate fault that fires it
+   * - ``a_quiet_in_reset``
+     - no column macro is read or written and no read enable is set while reset is asserted or at the first edge after it, from the first reset on
+     - ``fill_cols_q`` reset to all ones
+   * - ``a_read_decode``
+     - a copy's read enable is set exactly when the pass issues and an enabled texel of its lane names the bank's tag bank and parity
+     - parity compare of the read decode inverted
+   * - ``a_read_column``, ``a_read_row``
+     - every column wrapper of a copy reads exactly with the copy's read enable, at the row {set, way} of its lane
+     - column read enable taken from the issue alone (``a_read_column``), every copy reading lane 0's row (``a_read_row``)
+   * - ``a_write_once``
+     - a column wrapper is written exactly at the edge after a beat that names its tag bank and column
+     - ``fill_cols_q`` holding its value when no beat loads, with ``a_stage_holds_beat`` taken out
+   * - ``a_write_from_stage``
+     - every column write has the row and the 64 bits of its column from that beat
+     - write data of column c taken from column 3 - c
+   * - ``a_read_not_written``
+     - no copy reads, in any column, the row that it writes at the same edge
+     - fill write stage left out of the line wait in ``cpt_data``, with ``a_line_wait_exact``, ``a_issue_exact``, ``a_issue_after_write``, ``a_read_present_row`` and ``a_read_not_written`` of ``cpt_data_chk.sv`` taken out
+
+The checker's cover point is a fill write of a copy beside a read of another row of the same copy. It is hit in ``test_neighbour_in_write_stage``, ``test_random_traffic`` and ``test_random_mostly_hits`` among others, by the cover counts of the testbench run one test at a time (``make -C dv/units/data FILTER=<test>``). It is unnamed, like the other cover points of the unit checkers, so ``make coverage-report`` does not check it.
+
 ``cpt_desc`` (``dv/units/desc``) serves descriptor images that carry their index and version in their fields, and checks each quad's descriptors, the read count of each index, that error quads follow a failed read they could be merged onto, and that versions never go back.
 
 .. list-table::
@@ -925,7 +954,7 @@ Each property is also a concurrent assertion in a bound checker, so Verilator ch
    * - ``cpt_tag`` proofs
      - ``cpt_tag_chk.sv`` (also in the unit testbench), ``cpt_tag_formal_chk.sv``
    * - ``cpt_data`` proofs
-     - ``cpt_data_chk.sv``, which decodes the line wait of the head pass itself
+     - ``cpt_data_chk.sv``, which decodes the line wait of the head pass itself, and ``cpt_data_bank_chk.sv``, whose ``a_write_from_stage`` and ``a_read_not_written`` state the column macro rule of ``cpt_data_line:prove`` in every data bank
    * - order at the ports
      - ``cpt_top_formal_chk.sv`` keeps the tags of accepted requests in a queue and checks every response against the oldest, with ``a_response_progress`` (no request waits 16,384 cycles with ``resp_ready`` high)
 
@@ -1119,6 +1148,8 @@ Every known failing, waived or partial check is listed here with its reason. The
      - An error quad is checked only for order, slot and flag, because the specification gives it no other field.
    * - ``cpt_data`` testbench
      - The ``tx_data`` element of a texel whose enable is clear is not specified, so only its ``tvalid`` bit is checked. A beat in the fill write stage when ``rst_n`` falls may or may not reach the banks, so the line is filled again before it is read.
+   * - ``cpt_data_bank`` checker
+     - ``a_read_decode`` states the read rule in the same form as the RTL, so it catches a change of the RTL but not a misreading of the rule that both share. The checker is in no formal file list, so no proof runs it, and ``cpt_data_line:prove`` states its column macro rule separately. Its cover point is not part of the coverage target.
    * - Feline ties
      - The widened LOD comes from log tables and the step length from a reciprocal table, as the specification states, so near a tie of the ceiling rule the two can take different branches. The model follows the same tables.
    * - R32F window

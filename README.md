@@ -160,6 +160,7 @@ Each line is a failing or missing check, a missed figure or a weakness, with its
 - The hit-latency chain assumes, without proof, that a hitting pass finds its `pend` bits clear at the pending queue head.
 - Progress with misses has no proved bound, only a 16,384-cycle guard, because no invariant ties reference counts to queued passes.
 - The condition of `cpt_tag_wait:bound` is argued, not proved, and no checker asserts it.
+- The read rule of the `cpt_data_bank` checker takes the form of the RTL, so it misses a misreading that both share, no proof runs the checker, and its cover point is outside the coverage target.
 - Request order is proved with a four-entry pending queue and bounded links, because no queue invariants are written.
 - `make formal-long` is not run as a whole and fails on `cpt_tag_link:alloc` and `alloc_bmc`, whose proofs do not close.
 - The cache replay can accept a way reused before its holder read, because the specification does not order reads.
