@@ -270,3 +270,55 @@ For layout, every RAM-backed queue writes its macros from a write register insid
      - ``make formal`` (``cpt_ret``, ``cpt_desc_ready`` and every task that reads ``cpt_fifo_ram.v``); the mutant proofs of m02, m28, m56, m66 and m72 (``scripts/mutants.py prove``), and the ``masked_lane`` miter of m21
 
 Also checked and found sound: count and full include the entry in the write register, because the RAM count moves at the push, so the empty-queue bypass cannot overtake it and a queue of ``DEPTH`` entries still holds ``DEPTH``; no push is taken at full; the slices of ``cpt_fifo_sliced`` keep their own write and forward registers and stay in step; a reset clears the write enable with the pointers; the hit path passes an empty queue through its flop head and does not see the write register.
+
+Macro arrays as modules
+-----------------------
+
+This review covers two changes that give a macro array of unit-level code a module of its own, so that layout takes one instance as a part whose macro write pins are driven from flops inside it. ``cpt_data_bank`` holds one data bank of ``cpt_data`` (its fill write stage, the read enable decode of its four copies and their 16 ``fakeregfile_64x64``), and ``cpt_data`` instantiates it once per tag bank and parity. ``cpt_aniso_delay`` holds the delay RAM of ``cpt_aniso`` (32 rows of 1,024 bits in 23 ``fakeregfile_32x46``) with a write register, so a record is written to its row a cycle after it arrives and read ``LAG`` (8) cycles after it arrived. A reviewer with no part in the changes read the requirements, the plan, the two modules and the cache protocol chapter, and worked cases through them with cycle tables and a short model of the delay pointers. The review found no fault. The notes below name the checks that each case needs.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 10 30 20
+
+   * - Case
+     - Severity
+     - Fix or reason
+     - Covered by
+   * - The last beat of a line writes row R of a data bank at the end of c+2, and a pass that holds the line waits at the pending queue head. A tag is hit from its allocation, long before the write, so only the issue rule of ``cpt_data`` (a line waits while its ``pend`` bit is set or a beat of it is in a fill write stage) keeps a read off the row being written, and the bank module does not export its stage.
+     - note
+     - No change. The bank checker asserts at every copy that no read meets the row its own stage writes, which catches any drift between the stage that ``cpt_data`` tracks and the stages of the banks.
+     - ``a_read_not_written`` (``cpt_data_bank_chk.sv``), ``a_issue_after_write`` and ``a_read_present_row`` (``cpt_data_chk.sv``), bound in every top-level test and in the ``data`` unit testbench; ``test_fill_timing.test_pass_waits_for_fill_write``
+   * - Two beats to one data bank in consecutive cycles, a beat with an empty column mask for the bank, a beat for another tag bank while the stage is full, and reset in either cycle of the stage.
+     - none
+     - The stage writes the older beat at the edge that loads the newer one, an empty mask loads nothing, and reset clears the column mask, so a staged write is dropped with the tracker that owned it.
+     - ``a_write_once``, ``a_write_from_stage`` and ``a_quiet_in_reset`` (``cpt_data_bank_chk.sv``); the ``data`` unit testbench (``test_fill_rows_every_class``, ``test_random_traffic``)
+   * - The load of a bank's stage compares the tag bank but not the parity, so the parity of a beat is decided by the column mask and row that ``cpt_data`` forms for each bank.
+     - note
+     - No change. The column rule of every element class is stated and checked where ``cpt_data`` forms the masks.
+     - ``cpt_data_line:prove`` (``make formal``); ``test_fill_rows_every_class`` of the ``data`` unit testbench against the model
+   * - The plan's text names 292 data macros where its Storage table names 256, and a column wrapper of 64 x 64 bits is exactly at the size below which an array stays in flops.
+     - note
+     - 256 ``fakeregfile_64x64`` are the data banks (16 per ``cpt_data_bank``) and 36 ``fakeregfile_32x46`` the pending queue, 292 in ``cpt_data``. The wrapper maps arrays over 4,096 bits and every ``cpt_ram_1r1w`` instance to macros.
+     - ``make synth`` (the macro count per unit, and the check that no array is mapped to flops)
+   * - Only the write pins of the part are driven from flops inside it. The read enables are decoded from the head pass at its ports and the read rows come from its ports.
+     - note
+     - Timed at the part boundary with the SDC port budgets.
+     - ``make pnr PNR_RUNS=cpt_data/cpt_data_bank``; ``make synth``
+   * - ``cpt_aniso_delay`` with ``LAG`` of 1 would read a row at the edge that writes it from the write register, and a ``DEPTH`` that is not a power of two would wrap its pointers at the wrong row. The module states both limits only in a comment.
+     - note
+     - The checker stops elaboration unless 2 <= ``LAG`` <= ``DEPTH`` and ``DEPTH`` is a power of two, and asserts the pointer relation and that no read meets the row being written. ``cpt_aniso`` passes ``LAG`` 8 and ``DEPTH`` 32.
+     - ``cpt_aniso_delay_chk.sv`` (``a_read_row``, ``a_write_row``, ``a_read_clear_of_write``, ``a_read_data``), bound in every top-level test and the ``aniso`` unit testbench; ``cpt_aniso_delay_rows:prove`` (``make formal``)
+   * - Reset with a record in the write register, a quad in the first cycle after reset, gaps in the quad stream and the pointer wrap after 32 rows.
+     - none
+     - The pointers reset together and the write enable clears, so the record in the write register is dropped with its quad. A row that no quad wrote is never read, because the read enable is the valid of stage 8.
+     - ``test_reset_under_traffic`` of the ``aniso`` unit testbench; ``cpt_aniso_delay_rows:prove``; ``cpt_pipe:aniso``
+   * - The unit before the change and the unit with ``cpt_aniso_delay`` must give the same records and handshakes.
+     - note
+     - A miter compares the two units with the earlier one taken from the repository history.
+     - ``cpt_aniso_delay:any_start`` and ``zero_start`` (``make formal-long``, bounded to 48 cycles, past the first rewrite of a row)
+   * - The read enable of the delay RAM is a flop of ``cpt_aniso`` outside the part, and the macro pin fanout table named ``qd_valid`` as the driver of the write enable.
+     - note
+     - The read enable is timed at the part boundary with the port budgets. The fanout table names the write register of ``cpt_aniso_delay``.
+     - ``make pnr PNR_RUNS=cpt_aniso/cpt_aniso_delay:WIDTH=1024``; ``make synth``
+
+Also checked and found sound: reads of other rows of a bank in the cycle its stage writes, and reads of a bank of another tag bank; a copy that does not read is never selected; one pass a cycle with fills arriving; a read and a write of the same delay RAM row in one cycle, which needs ``LAG`` of 1; one quad a cycle through the delay RAM with no forwarding, because no read needs the write register; the macro count of the delay RAM (23 macros hold 1,058 bits a row).
