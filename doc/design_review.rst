@@ -298,7 +298,7 @@ This review covers two changes that give a macro array of unit-level code a modu
      - ``cpt_data_line:prove`` (``make formal``); ``test_fill_rows_every_class`` of the ``data`` unit testbench against the model
    * - The plan's text names 292 data macros where its Storage table names 256, and a column wrapper of 64 x 64 bits is exactly at the size below which an array stays in flops.
      - note
-     - 256 ``fakeregfile_64x64`` are the data banks (16 per ``cpt_data_bank``) and 36 ``fakeregfile_32x46`` the pending queue, 292 in ``cpt_data``. The wrapper maps arrays over 4,096 bits and every ``cpt_ram_1r1w`` instance to macros.
+     - 256 ``fakeregfile_64x64`` are the data banks (16 per ``cpt_data_bank``) and 36 ``fakeregfile_32x46`` the pending queue, 292 in ``cpt_data``. Every ``cpt_ram_1r1w`` instance is built of macros whatever its size.
      - ``make synth`` (the macro count per unit, and the check that no array is mapped to flops)
    * - Only the write pins of the part are driven from flops inside it. The read enables are decoded from the head pass at its ports and the read rows come from its ports.
      - note
