@@ -37,7 +37,7 @@ Technology mapping uses the flow's area script (one mapping pass) rather than it
 
 A unit keeps the netlist of its last run while a hash of its sources, the include files, ``syn/config.mk`` and the constraints is unchanged, and the report names the units that were reused. The sources of a unit are the files of ``rtl/cpt_top.f`` that a text scan of module instantiations finds under it. ``SYN_REUSE_FROM`` names another build directory whose netlists of the same hash are copied. The report reader fails on a missing report, a missing section or a line that it cannot parse.
 
-The block figures come from one ``make synth`` build on the RTL before the queue write register, in which some unit netlists are taken from builds with the same reuse key. Its linked netlist is timed at the slow corner by ``syn/synth_block.py --relink`` and at the fast corner by the same timing function in a separate run. The figures are unplaced and before any buffer tree or hold repair, so nets of high fanout are buffered only by the mapper.
+The block figures come from one ``make synth`` build of this revision. Eleven of its unit netlists were reused from an earlier run in the same build folder with the same reuse key, and ``cpt_aniso`` and ``cpt_axi`` were synthesized in it. The figures are unplaced and before any buffer tree or hold repair, so nets of high fanout are buffered only by the mapper.
 
 .. list-table::
    :header-rows: 1
@@ -48,7 +48,7 @@ The block figures come from one ``make synth`` build on the RTL before the queue
      - Make target
    * - Cells of the whole block
      - none
-     - 3,533,597 (the top's own logic maps to one cell)
+     - 3,597,913 (the top's own logic maps to one cell)
      - ``make synth``
    * - RAM macros
      - none
@@ -60,7 +60,7 @@ The block figures come from one ``make synth`` build on the RTL before the queue
      - ``make synth``
    * - Worst hold slack, BC
      - at least 0 ps
-     - -1.9 ps, from ``record_r_q`` of ``cpt_desc`` to the write data of the delay RAM of ``cpt_aniso``, a macro with a 50 ps hold requirement
+     - -2.0 ps, from ``wr_data_q`` of ``cpt_aniso_delay`` to the write data of a delay RAM macro, 48.0 ps of clock-to-output against its 50 ps hold requirement
      - ``make synth``
 
 The units of the same build:
@@ -81,30 +81,30 @@ The units of the same build:
    * - ``cpt_req``
      - 57,068
      - 0
-     - +1,030 ps
-     - request queue credit of ``cpt_desc`` to ``req_ready``
+     - +1,049 ps
+     - a request register to the leading-zero count of a fine-difference subtracter
    * - ``cpt_desc``
-     - 48,019
+     - 59,032
      - 42
-     - +591 ps
-     - head position to the write pointer of a request queue slice
+     - +673 ps
+     - ``la_valid_q`` of the texture cache to the read address of its descriptor RAM macro
    * - ``cpt_cube``
-     - 398,185
+     - 404,824
      - 20
      - +641 ps
      - registered face to a stage 1 product
    * - ``cpt_aniso``
-     - 346,811
+     - 350,186
      - 23
-     - +355 ps
-     - delay pointer to the write address of the delay RAM
+     - +494 ps
+     - one carry-save remainder step of a centre divider
    * - ``cpt_probe``
-     - 54,535
+     - 67,413
      - 32
-     - +554 ps
-     - quad queue head count to its read request
+     - +572 ps
+     - quad queue head count to the position logic of lane 3
    * - ``cpt_addr``
-     - 382,535
+     - 402,134
      - 45
      - +111 ps
      - texel index of stage 4 to the line address of the second level in stage 5
@@ -114,14 +114,14 @@ The units of the same build:
      - +202 ps
      - input buffer read entry to the fill wait register
    * - ``cpt_data``
-     - 218,383
+     - 227,074
      - 292
-     - +1,270 ps
-     - pending queue head data to the write enable of a slice macro
+     - +1,356 ps
+     - a head flop of pending queue slice 0 to the write pointer of slice 1
    * - ``cpt_fmt``
      - 457,699
      - 0
-     - +509 ps
+     - +515 ps
      - ``cpt_data`` element select register to the code register of a texel decoder
    * - ``cpt_filt``
      - 1,155,154
@@ -129,14 +129,14 @@ The units of the same build:
      - +1,240 ps
      - ``cpt_fmt`` output to a term of the R32F lane of lane 3
    * - ``cpt_ret``
-     - 5,674
+     - 7,508
      - 6
-     - +1,050 ps
-     - ``resp_ready`` (port) to the return queue write pointer
+     - +1,036 ps
+     - ``resp_ready`` (port) to a return queue head flop
    * - ``cpt_axi``
-     - 4,082
+     - 4,369
      - 0
-     - +1,269 ps
+     - +1,284 ps
      - ``s_apb_paddr`` (port) to a table base register
 
 The six units that hold a RAM-backed queue are also synthesized alone with the queue write register (``make synth-unit UNIT=<unit>``, ``NUM_CORES=2``). A unit alone takes the port budgets on every port, so its worst path can start or end at a port where the linked netlist has a neighbour's flop. The register-to-register slack is given beside it.
@@ -168,7 +168,7 @@ The six units that hold a RAM-backed queue are also synthesized alone with the q
      - +111.4 ps, +574.4 ps
      - ``qa_data`` (port, the empty-queue bypass) to the position logic of lane 3
      - -1.6 ps
-   * - ``cpt_data``
+   * - ``cpt_data`` (before ``cpt_data_bank``)
      - 226,671
      - 292
      - +850.9 ps, +1,333.0 ps
