@@ -101,6 +101,9 @@ Filtering, coordinates and formats
    * - ``test_edges.test_address_wrap``
      - level data that runs past 2^40 and a layer stride that wraps the layer base
      - a fill reads the part that wraps to address 0
+   * - ``test_interface_rules.test_largest_textures``
+     - 16384x16384, 16384x1 and 1x16384 RGBA8 textures with 15 levels, sampled at every level, at the repeat seams and at the far edges
+     - no error response, levels 0, 7, 13 and 14 reached
    * - ``test_formats.test_random_formats_2d``, ``test_random_formats_array``
      - every format in a 2D texture and in a three-layer array, point to trilinear, under gaps, backpressure, reordered and interleaved fills, persistent fill errors and texel invalidation with a rewritten beat
      -
@@ -219,6 +222,21 @@ Texel cache, placement and errors
    * - ``test_fill_timing.test_pass_waits_for_fill_write``
      - one point quad that waits at the head of the pending queue for its last R beat, with good beats and with SLVERR on beat 0 and on beat 1
      - response first valid exactly 13 edges after the last beat, error flag and zero data on a failed fill
+   * - ``test_macro_cases.test_same_tag_bank_fill_beats_interleaved``
+     - fills of two lines in one tag bank whose beats arrive interleaved on consecutive edges (A0, B0, A1, B1), in every tag bank of both groups, the two lines in one set and in different sets, RGBA8 and RGBA16F, then quads that read both lines in one pass
+     - the beats in the planned order, each line fetched once
+   * - ``test_macro_cases.test_hit_under_miss_as_fill_lands``
+     - a quad that misses one line and a second quad on that line, timed to read it 0 to 6 edges after the fill's last beat were it a hit, alone or beside a resident line, RGBA8 and RGBA16F
+     - every offset reached, the line fetched once, no quad on the line responding earlier than 13 edges after the last beat
+   * - ``test_interface_rules.test_fills_only_read_lines``
+     - random traffic on a cold cache over 2D textures, 2D arrays, a cube map and a BC3 texture, with clamp to border, trilinear and anisotropic filtering
+     - the lines fetched are exactly those holding texels read with a non-zero weight
+   * - ``test_interface_rules.test_ar_offer_held_until_taken``
+     - random traffic with descriptor misses and fills under an ``ARREADY`` that is mostly low
+     - every AR offer held with the same ID, address and burst fields until it is taken
+   * - ``test_interface_rules.test_exokay_is_okay``
+     - EXOKAY on every beat of texel fills and of texture and sampler descriptor reads
+     - no error response
    * - ``test_full_queues.test_backpressure_every_queue_full``
      - responses held while one- and two-probe quads fill the slot table, the request queue and every queue below it
      - the slot table fills first, ``STATUS`` counts the slots in use, no request is taken while full
@@ -243,7 +261,7 @@ The long stream and the random fill errors are checked by a replay of the whole 
 Descriptors, registers, invalidation and reset
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The descriptor reads of every test of ``test_descriptors``, of ``test_cache.test_descriptor_miss_back_to_back``, ``test_invalidate.test_invalidate_between_miss_and_return`` and ``test_invalidate_between_failed_read_and_head``, and of the three descriptor tests of ``test_perf`` are checked against the ID table of the specification.
+The descriptor reads of every test of ``test_descriptors``, of ``test_cache.test_descriptor_miss_back_to_back``, ``test_invalidate.test_invalidate_between_miss_and_return`` and ``test_invalidate_between_failed_read_and_head``, of ``test_interface_rules.test_base_write_keeps_cached_descriptors`` and ``test_quads_after_failed_read_not_merged``, and of the three descriptor tests of ``test_perf`` are checked against the ID table of the specification.
 
 .. list-table::
    :header-rows: 1
@@ -269,6 +287,15 @@ The descriptor reads of every test of ``test_descriptors``, of ``test_cache.test
    * - ``test_descriptors.test_reset_with_descriptor_reads_in_flight``
      - reset with 32 descriptor reads in flight
      - every index read again at first use
+   * - ``test_interface_rules.test_descriptor_read_ahead_of_waiting_fills``
+     - ``ARREADY`` held low while four quads wait for sixteen fills, then a quad with a texture descriptor that is not held
+     - the descriptor read taken right after the address already offered, ahead of the waiting fills (an expected failure, Limits of the checks)
+   * - ``test_interface_rules.test_quads_after_failed_read_not_merged``
+     - a descriptor read that fails while its quad waits behind an older quad's slow read, then quads on the same index accepted after its last beat
+     - only the issuing quad gets an error, one new read of the index
+   * - ``test_interface_rules.test_base_write_keeps_cached_descriptors``
+     - table base writes while descriptors are held, then an invalidate of one kind
+     - held indices read no memory, new indices and the invalidated kind are read at the new base
    * - ``test_invalidate.test_descriptor_invalidate_in_flight``
      - a descriptor and a sampler rewritten and invalidated while quads use them
      - old or new value only where the specification allows either
@@ -296,6 +323,9 @@ The descriptor reads of every test of ``test_descriptors``, of ``test_cache.test
    * - ``test_invalidate.test_invalidate_cube_and_block_quads_in_flight``
      - texel and descriptor invalidates while cube (RGBA8, BC1) and 2D BC3 and BC1 quads are queued
      - quads sent again refetch lines and descriptors
+   * - ``test_interface_rules.test_memory_write_seen_after_invalidate``
+     - texels and both descriptors rewritten in memory while held, the quads sent again before and after an invalidate of all three kinds
+     - no memory read and the old results before the invalidate, the new bytes read and returned after it
    * - ``test_mix.test_random_mix``
      - mixed textures, formats, samplers and wraps under gaps, backpressure, reordered fills, invalidations and read errors
      -
@@ -305,12 +335,24 @@ The descriptor reads of every test of ``test_descriptors``, of ``test_cache.test
    * - ``test_registers.test_register_access_rules``
      - APB writes and reads of every register and of unmapped addresses
      - read-write registers, bit 30 of a parameter set read as zero, zero factors refused, partial strobes refused, read-only registers, PSLVERR and zero data on unmapped addresses, invalidate reads zero, error bits write-one-to-clear
+   * - ``test_interface_rules.test_refused_and_ignored_register_writes``
+     - INVALIDATE and ERROR writes with partial strobes, a PARAM write with a zero factor, INVALIDATE bits above bit 2 and writes under every PPROT value
+     - refused writes and ignored bits have no effect
+   * - ``test_interface_rules.test_error_event_beside_clear``
+     - a write-one-to-clear of ERROR bit 2 at a different edge of each of 48 runs of quads with an invalid texture descriptor, read directly after the write
+     - the read returns the value after the write's edge, later quads set the bit again
    * - ``test_reset.test_reset_release_every_port``
      - requests and an APB write offered from before ``rst_n`` rises, ``resp_ready`` high
      - every port low at edges 1 to 3 after ``rst_n`` rises, ``req_ready``, ``RREADY`` and ``PREADY`` high at edge 4, the first request taken at edge 4
    * - ``test_reset.test_reset_mid_traffic``
      - ``rst_n`` asserted asynchronously in three rounds with quads, fills and descriptor reads in flight
      - every port low 200 ps after the fall, ``STATUS`` and ``ERROR`` zero after the last reset, traffic after it against the model
+   * - ``test_interface_rules.test_reset_clears_registers_and_caches``
+     - a reset after register writes, with texels and descriptors rewritten in memory and nothing invalidated
+     - every register at its reset value, lines and descriptors fetched again, the new bytes returned
+   * - ``test_macro_cases.test_reset_while_fills_return``
+     - ``rst_n`` asserted between the two beats of a fill or 0 to 5 edges after its last beat while other fills return, texels rewritten during the reset, the same quads offered from inside the reset or from edge 1
+     - the first request taken at edge 4, every line read fetched again, results from the new texels only
 
 Cube maps
 ~~~~~~~~~
@@ -402,6 +444,12 @@ A test whose name ends in ``_gaussian`` repeats the test named before it with th
    * - ``test_aniso.test_gaussian_probe_filter_isotropic``
      - the Gaussian probe filter in point, bilinear and trilinear filtering
      -
+   * - ``test_interface_rules.test_single_probe_at_1x1_level``
+     - anisotropic lanes one LOD step below, exactly at and one step above the 1x1 level, by explicit LOD, request bias and sampler bias, on textures with one, two and all levels and with LOD clamps
+     - one probe exactly from the 1x1 level of the unclamped LOD
+   * - ``test_macro_cases.test_aniso_runs_with_gaps``
+     - anisotropic quads with every texel held: 100 single-probe quads, 160 quads in runs of 1 to 24 with gaps of 1 to 16 cycles, and 100 quads of mixed probe counts back to back
+     - the single-probe quads taken on consecutive edges, no fill while a segment is measured
 
 Performance
 ~~~~~~~~~~~
@@ -433,6 +481,9 @@ Performance
    * - ``test_perf.test_cube_format_hits``
      - bilinear and trilinear cube quads on edges and corners in RGBA16F, R32F, BC1 and BC3
      - 32 cycles, one quad per cycle
+   * - ``test_interface_rules.test_hit_timing_remaining_modes``
+     - RGBA8 snorm and sRGB, RGB10A2, RG16 and RGBA16F, clamp to edge and clamp to border at the edges, 2D arrays, depth compare, the Gaussian probe filter, and anisotropic quads with the Gaussian probe filter and with clamp to border, alone and back to back
+     - 32 + (Nmax - 1) cycles, one quad per Nmax cycles
    * - ``test_perf.test_streaming_trilinear_throughput``
      - 1:1 trilinear RGBA8 in 8x8-quad tiles against the 160-cycle memory
      - 0.9 quads per cycle (steady)
@@ -1395,10 +1446,10 @@ Reset
      - ``test_reset.test_reset_release_every_port``, ``test_reset.test_reset_mid_traffic``; ``a_reset_quiet`` (``cpt_axi_chk.sv``, ``cpt_apb_regs_chk.sv``, ``cpt_ret_chk.sv``), ``a_reset_closed`` (``cpt_req_chk.sv``)
      - test, assertion
    * - The ready outputs rise at edge 3 after ``rst_n`` rises, so the first transfer completes at edge 4
-     - ``test_reset.test_reset_release_every_port``
+     - ``test_reset.test_reset_release_every_port``, ``test_macro_cases.test_reset_while_fills_return``
      - test
    * - A reset abandons every request in flight without a response and clears the descriptor caches, the texel cache and the registers
-     - ``test_reset.test_reset_mid_traffic``, ``test_cube.test_cube_reset_mid_traffic``, ``test_interface_rules.test_reset_clears_registers_and_caches``
+     - ``test_reset.test_reset_mid_traffic``, ``test_cube.test_cube_reset_mid_traffic``, ``test_interface_rules.test_reset_clears_registers_and_caches``, ``test_macro_cases.test_reset_while_fills_return``
      - test
    * - Descriptor reads in flight are abandoned and every index is read again at its first use
      - ``test_descriptors.test_reset_with_descriptor_reads_in_flight``
@@ -1429,7 +1480,7 @@ Performance
      - ``test_perf.test_seam_hits``, ``test_seam_sixteen_probes``, ``test_cube_hit_latency``, ``test_cube_format_hits``
      - test
    * - A quad that waits for a fill reads the line 4 edges after its last beat at the earliest and responds at edge 13 at the earliest, exactly at 13 for a single-probe quad with nothing older, a failed fill included
-     - ``test_fill_timing.test_pass_waits_for_fill_write``, the 4- and 13-edge bounds of the cache replay (``test_cache.test_long_random_stream_with_evictions``, ``test_errors.test_random_fill_errors``)
+     - ``test_fill_timing.test_pass_waits_for_fill_write``, ``test_macro_cases.test_hit_under_miss_as_fill_lands``, the 4- and 13-edge bounds of the cache replay (``test_cache.test_long_random_stream_with_evictions``, ``test_errors.test_random_fill_errors``)
      - test
    * - A run of quads with N new descriptors of one kind waits about N / 16 memory latencies
      - ``test_perf.test_descriptor_miss_run`` (Limits of the checks)
