@@ -287,11 +287,11 @@ This review covers two changes that give a macro array of unit-level code a modu
    * - The last beat of a line writes row R of a data bank at the end of c+2, and a pass that holds the line waits at the pending queue head. A tag is hit from its allocation, long before the write, so only the issue rule of ``cpt_data`` (a line waits while its ``pend`` bit is set or a beat of it is in a fill write stage) keeps a read off the row being written, and the bank module does not export its stage.
      - note
      - No change. The bank checker asserts at every copy that no read meets the row its own stage writes, which catches any drift between the stage that ``cpt_data`` tracks and the stages of the banks.
-     - ``a_read_not_written`` (``cpt_data_bank_chk.sv``), ``a_issue_after_write`` and ``a_read_present_row`` (``cpt_data_chk.sv``), bound in every top-level test and in the ``data`` unit testbench; ``test_fill_timing.test_pass_waits_for_fill_write``
+     - ``a_read_not_written`` (``cpt_data_bank_chk.sv``), ``a_issue_after_write`` and ``a_read_present_row`` (``cpt_data_chk.sv``), bound in every top-level test and in the ``data`` unit testbench; ``test_fill_timing.test_pass_waits_for_fill_write``; ``test_macro_cases.test_hit_under_miss_as_fill_lands``
    * - Two beats to one data bank in consecutive cycles, a beat with an empty column mask for the bank, a beat for another tag bank while the stage is full, and reset in either cycle of the stage.
      - none
      - The stage writes the older beat at the edge that loads the newer one, an empty mask loads nothing, and reset clears the column mask, so a staged write is dropped with the tracker that owned it.
-     - ``a_write_once``, ``a_write_from_stage`` and ``a_quiet_in_reset`` (``cpt_data_bank_chk.sv``); the ``data`` unit testbench (``test_fill_rows_every_class``, ``test_random_traffic``)
+     - ``a_write_once``, ``a_write_from_stage`` and ``a_quiet_in_reset`` (``cpt_data_bank_chk.sv``); the ``data`` unit testbench (``test_fill_rows_every_class``, ``test_random_traffic``); ``test_macro_cases.test_same_tag_bank_fill_beats_interleaved`` and ``test_macro_cases.test_reset_while_fills_return``
    * - The load of a bank's stage compares the tag bank but not the parity, so the parity of a beat is decided by the column mask and row that ``cpt_data`` forms for each bank.
      - note
      - No change. The column rule of every element class is stated and checked where ``cpt_data`` forms the masks.
@@ -311,7 +311,7 @@ This review covers two changes that give a macro array of unit-level code a modu
    * - Reset with a record in the write register, a quad in the first cycle after reset, gaps in the quad stream and the pointer wrap after 32 rows.
      - none
      - The pointers reset together and the write enable clears, so the record in the write register is dropped with its quad. A row that no quad wrote is never read, because the read enable is the valid of stage 8.
-     - ``test_reset_under_traffic`` of the ``aniso`` unit testbench; ``cpt_aniso_delay_rows:prove``; ``cpt_pipe:aniso``
+     - ``test_reset_under_traffic`` of the ``aniso`` unit testbench; ``test_macro_cases.test_aniso_runs_with_gaps``; ``cpt_aniso_delay_rows:prove``; ``cpt_pipe:aniso``
    * - The unit before the change and the unit with ``cpt_aniso_delay`` must give the same records and handshakes.
      - note
      - A miter compares the two units with the earlier one taken from the repository history.
