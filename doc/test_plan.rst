@@ -503,6 +503,188 @@ Performance
      - 64 distinct textures and samplers, then a 65th
      - each read once, the 65th does not evict the previous quad's index
 
+Features and their top-level tests
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The table names, for each feature of the block, the top-level tests that exercise it against the model.
+
+The two tests of ``test_features`` drive combinations that no other module reaches. ``test_features.test_parameter_factors_off_presets`` sends 320 anisotropic quads under four parameter sets with lengthFactor 1.5, 1023/256, 2.5 and 2.0, blurFactor and aliasFactor from 0.5 to 1023/256 and both rules, and fails unless every set gives at least 20 lanes with several probes and 20 lanes whose major radius the model moves by lengthFactor, and at least eight values of Nmax. ``test_features.test_depth_compare_cube_and_array`` sends 400 quads with depth compare on R32F, RGBA16F and RGBA8 cube maps and on R32F and RGBA16F arrays, in every compare function and filter with both probe filters, and fails unless cube and array lanes each pass, fail and are partly visible at least 50 times and at least 50 cube lanes read more than one face.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Feature
+     - Top-level tests
+     - Note
+   * - Request and response handshakes, one request per cycle
+     - ``test_perf.test_hit_throughput``, ``test_full_queues.test_backpressure_every_queue_full``, ``test_cache.test_output_backpressure``
+     - every test drives gaps and backpressure
+   * - Implicit derivatives from the quad
+     - ``test_textures.test_checkerboard_random`` and the other pattern tests, ``test_cube.test_cube_aliasing_implicit_pairs``
+     -
+   * - Explicit derivatives
+     - ``test_edges.test_lod_edge_values``, ``test_aniso.test_special_derivatives``, ``test_cube.test_cube_edges_corners_rgba8``
+     - random quads carry explicit derivatives one time in five
+   * - LOD bias of the request and explicit LOD
+     - ``test_edges.test_lod_edge_values``, ``test_interface_rules.test_single_probe_at_1x1_level``, ``test_textures.test_lod_controls``
+     -
+   * - Sampler LOD bias, minimum and maximum LOD
+     - ``test_textures.test_lod_controls``, ``test_interface_rules.test_single_probe_at_1x1_level``, ``test_mix.test_random_mix``
+     -
+   * - Tag, in-order responses and one response per request
+     - every top-level test
+     - the tag starts at a random value and wraps at 4096
+   * - Results in fp16, and in fp32 for R32F
+     - ``test_textures.test_formats``, ``test_r32f.test_r32f_every_filter_mode``
+     -
+   * - Point, bilinear and trilinear filtering
+     - ``test_textures.test_checkerboard_random`` and the other pattern tests, ``test_constant.test_constant_colour_every_mode``
+     -
+   * - Anisotropic filtering (Simple Feline)
+     - ``test_aniso.test_random_aniso_traffic``, ``test_random_aniso_traffic_gaussian``, ``test_aniso.test_constant_colour_every_preset``
+     -
+   * - maxProbes from 1 to 16
+     - ``test_aniso.test_odd_and_even_counts``, ``test_aniso.test_random_aniso_traffic``
+     -
+   * - Parameter sets and their reset presets
+     - ``test_registers.test_register_reset_values``, ``test_aniso.test_constant_colour_every_preset``, ``test_aniso.test_derivatives_13_0_12_5``
+     -
+   * - lengthFactor, blurFactor and aliasFactor away from the presets
+     - ``test_features.test_parameter_factors_off_presets``, ``test_aniso.test_parameter_set_below_one_probe``, ``test_invalidate.test_parameter_write_under_traffic``
+     - lengthFactor above 1.0 is reached only by ``test_features``
+   * - Probe-count rules (round to nearest with widening, ceiling form)
+     - ``test_aniso.test_max_probes_clamp``, ``test_aniso.test_parameter_set_below_one_probe``, ``test_features.test_parameter_factors_off_presets``
+     -
+   * - Major and minor radius, length approximation, radii clamped to one texel
+     - ``test_aniso.test_derivatives_13_0_12_5``, ``test_aniso.test_magnification_both_axes``, ``test_aniso.test_special_derivatives``
+     - the 1.2% bound of the approximation is a model test and a known miss (Limits of the checks)
+   * - iProbes clamped to maxProbes, with widening
+     - ``test_aniso.test_max_probes_clamp``, ``test_max_probes_clamp_gaussian``
+     -
+   * - Single probe from the 1x1 level on
+     - ``test_interface_rules.test_single_probe_at_1x1_level``, ``test_aniso.test_derivatives_13_0_12_5``
+     -
+   * - Stepping vector, odd and even probe patterns, lanes with different counts
+     - ``test_aniso.test_odd_and_even_counts``, ``test_aniso.test_lane_counts_differ``, ``test_masked_lanes.test_finished_lanes_fetch_nothing``
+     -
+   * - Weight table of the probes
+     - ``test_aniso.test_constant_colour_every_preset``, ``test_aniso.test_random_aniso_traffic``
+     -
+   * - Bilinear and Gaussian probe filters
+     - the ``_gaussian`` tests of ``test_aniso``, ``test_aniso.test_gaussian_probe_filter_isotropic``, ``test_r32f.test_r32f_every_filter_mode``
+     -
+   * - Mean error of the anisotropic modes against the EWA reference
+     - none
+     - measured on the model (``dv/model/tests/test_ewa.py``), which every top-level test matches bit for bit
+   * - Repeat, mirror, clamp-to-edge and clamp-to-border wrapping, per axis
+     - ``test_textures.test_checkerboard_random`` and the other pattern tests, ``test_border.test_border_random``, ``test_textures.test_wrap_seams_non_tile_multiple``
+     -
+   * - Mirror-repeated 2x2 checkerboard sampled at a corner
+     - ``test_textures.test_mirror_checkerboard_corner``
+     -
+   * - Border colour and its conversion per format
+     - ``test_border.test_border_colour_conversion``, ``test_border.test_border_footprints_every_format``
+     -
+   * - Depth compare, every function
+     - ``test_depth.test_depth_every_function_point``, ``test_depth.test_depth_fractional_visibility``, ``test_depth.test_depth_border``
+     -
+   * - Depth compare on cube maps and 2D arrays
+     - ``test_features.test_depth_compare_cube_and_array``
+     - cube lanes across faces, edges and corners, both probe filters
+   * - RGBA8 unorm, snorm and sRGB, RGB10A2, RG16 and RGBA16F
+     - ``test_textures.test_formats``, ``test_formats.test_random_formats_2d``, ``test_formats.test_random_formats_array``
+     -
+   * - R32F
+     - ``test_r32f.test_r32f_every_filter_mode`` and the other tests of ``test_r32f``, ``test_formats.test_r32f_special_values``
+     -
+   * - BC1, BC3, BC4 and BC5
+     - ``test_formats.test_block_modes_every_texel``, ``test_formats.test_random_formats_2d``, ``test_constant.test_constant_colour_block_and_r32f``
+     -
+   * - 2D textures up to 16384 texels on a side with 15 levels
+     - ``test_interface_rules.test_largest_textures``, ``test_edges.test_large_textures``
+     -
+   * - 2D arrays
+     - ``test_textures.test_array_layers``, ``test_formats.test_random_formats_array``
+     -
+   * - Cube maps, face selection and folding across edges and corners
+     - ``test_cube.test_cube_edges_corners_rgba8`` and the other tests of ``test_cube``
+     - RGBA8 snorm and sRGB, RGB10A2, RG16, BC4 and BC5 cubes are sampled as constant textures only
+   * - Magnification below one texel on both axes
+     - ``test_textures.test_magnification_below_one_texel``, ``test_aniso.test_magnification_both_axes``
+     -
+   * - Tiled texture layout, level offsets, layer stride and the 40-bit address wrap
+     - ``test_placement.test_fills_per_placement``, ``test_interface_rules.test_fills_only_read_lines``, ``test_edges.test_address_wrap``
+     -
+   * - Texture and sampler descriptors read through AXI, 64-entry descriptor caches
+     - ``test_descriptors.test_head_and_look_ahead_on_one_quad``, ``test_perf.test_d1_sixty_four_then_another``, ``test_descriptors.test_aliasing_indices_merged``
+     -
+   * - Descriptor look-ahead with 16 read slots per kind
+     - ``test_descriptors.test_all_read_slots_busy``, ``test_perf.test_descriptor_miss_run``
+     -
+   * - Descriptor checks
+     - ``test_errors.test_descriptor_checks``, ``test_cube.test_cube_descriptor_checks``
+     -
+   * - Table bases
+     - ``test_interface_rules.test_base_write_keeps_cached_descriptors``, ``test_invalidate.test_table_base_write_under_traffic``
+     -
+   * - Descriptor invalidate with quads in flight
+     - ``test_invalidate.test_descriptor_invalidate_in_flight``, ``test_invalidate.test_invalidate_between_miss_and_return``, ``test_invalidate.test_invalidate_cube_and_block_quads_in_flight``
+     -
+   * - Texel invalidate with quads and fills in flight
+     - ``test_invalidate.test_texel_invalidate_in_flight``, ``test_invalidate.test_texel_fill_in_flight_not_kept``, ``test_interface_rules.test_memory_write_seen_after_invalidate``
+     -
+   * - Non-blocking misses and hit under miss
+     - ``test_cache.test_hit_under_miss``, ``test_macro_cases.test_hit_under_miss_as_fill_lands``, ``test_fill_timing.test_pass_waits_for_fill_write``
+     -
+   * - 96 fills and 128 AXI IDs outstanding
+     - ``test_descriptors.test_all_ids_outstanding``
+     -
+   * - 192 quad slots and their count in STATUS
+     - ``test_cache.test_slot_table_and_pending_queue_full``, ``test_full_queues.test_backpressure_every_queue_full``
+     -
+   * - Cache placement, four ways per set, no eviction of a line with a pending reference
+     - ``test_placement.test_fills_per_placement``, ``test_cache.test_four_ways_of_a_set``, ``test_cache.test_long_random_stream_with_evictions``
+     - eviction rules are checked through the cache replay
+   * - No texel read outside the addressed level and layer
+     - ``test_interface_rules.test_fills_only_read_lines``, ``test_masked_lanes.test_finished_lanes_fetch_nothing``
+     -
+   * - SLVERR and DECERR on descriptor reads
+     - ``test_errors.test_descriptor_read_errors``, ``test_descriptors.test_failed_read_with_merged_quads``, ``test_interface_rules.test_quads_after_failed_read_not_merged``
+     -
+   * - SLVERR and DECERR on fills
+     - ``test_errors.test_fill_errors``, ``test_errors.test_random_fill_errors``, ``test_placement.test_random_fill_errors_per_copy``
+     -
+   * - Error responses and the ERROR register
+     - ``test_errors.test_descriptor_checks``, ``test_interface_rules.test_error_event_beside_clear``, ``test_mix.test_random_mix``
+     -
+   * - Registers and refused APB accesses
+     - ``test_registers.test_register_reset_values``, ``test_registers.test_register_access_rules``, ``test_interface_rules.test_refused_and_ignored_register_writes``
+     -
+   * - AXI read master fields, ID map and descriptor priority on AR
+     - ``test_interface_rules.test_ar_offer_held_until_taken``, ``test_interface_rules.test_descriptor_read_ahead_of_waiting_fills``, ``test_descriptors.test_all_ids_outstanding``
+     - every test checks the AR fields and ID ranges
+   * - Out-of-order and interleaved R beats, AR backpressure, EXOKAY
+     - ``test_cache.test_axi_backpressure_and_interleave``, ``test_macro_cases.test_same_tag_bank_fill_beats_interleaved``, ``test_interface_rules.test_exokay_is_okay``
+     -
+   * - Reset release and the first transfer on each port
+     - ``test_reset.test_reset_release_every_port``, ``test_macro_cases.test_reset_while_fills_return``
+     -
+   * - Reset with quads, fills and descriptor reads in flight
+     - ``test_reset.test_reset_mid_traffic``, ``test_descriptors.test_reset_with_descriptor_reads_in_flight``, ``test_cube.test_cube_reset_mid_traffic``
+     - ``make test-init-seeds`` repeats the reset tests from three named initial states
+   * - Hit latency of 32 + (Nmax - 1) cycles
+     - ``test_perf.test_hit_latency``, ``test_aniso_hit_latency``, ``test_cube_hit_latency``, ``test_interface_rules.test_hit_timing_remaining_modes``
+     -
+   * - One quad per Nmax cycles
+     - ``test_perf.test_hit_throughput``, ``test_aniso_hit_throughput``, ``test_cube_hit_throughput``, ``test_seam_sixteen_probes``
+     -
+   * - 0.9 quads per cycle on the streaming trilinear workload
+     - ``test_perf.test_streaming_trilinear_throughput``, ``test_perf.test_streaming_trilinear_scanline_throughput``
+     -
+   * - Bit-exact results
+     - every top-level test
+     - each response is compared with the model
+
 Model tests
 ~~~~~~~~~~~
 
