@@ -289,7 +289,7 @@ The descriptor reads of every test of ``test_descriptors``, of ``test_cache.test
      - every index read again at first use
    * - ``test_interface_rules.test_descriptor_read_ahead_of_waiting_fills``
      - ``ARREADY`` held low while four quads wait for sixteen fills, then a quad with a texture descriptor that is not held
-     - the descriptor read taken right after the address already offered, ahead of the waiting fills (an expected failure, Limits of the checks)
+     - the descriptor read taken right after the address already offered, ahead of the waiting fills
    * - ``test_interface_rules.test_quads_after_failed_read_not_merged``
      - a descriptor read that fails while its quad waits behind an older quad's slow read, then quads on the same index accepted after its last beat
      - only the issuing quad gets an error, one new read of the index
@@ -1314,7 +1314,7 @@ Mutants
    * - Result
      - Rows
    * - killed
-     - 52
+     - 54
    * - proved equivalent
      - 9 (m02, m16, m22, m28, m48, m50, m56, m66, m72)
    * - waived
@@ -1322,7 +1322,7 @@ Mutants
    * - survived
      - 0
    * - in force
-     - 63 (32 control, 31 data)
+     - 65 (33 control, 32 data)
    * - removed, refused by the synthesis read
      - 8 (m05, m19, m20, m30, m59, m64, m65, m71)
    * - removed, line gone

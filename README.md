@@ -74,7 +74,7 @@ Targets are those of the specification. Targets of latency, time and error are m
 | The same, maxProbes 8 and 4 | 0.02, 0.03 | high quality 0.0221 to 0.0305, high efficiency at most 0.0300, custom at most 0.0310 | `make test` |
 | The same on cube maps, 64-texel faces, maxProbes 16 | 0.02, 0.03 | high quality 0.0171 to 0.0207, high efficiency at most 0.0237 | `make test` |
 | Line and branch coverage of the shipped RTL | 90% of lines and branches, every cover point | 99.8% of lines (2,521 of 2,527), 99.9% of branches (2,880 of 2,883), every unit at 96.6% or more, 77 of 77 cover points, at the CI lengths, in the 8-core CI run below | `make coverage` |
-| Mutants | every row killed, proved equivalent or waived (at most two) | 63 rows in force: 52 killed, 9 proved equivalent, 2 waived | `make mutants` |
+| Mutants | every row killed, proved equivalent or waived (at most two) | 65 rows in force: 54 killed, 9 proved equivalent, 2 waived | `make mutants` |
 | CI run from a clean clone, 2 cores | 120 minutes | 1,353 s (23 minutes), passed on 2486419 with no other job of the project running. Steps: lint 27 s, elab 19 s, formal 319 s, test 403 s, coverage 0 s, mutants 578 s | `env HOME= taskset -c 0,1 .ci/run` |
 | CI run from a clean clone, 8 cores | about 30 minutes (aim) | 1,531 s, passed on 14ed248 with no other job running. Steps: test 656 s, lint, elab and formal beside it 1,038 s, mutants 468 s | `env HOME= .ci/run` |
 | Synthesis, cells of the whole block | none | 3,533,597¹ | `make synth` |
