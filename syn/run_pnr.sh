@@ -33,10 +33,20 @@ fi
 # cannot find a site within its default reach for some of those cells and for some buffers
 # of repair, so it may look further
 case "$unit" in
-  cpt_desc | cpt_data_bank)
+  cpt_desc)
     orfs+=("DETAIL_PLACEMENT_ARGS=-max_displacement {2000 400}")
     ;;
 esac
+
+# the macro placer spaces the macros of a data bank by twice the halo, and the rows stop
+# 2 um from every macro, so at a 2 um halo the channels between them hold no rows. a row
+# of macros along the die edge is then 32 um deep, and a buffer that repair puts beside a
+# pin near the edge lies beyond the 27 um reach of the legalizer that runs after global
+# routing. a 4 um horizontal halo leaves 4 um of rows in every channel, beside the pins.
+# the halo blockages are soft, so the legalizer may use those rows
+if [ "$unit" = cpt_data_bank ]; then
+  orfs+=("MACRO_PLACE_HALO=4 2")
+fi
 
 # flow settings of one run, for example CORE_UTILIZATION=30
 read -r -a flow_args <<<"${CPT_FLOW_ARGS:-}"
