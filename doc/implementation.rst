@@ -500,7 +500,7 @@ The whole netlist cannot be simulated on this machine, so each unit's synthesize
 
 ``make gl-reset GL_UNIT=<unit>`` starts from unknown state, asserts ``rst_n`` with every other input idle and checks the valid and ready outputs of the block (``req_ready``, ``resp_valid``, ``m_axi_arvalid``, ``m_axi_rready`` and ``s_apb_pready``) at every edge against the Reset section of the specification. They must be low in reset, ``req_ready``, ``m_axi_rready`` and ``s_apb_pready`` must be high from edge 3 to edge 40, and ``s_apb_pslverr`` must be known while ``s_apb_pready`` is high. The testbench also checks that the valid, ready, credit, invalidate, error and register outputs of every unit instance have no unknown bit at any edge from the assertion of reset on, so an unknown handshake between units is reported at the unit that drives it, whether that unit is RTL or netlist. It does not check data outputs, state inside a unit that reaches none of those outputs within 40 idle cycles, or unknown values that appear only with traffic, which ``make gl-test`` covers in part. Without ``GL_UNIT`` it builds the whole linked netlist. The testbench passes on the RTL in Icarus. It simulates 87.5 ns.
 
-The runs take their netlists from the ``make synth`` build of Synthesis, so the netlists of ``cpt_ret``, ``cpt_desc``, ``cpt_probe``, ``cpt_data``, ``cpt_cube`` and ``cpt_addr`` are from the RTL before the queue write register, and none of the six has been run with it. The ``make gl-test`` runs marked as from an earlier build take netlists with the same reuse key. Peak memory is the largest resident set of the run, which for the large units is the Icarus compile. Most of each wall time is the compile, and wall times depend on the other load of the machine.
+The runs take their netlists from the ``make synth`` build of Synthesis, on this revision. Peak memory is the largest resident set of the run, which for the large units is the Icarus compile, and most of each wall time is the compile. Up to four runs shared the machine.
 
 .. list-table::
    :header-rows: 1
@@ -511,55 +511,55 @@ The runs take their netlists from the ``make synth`` build of Synthesis, so the 
      - ``make gl-test GL_UNIT=<unit>``
    * - ``cpt_rst_sync``
      - 5
-     - pass, 11.0 min, 0.4 GB
-     - pass, 10.6 min, 0.4 GB
+     - pass, 0.4 min, 0.4 GB
+     - pass, 0.5 min, 0.4 GB
    * - ``cpt_axi``
-     - 4,082
-     - pass, 11.1 min, 0.4 GB
-     - pass, 7.1 min, 0.4 GB
+     - 4,369
+     - pass, 0.5 min, 0.4 GB
+     - pass, 0.5 min, 0.4 GB
    * - ``cpt_ret``
-     - 5,674
-     - pass, 9.7 min, 0.4 GB
-     - pass, 10.6 min, 0.4 GB
-   * - ``cpt_desc``
-     - 48,019
-     - pass, 7.6 min, 0.9 GB
-     - pass, 2.6 min, 1.0 GB
-   * - ``cpt_probe``
-     - 54,535
-     - pass, 12.7 min, 0.9 GB
-     - pass, 2.2 min, 0.9 GB (earlier build)
+     - 7,508
+     - pass, 0.5 min, 0.5 GB
+     - pass, 0.6 min, 0.5 GB
    * - ``cpt_req``
      - 57,068
-     - pass, 8.3 min, 0.9 GB
-     - pass, 2.0 min, 0.9 GB (earlier build)
+     - pass, 0.7 min, 0.9 GB
+     - pass, 0.9 min, 0.9 GB
+   * - ``cpt_desc``
+     - 59,032
+     - pass, 0.8 min, 1.1 GB
+     - pass, 1.1 min, 1.1 GB
+   * - ``cpt_probe``
+     - 67,413
+     - pass, 0.6 min, 1.0 GB
+     - pass, 0.8 min, 1.0 GB
    * - ``cpt_data``
-     - 218,383
-     - pass, 1.1 min, 2.3 GB
-     - pass, 2.0 min, 2.3 GB
+     - 227,074
+     - pass, 0.7 min, 2.4 GB
+     - pass, 0.9 min, 2.4 GB
    * - ``cpt_aniso``
-     - 346,811
-     - pass, 14.4 min, 3.7 GB
-     - pass, 11.5 min, 3.9 GB (earlier build)
+     - 350,186
+     - pass, 2.8 min, 3.8 GB
+     - pass, 3.0 min, 3.8 GB
    * - ``cpt_addr``
-     - 382,535
-     - pass, 8.0 min, 4.3 GB
-     - pass, 7.6 min, 4.3 GB
+     - 402,134
+     - pass, 3.0 min, 4.5 GB
+     - pass, 2.5 min, 4.5 GB
    * - ``cpt_cube``
-     - 398,185
-     - pass, 10.8 min, 4.5 GB
-     - pass, 6.4 min, 4.7 GB
+     - 404,824
+     - pass, 2.8 min, 4.6 GB
+     - pass, 3.4 min, 4.6 GB
    * - ``cpt_tag``
      - 405,446
-     - pass, 8.8 min, 4.6 GB
-     - pass, 35 min, 4.7 GB (earlier build)
+     - pass, 4.0 min, 4.6 GB
+     - pass, 5.2 min, 4.6 GB
    * - ``cpt_fmt``
      - 457,699
-     - pass, 8.6 min, 5.0 GB
-     - pass, 18.9 min, 5.0 GB
+     - pass, 3.4 min, 5.0 GB
+     - pass, 4.2 min, 5.0 GB
    * - ``cpt_filt``
      - 1,155,154
-     - pass, 27.1 min, 12.6 GB
-     - pass, 31.2 min, 12.6 GB
+     - pass, 6.2 min, 12.6 GB
+     - pass, 7.6 min, 12.6 GB (run alone)
 
-The whole linked netlist (3,533,597 cells) is not simulated. The Icarus builds of the ``cpt_filt``, ``cpt_tag`` and ``cpt_cube`` netlists take about 11 kB of memory per cell (12.6 GB at the peak for ``cpt_filt``), so the whole netlist would need about 40 GB, against 23 GB on this machine.
+The whole linked netlist (3,597,913 cells) is not simulated. The Icarus builds of the ``cpt_filt``, ``cpt_tag`` and ``cpt_cube`` netlists take about 11 kB of memory per cell (12.6 GB at the peak for ``cpt_filt``), so the whole netlist would need about 40 GB, against 23 GB on this machine.
