@@ -1,6 +1,7 @@
 import copy
 
 RESP_OKAY = 0
+RESP_EXOKAY = 1
 RESP_SLVERR = 2
 RESP_DECERR = 3
 
