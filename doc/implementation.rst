@@ -207,35 +207,31 @@ The constraints leave the synchronized reset untimed until its tree is built, so
 Parts
 ~~~~~
 
-The block is far past 40,000 cells, so it is laid out unit by unit, and ``PNR_RUNS`` (the default of ``make pnr``) holds at least one run for every unit. ``cpt_rst_sync``, ``cpt_axi`` and ``cpt_ret`` are laid out whole. The other units are past the roughly 30,000 cells that route in an hour, and none has a size parameter that would bring it under that, so each is laid out as parts, with the parameters that a part has inside the unit and its own ports constrained by the same SDC (``unit/module:PARAM=value,...`` in ``PNR_RUNS``). A part is the one that holds the unit's worst path in synthesis, or its macros where one part holds them.
+The block is far past 40,000 cells, so it is laid out unit by unit, and ``PNR_RUNS`` (the default of ``make pnr``) holds at least one run for every unit. ``cpt_rst_sync``, ``cpt_axi``, ``cpt_ret``, ``cpt_req``, ``cpt_desc`` and ``cpt_probe`` are laid out whole, so the queues of the last three have their producer and consumer inside the run and their macro pins are driven from the unit's own logic. The other units are past 200,000 cells and none has a size parameter that would bring it under what routes here, so each is laid out as parts, with the parameters that a part has inside the unit and its own ports constrained by the same SDC (``unit/module:PARAM=value,...`` in ``PNR_RUNS``). The parts are chosen so that every RAM array of the block is in a run, and each unit's worst synthesis path where a part can hold it.
 
 .. list-table::
    :header-rows: 1
 
    * - Unit
-     - Part laid out
-   * - ``cpt_req``
-     - one of its twelve fine-difference subtracters
+     - Parts laid out
    * - ``cpt_filt``
      - a term of an R32F lane
    * - ``cpt_cube``
      - a stage 1 cross-product block, and the cube queue (all 20 macros)
    * - ``cpt_aniso``
-     - one of the eight centre dividers, the largest replicated part (the worst path and the 23 macros sit in the shared delay RAM logic)
-   * - ``cpt_desc``
-     - the request queue (30 of its 42 macros)
-   * - ``cpt_probe``
-     - the quad queue (all 32 macros)
+     - one of the eight centre dividers, which holds the unit's worst path, and the delay RAM (``cpt_aniso_delay``, all 23 macros)
    * - ``cpt_data``
-     - the pending queue (36 of 292 macros), and one of its 16 data banks
+     - the pending queue (36 of its 292 macros), and one of its 16 data banks (``cpt_data_bank``, 16 macros), the module that all 16 instantiate with their tag bank and parity on tied ports
    * - ``cpt_addr``
-     - the probe fold of one lane
+     - the probe fold of one lane, and the pass queue (all 45 macros)
    * - ``cpt_tag``
      - one of its eight tag banks
    * - ``cpt_fmt``
      - one texel decoder
 
-A part's ports get the block's port budgets, which is more than its neighbours inside the unit take. ``cpt_rst_sync`` has a fixed 20 x 20 um die, because a core sized by utilization for two flops leaves no room between the tap cells. The probe fold of ``cpt_addr`` held the unit's worst path in an earlier synthesis and does not hold the present one (stage 4 to stage 5). No run holds that path, the hold misses of synthesis, the pass queue of ``cpt_addr`` or the delay RAM of ``cpt_aniso``, which has no module of its own, so those are not placed or routed at any size. The data bank run of ``cpt_data`` has not been made, so its 256 data bank macros are not placed or routed either. The request queue of ``cpt_desc``, the quad queue of ``cpt_probe`` and the pending queue of ``cpt_data`` are in failing runs only.
+A part's ports get the block's port budgets, which is more than its neighbours inside the unit take. ``cpt_rst_sync`` has a fixed 20 x 20 um die, because a core sized by utilization for two flops leaves no room between the tap cells. The worst synthesis path of ``cpt_aniso`` lies inside a centre divider. Those of ``cpt_filt``, ``cpt_cube`` and ``cpt_fmt`` start outside their part (at the unit's input or a stage register) and end in it, so the part's run holds the end of each with a port budget for its start. The worst path of ``cpt_data`` lies inside the pending queue, whose runs fail. Those of ``cpt_addr`` (stage 4 to stage 5 of a lane) and ``cpt_tag`` (the input buffer to the fill wait register of ``cpt_tag_fill``) are in no run, because no part smaller than the unit holds them. The macros of ``cpt_desc``, the pending queue, the pass queue and the delay RAM are in runs that fail (Runs that fail), those of ``cpt_probe`` in a run not yet made, and the other 15 data banks are instances of the one laid out.
+
+Before the whole-unit runs, one of the twelve fine-difference subtracters of ``cpt_req`` passed alone (``make pnr PNR_RUNS=cpt_req/cpt_fp32_sub``): 2,621 cells on 673 um2, setup +103.8 ps and +1,006.2 ps, hold +64.6 ps and +41.2 ps at WC and BC, no asynchronous reset pin, 0 DRC, 27.0 min and 2.0 GB.
 
 Runs
 ~~~~
@@ -267,39 +263,61 @@ The table has one row for each entry of ``PNR_RUNS``.
      - 0 (every net routed)
      - 5.0 min, 1.1 GB
      - ``make pnr PNR_RUNS=cpt_rst_sync``
-   * - ``cpt_req/cpt_fp32_sub``
-     - pass
-     - 2,621
-     - 0
-     - 673 um2
-     - +103.8 ps, +1,006.2 ps
-     - +64.6 ps, +41.2 ps
-     - none: no asynchronous reset pin in its RTL
-     - 0 (every net routed)
-     - 27.0 min, 2.0 GB
-     - ``make pnr PNR_RUNS=cpt_req/cpt_fp32_sub``
+   * - ``cpt_req``
+     - not finished: global routing passes, and detailed routing was stopped by the out-of-memory killer at 16.8 GB in its first optimization pass, with 10,639 violations left, while a synthesis ran beside it
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     - ``make pnr PNR_RUNS=cpt_req``
    * - ``cpt_axi``
      - pass
-     - 5,284
+     - 5,571
      - 0
-     - 1,431 um2
-     - +667.1 ps, +828.7 ps
-     - +43.0 ps, +27.9 ps
-     - +1,267.3 ps, +1,527.0 ps; +16.7 ps, +15.1 ps (386 reset pins)
+     - 1,499 um2
+     - +810.1 ps, +941.6 ps
+     - +32.5 ps, +22.7 ps
+     - +1,378.3 ps, +1,576.5 ps; +18.7 ps, +15.7 ps (393 reset pins)
      - 0 (every net routed)
-     - 24.4 min, 2.8 GB
+     - 10.5 min, 2.3 GB
      - ``make pnr PNR_RUNS=cpt_axi``
    * - ``cpt_ret``
-     - pass on the RTL before the queue write register, not laid out with it
-     - 6,823
+     - pass
+     - 8,782
      - 6
-     - 3,379 um2
-     - +743.3 ps, +903.7 ps
-     - +41.2 ps, +14.0 ps
-     - +1,593.0 ps, +1,688.7 ps; +26.3 ps, +22.0 ps (30 reset pins)
+     - 4,175 um2
+     - +684.2 ps, +928.5 ps
+     - +43.2 ps, +18.0 ps
+     - +1,561.9 ps, +1,664.2 ps; +26.4 ps, +19.2 ps (33 reset pins)
      - 0 (every net routed)
-     - 49.7 min, 3.3 GB
+     - 28.8 min, 5.5 GB
      - ``make pnr PNR_RUNS=cpt_ret``
+   * - ``cpt_desc``
+     - failed in two attempts: detailed placement (see Runs that fail)
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     - ``make pnr PNR_RUNS=cpt_desc``
+   * - ``cpt_probe``
+     - not run
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     - ``make pnr PNR_RUNS=cpt_probe``
    * - ``cpt_filt/cpt_filt_term`` (R32F parameters)
      - pass
      - 8,489
@@ -322,6 +340,17 @@ The table has one row for each entry of ``PNR_RUNS``.
      - 0 (every net routed)
      - 66.7 min, 4.4 GB
      - ``make pnr PNR_RUNS=cpt_cube/cpt_cube_cross``
+   * - ``cpt_cube/cpt_fifo_ram``
+     - pass
+     - 24,207
+     - 20
+     - 11,963 um2
+     - +679.9 ps, +1,230.7 ps
+     - +51.8 ps, +15.7 ps
+     - recovery +1,633.9 ps, +1,702.5 ps; removal +67.9 ps, +28.9 ps
+     - 0 (every net routed)
+     - 37.9 min, 8.9 GB
+     - ``make pnr PNR_RUNS=cpt_cube/cpt_fifo_ram:DEPTH=32,WIDTH=916``
    * - ``cpt_aniso/cpt_aniso_centre``
      - pass
      - 14,150
@@ -333,8 +362,8 @@ The table has one row for each entry of ``PNR_RUNS``.
      - 0 (every net routed)
      - 18.3 min, 5.7 GB
      - ``make pnr PNR_RUNS=cpt_aniso/cpt_aniso_centre``
-   * - ``cpt_desc/cpt_fifo_sliced``
-     - failed on the RTL before the queue write register (see Runs that fail)
+   * - ``cpt_aniso/cpt_aniso_delay``
+     - failed in two attempts: global routing congestion, then macro placement (see Runs that fail)
      -
      -
      -
@@ -343,20 +372,9 @@ The table has one row for each entry of ``PNR_RUNS``.
      -
      -
      -
-     - ``make pnr PNR_RUNS=cpt_desc/cpt_fifo_sliced:DEPTH=16,WIDTH=1321,SLICES=3``
-   * - ``cpt_probe/cpt_fifo_ram``
-     - failed on the RTL before the queue write register (see Runs that fail)
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     - ``make pnr PNR_RUNS=cpt_probe/cpt_fifo_ram:DEPTH=16,WIDTH=1429``
-   * - ``cpt_data/cpt_fifo_sliced``
-     - failed with the queue write register: clock tree synthesis stops at the flow's buffer limit after 7,113 hold buffers (40% utilization)
+     - ``make pnr PNR_RUNS=cpt_aniso/cpt_aniso_delay:WIDTH=1024``
+   * - ``cpt_data/cpt_fifo_sliced`` (pending queue)
+     - failed in two attempts: clock tree synthesis stops at the flow's hold buffer limit (see Runs that fail)
      -
      -
      -
@@ -367,15 +385,15 @@ The table has one row for each entry of ``PNR_RUNS``.
      -
      - ``make pnr PNR_RUNS=cpt_data/cpt_fifo_sliced:DEPTH=192,WIDTH=1149,SLICES=3``
    * - ``cpt_data/cpt_data_bank``
-     - not run
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
+     - pass
+     - 5,144
+     - 16
+     - 9,883 um2
+     - +345.2 ps, +696.6 ps
+     - +53.1 ps, +15.0 ps
+     - +1,703.7 ps, +1,727.7 ps; +30.1 ps, +17.7 ps (4 reset pins)
+     - 0 (every net routed)
+     - 14.6 min, 4.8 GB
      - ``make pnr PNR_RUNS=cpt_data/cpt_data_bank``
    * - ``cpt_addr/cpt_addr_probe_fold``
      - pass
@@ -388,6 +406,17 @@ The table has one row for each entry of ``PNR_RUNS``.
      - 0 (every net routed)
      - 84.8 min, 7.2 GB
      - ``make pnr PNR_RUNS=cpt_addr/cpt_addr_probe_fold``
+   * - ``cpt_addr/cpt_fifo_sliced`` (pass queue)
+     - failed: global routing ends with 1,243 overflowing edges at 40% (see Runs that fail)
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     - ``make pnr PNR_RUNS=cpt_addr/cpt_fifo_sliced:DEPTH=8,WIDTH=2049,SLICES=3``
    * - ``cpt_tag/cpt_tag_bank``
      - failed: setup at WC, the better of two runs (see Runs that fail)
      - 40,282
@@ -410,62 +439,51 @@ The table has one row for each entry of ``PNR_RUNS``.
      - 0 (every net routed)
      - 44.1 min, 6.9 GB
      - ``make pnr PNR_RUNS=cpt_fmt/cpt_fmt_texel``
-   * - ``cpt_cube/cpt_fifo_ram``
-     - pass
-     - 24,207
-     - 20
-     - 11,963 um2
-     - +679.9 ps, +1,230.7 ps
-     - +51.8 ps, +15.7 ps
-     - recovery +1,633.9 ps, +1,702.5 ps; removal +67.9 ps, +28.9 ps
-     - 0 (every net routed)
-     - 37.9 min, 8.9 GB
-     - ``make pnr PNR_RUNS=cpt_cube/cpt_fifo_ram:DEPTH=32,WIDTH=916``
 
-Cells are the placed standard cells less fillers, tap cells and decaps, so they include the buffers of layout. The flow time is the sum of the wall-clock times of the steps, which depend on the other load of the machine, so it is only a rough guide to the flow itself. The ``cpt_aniso`` run used ``NUM_CORES=8``. The runs of ``cpt_req``, ``cpt_filt`` and ``cpt_cube/cpt_cube_cross`` are not timed with the recovery and removal check, and their parts have no asynchronous reset pin in their RTL. The runs of ``cpt_aniso`` and ``cpt_fmt`` are timed under that check with ``PNR_STA_ONLY=1``. The worst setup path of ``cpt_axi`` is the combinational path from the input ``dr_valid`` to the output ``fr_ready``, which spends 60% of the cycle in the two port budgets.
+Cells are the placed standard cells less fillers, tap cells and decaps, so they include the buffers of layout. The flow time is the sum of the wall-clock times of the steps, which depend on the other load of the machine, so it is only a rough guide to the flow itself. The ``cpt_aniso`` run used ``NUM_CORES=8``. The runs of ``cpt_filt`` and ``cpt_cube/cpt_cube_cross`` are not timed with the recovery and removal check, and their parts have no asynchronous reset pin in their RTL. The runs of ``cpt_aniso`` and ``cpt_fmt`` are timed under that check with ``PNR_STA_ONLY=1``. The worst setup path of ``cpt_axi`` runs from the APB address input to a parameter register.
 
 Runs that fail
 ~~~~~~~~~~~~~~
 
-The three queue parts and the tag bank fail. Each queue part is a wide queue laid out alone (1,321, 1,429 and 1,149 bits), so over 2,300 of its port pins sit on the die edge, and most of its input ports drive macro data pins with a 20 ps minimum input delay against the 50 ps hold of the macros. The table lists the runs behind each result. ``cpt_desc`` and ``cpt_probe`` have not been run with the queue write register, and ``cpt_data`` has been run with it at one setting only.
+``cpt_desc`` whole, the pending queue of ``cpt_data``, the pass queue of ``cpt_addr``, the delay RAM of ``cpt_aniso`` and the tag bank fail. In ``cpt_desc`` the 42 macros stand close together and the wrappers tie every open mask pin of a macro high through a tie cell of its own beside the pin, and the legalizer finds no site within its reach for some of those cells and, with a longer reach, for some clock buffers. Each queue part is a wide queue laid out alone (1,149 and 2,049 bits), so thousands of port pins sit on its die edge and its input ports take the port budgets of the SDC. The macro placer packs the macros of the queue parts and of the delay RAM 4 um apart, and global routing overflows in and beside those arrays. The table lists every run of these parts on this revision.
 
 .. list-table::
    :header-rows: 1
 
    * - Run
-     - RTL
-     - Utilization and margins
+     - Utilization and settings
      - Result
-   * - ``cpt_desc/cpt_fifo_sliced``
-     - before the queue write register
+   * - ``cpt_desc``
      - 40%
-     - global routing ends with 409 overflowing edges (worst 9 horizontal, 6 vertical) beside the port pins
-   * - ``cpt_desc/cpt_fifo_sliced``
-     - before the queue write register
-     - 20%
-     - clock tree synthesis stops at the flow's buffer limit while repairing hold from the ports to the macro data pins (-25.8 ps after 4,672 buffers)
-   * - ``cpt_probe/cpt_fifo_ram``
-     - before the queue write register
-     - 30%
-     - global routing leaves 917 overflowing edges
-   * - ``cpt_probe/cpt_fifo_ram``
-     - before the queue write register
-     - 35%, hold margin 10 ps
-     - detailed routing unfinished: 9,253 violations after the first iteration, 2,213 after the second and 2,009 at 80% of the third, when the run was stopped after 133 minutes of detailed routing
-   * - ``cpt_data/cpt_fifo_sliced``
-     - with the queue write register
+     - detailed placement leaves 162 tie cells of macro mask pins unplaced (66,473 cells, 9.3 min, 1.4 GB)
+   * - ``cpt_desc``
+     - 40%, legalizer reach 2,000 sites and 400 rows
+     - placement passes, and the detailed placement of clock tree synthesis leaves 4 clock leaf buffers unplaced (67,745 cells, 13.9 min, 1.4 GB)
+   * - ``cpt_data/cpt_fifo_sliced`` (pending queue)
      - 40%
      - clock tree synthesis stops at the flow's buffer limit after 7,113 hold buffers
+   * - ``cpt_data/cpt_fifo_sliced`` (pending queue)
+     - 50%, hold margin 5 ps
+     - clock tree synthesis stops at the flow's buffer limit after 6,958 hold buffers. All 1,840 endpoints short of hold are macro write data pins, -185.9 ps at worst before repair and -88.8 ps after it, with separate clock trees for the 72 macro clock pins and the 4,713 flops (32,335 cells, 5.7 min, 0.9 GB)
+   * - ``cpt_addr/cpt_fifo_sliced`` (pass queue)
+     - 40%
+     - global routing ends with 1,243 overflowing edges (worst 6 horizontal, 10 vertical), inside and at the inner edges of its two macro arrays, after 6,982 hold buffers at clock tree synthesis (58,884 cells, 49.2 min, 1.6 GB)
+   * - ``cpt_aniso/cpt_aniso_delay``
+     - 40%
+     - global routing ends with 438 overflowing edges in the two rows of macros, after 1,399 hold buffers at clock tree synthesis (7,934 cells, 5.8 min, 0.6 GB)
+   * - ``cpt_aniso/cpt_aniso_delay``
+     - 30%, 4 um horizontal macro halo
+     - the macro placer finds no valid tiling of the 23 macros (MPL-0003)
    * - ``cpt_tag/cpt_tag_bank``
-     - this revision
      - 40%
      - every net routed with 0 DRC, 40,649 cells on 11,869 um2, setup -24.0 ps at WC (60.7 min, 12.2 GB)
    * - ``cpt_tag/cpt_tag_bank``
-     - this revision
      - 55%, setup repair margin 40 ps
      - every net routed with 0 DRC, setup -1.1 ps at WC (the row of the table above)
 
-Synthesized alone by ``make synth-unit UNIT=<run>`` and timed against the port budgets, these parts and the tag bank meet setup at the slow corner.
+The data bank part failed twice in the legalization that follows global routing, on 2 buffers of slew repair each time, at a 2 um macro halo. Its macro placement leaves no rows between the macros at that halo, and a row of macros along the die edge is deeper than the legalizer's reach. It passes with a 4 um horizontal halo, which ``syn/run_pnr.sh`` sets for it.
+
+Synthesized alone by ``make synth-unit UNIT=<run>`` and timed against the port budgets, these parts and the tag bank meet setup at the slow corner. The queue figures are from the RTL before the queue write register.
 
 .. list-table::
    :header-rows: 1

@@ -51,7 +51,7 @@ Verilator 5.052 (with `verilator_coverage`), slang, Yosys 0.69 with `yosys-smtbm
 
 ## Measured results
 
-Targets are those of the specification. Targets of latency, time and error are maxima, and the others minima. The test plan names the test behind each figure of `make test`, and the implementation chapter gives the method and the full figures of every synthesis, layout and gate-level run. Layout is done unit by unit, because the block is far past 40,000 cells, and every unit but `cpt_rst_sync`, `cpt_axi` and `cpt_ret` is laid out as parts. A layout run passes when every net is routed with no DRC violation and no setup, hold, recovery or removal slack is negative at WC or BC. A layout line gives the worst setup and hold slack of the two corners, and a gate-level line the results of `make gl-reset` and `make gl-test`. ¹ marks a figure measured on the RTL before the queue write register, and ² a stream run on an earlier build with the same reuse key.
+Targets are those of the specification. Targets of latency, time and error are maxima, and the others minima. The test plan names the test behind each figure of `make test`, and the implementation chapter gives the method and the full figures of every synthesis, layout and gate-level run. Layout is done unit by unit, because the block is far past 40,000 cells, and six units are laid out whole and the other seven as parts. A layout run passes when every net is routed with no DRC violation and no setup, hold, recovery or removal slack is negative at WC or BC. A layout line gives the worst setup and hold slack of the two corners, and a gate-level line the results of `make gl-reset` and `make gl-test`.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
@@ -77,39 +77,29 @@ Targets are those of the specification. Targets of latency, time and error are m
 | Mutants | every row killed, proved equivalent or waived (at most two) | 65 rows in force: 54 killed, 9 proved equivalent, 2 waived | `make mutants` |
 | CI run from a clean clone, 2 cores | 120 minutes | 1,353 s (23 minutes), passed on 2486419 with no other job of the project running. Steps: lint 27 s, elab 19 s, formal 319 s, test 403 s, coverage 0 s, mutants 578 s | `env HOME= taskset -c 0,1 .ci/run` |
 | CI run from a clean clone, 8 cores | about 30 minutes (aim) | 1,531 s, passed on 14ed248 with no other job running. Steps: test 656 s, lint, elab and formal beside it 1,038 s, mutants 468 s | `env HOME= .ci/run` |
-| Synthesis, cells of the whole block | none | 3,533,597¹ | `make synth` |
-| Synthesis, RAM macros | none | 460 (the same run) | `make synth` |
-| Synthesis, worst setup slack at WC | 0 ps | +110.9 ps, `cpt_addr` stage 4 to stage 5 (the same run) | `make synth` |
-| Synthesis, worst hold slack at BC | 0 ps | -1.9 ps before hold repair (the same run) | `make synth` |
+| Synthesis, cells of the whole block | none | 3,597,913 | `make synth` |
+| Synthesis, RAM macros | none | 460 | `make synth` |
+| Synthesis, worst setup slack at WC | 0 ps | +110.9 ps, `cpt_addr` stage 4 to stage 5 | `make synth` |
+| Synthesis, worst hold slack at BC | 0 ps | -2.0 ps before hold repair, the delay RAM write register to its macro | `make synth` |
 | Synthesis, worst setup slack at WC of the six units with a RAM-backed queue, each alone | 0 ps | +110.9 ps (`cpt_addr`), every unit positive | `make synth-unit UNIT=<unit>` |
-| Layout `cpt_rst_sync` | pass | pass, +2,360.3 ps, +34.2 ps | `make pnr PNR_RUNS=cpt_rst_sync` |
-| Layout `cpt_req`, one of 12 subtracters | pass | pass, +103.8 ps, +41.2 ps | `make pnr PNR_RUNS=cpt_req/cpt_fp32_sub` |
-| Layout `cpt_axi` | pass | pass, +667.1 ps, +27.9 ps | `make pnr PNR_RUNS=cpt_axi` |
-| Layout `cpt_ret` | pass | pass¹, +743.3 ps, +14.0 ps, not laid out with the queue write register | `make pnr PNR_RUNS=cpt_ret` |
+| Layout `cpt_rst_sync` whole | pass | pass, +2,360.3 ps, +34.2 ps | `make pnr PNR_RUNS=cpt_rst_sync` |
+| Layout `cpt_req` whole | pass | not finished, detailed routing stopped by the out-of-memory killer | `make pnr PNR_RUNS=cpt_req` |
+| Layout `cpt_axi` whole | pass | pass, +810.1 ps, +22.7 ps | `make pnr PNR_RUNS=cpt_axi` |
+| Layout `cpt_ret` whole | pass | pass, +684.2 ps, +18.0 ps | `make pnr PNR_RUNS=cpt_ret` |
+| Layout `cpt_desc` whole | pass | failed in two attempts, detailed placement | `make pnr PNR_RUNS=cpt_desc` |
+| Layout `cpt_probe` whole | pass | not run | `make pnr PNR_RUNS=cpt_probe` |
 | Layout `cpt_filt`, a term of an R32F lane | pass | pass, +273.5 ps, +29.1 ps | `make pnr PNR_RUNS=cpt_filt/cpt_filt_term:EXP_W=8,MANT_W=23,KEEP_SUBNORMAL=0,LOW_W=17` |
 | Layout `cpt_cube`, a cross-product block | pass | pass, +192.0 ps, +35.5 ps | `make pnr PNR_RUNS=cpt_cube/cpt_cube_cross` |
 | Layout `cpt_cube`, cube queue | pass | pass, +679.9 ps, +15.7 ps | `make pnr PNR_RUNS=cpt_cube/cpt_fifo_ram:DEPTH=32,WIDTH=916` |
 | Layout `cpt_aniso`, one of 8 centre dividers | pass | pass, +222.8 ps, +38.6 ps | `make pnr PNR_RUNS=cpt_aniso/cpt_aniso_centre` |
-| Layout `cpt_desc`, request queue | pass | failed¹ (routing congestion at 40%, hold repair at 20% utilization), not run with the queue write register | `make pnr PNR_RUNS=cpt_desc/cpt_fifo_sliced:DEPTH=16,WIDTH=1321,SLICES=3` |
-| Layout `cpt_probe`, quad queue | pass | failed¹ (routing congestion at 30%, detailed routing unfinished at 35%), not run with the queue write register | `make pnr PNR_RUNS=cpt_probe/cpt_fifo_ram:DEPTH=16,WIDTH=1429` |
-| Layout `cpt_data`, pending queue | pass | failed (hold buffer limit at clock tree synthesis, 7,113 buffers, 40% utilization) | `make pnr PNR_RUNS=cpt_data/cpt_fifo_sliced:DEPTH=192,WIDTH=1149,SLICES=3` |
-| Layout `cpt_data`, one of 16 data banks | pass | not run | `make pnr PNR_RUNS=cpt_data/cpt_data_bank` |
+| Layout `cpt_aniso`, delay RAM | pass | failed in two attempts, global routing congestion, then macro placement | `make pnr PNR_RUNS=cpt_aniso/cpt_aniso_delay:WIDTH=1024` |
+| Layout `cpt_data`, pending queue | pass | failed in two attempts, hold buffer limit at clock tree synthesis | `make pnr PNR_RUNS=cpt_data/cpt_fifo_sliced:DEPTH=192,WIDTH=1149,SLICES=3` |
+| Layout `cpt_data`, one of 16 data banks | pass | pass, +345.2 ps, +15.0 ps | `make pnr PNR_RUNS=cpt_data/cpt_data_bank` |
 | Layout `cpt_addr`, probe fold of one lane | pass | pass, +170.1 ps, +21.7 ps | `make pnr PNR_RUNS=cpt_addr/cpt_addr_probe_fold` |
+| Layout `cpt_addr`, pass queue | pass | failed, global routing congestion (one attempt) | `make pnr PNR_RUNS=cpt_addr/cpt_fifo_sliced:DEPTH=8,WIDTH=2049,SLICES=3` |
 | Layout `cpt_tag`, one of 8 tag banks | pass | failed, -1.1 ps at WC (the better of two runs), +37.3 ps | `make pnr PNR_RUNS=cpt_tag/cpt_tag_bank CPT_FLOW_ARGS="CORE_UTILIZATION=55 SETUP_SLACK_MARGIN=40"` |
 | Layout `cpt_fmt`, one of 32 texel decoders | pass | pass, +121.0 ps, +32.7 ps | `make pnr PNR_RUNS=cpt_fmt/cpt_fmt_texel` |
-| Gate level `cpt_rst_sync` | pass | pass, pass | `make gl-reset gl-test GL_UNIT=cpt_rst_sync` |
-| Gate level `cpt_axi` | pass | pass, pass | `make gl-reset gl-test GL_UNIT=cpt_axi` |
-| Gate level `cpt_ret` | pass | pass¹, pass¹ | `make gl-reset gl-test GL_UNIT=cpt_ret` |
-| Gate level `cpt_desc` | pass | pass¹, pass¹ | `make gl-reset gl-test GL_UNIT=cpt_desc` |
-| Gate level `cpt_probe` | pass | pass¹, pass¹ ² | `make gl-reset gl-test GL_UNIT=cpt_probe` |
-| Gate level `cpt_req` | pass | pass, pass² | `make gl-reset gl-test GL_UNIT=cpt_req` |
-| Gate level `cpt_data` | pass | pass¹, pass¹ | `make gl-reset gl-test GL_UNIT=cpt_data` |
-| Gate level `cpt_aniso` | pass | pass, pass² | `make gl-reset gl-test GL_UNIT=cpt_aniso` |
-| Gate level `cpt_addr` | pass | pass¹, pass¹ | `make gl-reset gl-test GL_UNIT=cpt_addr` |
-| Gate level `cpt_cube` | pass | pass¹, pass¹ | `make gl-reset gl-test GL_UNIT=cpt_cube` |
-| Gate level `cpt_tag` | pass | pass, pass² | `make gl-reset gl-test GL_UNIT=cpt_tag` |
-| Gate level `cpt_fmt` | pass | pass, pass | `make gl-reset gl-test GL_UNIT=cpt_fmt` |
-| Gate level `cpt_filt` | pass | pass, pass | `make gl-reset gl-test GL_UNIT=cpt_filt` |
+| Gate level, each of the 13 units in place of its RTL | pass | every unit passes `make gl-reset` and `make gl-test` | `make gl-reset gl-test GL_UNIT=<unit>` |
 | Gate level, whole `cpt_top` | pass | not run | `make gl-reset gl-test` |
 
 ## Known issues
@@ -132,21 +122,21 @@ Each line is a failing or missing check, a missed figure or a weakness, with its
 
 ### Synthesis, layout and gate level (Implementation)
 
-- `make synth` misses hold at BC by 1.9 ps, because hold is repaired only in layout and no layout run holds that path.
-- Units timed alone miss hold at macro data pins by up to 15.6 ps¹, for the same reason.
-- The hold of `cpt_addr` alone (-1.9 ps¹) predates its present probe fold, which is timed only with the queue write register (-1.6 ps).
+- `make synth` misses hold at BC by 2.0 ps, from the delay RAM write register to its macro, because hold is repaired only in layout.
+- Units timed alone miss hold at macro data pins by up to 15.6 ps, measured before the queue write register, for the same reason.
+- The hold of `cpt_addr` alone (-1.9 ps) predates its present probe fold, which is timed only with the queue write register (-1.6 ps).
 - Synthesis uses the area mapping, because the timing mapping does not finish `cpt_tag` or `cpt_filt` in 90 minutes.
 - The synthesis reuse key finds sources by a text scan of instantiations, so a source read otherwise does not change it.
 - `cpt_aniso` and `cpt_fmt` are large, because of eight exact centre dividers and of BC decode, sRGB tables and weight products.
 - The `cpt_addr` pass queue leaves three quarters of its 45 macros' rows unused, because its 2,049-bit entry sets the count.
-- Ten of the thirteen units are laid out only in part, because they are too large to route here.
-- The `cpt_desc` and `cpt_probe` queue runs fail¹, because a wide queue alone has over 2,300 edge pins and ports that drive macro data pins.
-- `cpt_desc`, `cpt_probe` and `cpt_req` are not laid out whole, the data bank, pending queue, pass queue and delay RAM are in no passing run, and the `cpt_aniso` delay RAM has no module of its own, because the layout by parts is not finished.
+- Seven of the thirteen units are laid out only in parts, because they are too large to route here.
+- `cpt_desc` whole fails detailed placement in two attempts, because its 42 macros stand close and each open mask pin has a tie cell beside it.
+- `cpt_req` whole has not finished and `cpt_probe` whole has not run, because each needs about 18 GB of the 23 GB here for over an hour with nothing beside it.
+- The pending queue of `cpt_data` fails hold repair in two attempts and the pass queue of `cpt_addr` fails global routing in one, because a wide queue alone puts its ports on the die edge under the port budgets of the SDC.
+- The delay RAM part of `cpt_aniso` fails in two attempts, global routing between its closely packed macros and then macro placement with a wider halo, so the hold path of `make synth` is in no passing run.
 - The tag bank misses setup at WC by 1.1 ps from the input `lk_set_oh` to the output `lk_vic_way`, because a part alone gives each port 30% of the cycle where its neighbours take less.
-- The block synthesis, the gate-level runs of the six queue units and the `cpt_ret` layout predate the queue write register, because they need long runs that this revision has not had.
-- The `cpt_data` pending queue fails hold repair, because its 1,149 input ports take the port budgets of the SDC. With the write register it has been run at one setting only.
 - The write register drives macro write data with 48.4 ps clock-to-output against the 50 ps hold of `fakeregfile_32x46`, so units alone miss hold by 1.6 ps until layout.
-- No layout run holds the worst synthesis path (`cpt_addr`, stage 4 to 5), because its part was chosen by an earlier worst path.
+- No layout run holds the worst synthesis path of `cpt_addr` (stage 4 to 5) or of `cpt_tag`, because no part smaller than the unit holds them.
 - The whole netlist is not simulated, because its Icarus build needs about 40 GB of the 23 GB here.
 
 ### Verification (Test plan, Limits of the checks, and Cache protocol, Murphi models)
