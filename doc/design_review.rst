@@ -267,7 +267,7 @@ For layout, every RAM-backed queue writes its macros from a write register insid
    * - A ``cpt_ret`` proof that rebuilds the return queue from the macro model's array alone misses the entry just pushed while it waits in the write register, and fails. Mutant miters that read the queue and list only its flops as matching state miss the write and forward registers.
      - moderate
      - The ``cpt_ret`` proof takes the newest RAM entry from the write register while its enable is set, and the read in flight from the forward register while ``fwd_sel_q`` is set. Its invariants hold the read enable equal to a non-zero RAM count, and a set write enable to a RAM entry whose row is one behind the write pointer. The miters compare the write register, the forward register and the read enable of both copies as state. Their cut stays at the macro read data, so the forward path is part of each proof and only the macro contents are taken as equal, which the compared write registers justify.
-     - ``make formal`` (``cpt_ret``, ``cpt_desc_ready`` and every task that reads ``cpt_fifo_ram.v``); the mutant proofs of m02, m28, m56, m66 and m72 (``scripts/mutants.py prove``), and the ``masked_lane`` miter of m21
+     - ``make formal`` (``cpt_ret``, ``cpt_desc_ready`` and every task that reads ``cpt_fifo_ram.v``, with those of ``formal/long.txt`` in ``make formal-long``); the mutant proofs of m02, m28, m56, m66 and m72 (``scripts/mutants.py prove``), and the ``masked_lane`` miter of m21
 
 Also checked and found sound: count and full include the entry in the write register, because the RAM count moves at the push, so the empty-queue bypass cannot overtake it and a queue of ``DEPTH`` entries still holds ``DEPTH``; no push is taken at full; the slices of ``cpt_fifo_sliced`` keep their own write and forward registers and stay in step; a reset clears the write enable with the pointers; the hit path passes an empty queue through its flop head and does not see the write register.
 
@@ -298,7 +298,7 @@ This review covers two changes that give a macro array of unit-level code a modu
      - ``cpt_data_line:prove`` (``make formal``); ``test_fill_rows_every_class`` of the ``data`` unit testbench against the model
    * - The plan's text names 292 data macros where its Storage table names 256, and a column wrapper of 64 x 64 bits is exactly at the size below which an array stays in flops.
      - note
-     - 256 ``fakeregfile_64x64`` are the data banks (16 per ``cpt_data_bank``) and 36 ``fakeregfile_32x46`` the pending queue, 292 in ``cpt_data``. Every ``cpt_ram_1r1w`` instance is built of macros whatever its size.
+     - 256 ``fakeregfile_64x64`` are the data banks (16 per ``cpt_data_bank``) and 36 ``fakeregfile_128x64`` the pending queue, 292 in ``cpt_data``. Every ``cpt_ram_1r1w`` instance is built of macros whatever its size.
      - ``make synth`` (the macro count per unit, and the check that no array is mapped to flops)
    * - Only the write pins of the part are driven from flops inside it. The read enables are decoded from the head pass at its ports and the read rows come from its ports.
      - note

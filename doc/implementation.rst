@@ -26,7 +26,7 @@ Every port of the block, and of a unit or part synthesized or laid out alone, ha
    * - Hold corner
      - BC
 
-Port delays are taken from the clock at one register of the design, which is the ideal edge before clock tree synthesis and the insertion delay of the tree after it, because the neighbours of the block sit on the same tree. With port delays taken from the ideal clock instead, clock tree synthesis of ``cpt_ret`` finds 1,081 hold endpoints at up to -167 ps and stops at the flow's buffer limit. Before placement only data pins are timed. Recovery and removal at the asynchronous reset pins are left out of synthesis, and paths from ``rst_n`` and through the unbuffered ``rst_sync_n`` are false paths, because the reset tree is built only in layout.
+Port delays are taken from the clock at one register of the design, which is the ideal edge before clock tree synthesis and the insertion delay of the tree after it, because the neighbours of the block sit on the same tree. Port delays taken from the ideal clock would leave the hold of every input path short by the insertion delay, which hold repair at clock tree synthesis cannot buy back within the flow's buffer limit. Before placement only data pins are timed. Recovery and removal at the asynchronous reset pins are left out of synthesis, and paths from ``rst_n`` and through the unbuffered ``rst_sync_n`` are false paths, because the reset tree is built only in layout.
 
 Synthesis
 ---------
@@ -187,9 +187,7 @@ The six units that hold a RAM-backed queue are also synthesized alone with the q
      - stage 4 texel index to stage 5 line address
      - -1.6 ps
 
-Every input pin of every queue macro in these six units has one start point, ``rd_en_q``, ``rd_ptr_q``, ``wr_en_q``, ``wr_addr_q`` or ``wr_data_q`` of its wrapper, with at most an inverter or a row select gate between, and the write masks are constants (traced with OpenSTA on the netlists). The read enable of the quad queue of ``cpt_probe``, the worst path of that unit in the block build, has +1,336.7 ps. A write register flop drives its macro's write data pin directly, with 48.4 ps clock-to-output against the 50 ps hold of ``fakeregfile_32x46``, so these units miss hold by 1.6 ps before layout repairs it. In ``cpt_desc`` alone the port ``dd_data`` drives a descriptor cache macro with no gate between and misses hold by 10.7 ps.
-
-On the RTL before the queue write register, units timed alone against their own port delays miss hold where a port or flop drives a macro data pin with no gate between, ``cpt_data`` by 15.6 ps, ``cpt_addr`` by 1.9 ps and ``cpt_cube`` by 1.4 ps (``make synth-unit UNIT=<unit>``). The ``cpt_addr`` figure also predates the present form of its probe fold. Hold is repaired in layout.
+Every input pin of every queue macro in these six units has one start point, ``rd_en_q``, ``rd_ptr_q``, ``wr_en_q``, ``wr_addr_q`` or ``wr_data_q`` of its wrapper, with at most an inverter or a row select gate between, and the write masks are constants (traced with OpenSTA on the netlists). The read enable of the quad queue of ``cpt_probe`` has +1,336.7 ps. A write register flop drives its macro's write data pin directly, with 48.4 ps clock-to-output against the 50 ps hold of ``fakeregfile_32x46``, so four of the six units miss hold by 1.6 ps before layout repairs it, and ``cpt_data`` meets it. In ``cpt_desc`` alone the port ``dd_data`` drives a descriptor cache macro with no gate between and misses hold by 10.7 ps.
 
 Most of ``cpt_aniso`` is its eight exact centre dividers. The 32 texel decoders of ``cpt_fmt`` share one set of normalizers per decoder across formats, but most of the unit is the BC decoders, the sRGB tables and the weight products.
 
@@ -207,7 +205,7 @@ The constraints leave the synchronized reset untimed until its tree is built, so
 Parts
 ~~~~~
 
-The block is far past 40,000 cells, so it is laid out unit by unit, and ``PNR_RUNS`` (the default of ``make pnr``) holds at least one run for every unit. ``cpt_rst_sync``, ``cpt_axi``, ``cpt_ret``, ``cpt_req``, ``cpt_desc`` and ``cpt_probe`` are laid out whole, so the queues of the last three have their producer and consumer inside the run and their macro pins are driven from the unit's own logic. The other units are past 200,000 cells and none has a size parameter that would bring it under what routes here, so each is laid out as parts, with the parameters that a part has inside the unit and its own ports constrained by the same SDC (``unit/module:PARAM=value,...`` in ``PNR_RUNS``). The parts are chosen so that every RAM array of the block is in a run, and each unit's worst synthesis path where a part can hold it.
+The block is far past 40,000 cells, so it is laid out unit by unit, and ``PNR_RUNS`` (the default of ``make pnr``) holds at least one run for every unit. ``PNR_RUNS`` lays out six units whole (``cpt_rst_sync``, ``cpt_axi``, ``cpt_ret``, ``cpt_req``, ``cpt_desc`` and ``cpt_probe``), so the queues of ``cpt_ret``, ``cpt_desc`` and ``cpt_probe`` have their producer and consumer inside the run and their macro pins are driven from the unit's own logic. A whole-unit run of about 60,000 cells takes about 17 GB of the 23 GB of this machine for over an hour: ``cpt_req`` reached 16.8 GB in detailed routing, where the out-of-memory killer stopped it with a synthesis beside it, and ``cpt_probe`` (67,413 cells in synthesis) has not been run, because no such time with the machine to itself was left. The other units are past 200,000 cells and none has a size parameter that would bring it under what routes here, so each is laid out as parts, with the parameters that a part has inside the unit and its own ports constrained by the same SDC (``unit/module:PARAM=value,...`` in ``PNR_RUNS``). The parts are chosen so that every RAM array of the block is in a run, and each unit's worst synthesis path where a part can hold it.
 
 .. list-table::
    :header-rows: 1
@@ -229,9 +227,9 @@ The block is far past 40,000 cells, so it is laid out unit by unit, and ``PNR_RU
    * - ``cpt_fmt``
      - one texel decoder
 
-A part's ports get the block's port budgets, which is more than its neighbours inside the unit take. ``cpt_rst_sync`` has a fixed 20 x 20 um die, because a core sized by utilization for two flops leaves no room between the tap cells. The worst synthesis path of ``cpt_aniso`` lies inside a centre divider. Those of ``cpt_filt``, ``cpt_cube`` and ``cpt_fmt`` start outside their part (at the unit's input or a stage register) and end in it, so the part's run holds the end of each with a port budget for its start. The worst path of ``cpt_data`` lies inside the pending queue, whose runs fail. Those of ``cpt_addr`` (stage 4 to stage 5 of a lane) and ``cpt_tag`` (the input buffer to the fill wait register of ``cpt_tag_fill``) are in no run, because no part smaller than the unit holds them. The macros of ``cpt_desc``, the pending queue, the pass queue and the delay RAM are in runs that fail (Runs that fail), those of ``cpt_probe`` in a run not yet made, and the other 15 data banks are instances of the one laid out.
+A part's ports get the block's port budgets, which is more than its neighbours inside the unit take. ``cpt_rst_sync`` has a fixed 20 x 20 um die, because a core sized by utilization for two flops leaves no room between the tap cells. The worst synthesis path of ``cpt_aniso`` lies inside a centre divider. Those of ``cpt_filt``, ``cpt_cube`` and ``cpt_fmt`` start outside their part (at the unit's input or a stage register) and end in it, so the part's run holds the end of each with a port budget for its start. The worst path of ``cpt_data`` lies inside the pending queue, whose runs fail. Those of ``cpt_addr`` (stage 4 to stage 5 of a lane) and ``cpt_tag`` (the input buffer to the fill wait register of ``cpt_tag_fill``) are in no run, because no part smaller than the unit holds them. The macros of ``cpt_desc``, the pending queue, the pass queue and the delay RAM are in runs that fail (Runs that fail), those of ``cpt_probe`` in a run that has not been made, and the other 15 data banks are instances of the one laid out.
 
-Before the whole-unit runs, one of the twelve fine-difference subtracters of ``cpt_req`` passed alone (``make pnr PNR_RUNS=cpt_req/cpt_fp32_sub``): 2,621 cells on 673 um2, setup +103.8 ps and +1,006.2 ps, hold +64.6 ps and +41.2 ps at WC and BC, no asynchronous reset pin, 0 DRC, 27.0 min and 2.0 GB.
+One of the twelve fine-difference subtracters of ``cpt_req`` also passes alone (``make pnr PNR_RUNS=cpt_req/cpt_fp32_sub``, measured on an earlier revision): 2,621 cells on 673 um2, setup +103.8 ps and +1,006.2 ps, hold +64.6 ps and +41.2 ps at WC and BC, no asynchronous reset pin, 0 DRC, 27.0 min and 2.0 GB.
 
 Runs
 ~~~~
@@ -440,12 +438,12 @@ The table has one row for each entry of ``PNR_RUNS``.
      - 44.1 min, 6.9 GB
      - ``make pnr PNR_RUNS=cpt_fmt/cpt_fmt_texel``
 
-Cells are the placed standard cells less fillers, tap cells and decaps, so they include the buffers of layout. The flow time is the sum of the wall-clock times of the steps, which depend on the other load of the machine, so it is only a rough guide to the flow itself. The ``cpt_aniso`` run used ``NUM_CORES=8``. The runs of ``cpt_filt`` and ``cpt_cube/cpt_cube_cross`` are not timed with the recovery and removal check, and their parts have no asynchronous reset pin in their RTL. The runs of ``cpt_aniso`` and ``cpt_fmt`` are timed under that check with ``PNR_STA_ONLY=1``. The worst setup path of ``cpt_axi`` runs from the APB address input to a parameter register.
+Cells are the placed standard cells less fillers, tap cells and decaps, so they include the buffers of layout. The flow time is the sum of the wall-clock times of the steps, which depend on the other load of the machine, so it is only a rough guide to the flow itself. The ``cpt_aniso/cpt_aniso_centre`` run used ``NUM_CORES=8``. The parts of ``cpt_filt``, ``cpt_cube/cpt_cube_cross``, ``cpt_aniso/cpt_aniso_centre``, ``cpt_addr/cpt_addr_probe_fold`` and ``cpt_fmt`` have no asynchronous reset pin in their RTL. The worst setup path of ``cpt_axi`` runs from the APB address input to a parameter register.
 
 Runs that fail
 ~~~~~~~~~~~~~~
 
-``cpt_desc`` whole, the pending queue of ``cpt_data``, the pass queue of ``cpt_addr``, the delay RAM of ``cpt_aniso`` and the tag bank fail. In ``cpt_desc`` the 42 macros stand close together and the wrappers tie every open mask pin of a macro high through a tie cell of its own beside the pin, and the legalizer finds no site within its reach for some of those cells and, with a longer reach, for some clock buffers. Each queue part is a wide queue laid out alone (1,149 and 2,049 bits), so thousands of port pins sit on its die edge and its input ports take the port budgets of the SDC. The macro placer packs the macros of the queue parts and of the delay RAM 4 um apart, and global routing overflows in and beside those arrays. The table lists every run of these parts on this revision.
+``cpt_desc`` whole, the pending queue of ``cpt_data``, the pass queue of ``cpt_addr``, the delay RAM of ``cpt_aniso`` and the tag bank fail. In ``cpt_desc`` the 42 macros stand close together and the wrappers tie every open mask pin of a macro high through a tie cell of its own beside the pin, and the legalizer finds no site within its reach for some of those cells and, with a longer reach, for some clock buffers. Each queue part is a wide queue laid out alone (1,149 and 2,049 bits), so thousands of port pins sit on its die edge and its input ports take the port budgets of the SDC. The macro placer packs the macros of the queue parts and of the delay RAM 4 um apart, and global routing overflows in and beside those arrays. The table lists every run of these parts on this revision. Each runs as ``make pnr PNR_RUNS=<run>``, with the utilization and margins of its row passed as ``CPT_FLOW_ARGS`` (``CORE_UTILIZATION``, ``HOLD_SLACK_MARGIN``, ``SETUP_SLACK_MARGIN``), except the legalizer reach of ``cpt_desc`` and the macro halo of the delay RAM, which were set in ``syn/run_pnr.sh`` for their run.
 
 .. list-table::
    :header-rows: 1
@@ -481,7 +479,7 @@ Runs that fail
      - 55%, setup repair margin 40 ps
      - every net routed with 0 DRC, setup -1.1 ps at WC (the row of the table above)
 
-The data bank part failed twice in the legalization that follows global routing, on 2 buffers of slew repair each time, at a 2 um macro halo. Its macro placement leaves no rows between the macros at that halo, and a row of macros along the die edge is deeper than the legalizer's reach. It passes with a 4 um horizontal halo, which ``syn/run_pnr.sh`` sets for it.
+The data bank part is laid out with a 4 um horizontal macro halo, which ``syn/run_pnr.sh`` sets for it. At the default 2 um halo its macro placement leaves no rows between the macros, a row of macros along the die edge is deeper than the reach of the legalizer that follows global routing, and that legalizer cannot place the buffers of slew repair beside the macro pins.
 
 Synthesized alone by ``make synth-unit UNIT=<run>`` and timed against the port budgets, these parts and the tag bank meet setup at the slow corner. The queue figures are from the RTL before the queue write register.
 

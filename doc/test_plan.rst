@@ -25,7 +25,7 @@ Capraia-TMU is tested at the top level against the Python reference model (``dv/
      - line, branch and cover-point report of the runs of ``make test`` (``make coverage`` runs ``make test`` first)
      - yes
    * - ``make formal``
-     - the 56 proofs of ``formal/`` that ``formal/long.txt`` does not list
+     - the 58 proofs of ``formal/`` that ``formal/long.txt`` does not list
      - yes
    * - ``make mutants``
      - every row of ``dv/mutants.tsv`` on its own copy of the RTL
@@ -34,7 +34,7 @@ Capraia-TMU is tested at the top level against the Python reference model (``dv/
      - ``make test`` with the random tests at their long lengths
      - no
    * - ``make formal-long``
-     - the 43 proofs of ``formal/long.txt``
+     - the 46 proofs of ``formal/long.txt``
      - no
    * - ``make model``
      - the Murphi models of the texel cache protocol
@@ -1040,7 +1040,7 @@ The cover points are ``cover property`` statements in ``rtl/checkers/cpt_cover.s
 Formal
 ------
 
-``make formal`` runs the 58 SymbiYosys proofs of ``formal/`` that ``formal/long.txt`` does not list, and ``make formal-long`` runs the 46 that it lists, outside CI. ``formal/long.txt`` gives each of those its reason and last time. Both targets run two proofs at a time, the longest first, and print one line per proof with its result, time, engine and depth. Any result other than a pass fails: a counterexample, an error, an induction that does not close, an unreached cover, or a proof stopped after ``FORMAL_TIMEOUT`` seconds (5,400 by default, a guard against a hung solver). In a clean-clone CI run ``make formal`` passed in 1,188 s beside ``make test``.
+``make formal`` runs the 58 SymbiYosys proofs of ``formal/`` that ``formal/long.txt`` does not list, and ``make formal-long`` runs the 46 that it lists, outside CI. ``formal/long.txt`` gives each of those its reason and last time. Both targets run two proofs at a time, the longest first, and print one line per proof with its result, time, engine and depth. Any result other than a pass fails: a counterexample, an error, an induction that does not close, an unreached cover, or a proof stopped after ``FORMAL_TIMEOUT`` seconds (5,400 by default, a guard against a hung solver). In the 8-core clean-clone CI run of the README, ``make formal`` passed in 566 s of wall-clock time beside ``make test``.
 
 Every harness starts in reset and constrains only the protocol of the unit's neighbours. The fill proofs take ``cpt_axi`` and ``cpt_tag_fill`` at a small size set through module parameters: four trackers (the least, because the candidate list resets to four free entries), eight AXI IDs (fills 0 to 3, descriptors 6 and 7), eight rows, and 2-bit line addresses and data. The descriptor proofs take ``cpt_desc_cache`` with four read slots, four look-ahead entries, 2-bit indices and 2-bit beats. The parameters default to ``cpt_defs.vh``, so the design is unchanged. The fill harness names the tracker that an allocation takes by the port rule of ``cpt_tag_fill`` (the k-th allocation of a cycle takes the k-th lowest free tracker) and shadows every tracker and row, and the descriptor harness shadows every read slot.
 

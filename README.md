@@ -51,7 +51,7 @@ Verilator 5.052 (with `verilator_coverage`), slang, Yosys 0.69 with `yosys-smtbm
 
 ## Measured results
 
-Targets are those of the specification. Targets of latency, time and error are maxima, and the others minima. The test plan names the test behind each figure of `make test`, and the implementation chapter gives the method and the full figures of every synthesis, layout and gate-level run. Layout is done unit by unit, because the block is far past 40,000 cells, and six units are laid out whole and the other seven as parts. A layout run passes when every net is routed with no DRC violation and no setup, hold, recovery or removal slack is negative at WC or BC. A layout line gives the worst setup and hold slack of the two corners, and a gate-level line the results of `make gl-reset` and `make gl-test`.
+Targets are those of the specification. Targets of latency, time and error are maxima, and the others minima. The test plan names the test behind each figure of `make test`, and the implementation chapter gives the method and the full figures of every synthesis, layout and gate-level run. Layout is done unit by unit, because the block is far past 40,000 cells, and `PNR_RUNS` has a whole-unit run for six units and part runs for the other seven. A layout run passes when every net is routed with no DRC violation and no setup, hold, recovery or removal slack is negative at WC or BC. A layout line gives the worst setup and hold slack of the two corners, and a gate-level line the results of `make gl-reset` and `make gl-test`.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
@@ -73,10 +73,10 @@ Targets are those of the specification. Targets of latency, time and error are m
 | Mean error against the float EWA reference, 2D, maxProbes 16 | 0.02 (high quality), 0.03 (others) | high quality 0.0194 to 0.0233, others at most 0.0232 | `make test` |
 | The same, maxProbes 8 and 4 | 0.02, 0.03 | high quality 0.0221 to 0.0305, high efficiency at most 0.0300, custom at most 0.0310 | `make test` |
 | The same on cube maps, 64-texel faces, maxProbes 16 | 0.02, 0.03 | high quality 0.0171 to 0.0207, high efficiency at most 0.0237 | `make test` |
-| Line and branch coverage of the shipped RTL | 90% of lines and branches, every cover point | 99.8% of lines (2,521 of 2,527), 99.9% of branches (2,880 of 2,883), every unit at 96.6% or more, 77 of 77 cover points, at the CI lengths, in the 8-core CI run below | `make coverage` |
+| Line and branch coverage of the shipped RTL | 90% of lines and branches, every cover point | 99.8% of lines (2,551 of 2,557), 99.9% of branches (2,894 of 2,897), every unit at 96.6% or more, 77 of 77 cover points, at the CI lengths, in the 8-core CI run below | `make coverage` |
 | Mutants | every row killed, proved equivalent or waived (at most two) | 65 rows in force: 54 killed, 9 proved equivalent, 2 waived | `make mutants` |
 | CI run from a clean clone, 2 cores | 120 minutes | 1,353 s (23 minutes), passed on 2486419 with no other job of the project running. Steps: lint 27 s, elab 19 s, formal 319 s, test 403 s, coverage 0 s, mutants 578 s | `env HOME= taskset -c 0,1 .ci/run` |
-| CI run from a clean clone, 8 cores | about 30 minutes (aim) | 1,531 s, passed on 14ed248 with no other job running. Steps: test 656 s, lint, elab and formal beside it 1,038 s, mutants 468 s | `env HOME= .ci/run` |
+| CI run from a clean clone, 8 cores | about 30 minutes (aim) | 1,053 s (18 minutes), passed on b38ad42 with no other job of the project running. Steps: test 447 s, lint, elab and formal beside it 682 s, coverage 1 s, mutants 359 s | `env HOME= .ci/run` |
 | Synthesis, cells of the whole block | none | 3,597,913 | `make synth` |
 | Synthesis, RAM macros | none | 460 | `make synth` |
 | Synthesis, worst setup slack at WC | 0 ps | +110.9 ps, `cpt_addr` stage 4 to stage 5 | `make synth` |
@@ -108,14 +108,14 @@ Each line is a failing or missing check, a missed figure or a weakness, with its
 
 ### Design and targets (Test plan, Limits of the checks)
 
-- Cube EWA error, high quality, bilinear probes, misses 0.02 at corners (0.0207), cause not traced (`test_ewa_cube`, expected failure).
+- Cube EWA error, high quality, bilinear probes, misses 0.02 at corners (0.0207), for a reason not yet traced (`test_ewa_cube`, expected failure).
 - 2D EWA error, high quality, misses 0.02 at maxProbes 16 under repeat (0.0201) and clamp to edge (0.0233) and at maxProbes 8 and 4, because Feline itself misses (0.0202 in double precision).
 - 2D EWA error at maxProbes 4 under clamp to edge misses 0.03 for high efficiency, Gaussian probes (0.0300), and a custom ceiling-rule set (0.0310), for the same reason.
 - The length approximation errs by up to 1.213%, above the stated 1.2%, because of the coefficients the specification takes from Feline (`test_length_within_stated_bound`, expected failure).
 - 32 quads with new descriptors take 446 cycles, not 304, because the look-ahead reaches 16 quads and 16 read slots per kind, as specified.
 - After cancellation an R32F result can differ from the rounded exact sum in its last bit, because the specified formula decides.
-- The R32F lanes of `cpt_filt` have no enable, so they spend power on fp16 quads.
-- The queue macros read their oldest row even while the head is full, so they spend read power that a read decided from `pop` would save.
+- The R32F lanes of `cpt_filt` have no enable, because no operand gating is built, so they spend power on fp16 quads.
+- The queue macros read their oldest row even while the head is full, because a read enable decided from `pop` would be the worst path of `cpt_probe`, so they spend read power.
 - `cpt_desc` can replace an entry used two quads earlier, because its victim is not-recently-used, as allowed.
 - A sampler read's wait is bounded only by the request queue, because texture reads go first on AR.
 - Near a ceiling-rule tie the widened LOD and the step length can disagree, because separate tables are specified.
@@ -123,19 +123,18 @@ Each line is a failing or missing check, a missed figure or a weakness, with its
 ### Synthesis, layout and gate level (Implementation)
 
 - `make synth` misses hold at BC by 2.0 ps, from the delay RAM write register to its macro, because hold is repaired only in layout.
-- Units timed alone miss hold at macro data pins by up to 15.6 ps, measured before the queue write register, for the same reason.
-- The hold of `cpt_addr` alone (-1.9 ps) predates its present probe fold, which is timed only with the queue write register (-1.6 ps).
+- Units timed alone miss hold where a flop or port drives a macro data pin directly, by 10.7 ps in `cpt_desc` (port `dd_data`) and by 1.6 ps at the queue write registers (48.4 ps clock-to-output against the 50 ps hold of `fakeregfile_32x46`), because hold is repaired only in layout.
 - Synthesis uses the area mapping, because the timing mapping does not finish `cpt_tag` or `cpt_filt` in 90 minutes.
 - The synthesis reuse key finds sources by a text scan of instantiations, so a source read otherwise does not change it.
 - `cpt_aniso` and `cpt_fmt` are large, because of eight exact centre dividers and of BC decode, sRGB tables and weight products.
 - The `cpt_addr` pass queue leaves three quarters of its 45 macros' rows unused, because its 2,049-bit entry sets the count.
 - Seven of the thirteen units are laid out only in parts, because they are too large to route here.
 - `cpt_desc` whole fails detailed placement in two attempts, because its 42 macros stand close and each open mask pin has a tie cell beside it.
-- `cpt_req` whole has not finished and `cpt_probe` whole has not run, because each needs about 18 GB of the 23 GB here for over an hour with nothing beside it.
-- The pending queue of `cpt_data` fails hold repair in two attempts and the pass queue of `cpt_addr` fails global routing in one, because a wide queue alone puts its ports on the die edge under the port budgets of the SDC.
+- `cpt_req` whole has not finished and `cpt_probe` whole has not run, because a whole-unit run of about 60,000 cells takes about 17 GB of the 23 GB here for over an hour with nothing beside it.
+- The pending queue of `cpt_data` fails hold repair in two attempts, because its macro write data pins miss hold by up to 186 ps between the separate clock trees of its macros and flops and repair reaches the flow's buffer limit.
+- The pass queue of `cpt_addr` fails global routing in one attempt, because its 45 macros stand 4 um apart with its 2,049-bit ports on the die edge.
 - The delay RAM part of `cpt_aniso` fails in two attempts, global routing between its closely packed macros and then macro placement with a wider halo, so the hold path of `make synth` is in no passing run.
 - The tag bank misses setup at WC by 1.1 ps from the input `lk_set_oh` to the output `lk_vic_way`, because a part alone gives each port 30% of the cycle where its neighbours take less.
-- The write register drives macro write data with 48.4 ps clock-to-output against the 50 ps hold of `fakeregfile_32x46`, so units alone miss hold by 1.6 ps until layout.
 - No layout run holds the worst synthesis path of `cpt_addr` (stage 4 to 5) or of `cpt_tag`, because no part smaller than the unit holds them.
 - The whole netlist is not simulated, because its Icarus build needs about 40 GB of the 23 GB here.
 
@@ -145,19 +144,19 @@ Each line is a failing or missing check, a missed figure or a weakness, with its
 - `make test-long` writes into the results of `make test`, so a later `make coverage-report` reports the long lengths.
 - Mutant m21 is waived, because no proof follows a masked lane from `cpt_probe` to `cpt_fmt`.
 - Mutant m57 is waived, because no equivalence check of `cpt_data` finishes.
-- The proofs of m28 and m66 rest on steps read in the RTL, not proved.
+- The proofs of m28 and m66 rest on steps read in the RTL, because no proof of those steps is written.
 - A mutant proof whose record matches is not rerun, so a tool rebuilt under the same version goes unnoticed.
-- That the R32F window cannot overflow is asserted by a checker, not proved.
+- That the R32F window cannot overflow is asserted by a checker, not proved, because no proof harness holds a lane's weight sum.
 - Fill and descriptor-slot proofs run at four trackers and four read slots, because larger sizes do not close.
 - Fill completion beside descriptor reads is bounded, because the descriptor read invariants are not written.
 - The descriptor proofs cover the read slots, not the look-up results, which only simulation checks.
 - The quad progress links of `cpt_desc`, `cpt_probe`, `cpt_addr` and the issue of `cpt_data` are bounded, because `abc pdr` does not close them.
-- The hit-latency chain assumes, unproved, that a hitting pass finds its `pend` bits clear at the pending queue head.
+- The hit-latency chain assumes, unproved, that a hitting pass finds its `pend` bits clear at the pending queue head, because no invariant ties the `pend` bits to the queued passes.
 - Progress with misses has only a 16,384-cycle guard, because no invariant ties reference counts to queued passes.
-- The condition of `cpt_tag_wait:bound` is argued, not proved, and no checker asserts it.
+- The condition of `cpt_tag_wait:bound` is argued, not proved, and no checker asserts it, for the same reason.
 - The read rule of the `cpt_data_bank` checker takes the form of the RTL, so it misses a misreading that both share, no proof runs the checker, and its cover point is outside the coverage target.
 - Request order is proved at four pending entries with bounded links, because no queue invariants are written.
-- `make formal-long` is not run as a whole and fails on `cpt_tag_link:alloc` and `alloc_bmc`, whose proofs do not close.
+- `make formal-long` is not run as a whole, because it takes hours, and it fails on `cpt_tag_link:alloc` and `alloc_bmc`, whose proofs do not close.
 - The cache replay can accept a way reused before its holder read, because the specification does not order reads.
 - The replay and placement model take four ways from the architecture, because the specification gives none.
 - `test_cube_fill_error_per_copy` leaves out quads with over 64 victim outcomes (7 of 96), to bound its run time.
