@@ -102,6 +102,18 @@ Targets are those of the specification. Targets of latency, time and error are m
 | Gate level, each of the 13 units in place of its RTL | pass | every unit passes `make gl-reset` and `make gl-test` | `make gl-reset gl-test GL_UNIT=<unit>` |
 | Gate level, whole `cpt_top` | pass | not run | `make gl-reset gl-test` |
 
+## Release gate
+
+Version 1.0 is released when every condition below holds on one revision. The layout condition does not hold yet.
+
+| Condition | State on this revision |
+|---|---|
+| Every feature of the specification built and tested at the top level | met: the test plan's table of features names top-level tests for each, and the EWA error is measured on the model that every top-level test matches bit for bit |
+| No data corruption or hang among the known issues | met: no known issue is one, and progress with misses is checked by a cycle guard, not proved |
+| A clean-clone `.ci/run` passes | met, on 2 and 8 cores (Measured results) |
+| `make synth`, and `make gl-reset` and `make gl-test` per unit, on the netlists of this revision | met |
+| `make pnr` with every run of `PNR_RUNS` made, or listed as missed after two attempts | not met: `cpt_req` whole has not finished and `cpt_probe` whole has not run |
+
 ## Known issues
 
 Each line is a failing or missing check, a missed figure or a weakness, with its reason. The chapter named in a group's heading gives the detail.
