@@ -112,7 +112,7 @@ Version 1.0 is released when every condition below holds on one revision. The la
 | No data corruption or hang among the known issues | met: no known issue is one, and progress with misses is checked by a cycle guard, not proved |
 | A clean-clone `.ci/run` passes | met, on 2 and 8 cores (Measured results) |
 | `make synth`, and `make gl-reset` and `make gl-test` per unit, on the netlists of this revision | met |
-| `make pnr` with every run of `PNR_RUNS` made, or listed as missed after two attempts | not met: `cpt_req` whole has not finished and `cpt_probe` whole has not run |
+| `make pnr` with every run of `PNR_RUNS` made, or listed as missed after two attempts | not met: `cpt_req` whole has not finished, `cpt_probe` whole has not run, and the pass queue has failed in one attempt |
 
 ## Known issues
 
