@@ -48,6 +48,12 @@ if [ "$unit" = cpt_data_bank ]; then
   orfs+=("MACRO_PLACE_HALO=4 2")
 fi
 
+# macro halo of one run, for example CPT_MACRO_HALO="4 2", kept apart from the flow
+# settings below because its value holds a space
+if [ -n "${CPT_MACRO_HALO:-}" ]; then
+  orfs+=("MACRO_PLACE_HALO=$CPT_MACRO_HALO")
+fi
+
 # flow settings of one run, for example CORE_UTILIZATION=30
 read -r -a flow_args <<<"${CPT_FLOW_ARGS:-}"
 orfs+=("${flow_args[@]}")
