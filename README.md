@@ -51,7 +51,7 @@ Verilator 5.052 (with `verilator_coverage`), slang, Yosys 0.69 with `yosys-smtbm
 
 ## Measured results
 
-Targets are those of the specification. Targets of latency, time and error are maxima, and the others minima. The test plan names the test behind each figure of `make test`, and the implementation chapter gives the method and the full figures of every synthesis, layout and gate-level run. Layout is done unit by unit, because the block is far past 40,000 cells, and `PNR_RUNS` has a whole-unit run for six units and part runs for the other seven. A layout run passes when every net is routed with no DRC violation and no setup, hold, recovery or removal slack is negative at WC or BC. A layout line gives the worst setup and hold slack of the two corners, and a gate-level line the results of `make gl-reset` and `make gl-test`.
+Targets are those of the specification. Targets of latency, time and error are maxima, and the others minima. The test plan names the test behind each figure of `make test`, and the implementation chapter gives the method and the full figures of every synthesis, layout and gate-level run. Layout is done unit by unit, because the block is far past 40,000 cells, and `PNR_RUNS` has a whole-unit run for six units and part runs for the other seven. A layout run passes when every net is routed with no DRC violation and no setup, hold, recovery or removal slack is negative at WC or BC. A layout line gives the worst setup and hold slack of the two corners, and a gate-level line the results of `make gl-reset` and `make gl-test`. Commits after the CI runs' revisions change documents and the layout script only.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
@@ -75,7 +75,7 @@ Targets are those of the specification. Targets of latency, time and error are m
 | The same on cube maps, 64-texel faces, maxProbes 16 | 0.02, 0.03 | high quality 0.0171 to 0.0207, high efficiency at most 0.0237 | `make test` |
 | Line and branch coverage of the shipped RTL | 90% of lines and branches, every cover point | 99.8% of lines (2,551 of 2,557), 99.9% of branches (2,894 of 2,897), every unit at 96.6% or more, 77 of 77 cover points, at the CI lengths, in the 8-core CI run below | `make coverage` |
 | Mutants | every row killed, proved equivalent or waived (at most two) | 65 rows in force: 54 killed, 9 proved equivalent, 2 waived | `make mutants` |
-| CI run from a clean clone, 2 cores | 120 minutes | 1,353 s (23 minutes), passed on 2486419 with no other job of the project running. Steps: lint 27 s, elab 19 s, formal 319 s, test 403 s, coverage 0 s, mutants 578 s | `env HOME= taskset -c 0,1 .ci/run` |
+| CI run from a clean clone, 2 cores | 120 minutes | 2,628 s (44 minutes), passed on 2105f94 with no other job of the project running. Steps: lint 41 s, elab 31 s, formal 591 s, test 792 s, coverage 1 s, mutants 1,157 s | `env HOME= taskset -c 0,1 .ci/run` |
 | CI run from a clean clone, 8 cores | about 30 minutes (aim) | 1,053 s (18 minutes), passed on b38ad42 with no other job of the project running. Steps: test 447 s, lint, elab and formal beside it 682 s, coverage 1 s, mutants 359 s | `env HOME= .ci/run` |
 | Synthesis, cells of the whole block | none | 3,597,913 | `make synth` |
 | Synthesis, RAM macros | none | 460 | `make synth` |
