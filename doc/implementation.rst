@@ -405,7 +405,7 @@ The table has one row for each entry of ``PNR_RUNS``.
      - 84.8 min, 7.2 GB
      - ``make pnr PNR_RUNS=cpt_addr/cpt_addr_probe_fold``
    * - ``cpt_addr/cpt_fifo_sliced`` (pass queue)
-     - failed: global routing ends with 1,243 overflowing edges at 40% (see Runs that fail)
+     - failed in two attempts: global routing congestion, then the hold buffer limit at clock tree synthesis (see Runs that fail)
      -
      -
      -
@@ -443,7 +443,7 @@ Cells are the placed standard cells less fillers, tap cells and decaps, so they 
 Runs that fail
 ~~~~~~~~~~~~~~
 
-``cpt_desc`` whole, the pending queue of ``cpt_data``, the pass queue of ``cpt_addr``, the delay RAM of ``cpt_aniso`` and the tag bank fail. In ``cpt_desc`` the 42 macros stand close together and the wrappers tie every open mask pin of a macro high through a tie cell of its own beside the pin, and the legalizer finds no site within its reach for some of those cells and, with a longer reach, for some clock buffers. Each queue part is a wide queue laid out alone (1,149 and 2,049 bits), so thousands of port pins sit on its die edge and its input ports take the port budgets of the SDC. The macro placer packs the macros of the queue parts and of the delay RAM 4 um apart, and global routing overflows in and beside those arrays. The table lists every run of these parts on this revision. Each runs as ``make pnr PNR_RUNS=<run>``, with the utilization and margins of its row passed as ``CPT_FLOW_ARGS`` (``CORE_UTILIZATION``, ``HOLD_SLACK_MARGIN``, ``SETUP_SLACK_MARGIN``), except the legalizer reach of ``cpt_desc`` and the macro halo of the delay RAM, which were set in ``syn/run_pnr.sh`` for their run.
+``cpt_desc`` whole, the pending queue of ``cpt_data``, the pass queue of ``cpt_addr``, the delay RAM of ``cpt_aniso`` and the tag bank fail. In ``cpt_desc`` the 42 macros stand close together and the wrappers tie every open mask pin of a macro high through a tie cell of its own beside the pin, and the legalizer finds no site within its reach for some of those cells and, with a longer reach, for some clock buffers. Each queue part is a wide queue laid out alone (1,149 and 2,049 bits), so thousands of port pins sit on its die edge and its input ports take the port budgets of the SDC. The macro placer packs the macros of the queue parts and of the delay RAM 4 um apart, and global routing overflows in and beside those arrays. The table lists every run of these parts on this revision. Each runs as ``make pnr PNR_RUNS=<run>``, with the utilization and margins of its row passed as ``CPT_FLOW_ARGS`` (``CORE_UTILIZATION``, ``HOLD_SLACK_MARGIN``, ``SETUP_SLACK_MARGIN``), except the legalizer reach of ``cpt_desc`` and the macro halo of the delay RAM, which were set in ``syn/run_pnr.sh`` for their run, and the macro halo of the pass queue (``CPT_MACRO_HALO="4 2"``).
 
 .. list-table::
    :header-rows: 1
@@ -466,6 +466,9 @@ Runs that fail
    * - ``cpt_addr/cpt_fifo_sliced`` (pass queue)
      - 40%
      - global routing ends with 1,243 overflowing edges (worst 6 horizontal, 10 vertical), inside and at the inner edges of its two macro arrays, after 6,982 hold buffers at clock tree synthesis (58,884 cells, 49.2 min, 1.6 GB)
+   * - ``cpt_addr/cpt_fifo_sliced`` (pass queue)
+     - 30%, 4 um horizontal macro halo
+     - clock tree synthesis stops at the flow's buffer limit after 12,393 hold buffers for 2,252 endpoints short of hold (7.5 min, 1.2 GB)
    * - ``cpt_aniso/cpt_aniso_delay``
      - 40%
      - global routing ends with 438 overflowing edges in the two rows of macros, after 1,399 hold buffers at clock tree synthesis (7,934 cells, 5.8 min, 0.6 GB)

@@ -96,7 +96,7 @@ Targets are those of the specification. Targets of latency, time and error are m
 | Layout `cpt_data`, pending queue | pass | failed in two attempts, hold buffer limit at clock tree synthesis | `make pnr PNR_RUNS=cpt_data/cpt_fifo_sliced:DEPTH=192,WIDTH=1149,SLICES=3` |
 | Layout `cpt_data`, one of 16 data banks | pass | pass, +345.2 ps, +15.0 ps | `make pnr PNR_RUNS=cpt_data/cpt_data_bank` |
 | Layout `cpt_addr`, probe fold of one lane | pass | pass, +170.1 ps, +21.7 ps | `make pnr PNR_RUNS=cpt_addr/cpt_addr_probe_fold` |
-| Layout `cpt_addr`, pass queue | pass | failed, global routing congestion (one attempt) | `make pnr PNR_RUNS=cpt_addr/cpt_fifo_sliced:DEPTH=8,WIDTH=2049,SLICES=3` |
+| Layout `cpt_addr`, pass queue | pass | failed in two attempts, global routing congestion, then hold buffer limit | `make pnr PNR_RUNS=cpt_addr/cpt_fifo_sliced:DEPTH=8,WIDTH=2049,SLICES=3` |
 | Layout `cpt_tag`, one of 8 tag banks | pass | failed, -1.1 ps at WC (the better of two runs), +37.3 ps | `make pnr PNR_RUNS=cpt_tag/cpt_tag_bank CPT_FLOW_ARGS="CORE_UTILIZATION=55 SETUP_SLACK_MARGIN=40"` |
 | Layout `cpt_fmt`, one of 32 texel decoders | pass | pass, +121.0 ps, +32.7 ps | `make pnr PNR_RUNS=cpt_fmt/cpt_fmt_texel` |
 | Gate level, each of the 13 units in place of its RTL | pass | every unit passes `make gl-reset` and `make gl-test` | `make gl-reset gl-test GL_UNIT=<unit>` |
@@ -112,7 +112,7 @@ Version 1.0 is released when every condition below holds on one revision. The la
 | No data corruption or hang among the known issues | met: no known issue is one, and progress with misses is checked by a cycle guard, not proved |
 | A clean-clone `.ci/run` passes | met, on 2 and 8 cores (Measured results) |
 | `make synth`, and `make gl-reset` and `make gl-test` per unit, on the netlists of this revision | met |
-| `make pnr` with every run of `PNR_RUNS` made, or listed as missed after two attempts | not met: `cpt_req` whole has not finished, `cpt_probe` whole has not run, and the pass queue has failed in one attempt |
+| `make pnr` with every run of `PNR_RUNS` made, or listed as missed after two attempts | not met: `cpt_req` whole has not finished, and `cpt_probe` whole has not run |
 
 ## Known issues
 
@@ -144,7 +144,7 @@ Each line is a failing or missing check, a missed figure or a weakness, with its
 - `cpt_desc` whole fails detailed placement in two attempts, because its 42 macros stand close and each open mask pin has a tie cell beside it.
 - `cpt_req` whole has not finished and `cpt_probe` whole has not run, because a whole-unit run of about 60,000 cells takes about 17 GB of the 23 GB here for over an hour with nothing beside it.
 - The pending queue of `cpt_data` fails hold repair in two attempts, because its macro write data pins miss hold by up to 186 ps between the separate clock trees of its macros and flops and repair reaches the flow's buffer limit.
-- The pass queue of `cpt_addr` fails global routing in one attempt, because its 45 macros stand 4 um apart with its 2,049-bit ports on the die edge.
+- The pass queue of `cpt_addr` fails in two attempts, global routing between its 45 macros 4 um apart and then hold repair at the buffer limit with wider channels, because its 2,049-bit ports sit on the die edge under the port budgets of the SDC.
 - The delay RAM part of `cpt_aniso` fails in two attempts, global routing between its closely packed macros and then macro placement with a wider halo, so the hold path of `make synth` is in no passing run.
 - The tag bank misses setup at WC by 1.1 ps from the input `lk_set_oh` to the output `lk_vic_way`, because a part alone gives each port 30% of the cycle where its neighbours take less.
 - No layout run holds the worst synthesis path of `cpt_addr` (stage 4 to 5) or of `cpt_tag`, because no part smaller than the unit holds them.
