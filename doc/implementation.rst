@@ -205,7 +205,7 @@ The constraints leave the synchronized reset untimed until its tree is built, so
 Parts
 ~~~~~
 
-The block is far past 40,000 cells, so it is laid out unit by unit, and ``PNR_RUNS`` (the default of ``make pnr``) holds at least one run for every unit. ``PNR_RUNS`` lays out six units whole (``cpt_rst_sync``, ``cpt_axi``, ``cpt_ret``, ``cpt_req``, ``cpt_desc`` and ``cpt_probe``), so the queues of ``cpt_ret``, ``cpt_desc`` and ``cpt_probe`` have their producer and consumer inside the run and their macro pins are driven from the unit's own logic. A whole-unit run of about 60,000 cells takes about 17 GB of the 23 GB of this machine for over an hour: ``cpt_req`` reached 16.8 GB in detailed routing, where the out-of-memory killer stopped it with a synthesis beside it, and ``cpt_probe`` (67,413 cells in synthesis) has not been run, because no such time with the machine to itself was left. The other units are past 200,000 cells and none has a size parameter that would bring it under what routes here, so each is laid out as parts, with the parameters that a part has inside the unit and its own ports constrained by the same SDC (``unit/module:PARAM=value,...`` in ``PNR_RUNS``). The parts are chosen so that every RAM array of the block is in a run, and each unit's worst synthesis path where a part can hold it.
+The block is far past 40,000 cells, so it is laid out unit by unit, and ``PNR_RUNS`` (the default of ``make pnr``) holds at least one run for every unit. ``PNR_RUNS`` lays out six units whole (``cpt_rst_sync``, ``cpt_axi``, ``cpt_ret``, ``cpt_req``, ``cpt_desc`` and ``cpt_probe``), so the queues of ``cpt_ret``, ``cpt_desc`` and ``cpt_probe`` have their producer and consumer inside the run and their macro pins are driven from the unit's own logic. A whole-unit run of about 60,000 cells takes about 17 GB of the 23 GB of this machine for about an hour (``cpt_req`` peaks at 16.6 GB in detailed routing), so it runs with nothing large beside it. The detailed routing of ``cpt_req`` was resumed from its global routing result after a first try was stopped by the out-of-memory killer with a synthesis beside it, and its flow time counts the steps of the run that finished. ``cpt_probe`` (67,413 cells in synthesis) has not been run, because no such time with the machine to itself was left. The other units are past 200,000 cells and none has a size parameter that would bring it under what routes here, so each is laid out as parts, with the parameters that a part has inside the unit and its own ports constrained by the same SDC (``unit/module:PARAM=value,...`` in ``PNR_RUNS``). The parts are chosen so that every RAM array of the block is in a run, and each unit's worst synthesis path where a part can hold it.
 
 .. list-table::
    :header-rows: 1
@@ -262,15 +262,15 @@ The table has one row for each entry of ``PNR_RUNS``.
      - 5.0 min, 1.1 GB
      - ``make pnr PNR_RUNS=cpt_rst_sync``
    * - ``cpt_req``
-     - not finished: global routing passes, and detailed routing was stopped by the out-of-memory killer at 16.8 GB in its first optimization pass, with 10,639 violations left, while a synthesis ran beside it
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
+     - pass
+     - 58,953
+     - 0
+     - 17,091 um2
+     - +212.5 ps, +590.5 ps
+     - +42.4 ps, +25.2 ps
+     - +1,536.0 ps, +1,653.6 ps; +43.2 ps, +22.8 ps (32 reset pins)
+     - 0 (every net routed)
+     - 48.3 min, 16.6 GB
      - ``make pnr PNR_RUNS=cpt_req``
    * - ``cpt_axi``
      - pass
@@ -405,7 +405,7 @@ The table has one row for each entry of ``PNR_RUNS``.
      - 84.8 min, 7.2 GB
      - ``make pnr PNR_RUNS=cpt_addr/cpt_addr_probe_fold``
    * - ``cpt_addr/cpt_fifo_sliced`` (pass queue)
-     - failed in two attempts: global routing congestion, then the hold buffer limit at clock tree synthesis (see Runs that fail)
+     - failed: global routing ends with 1,243 overflowing edges at 40% (see Runs that fail)
      -
      -
      -

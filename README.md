@@ -83,7 +83,7 @@ Targets are those of the specification. Targets of latency, time and error are m
 | Synthesis, worst hold slack at BC | 0 ps | -2.0 ps before hold repair, the delay RAM write register to its macro | `make synth` |
 | Synthesis, worst setup slack at WC of the six units with a RAM-backed queue, each alone | 0 ps | +110.9 ps (`cpt_addr`), every unit positive | `make synth-unit UNIT=<unit>` |
 | Layout `cpt_rst_sync` whole | pass | pass, +2,360.3 ps, +34.2 ps | `make pnr PNR_RUNS=cpt_rst_sync` |
-| Layout `cpt_req` whole | pass | not finished, detailed routing stopped by the out-of-memory killer | `make pnr PNR_RUNS=cpt_req` |
+| Layout `cpt_req` whole | pass | pass, +212.5 ps, +25.2 ps | `make pnr PNR_RUNS=cpt_req` |
 | Layout `cpt_axi` whole | pass | pass, +810.1 ps, +22.7 ps | `make pnr PNR_RUNS=cpt_axi` |
 | Layout `cpt_ret` whole | pass | pass, +684.2 ps, +18.0 ps | `make pnr PNR_RUNS=cpt_ret` |
 | Layout `cpt_desc` whole | pass | failed in two attempts, detailed placement | `make pnr PNR_RUNS=cpt_desc` |
@@ -112,7 +112,7 @@ Version 1.0 is released when every condition below holds on one revision. The la
 | No data corruption or hang among the known issues | met: no known issue is one, and progress with misses is checked by a cycle guard, not proved |
 | A clean-clone `.ci/run` passes | met, on 2 and 8 cores (Measured results) |
 | `make synth`, and `make gl-reset` and `make gl-test` per unit, on the netlists of this revision | met |
-| `make pnr` with every run of `PNR_RUNS` made, or listed as missed after two attempts | not met: `cpt_req` whole has not finished, and `cpt_probe` whole has not run |
+| `make pnr` with every run of `PNR_RUNS` made, or listed as missed after two attempts | not met: `cpt_probe` whole has not run |
 
 ## Known issues
 
@@ -142,7 +142,7 @@ Each line is a failing or missing check, a missed figure or a weakness, with its
 - The `cpt_addr` pass queue leaves three quarters of its 45 macros' rows unused, because its 2,049-bit entry sets the count.
 - Seven of the thirteen units are laid out only in parts, because they are too large to route here.
 - `cpt_desc` whole fails detailed placement in two attempts, because its 42 macros stand close and each open mask pin has a tie cell beside it.
-- `cpt_req` whole has not finished and `cpt_probe` whole has not run, because a whole-unit run of about 60,000 cells takes about 17 GB of the 23 GB here for over an hour with nothing beside it.
+- `cpt_probe` whole has not run, because a whole-unit run of about 60,000 cells takes about 17 GB of the 23 GB here for about an hour with nothing beside it.
 - The pending queue of `cpt_data` fails hold repair in two attempts, because its macro write data pins miss hold by up to 186 ps between the separate clock trees of its macros and flops and repair reaches the flow's buffer limit.
 - The pass queue of `cpt_addr` fails in two attempts, global routing between its 45 macros 4 um apart and then hold repair at the buffer limit with wider channels, because its 2,049-bit ports sit on the die edge under the port budgets of the SDC.
 - The delay RAM part of `cpt_aniso` fails in two attempts, global routing between its closely packed macros and then macro placement with a wider halo, so the hold path of `make synth` is in no passing run.
