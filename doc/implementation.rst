@@ -205,7 +205,7 @@ The constraints leave the synchronized reset untimed until its tree is built, so
 Parts
 ~~~~~
 
-The block is far past 40,000 cells, so it is laid out unit by unit, and ``PNR_RUNS`` (the default of ``make pnr``) holds at least one run for every unit. ``PNR_RUNS`` lays out six units whole (``cpt_rst_sync``, ``cpt_axi``, ``cpt_ret``, ``cpt_req``, ``cpt_desc`` and ``cpt_probe``), so the queues of ``cpt_ret``, ``cpt_desc`` and ``cpt_probe`` have their producer and consumer inside the run and their macro pins are driven from the unit's own logic. A whole-unit run of about 60,000 cells takes about 17 GB of the 23 GB of this machine for about an hour (``cpt_req`` peaks at 16.6 GB in detailed routing), so it runs with nothing large beside it. The detailed routing of ``cpt_req`` was resumed from its global routing result after a first try was stopped by the out-of-memory killer with a synthesis beside it, and its flow time counts the steps of the run that finished. ``cpt_probe`` (67,413 cells in synthesis) has not been run, because no such time with the machine to itself was left. The other units are past 200,000 cells and none has a size parameter that would bring it under what routes here, so each is laid out as parts, with the parameters that a part has inside the unit and its own ports constrained by the same SDC (``unit/module:PARAM=value,...`` in ``PNR_RUNS``). The parts are chosen so that every RAM array of the block is in a run, and each unit's worst synthesis path where a part can hold it.
+The block is far past 40,000 cells, so it is laid out unit by unit, and ``PNR_RUNS`` (the default of ``make pnr``) holds at least one run for every unit. ``PNR_RUNS`` lays out six units whole (``cpt_rst_sync``, ``cpt_axi``, ``cpt_ret``, ``cpt_req``, ``cpt_desc`` and ``cpt_probe``), so the queues of ``cpt_ret``, ``cpt_desc`` and ``cpt_probe`` have their producer and consumer inside the run and their macro pins are driven from the unit's own logic. A whole-unit run of about 60,000 cells takes about 17 GB of the 23 GB of this machine for about an hour (``cpt_req`` peaks at 16.6 GB in detailed routing), so it runs with nothing large beside it. The detailed routing of ``cpt_req`` was resumed from its global routing result after a first try was stopped by the out-of-memory killer with a synthesis beside it, and its flow time counts the steps of the run that finished. The detailed routing of ``cpt_probe`` (67,413 cells in synthesis) with ``NUM_CORES=8`` outgrows the machine and is stopped by the out-of-memory killer at 23.2 GB, with nothing beside it. The other units are past 200,000 cells and none has a size parameter that would bring it under what routes here, so each is laid out as parts, with the parameters that a part has inside the unit and its own ports constrained by the same SDC (``unit/module:PARAM=value,...`` in ``PNR_RUNS``). The parts are chosen so that every RAM array of the block is in a run, and each unit's worst synthesis path where a part can hold it.
 
 .. list-table::
    :header-rows: 1
@@ -227,7 +227,7 @@ The block is far past 40,000 cells, so it is laid out unit by unit, and ``PNR_RU
    * - ``cpt_fmt``
      - one texel decoder
 
-A part's ports get the block's port budgets, which is more than its neighbours inside the unit take. ``cpt_rst_sync`` has a fixed 20 x 20 um die, because a core sized by utilization for two flops leaves no room between the tap cells. The worst synthesis path of ``cpt_aniso`` lies inside a centre divider. Those of ``cpt_filt``, ``cpt_cube`` and ``cpt_fmt`` start outside their part (at the unit's input or a stage register) and end in it, so the part's run holds the end of each with a port budget for its start. The worst path of ``cpt_data`` lies inside the pending queue, whose runs fail. Those of ``cpt_addr`` (stage 4 to stage 5 of a lane) and ``cpt_tag`` (the input buffer to the fill wait register of ``cpt_tag_fill``) are in no run, because no part smaller than the unit holds them. The macros of ``cpt_desc``, the pending queue, the pass queue and the delay RAM are in runs that fail (Runs that fail), those of ``cpt_probe`` in a run that has not been made, and the other 15 data banks are instances of the one laid out.
+A part's ports get the block's port budgets, which is more than its neighbours inside the unit take. ``cpt_rst_sync`` has a fixed 20 x 20 um die, because a core sized by utilization for two flops leaves no room between the tap cells. The worst synthesis path of ``cpt_aniso`` lies inside a centre divider. Those of ``cpt_filt``, ``cpt_cube`` and ``cpt_fmt`` start outside their part (at the unit's input or a stage register) and end in it, so the part's run holds the end of each with a port budget for its start. The worst path of ``cpt_data`` lies inside the pending queue, whose runs fail. Those of ``cpt_addr`` (stage 4 to stage 5 of a lane) and ``cpt_tag`` (the input buffer to the fill wait register of ``cpt_tag_fill``) are in no run, because no part smaller than the unit holds them. The macros of ``cpt_desc``, the pending queue, the pass queue and the delay RAM are in runs that fail (Runs that fail), those of ``cpt_probe`` in a run that has not finished, and the other 15 data banks are instances of the one laid out.
 
 One of the twelve fine-difference subtracters of ``cpt_req`` also passes alone (``make pnr PNR_RUNS=cpt_req/cpt_fp32_sub``, measured on an earlier revision): 2,621 cells on 673 um2, setup +103.8 ps and +1,006.2 ps, hold +64.6 ps and +41.2 ps at WC and BC, no asynchronous reset pin, 0 DRC, 27.0 min and 2.0 GB.
 
@@ -306,7 +306,7 @@ The table has one row for each entry of ``PNR_RUNS``.
      -
      - ``make pnr PNR_RUNS=cpt_desc``
    * - ``cpt_probe``
-     - not run
+     - failed in one attempt: global routing passes, and the out-of-memory killer stops detailed routing at 23.2 GB with 8 threads and nothing beside it
      -
      -
      -

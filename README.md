@@ -87,7 +87,7 @@ Targets are those of the specification. Targets of latency, time and error are m
 | Layout `cpt_axi` whole | pass | pass, +810.1 ps, +22.7 ps | `make pnr PNR_RUNS=cpt_axi` |
 | Layout `cpt_ret` whole | pass | pass, +684.2 ps, +18.0 ps | `make pnr PNR_RUNS=cpt_ret` |
 | Layout `cpt_desc` whole | pass | failed in two attempts, detailed placement | `make pnr PNR_RUNS=cpt_desc` |
-| Layout `cpt_probe` whole | pass | not run | `make pnr PNR_RUNS=cpt_probe` |
+| Layout `cpt_probe` whole | pass | not finished, detailed routing outgrows the 23 GB of memory (one attempt) | `make pnr PNR_RUNS=cpt_probe` |
 | Layout `cpt_filt`, a term of an R32F lane | pass | pass, +273.5 ps, +29.1 ps | `make pnr PNR_RUNS=cpt_filt/cpt_filt_term:EXP_W=8,MANT_W=23,KEEP_SUBNORMAL=0,LOW_W=17` |
 | Layout `cpt_cube`, a cross-product block | pass | pass, +192.0 ps, +35.5 ps | `make pnr PNR_RUNS=cpt_cube/cpt_cube_cross` |
 | Layout `cpt_cube`, cube queue | pass | pass, +679.9 ps, +15.7 ps | `make pnr PNR_RUNS=cpt_cube/cpt_fifo_ram:DEPTH=32,WIDTH=916` |
@@ -112,7 +112,7 @@ Version 1.0 is released when every condition below holds on one revision. The la
 | No data corruption or hang among the known issues | met: no known issue is one, and progress with misses is checked by a cycle guard, not proved |
 | A clean-clone `.ci/run` passes | met, on 2 and 8 cores (Measured results) |
 | `make synth`, and `make gl-reset` and `make gl-test` per unit, on the netlists of this revision | met |
-| `make pnr` with every run of `PNR_RUNS` made, or listed as missed after two attempts | not met: `cpt_probe` whole has not run |
+| `make pnr` with every run of `PNR_RUNS` made, or listed as missed after two attempts | not met: `cpt_probe` whole has not finished |
 
 ## Known issues
 
@@ -142,7 +142,7 @@ Each line is a failing or missing check, a missed figure or a weakness, with its
 - The `cpt_addr` pass queue leaves three quarters of its 45 macros' rows unused, because its 2,049-bit entry sets the count.
 - Seven of the thirteen units are laid out only in parts, because they are too large to route here.
 - `cpt_desc` whole fails detailed placement in two attempts, because its 42 macros stand close and each open mask pin has a tie cell beside it.
-- `cpt_probe` whole has not run, because a whole-unit run of about 60,000 cells takes about 17 GB of the 23 GB here for about an hour with nothing beside it.
+- `cpt_probe` whole does not finish, because its detailed routing with 8 threads outgrows the 23 GB here (stopped at 23.2 GB with nothing beside it).
 - The pending queue of `cpt_data` fails hold repair in two attempts, because its macro write data pins miss hold by up to 186 ps between the separate clock trees of its macros and flops and repair reaches the flow's buffer limit.
 - The pass queue of `cpt_addr` fails in two attempts, global routing between its 45 macros 4 um apart and then hold repair at the buffer limit with wider channels, because its 2,049-bit ports sit on the die edge under the port budgets of the SDC.
 - The delay RAM part of `cpt_aniso` fails in two attempts, global routing between its closely packed macros and then macro placement with a wider halo, so the hold path of `make synth` is in no passing run.
