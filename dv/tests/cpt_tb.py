@@ -602,6 +602,13 @@ class CptTb:
         assert not self.scoreboard.failures, f"{len(self.scoreboard.failures)} scoreboard failures, first: {self.scoreboard.failures[0]}"
 
 
+def model_trace(tb, request):
+    """Model trace of a request without touching the scoreboard's model state."""
+    twin = tb.model.clone()
+    twin.sample(request)
+    return twin.last_trace
+
+
 def tiled_bytes(codes, esize):
     """Element codes [h, w] laid out in 4x4 tiles, row by row."""
     codes = np.asarray(codes)

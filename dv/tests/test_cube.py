@@ -5,7 +5,7 @@ from collections import Counter
 import cocotb
 
 from cases import cubes, textures
-from cpt_tb import CptTb
+from cpt_tb import CptTb, model_trace
 from elements import add_element_texture, assert_constant_colours, constant_element, element_colour
 from lengths import by_length
 from model import INVALIDATE_SAMPLERS, INVALIDATE_TEXELS, INVALIDATE_TEXTURES, REG_ERROR, REG_PARAM, Request, SamplerDescriptor
@@ -67,13 +67,6 @@ def faces_read(trace, lanes=range(4)):
     return {face_of(trace.texture, read.address) for lane in lanes for read in trace.lanes[lane].texels}
 
 
-def sample_now(tb, request):
-    """Model trace of a request without touching the scoreboard's model state."""
-    twin = tb.model.clone()
-    twin.sample(request)
-    return twin.last_trace
-
-
 def texel_step(size):
     """Length in direction units of one texel near the middle of a face whose major component is 1."""
     return 2.0 / size
@@ -116,7 +109,7 @@ async def test_cube_descriptor_checks(dut):
         for tex in bad:
             for filter_mode in FILTERS:
                 request = cube_lanes([cubes.face_direction(face, 0.3, 0.6) for face in (0, 2, 4, 5)], smp=samplers[filter_mode], tex=tex)
-                assert sample_now(tb, request).error, f"texture {tex} passes the descriptor checks in the model"
+                assert model_trace(tb, request).error, f"texture {tex} passes the descriptor checks in the model"
                 tb.send(request)
                 tb.send(quad(tb.rng.uniform(0.1, 0.9), tb.rng.uniform(0.1, 0.9), (0.05, 0.0), (0.0, 0.05), smp=samplers[filter_mode]))
     await tb.drain()
@@ -151,7 +144,7 @@ def edge_and_corner_quads(tb, size, samplers, tex, repeats=2, tries=8):
                 reaching, others = [], []
                 for _ in range(tries):
                     request = located_quad(rng, size, point(rng.uniform(-0.85, 0.85)), filter_mode, explicit, samplers[filter_mode], tex)
-                    (reaching if set(faces) <= faces_read(sample_now(tb, request)) else others).append(request)
+                    (reaching if set(faces) <= faces_read(model_trace(tb, request)) else others).append(request)
                     if len(reaching) == repeats:
                         break
                 for request in (reaching + others)[:repeats]:
@@ -200,7 +193,7 @@ async def test_cube_edges_corners_bc3(dut):
 
 def outer_probe_offset(tb, request, lane=0):
     """Offset in face units (s, t) of the outermost probe of a lane from its centre, from the model's Feline setup."""
-    trace = sample_now(tb, request)
+    trace = model_trace(tb, request)
     feline = trace.lanes[lane].feline
     if feline is None or feline.probes < 2:
         return 0.0, 0.0, trace
@@ -437,7 +430,7 @@ def deep_requests(tb, tries=8):
         for index, (sampler_name, filter_mode, max_probes) in enumerate(DEEP_SAMPLERS):
             for _ in range(tries):
                 request = deep_candidate(rng, face, first, second, index)
-                problems, differing, both_outside = deep_purpose(sample_now(tb, request), place, face, first, second,
+                problems, differing, both_outside = deep_purpose(model_trace(tb, request), place, face, first, second,
                                                                  sampler_name, filter_mode, max_probes)
                 if not problems:
                     break
@@ -503,7 +496,7 @@ async def test_cube_parallel_derivatives(dut):
             requests.append(cube_lanes([cubes.scale(direction, k) for k in lengths], smp=smp))
     wide = []
     for request in requests:
-        trace = sample_now(tb, request)
+        trace = model_trace(tb, request)
         for lane in trace.lanes:
             # zero footprint: a trilinear LOD below a quarter texel, or one anisotropic probe of radius one texel
             if (lane.lod_raw > -512 and trace.sampler.filter == FILTER_TRILINEAR) or lane.lod_raw > 0 or lane.probes > 1:
@@ -542,7 +535,7 @@ async def test_cube_degenerate_directions(dut):
                 (2.0 ** -130, 0.5, 0.25), (3.0e38, 3.0e38, 1.0), (1e-30, -1e-30, 1e-30)]
     disagree = []
     for direction in specials:
-        trace = sample_now(tb, cube_lanes([direction] * 4, smp=samplers[FILTER_BILINEAR]))
+        trace = model_trace(tb, cube_lanes([direction] * 4, smp=samplers[FILTER_BILINEAR]))
         centre = (trace.lanes[0].cube.s, trace.lanes[0].cube.t)
         if degenerate(direction) != (centre == (HALF, HALF)):
             disagree.append((direction, centre))
@@ -608,7 +601,7 @@ async def test_cube_aliasing_implicit_pairs(dut):
         aliasing += sum(1 for pairs in expected.values() if pairs)
         for filter_mode in FILTERS:
             request = cube_lanes(directions, smp=samplers[filter_mode])
-            trace = sample_now(tb, request)
+            trace = model_trace(tb, request)
             for lane, pairs in expected.items():
                 derivatives = trace.lanes[lane].cube.derivatives
                 if any(derivatives[i] != 0x7F800000 for i in range(4) if i // 2 in pairs):
@@ -698,7 +691,7 @@ async def test_cube_face_selection_ties(dut):
             # a quarter texel around the tie, lanes on up to three faces
             step = texel_step(8) / 4
             request = cube_quad(tie, (step, 0.0, -step), (0.0, -step, step), smp=samplers[filter_mode])
-            trace = sample_now(tb, request)
+            trace = model_trace(tb, request)
             layers_seen |= {lane.layer for lane in trace.lanes}
             tb.send(request)
             tb.send(cube_lanes([tie] * 4, smp=samplers[filter_mode]))
@@ -756,7 +749,7 @@ async def test_cube_fill_error_per_copy(dut):
             smp = tb.rng.randrange(3)
             request = located_cube_quad(tb.rng, size, centre, 2.0 if smp == 2 else 0.7, 0.7, explicit=tb.rng.random() < 0.5, smp=smp, tex=tex,
                                         lod=0.5 if smp == 1 else 0.0)
-            trace = sample_now(tb, request)
+            trace = model_trace(tb, request)
             # a quad whose miss may wait for a fill of its own burst would look failed copies up after their fills end,
             # and one with too many victim choices cannot be followed
             try:
@@ -935,7 +928,7 @@ def error_beats(tb, requests, rng, count=3):
     """Beats of lines that ``count`` of the requests read in the model, marked to fail every fill of their line."""
     marked = []
     for request in rng.sample(requests, count):
-        trace = sample_now(tb, request)
+        trace = model_trace(tb, request)
         if trace.error or not trace.lines:
             continue
         beat = rng.choice(trace.lines) * LINE_BYTES + 32 * rng.randrange(2)

@@ -4,7 +4,7 @@ import cocotb
 from cocotb.triggers import RisingEdge
 
 from cases import cubes, textures
-from cpt_tb import CptTb, report_target, tiled_bytes
+from cpt_tb import CptTb, model_trace, report_target, tiled_bytes
 from descriptor_reads import (
     assert_id_table,
     descriptor_reads,
@@ -63,13 +63,6 @@ def duplicate(request):
 
 def probe_count(trace):
     return max([lane.probes for lane in trace.lanes] or [1])
-
-
-def model_trace(tb, request):
-    """Model trace of a request without touching the scoreboard's model state."""
-    twin = tb.model.clone()
-    twin.sample(request)
-    return twin.last_trace
 
 
 def lane_request(lanes, width, height, **fields):

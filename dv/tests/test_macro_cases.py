@@ -4,7 +4,7 @@ import cocotb
 from cocotb.triggers import FallingEdge, Timer
 
 from cases import textures
-from cpt_tb import CptTb, tiled_bytes
+from cpt_tb import CptTb, model_trace, tiled_bytes
 from model import INVALIDATE_TEXELS, Request
 from model.cache import footprints
 from model.descriptors import FILTER_ANISOTROPIC, FILTER_BILINEAR, FILTER_POINT, FILTER_TRILINEAR
@@ -43,12 +43,6 @@ def watch_beats(tb):
 
     tb.axi.sample_r = sample
     return beats
-
-
-def model_trace(tb, request):
-    twin = tb.model.clone()
-    twin.sample(request)
-    return twin.last_trace
 
 
 def line_rows(texture):

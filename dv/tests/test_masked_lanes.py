@@ -4,7 +4,7 @@ from collections import Counter
 import cocotb
 
 from cases import textures
-from cpt_tb import CptTb
+from cpt_tb import CptTb, model_trace
 from model import INVALIDATE_TEXELS, REG_PARAM, Request
 from model.cache import Residency
 from model.descriptors import FILTER_ANISOTROPIC
@@ -23,13 +23,6 @@ def lane_request(lanes, **fields):
         dudx=[dx[0] / SIZE for _, _, dx, _ in lanes], dvdx=[dx[1] / SIZE for _, _, dx, _ in lanes],
         dudy=[dy[0] / SIZE for _, _, _, dy in lanes], dvdy=[dy[1] / SIZE for _, _, _, dy in lanes],
         **fields)
-
-
-def sample_now(tb, request):
-    """Model trace of a request without touching the scoreboard's model state."""
-    twin = tb.model.clone()
-    twin.sample(request)
-    return twin.last_trace
 
 
 @cocotb.test(timeout_time=20, timeout_unit="ms")
@@ -55,7 +48,7 @@ async def test_finished_lanes_fetch_nothing(dut):
             request = lane_request(lanes, smp=0)
             await tb.invalidate(INVALIDATE_TEXELS)
             residency = Residency()
-            residency.access(sample_now(tb, request))
+            residency.access(model_trace(tb, request))
             fills_before = len(tb.axi.fills())
             tb.send(request)
             await tb.drain()

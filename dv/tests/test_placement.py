@@ -4,7 +4,7 @@ from collections import Counter
 import cocotb
 
 from cases import textures
-from cpt_tb import CptTb
+from cpt_tb import CptTb, model_trace
 from model import ERROR_FILL, INVALIDATE_TEXELS, REG_ERROR
 from model.cache import Residency, burst_runs, footprints
 from model.descriptors import FILTER_BILINEAR, FILTER_TRILINEAR
@@ -19,13 +19,6 @@ SEAM_SIZES = (3, 5, 9, 12, 13)
 def at_texel(x, y, width, height, step=0.25, **fields):
     """Quad whose top-left lane sits at texel position (x, y), lanes ``step`` texels apart."""
     return quad(x / width, y / height, (step / width, 0.0), (0.0, step / height), **fields)
-
-
-def sample_now(tb, request):
-    """Model trace of a request without touching the scoreboard's model state."""
-    twin = tb.model.clone()
-    twin.sample(request)
-    return twin.last_trace
 
 
 def line_of(tb, texture, x, y):
@@ -50,7 +43,7 @@ async def test_fill_error_on_one_copy(dut):
     for y in (1.6, 5.6):
         for x in (1.6, 5.6, 7.6):
             request = tb.send(at_texel(x, y, width, height))
-            residency.access(sample_now(tb, request))
+            residency.access(model_trace(tb, request))
     await tb.drain()
     assert len(residency.copies) == 6
     warm_fills = [entry[2] // LINE_BYTES for entry in tb.axi.fills()[fills_before:]]
@@ -74,7 +67,7 @@ async def test_fill_error_on_one_copy(dut):
     fills_before = len(tb.axi.fills())
     for name, (x, y), expected_error in cases:
         request = at_texel(x, y, width, height)
-        predicted = residency.access(sample_now(tb, request)).error
+        predicted = residency.access(model_trace(tb, request)).error
         assert predicted == expected_error, f"{name}: the placement model predicts error={predicted}"
         tb.send(request, expect="error" if predicted else None)
     await tb.drain()
@@ -91,7 +84,7 @@ async def test_fill_error_on_one_copy(dut):
     fills_before = len(tb.axi.fills())
     for name, (x, y), _ in cases:
         request = at_texel(x, y, width, height)
-        assert not residency.access(sample_now(tb, request)).error
+        assert not residency.access(model_trace(tb, request)).error
         tb.send(request)
     await tb.drain()
     seen = [entry[2] // LINE_BYTES for entry in tb.axi.fills()[fills_before:]]
@@ -103,7 +96,7 @@ async def test_fill_error_on_one_copy(dut):
     await tb.invalidate(INVALIDATE_TEXELS)
     residency = Residency()
     seam = at_texel(8.7, 1.6, width, height)
-    residency.access(sample_now(tb, seam))
+    residency.access(model_trace(tb, seam))
     tb.send(seam)
     await tb.drain()
     failing = line_of(tb, texture, 0, 0)
@@ -112,7 +105,7 @@ async def test_fill_error_on_one_copy(dut):
     for name, (x, y), expected_error in (("interior on line (0, 0)", (1.6, 1.6), True), ("u seam in line row 0", (8.6, 2.6), False),
                                          ("interior on line (0, 0) again", (2.6, 0.6), True)):
         request = at_texel(x, y, width, height)
-        predicted = residency.access(sample_now(tb, request)).error
+        predicted = residency.access(model_trace(tb, request)).error
         assert predicted == expected_error, f"{name}: the placement model predicts error={predicted}"
         tb.send(request, expect="error" if predicted else None)
     await tb.drain()
@@ -156,7 +149,7 @@ async def test_fills_per_placement(dut):
                     x = tb.rng.uniform(-0.45, 0.2) if near_seam and tb.rng.random() < 0.7 else tb.rng.uniform(0.5, max(0.5, width - 0.8))
                     y = tb.rng.uniform(-0.45, 0.2) if near_seam and tb.rng.random() < 0.7 else tb.rng.uniform(0.5, max(0.5, height - 0.8))
                     request = at_texel(x, y, width, height, tex=tex, smp=smp, lod=lod, lod_explicit=True)
-                    trace = sample_now(tb, request)
+                    trace = model_trace(tb, request)
                     if not full_footprints(trace):
                         continue
                     corner_placed += sum(1 for f in footprints(trace) if f.corner_placed)
@@ -165,7 +158,7 @@ async def test_fills_per_placement(dut):
                 # texel centres on the seam column or row, so the texels across the seam have zero weight and are not read
                 for x, y in ((width - 0.5 + 0.5 / 256, tb.rng.uniform(0.5, height)), (tb.rng.uniform(0.5, width), height - 0.5 + 0.5 / 256)):
                     request = at_texel(x, y, width, height, step=1.0, tex=tex, smp=0, lod=0.0, lod_explicit=True)
-                    trace = sample_now(tb, request)
+                    trace = model_trace(tb, request)
                     partial += sum(1 for f in footprints(trace) if len(f.copies) < 4)
                     residency.access(trace)
                     requests.append(request)
@@ -231,7 +224,7 @@ async def test_random_fill_errors_per_copy(dut):
             x = tb.rng.uniform(-0.45, 0.2) if tb.rng.random() < 0.5 else tb.rng.uniform(0.5, max(0.5, width - 0.8))
             y = tb.rng.uniform(-0.45, 0.2) if tb.rng.random() < 0.5 else tb.rng.uniform(0.5, max(0.5, height - 0.8))
             requests.append(at_texel(x, y, width, height, step=tb.rng.choice([0.25, 1.0]), tex=tex, smp=smp, lod=lod, lod_explicit=True))
-        traces = [sample_now(tb, request) for request in requests]
+        traces = [model_trace(tb, request) for request in requests]
 
         # the copies of each line that this burst fetches, the same in every outcome of every candidate residency
         plans = [(candidate, run) for candidate in candidates for run in burst_runs(candidate, traces)]
