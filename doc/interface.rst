@@ -448,9 +448,9 @@ Level of detail
 For point, bilinear and trilinear filtering the LOD is the log2 of the longer derivative vector in texels. With ``W`` and ``H`` the level 0 size:
 
 1. The texel-space magnitudes are ax = \|du/dx\| * W, bx = \|dv/dx\| * H for the x vector and ay = \|du/dy\| * W, by = \|dv/dy\| * H for the y vector, each the exact product.
-2. Each magnitude s is reduced to setup precision (e, m). It is zero when the fp32 input is zero, subnormal or NaN. It is (63, 255) when the input is infinite or s >= 2^64. Otherwise e = floor(log2 s) and m = floor(s * 2^(7 - e)), so 128 <= m <= 255.
-3. For a vector with parts P and Q the length is zero when both are zero. Otherwise A is the larger part (by e, then m) and B the smaller, b = mB >> (eA - eB) when B is not zero and eA - eB < 8 and b = 0 otherwise, and L = 128 mA + 20 b when 8b < 3 mA, else L = 109 mA + 70 b. The length is L * 2^(eA - 14). This is the two-part linear approximation of Section 3.2 of "Feline: Fast Elliptical Lines for Anisotropic Texture Mapping" (a + 5b/32 below b = 3a/8, else 109a/128 + 35b/64), within 1.2% of the true length.
-4. The log2 of a non-zero length is (eA - 14 + p) * 256 + LOG2[f] in s.8, where p = 15 when L >= 2^15 and 14 otherwise, f = (L >> (p - 8)) & 255, and LOG2[i] = floor(256 * log2(1 + i / 256) + 0.5).
+2. Each magnitude s is reduced to setup precision (e, m). It is zero when the fp32 input is zero, subnormal or NaN. It is (63, 4095) when the input is infinite or s >= 2^64. Otherwise e = floor(log2 s) and m = floor(s * 2^(11 - e)), so 2048 <= m <= 4095.
+3. For a vector with parts P and Q the length is zero when both are zero. Otherwise A is the larger part (by e, then m) and B the smaller, b = mB >> (eA - eB) when B is not zero and eA - eB < 12 and b = 0 otherwise, and L = 128 mA + 20 b when 8b < 3 mA, else L = 109 mA + 70 b. The length is L * 2^(eA - 18). This is the two-part linear approximation of Section 3.2 of "Feline: Fast Elliptical Lines for Anisotropic Texture Mapping" (a + 5b/32 below b = 3a/8, else 109a/128 + 35b/64). The approximation alone lies within -1.116% and +1.2134% of the true length, and the truncations of steps 2 and 3 lower L by less than 0.081%, so the length of two parts of step 1 lies within -1.2% and +1.2134% of sqrt(P^2 + Q^2).
+4. The log2 of a non-zero length is (eA - 18 + p) * 256 + LOG2[f] in s.8, where p = 19 when L >= 2^19 and 18 otherwise, f = (L >> (p - 8)) & 255, and LOG2[i] = floor(256 * log2(1 + i / 256) + 0.5).
 5. lod_raw is the larger log2 of the two vectors. A zero vector counts as minus infinity, and lod_raw is -8192 when both are zero. lod_raw is saturated to [-8192, 8191].
 6. ``req_lod`` is converted to s.8 by truncation toward zero and saturated to [-8192, 8191]. NaN converts to 0 and infinities saturate. The sampler bias is sign-extended.
 7. lod is req_lod + bias with ``req_lod_explicit``, and lod_raw + req_lod + bias without, saturated to [-8192, 8191].
@@ -461,7 +461,7 @@ For point, bilinear and trilinear filtering the LOD is the log2 of the longer de
 Anisotropic filtering
 ~~~~~~~~~~~~~~~~~~~~~
 
-An anisotropic lane is filtered by Simple Feline as Sections 3.1 to 3.3 of "Feline: Fast Elliptical Lines for Anisotropic Texture Mapping" describe it. The lane gets N trilinear probes (1 <= N <= maxProbes) on a line along the major axis of its footprint, spaced by a stepping vector and weighted by a Gaussian weight table. The setup runs at 8-bit precision, and only the centre and the step are fp32. Every value below is an integer unless stated. A right shift truncates toward minus infinity, and ``round(x)`` means floor(x + 1/2).
+An anisotropic lane is filtered by Simple Feline as Sections 3.1 to 3.3 of "Feline: Fast Elliptical Lines for Anisotropic Texture Mapping" describe it. The lane gets N trilinear probes (1 <= N <= maxProbes) on a line along the major axis of its footprint, spaced by a stepping vector and weighted by a Gaussian weight table. The parts of the setup carry 12-bit mantissas and the radii 9-bit ones, and only the centre and the step are fp32. Every value below is an integer unless stated. A right shift truncates toward minus infinity, and ``round(x)`` means floor(x + 1/2).
 
 A radius is a pair (E, R) with 256 <= R <= 511 and the value R * 2^(E - 8). E(X) and R(X) are the fields of a radius X, and radii are compared by E and then by R. ONE is (0, 256), one texel. The log2 of a radius in s.8 is 256 E + LOG2[R - 256], with LOG2 as in the LOD section. The parameter set named by the sampler gives lf (lengthFactor), bf (blurFactor) and af (aliasFactor), each an integer from 1 to 1023 whose value is that integer / 256, and the rule bit. P is maxProbes (sampler field plus one). For a factor f, t_f = floor(log2 f), M_f = floor(f * 2^(8 - t_f)) and log_f = 256 (t_f - 8) + LOG2[M_f - 256].
 
@@ -485,8 +485,8 @@ Setup
 ^^^^^
 
 1. The parts ax, bx, ay and by are formed and reduced to setup values (e, m) as in steps 1 and 2 of the LOD section. Each non-zero part also carries the sign bit of its fp32 derivative.
-2. The diagonal parts are us = ax + ay, vs = bx + by, ud = ax - ay and vd = bx - by, each a signed sum of two setup values. For a difference the sign of the second operand is inverted first. When both operands are zero the result is zero, and when one is zero the result is the other. Otherwise A is the operand with the larger (e, m) (the first operand on a tie) and B the other, b = mB >> (eA - eB) when eA - eB < 8 and b = 0 otherwise, and s = mA + b when the signs are equal and s = mA - b when they differ. The result is zero when s = 0. When s >= 256 it is (eA + 1, s >> 1), or (63, 255) when eA + 1 > 63. Otherwise it is (eA - k, s << k) with k = 7 - floor(log2 s), or zero when eA - k < -126. The result has the sign of A.
-3. The vectors x = (ax, bx), y = (ay, by), s = (us, vs) and d = (ud, vd) get their lengths (eA, L) by step 3 of the LOD section, with the signs ignored. A non-zero length becomes the radius (eA - 14 + p, L >> (p - 8)), where p = 15 when L >= 2^15 and 14 otherwise. A zero vector has no radius and compares below every radius.
+2. The diagonal parts are us = ax + ay, vs = bx + by, ud = ax - ay and vd = bx - by, each a signed sum of two setup values. For a difference the sign of the second operand is inverted first. When both operands are zero the result is zero, and when one is zero the result is the other. Otherwise A is the operand with the larger (e, m) (the first operand on a tie) and B the other, b = mB >> (eA - eB) when eA - eB < 12 and b = 0 otherwise, and s = mA + b when the signs are equal and s = mA - b when they differ. The result is zero when s = 0. When s >= 4096 it is (eA + 1, s >> 1), or (63, 4095) when eA + 1 > 63. Otherwise it is (eA - k, s << k) with k = 11 - floor(log2 s), or zero when eA - k < -126. The result has the sign of A. Unless it saturates or becomes zero by its exponent, a diagonal part differs from the exact signed sum of its two parts of step 1 by less than 5 * 2^-11 of the larger of them.
+3. The vectors x = (ax, bx), y = (ay, by), s = (us, vs) and d = (ud, vd) get their lengths (eA, L) by step 3 of the LOD section, with the signs ignored. A non-zero length becomes the radius (eA - 18 + p, L >> (p - 8)), where p = 19 when L >= 2^19 and 18 otherwise. A zero vector has no radius and compares below every radius.
 4. The major vector is x when its radius is at least that of y, and y otherwise. Its components (cu, cv) are the fp32 derivatives (du/dx, dv/dx) or (du/dy, dv/dy) of the lane as used by the LOD section. M0 is the larger of its radius and ONE.
 5. The minor radius m is the smallest of the radii of x, y, s and d, raised to ONE when it is smaller or when any of the four vectors is zero.
 6. lengthFactor is applied. With Q = R(M0) * lf and t = floor(log2 Q), MLF = (E(M0) + t - 16, Q >> (t - 8)). The major radius M is MLF when MLF > m and m otherwise.
@@ -601,7 +601,7 @@ The weight of probe n is WT[row][floor((\|n\| + 1) / 2)]. Row w belongs to the p
 Special cases
 ^^^^^^^^^^^^^
 
-Derivatives that are all zero, or whose vectors are all shorter than one texel, give M0 = m = ONE. With lengthFactor at most 1, and under rule 1 with blurFactor at least 1 and blurFactor * aliasFactor at least 1, this gives Z = 1024, a single probe and lod_raw = 0, so magnification is one trilinear probe of the base level with no blur. A NaN derivative is a zero part, an infinite one a part of (63, 255). A quad whose lanes have different counts issues max(N) probe cycles, and a lane that has finished is masked. Point, bilinear and trilinear lanes have N = 1, row 0 and a zero step.
+Derivatives that are all zero, or whose vectors are all shorter than one texel, give M0 = m = ONE. With lengthFactor at most 1, and under rule 1 with blurFactor at least 1 and blurFactor * aliasFactor at least 1, this gives Z = 1024, a single probe and lod_raw = 0, so magnification is one trilinear probe of the base level with no blur. A NaN derivative is a zero part, an infinite one a part of (63, 4095). A quad whose lanes have different counts issues max(N) probe cycles, and a lane that has finished is masked. Point, bilinear and trilinear lanes have N = 1, row 0 and a zero step.
 
 Probe positions
 ~~~~~~~~~~~~~~~
