@@ -101,7 +101,7 @@ Per-lane fields are packed with lane ``l`` at bits ``[32l +: 32]`` (fp32) or ``[
      - out
      - the request failed, ``resp_data`` is zero
 
-Both channels use a valid and ready handshake. A transfer happens at a rising edge at which valid and ready are both high. ``req_valid`` may be raised at any time and the request fields must be held until the transfer. ``resp_valid`` and the response fields stay stable until the transfer. The block accepts one request per cycle when it has room. A result lane holds four fp16 channels, R in bits 15:0, G in 31:16, B in 47:32 and A in 63:48.
+Both channels use a valid and ready handshake. A transfer happens at a rising edge at which valid and ready are both high. ``req_valid`` may be raised at any time and the request fields must be held until the transfer. ``resp_valid`` and the response fields stay stable until the transfer. The block accepts one request per cycle when it has room. It holds up to 192 quads, and fewer when quads of several probe cycles wait behind a stalled response port. A result lane holds four fp16 channels, R in bits 15:0, G in 31:16, B in 47:32 and A in 63:48.
 
 AXI4 read master
 ~~~~~~~~~~~~~~~~
@@ -251,7 +251,7 @@ APB4 slave
      - out
      - the access was refused
 
-Every access completes in its first access cycle. Read data is the register value at the edge that ends the setup phase. A refused access has no effect and reads as zero.
+Every access completes in its first access cycle. Read data is the value that the register holds just before the edge that ends the setup phase. A refused access has no effect and reads as zero.
 
 Registers
 ---------
@@ -302,7 +302,7 @@ Registers
 
 Each parameter set is one register: lengthFactor in bits 9:0, blurFactor in bits 19:10 and aliasFactor in bits 29:20, each unsigned with 8 fraction bits, and the probe-count rule in bit 31 (0 rounds to nearest with widening as in Section 3.1 of "Feline: Fast Elliptical Lines for Anisotropic Texture Mapping", 1 is the ceiling form of Section 3.3). Bit 30 is reserved and reads as zero. PARAM0 resets to the high-quality preset of that paper (0x9264A4F8: 248, 297, 294, ceiling rule), PARAM1 to its high-efficiency preset (0x95C534F8: 248, 333, 348, ceiling rule), and PARAM2 and PARAM3 to 0x10040100 (all factors 1.0, round-to-nearest rule).
 
-An access is refused with PSLVERR when its address is unmapped (including an address whose bits 1:0 are not zero), when it writes a read-only register, when a write has strobes other than 4'b1111, or when a PARAM write has a zero lengthFactor, blurFactor or aliasFactor. Bits of INVALIDATE above bit 2 are ignored. An error event in the same cycle as a write-one-to-clear of its ERROR bit leaves the bit set.
+An access is refused with PSLVERR when its address is unmapped (including an address whose bits 1:0 are not zero), when it writes a read-only register, when a write has strobes other than 4'b1111, or when a PARAM write has a zero lengthFactor, blurFactor or aliasFactor. Bits of INVALIDATE above bit 2 are ignored. An error event in the same cycle as a write-one-to-clear of its ERROR bit leaves the bit set. In STATUS, a quad holds a slot from the edge at which its request transfers until the edge at which its response transfers.
 
 Each table base and each parameter set is a single 32-bit register, so the block never uses a half-written base or set. A table base must be 256-byte aligned. Changing a base does not invalidate the descriptor caches: software writes the base and then invalidates.
 
@@ -523,7 +523,7 @@ Stepping vector
     * rule 1, not clamped: min(TW[iProbes], rb).
 
 15. The step factor is K = (lf * INV[iProbes] * max(0, 65536 - r)) >> 22, an unsigned value with 13 fraction bits below 8. It stands for 2 * lengthFactor * (1 - r) / (iProbes - 1), and is 0 when iProbes is 1.
-16. Each step component is formed from the major component c (cu for step_u, cv for step_v) and K. It is +0 when N = 1, when K = 0, or when c is zero or subnormal. It is 0x7FC00000 when c is a NaN, and the infinity of the sign of c when c is infinite. Otherwise, with c8 = 128 + (fraction field of c >> 16) and T = c8 * K, it is the exact value (-1)^sign(c) * T * 2^(e - 147), where e is the biased exponent field of c. T has at most 24 bits, so the value is exact in fp32. A magnitude below 2^-126 gives +0 and one of 2^128 or more gives the infinity of the sign of c.
+16. Each step component is formed from the major component c (cu for step_u, cv for step_v) and K. It is +0, whatever c is, when N = 1 or K = 0, and also when c is zero or subnormal. It is 0x7FC00000 when c is a NaN, and the infinity of the sign of c when c is infinite. Otherwise, with c8 = 128 + (fraction field of c >> 16) and T = c8 * K, it is the exact value (-1)^sign(c) * T * 2^(e - 147), where e is the biased exponent field of c. T has at most 24 bits, so the value is exact in fp32. A magnitude below 2^-126 gives +0 and one of 2^128 or more gives the infinity of the sign of c.
 
 The step is in normalised units, so no division by the texture size is needed. Its length in texels is close to 2 (M - m') / (N - 1), where m' is the widened minor radius.
 
@@ -1099,9 +1099,9 @@ Responses leave in the order the requests were accepted, always. Wherever two op
    * - Texel invalidate while quads and fills are in flight
      - Every line becomes unmatchable at the edge after the APB write completes. Quads accepted from that edge on read only texels fetched after it. Quads accepted earlier may see either. Fills in flight complete for the quads holding their lines.
    * - Parameter set write while quads are in flight
-     - A quad uses one whole set. Quads accepted after the write completes use the new value, quads accepted earlier may use either.
+     - A quad uses one whole set. Quads accepted from the edge after the write completes use the new value, and quads accepted earlier may use either.
    * - Table base write while quads are in flight
-     - A descriptor read uses one whole base. Cached descriptors are kept until an invalidate.
+     - A descriptor read uses one whole base. A read issued for a quad accepted after the write completes uses the new base. Cached descriptors are kept until an invalidate.
    * - Two descriptors aliasing one buffer
      - Both read the same bytes. Texels are cached by address, so no stale copy arises.
    * - Fills returning in any order
@@ -1140,7 +1140,7 @@ A reset abandons every request in flight without a response and clears the descr
 Performance
 -----------
 
-A quad that hits in the descriptor and texel caches returns its response 32 + (Nmax - 1) cycles after its request, where Nmax is the largest probe count of its lanes. The count runs from the edge at which the request transfers to the edge at which ``resp_valid`` is first high. Quads issue back to back at one per Nmax cycles. This holds in every filter mode, format, wrap mode and texture type, at wrap seams and at cube edges and corners too, because the texel cache serves every probe cycle in one cycle. Every point, bilinear and trilinear quad has Nmax = 1. A quad hits in the texel cache when every line that it looks up is held, with its fill complete, in the tag bank where the placement rules below put it.
+A quad that hits in the descriptor and texel caches returns its response 32 + (Nmax - 1) cycles after its request, where Nmax is the largest probe count of its lanes, unless it waits behind an older quad. The count runs from the edge at which the request transfers to the edge at which ``resp_valid`` is first high. Quads issue back to back at one per Nmax cycles. With no output backpressure, a hitting quad's response is first high at the later of 32 + (Nmax - 1) cycles after its request and Nmax cycles after the previous quad's response. This holds in every filter mode, format, wrap mode and texture type, at wrap seams and at cube edges and corners too, because the texel cache serves every probe cycle in one cycle. Every point, bilinear and trilinear quad has Nmax = 1. A quad hits in the texel cache when every line that it looks up is held, with its fill complete, in the tag bank where the placement rules below put it.
 
 A quad that misses, or that finds one of its lines held while the line's fill is still in flight (hit under miss), waits for that fill. Counting the edge at which the last R beat of the fill transfers as edge 0, the line is written into the texel cache at edge 3 and a quad that waits for it reads it at edge 4 at the earliest, never at the edge of the write. From that read the quad takes 9 more edges to its response, as a quad that hits does from its own read, so ``resp_valid`` is first high at edge 13 at the earliest. A single-probe quad whose last fill is this one, with no older quad in flight, responds exactly at edge 13, after a failed fill too. Quads that wait for fills return in request order like every other quad.
 
@@ -1186,3 +1186,5 @@ Two texels of one lane and level lie on the same line when their layers and thei
 Corner placement is used exactly when the read texels of the lane in that level include two texels on different lines with the same natural tag bank, or two texels on one line whose element rows differ and have equal parity (r & 1). Otherwise natural placement is used. Under corner placement a line read by two texels is looked up in both of their tag banks. Within its tag bank the line is in set ((lx >> 1) & 15) ^ (((ly >> 1) & 3) << 2) ^ ((ly >> 3) & 3) ^ L_j ^ (layer & 15), and it matches a lookup only with the same line address (byte address >> 6) and the same element size.
 
 A line can therefore be held in several tag banks at once, and each copy is another line with its own fill. A lookup finds only the copy in the tag bank where its placement puts it, so a corner-placed footprint hits only when the line of each of its corners is held in that corner's tag bank, and a line already held in its natural tag bank is fetched again into a corner's tag bank. A failed fill marks only its own copy: a quad sees the error when one of its read texels is served from that copy, and a quad served from another copy of the same line does not.
+
+Each set holds four lines. A miss takes the first way, counting from the set's rotating pointer, whose line is held by no quad that has yet to read it and is looked up by no other lane of the same probe cycle, and the pointer then moves to the way after it. A miss waits while no way qualifies. Reset sets every pointer to way 0.
