@@ -1091,7 +1091,7 @@ Responses leave in the order the requests were accepted, always. Wherever two op
    * - Quad whose descriptor read is in flight
      - The quad and every later quad wait in the request queue until the read completes. Later quads in the request queue are still looked up, issue their own reads and merge onto reads in flight.
    * - Quads that use one index while its read is in flight
-     - Every quad looked up after the miss and before the read completes is merged onto it and uses the same descriptor. Only one read of the index is in flight at a time.
+     - Every quad looked up after the miss and before the read completes is merged onto it and uses the same descriptor, unless an invalidate of its kind or a replacement of the entry that holds the index comes between them. Only one read of the index is in flight at a time, except that a look-up after an invalidate of its kind, or after the entry of the index has been replaced, reads the index again while an older read is still in flight.
    * - Descriptor read fails while quads are merged onto it
      - The quad that issued the read gets an error response, and so does every quad merged onto it. The quads merged onto a read of index i are a run of consecutive quads that use i, in request order, directly after the quad that issued it. A quad accepted later than the edge at which the last beat of the failed read transfers is never merged onto it. Of the quads that use i and are accepted between the issuing quad and that edge, the first ones (possibly none) are merged and get an error response, and the rest never use the failed read: the first of them misses and reads i again, and the others use that read or a later one.
    * - Descriptor invalidate while quads are in flight
