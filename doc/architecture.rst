@@ -180,7 +180,7 @@ The AR channel has one registered output stage, with a holding register for a de
 Numerics
 --------
 
-The Feline setup reduces the texel-space parts to 12-bit mantissas and works on 9-bit radius mantissas from the lengths on, as the specification defines them, and only the probe centre and the stepping vector are fp32. The parts keep 12 bits through the diagonal sums and the length, because 8-bit parts, truncated twice before the coefficients are applied, would more than double the error of the length approximation. There is no divide. The ratio of the radii and the minor-to-major ratio come from one 256-entry reciprocal table, the LOD of the widened minor radius is formed in the log domain from the LOG2 table and a table of log2(2 / (N + 1)), and the stepping vector is the major derivative component, truncated to 8 significant bits, times a 16-bit step factor, a product that fp32 holds exactly. The step is in normalised units, so no division by the texture size is needed.
+The Feline setup reduces the texel-space parts to 12-bit mantissas and works on 9-bit radius mantissas from the lengths on, as the specification defines them, and only the probe centre and the stepping vector are fp32. The parts keep 12 bits through the length, because 8-bit parts, truncated twice before the coefficients are applied, take the worst error of the length approximation from -1.116% to about -1.99%, where 12-bit parts give -1.164%. The diagonal sums are formed from 24-bit parts and only then reduced to 12 bits, because a sum that nearly cancels would otherwise carry the truncation of its parts into a much shorter vector. There is no divide. The ratio of the radii and the minor-to-major ratio come from one 256-entry reciprocal table, the LOD of the widened minor radius is formed in the log domain from the LOG2 table and a table of log2(2 / (N + 1)), and the stepping vector is the major derivative component, truncated to 8 significant bits, times a 16-bit step factor, a product that fp32 holds exactly. The step is in normalised units, so no division by the texture size is needed.
 
 Every lane runs the same nine stages in ``cpt_aniso_lane`` and ``cpt_aniso_count``. Values that depend only on the parameter set and maxProbes (the thresholds of the ceiling rule, the log2 of the factors, the widened ratio and step factor of a clamped ceiling count) are formed once per quad in ``cpt_aniso`` while the lanes work on the radii.
 

@@ -449,7 +449,7 @@ For point, bilinear and trilinear filtering the LOD is the log2 of the longer de
 
 1. The texel-space magnitudes are ax = \|du/dx\| * W, bx = \|dv/dx\| * H for the x vector and ay = \|du/dy\| * W, by = \|dv/dy\| * H for the y vector, each the exact product.
 2. Each magnitude s is reduced to setup precision (e, m). It is zero when the fp32 input is zero, subnormal or NaN. It is (63, 4095) when the input is infinite or s >= 2^64. Otherwise e = floor(log2 s) and m = floor(s * 2^(11 - e)), so 2048 <= m <= 4095.
-3. For a vector with parts P and Q the length is zero when both are zero. Otherwise A is the larger part (by e, then m) and B the smaller, b = mB >> (eA - eB) when B is not zero and eA - eB < 12 and b = 0 otherwise, and L = 128 mA + 20 b when 8b < 3 mA, else L = 109 mA + 70 b. The length is L * 2^(eA - 18). This is the two-part linear approximation of Section 3.2 of "Feline: Fast Elliptical Lines for Anisotropic Texture Mapping" (a + 5b/32 below b = 3a/8, else 109a/128 + 35b/64). The approximation alone lies within -1.116% and +1.2134% of the true length, and the truncations of steps 2 and 3 lower L by less than 0.081%, so the length of two parts of step 1 lies within -1.2% and +1.2134% of sqrt(P^2 + Q^2).
+3. For a vector with parts P and Q the length is zero when both are zero. Otherwise A is the larger part (by e, then m) and B the smaller, b = mB >> (eA - eB) when B is not zero and eA - eB < 12 and b = 0 otherwise, and L = 128 mA + 20 b when 8b < 3 mA, else L = 109 mA + 70 b. The length is L * 2^(eA - 18). This is the two-part linear approximation of Section 3.2 of "Feline: Fast Elliptical Lines for Anisotropic Texture Mapping" (a + 5b/32 below b = 3a/8, else 109a/128 + 35b/64). The approximation alone lies within -1.116% and +1.2134% of the true length. With the truncations of steps 2 and 3, the length of two parts P and Q of step 1, neither of them saturated, lies within -1.2% and +1.2134% of sqrt(P^2 + Q^2).
 4. The log2 of a non-zero length is (eA - 18 + p) * 256 + LOG2[f] in s.8, where p = 19 when L >= 2^19 and 18 otherwise, f = (L >> (p - 8)) & 255, and LOG2[i] = floor(256 * log2(1 + i / 256) + 0.5).
 5. lod_raw is the larger log2 of the two vectors. A zero vector counts as minus infinity, and lod_raw is -8192 when both are zero. lod_raw is saturated to [-8192, 8191].
 6. ``req_lod`` is converted to s.8 by truncation toward zero and saturated to [-8192, 8191]. NaN converts to 0 and infinities saturate. The sampler bias is sign-extended.
@@ -484,9 +484,9 @@ The tables are defined for N from 1 to 16 and j from 0 to 255:
 Setup
 ^^^^^
 
-1. The parts ax, bx, ay and by are formed and reduced to setup values (e, m) as in steps 1 and 2 of the LOD section. Each non-zero part also carries the sign bit of its fp32 derivative.
-2. The diagonal parts are us = ax + ay, vs = bx + by, ud = ax - ay and vd = bx - by, each a signed sum of two setup values. For a difference the sign of the second operand is inverted first. When both operands are zero the result is zero, and when one is zero the result is the other. Otherwise A is the operand with the larger (e, m) (the first operand on a tie) and B the other, b = mB >> (eA - eB) when eA - eB < 12 and b = 0 otherwise, and s = mA + b when the signs are equal and s = mA - b when they differ. The result is zero when s = 0. When s >= 4096 it is (eA + 1, s >> 1), or (63, 4095) when eA + 1 > 63. Otherwise it is (eA - k, s << k) with k = 11 - floor(log2 s), or zero when eA - k < -126. The result has the sign of A. Unless it saturates or becomes zero by its exponent, a diagonal part differs from the exact signed sum of its two parts of step 1 by less than 5 * 2^-11 of the larger of them.
-3. The vectors x = (ax, bx), y = (ay, by), s = (us, vs) and d = (ud, vd) get their lengths (eA, L) by step 3 of the LOD section, with the signs ignored. A non-zero length becomes the radius (eA - 18 + p, L >> (p - 8)), where p = 19 when L >= 2^19 and 18 otherwise. A zero vector has no radius and compares below every radius.
+1. The parts ax, bx, ay and by are formed and reduced to setup values (e, m) as in steps 1 and 2 of the LOD section. Each non-zero part also carries the sign bit of its fp32 derivative and a wide mantissa w = floor(s * 2^(23 - e)), with 2^23 <= w < 2^24, or w = 2^24 - 1 for a saturated part, so m = w >> 12.
+2. The diagonal parts are us = ax + ay, vs = bx + by, ud = ax - ay and vd = bx - by, each a signed sum of two parts, formed from their wide mantissas and reduced to a setup value. For a difference the sign of the second operand is inverted first. When both operands are zero the result is zero, and when one is zero the result is the other. Otherwise A is the operand with the larger (e, w) (the first operand on a tie) and B the other, b = wB >> (eA - eB) when eA - eB < 24 and b = 0 otherwise, and s = wA + b when the signs are equal and s = wA - b when they differ. The result is zero when s = 0. When s >= 2^24 it is (eA + 1, s >> 13), or (63, 4095) when eA + 1 > 63. Otherwise it is (eA - k, (s << k) >> 12) with k = 23 - floor(log2 s), or zero when eA - k < -126. The result has the sign of A. Unless it saturates or becomes zero by its exponent, a diagonal part differs from the exact signed sum S of its two parts of step 1 by less than 2^-11 |S| plus 2^-21 of the larger part.
+3. The vectors x = (ax, bx), y = (ay, by), s = (us, vs) and d = (ud, vd) get their lengths (eA, L) by step 3 of the LOD section, with the signs ignored. A non-zero length becomes the radius (eA - 18 + p, L >> (p - 8)), where p = 19 when L >= 2^19 and 18 otherwise. A zero vector has no radius and compares below every radius. The lengths of x and y meet the bound of step 3 of the LOD section. The lengths of s and d meet it widened by 2^-20 times the ratio of the largest of ax, bx, ay and by to the true length of the vector. A radius keeps the 9-bit setup precision, so it lies up to 2^-8 of itself further below the length.
 4. The major vector is x when its radius is at least that of y, and y otherwise. Its components (cu, cv) are the fp32 derivatives (du/dx, dv/dx) or (du/dy, dv/dy) of the lane as used by the LOD section. M0 is the larger of its radius and ONE.
 5. The minor radius m is the smallest of the radii of x, y, s and d, raised to ONE when it is smaller or when any of the four vectors is zero.
 6. lengthFactor is applied. With Q = R(M0) * lf and t = floor(log2 Q), MLF = (E(M0) + t - 16, Q >> (t - 8)). The major radius M is MLF when MLF > m and m otherwise.
