@@ -322,3 +322,47 @@ This review covers two changes that give a macro array of unit-level code a modu
      - ``make pnr PNR_RUNS=cpt_aniso/cpt_aniso_delay:WIDTH=1024``; ``make synth``
 
 Also checked and found sound: reads of other rows of a bank in the cycle its stage writes, and reads of a bank of another tag bank; a copy that does not read is never selected; one pass a cycle with fills arriving; a read and a write of the same delay RAM row in one cycle, which needs ``LAG`` of 1; one quad a cycle through the delay RAM with no forwarding, because no read needs the write register; the macro count of the delay RAM (23 macros hold 1,058 bits a row).
+
+Length precision of the setup
+-----------------------------
+
+This review covers the reduction of the texel-space parts to 12-bit mantissas for the lengths of the LOD and the Feline setup, and the diagonal sums formed from 24-bit mantissas of the parts. The 8-bit parts that it replaces were truncated twice before the coefficients of the length approximation were applied, and erred down to -1.9% against the true length of the fp32 parts. A reviewer with no part in the change read the requirements, the plan and the change and worked cases through it with scripts of its own. The change was amended after the first round (L rows) and the amended change was reviewed again by another reviewer (W rows).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 10 30 20
+
+   * - Case
+     - Severity
+     - Fix or reason
+     - Covered by
+   * - A radius truncates the 20-bit L to a 9-bit mantissa, and LOD step 4 indexes LOG2 with the same 8 fraction bits. Parts of 11.7578 texels on both axes give L at -1.15% but a radius of 16.375 texels, -1.52% against the true 16.628, and x = (94.06, 94.06) gives a LOD of 1801/256 (-1.41% as a length). No 9-bit radius meets 1.2%.
+     - serious
+     - No change to the radius width. The radii, the ratio, the probe count and the LOD keep the 9-bit setup precision, the specification states that a radius lies up to 2^-8 of itself below the length, and the miss against the 1.2% requirement is listed as a known issue with its figure. A 12-bit radius would widen the reciprocal, LOG2 and weight-row steps of every lane.
+     - ``test_feline.test_radii_against_true_length`` (model, prints the radius figures); ``test_length.test_length_random`` and ``test_length.test_length_anisotropic_random``, which allow the LOG2 step
+   * - A diagonal sum that nearly cancels carries the truncation of its 12-bit parts into a much shorter vector: x = (128, 1.25), y = (120.06, 0) texels give a minor radius 1.86% long, and x = (128.0624, 128.0624), y = (120, 120) one 1.88% short, at ratios below 16.
+     - moderate
+     - The diagonal parts are formed from 24-bit wide mantissas of the parts (the top 24 bits of the exact product in stage 2) and reduced to 12 bits after the sum. The two cases then give +1.08% and -1.16% in the radius and length. The specification states the error of a diagonal part and the widened bound of the lengths of s and d.
+     - ``test_feline.test_diagonal_parts_within_stated_error`` (model); the directed thin-parallelogram cases of the ``aniso`` unit testbench
+   * - The coefficients alone exceed 1.2% in both branches: parts (64, 10) give +1.2133% at b = 5a/32, and the long branch reaches +1.2043%.
+     - minor
+     - No change, because the coefficients are those of Section 3.2 of "Feline: Fast Elliptical Lines for Anisotropic Texture Mapping". The miss stays listed, with the measured worst figure.
+     - ``test_arithmetic.test_length_within_stated_bound`` (strict expected failure)
+   * - Truncation can move a length across the branch switch at 8b = 3 mA in either direction (P = 8.0035, Q = 3.0 texels lowers L by 0.226%), so a split of the bound into the approximation and a truncation share is false.
+     - minor
+     - The specification states only the joint bound, -1.2% to +1.2134% for unsaturated parts (-1.1638% to +1.2133% over every 12-bit input).
+     - ``test_arithmetic.test_length_within_formula_bound`` (model, fp32 vectors over the whole exponent range, with the switch cases)
+   * - A zero operand of a diagonal sum, and the ordering of a zero against a non-zero part.
+     - none
+     - Already stated: when one operand is zero the result is the other, with the sign rule of a difference.
+     - ``test_feline.test_signed_sum`` (model); the zero-part cases of the ``aniso`` unit testbench
+   * - The plan sentence on the reason for 12 bits claimed that 8-bit parts more than double the error, and a first wording still said that the diagonal sums keep 12 bits.
+     - minor
+     - The architecture chapter gives the figures (-1.116% for the approximation, about -1.99% with 8-bit parts, -1.164% with 12-bit parts) and says that the diagonal sums use 24-bit parts.
+     - Document check against the specification
+   * - A diagonal sum with a saturated operand, or one that carries past the top exponent, is outside the stated error: two equal saturated parts give ud = 0, and x = y = (1.5 * 2^63, 0) gives an s length 33% short.
+     - minor
+     - The bounds of the specification exclude saturated operands and results. A part of 2^63 texels or more gives a lane whose LOD saturates.
+     - ``test_feline.test_signed_sum`` (model, the saturating carry); the saturated-part cases of the ``aniso`` unit testbench against the model
+
+Also checked and found sound: m = w >> 12 equals the 12-bit part of LOD step 2 for every size (240,000 random parts); L stays in [2^18, 2^20) and R in 256 to 511; the p switch at L = 2^19; alignment gaps of 11 and 12 for lengths and of 23 and 24 for diagonal sums; exact cancellation, the first-operand tie and a one-zero operand; the smallest exponents; the (13, 0) and (12, 5) footprint; the diagonal part bound over 60,000 random and near-cancelling pairs; the widened bound of s and d. The timing of the wider stage 3 and the unchanged latency were argued by the reviewers, not computed, and are measured by ``make synth`` and ``make pnr``.
