@@ -256,7 +256,7 @@ Texel cache, placement and errors
      - random trilinear and anisotropic quads on four 2D textures, two with corner-placed seams, SLVERR and DECERR on either beat of 32 lines at their first use (16 of them twice, so the refetch fails again), R beats of different IDs interleaved
      - error flags and fills against the cache replay, every injection used
 
-The long stream and the random fill errors are checked by a replay of the whole stream (``dv/tests/cache_replay.py``) that keeps every state of the texel cache that the rules allow, with four ways per set (Limits of the checks). Each pass looks up the copies that the placement rules name, in order. A miss in a full set may replace any way that the same pass does not look up and that is free by the AR of its fill. A way is free once its own fill has ended and every pass that looked it up has read, and a pass reads no earlier than 4 edges after the last beat of every fill it found. The miss is looked up no earlier than the free edge of the way it takes. A failed fill is seen by the lookups before its last beat and refetched by those after it. Each fetch must take a fill of its line whose AR follows the quad's request and whose last beat comes at least 13 edges before the quad's response, a quad that sees a failed fill must respond at least 13 edges after its last beat, every fill must be taken once, and every error flag must follow from the outcome. The Performance section of the specification gives the 4 and the 13 edges. Each set is replayed alone, sets that may share a fill of one line are replayed together until the fill is given, and all sets are joined on the error flags and on one monotone order of lookups against the failed-fill ends. Only quads that look a line up while the fill's last beat may or may not have passed may take either error flag. The long-stream test also shows that the replay rejects the stream with one error flag flipped and with its first fill removed, and ``dv/model/tests/test_cache_replay.py`` gives it a short stream for each of its two rules on reads and victims that it must reject.
+The long stream and the random fill errors are checked by a replay of the whole stream (``dv/tests/cache_replay.py``) that keeps every state of the texel cache that the rules allow, with the four ways per set of the Cache placement section (Limits of the checks). Each pass looks up the copies that the placement rules name, in order. A miss in a full set may replace any way that the same pass does not look up and that is free by the AR of its fill. A way is free once its own fill has ended and every pass that looked it up has read, and a pass reads no earlier than 4 edges after the last beat of every fill it found. The miss is looked up no earlier than the free edge of the way it takes. A failed fill is seen by the lookups before its last beat and refetched by those after it. Each fetch must take a fill of its line whose AR follows the quad's request and whose last beat comes at least 13 edges before the quad's response, a quad that sees a failed fill must respond at least 13 edges after its last beat, every fill must be taken once, and every error flag must follow from the outcome. The Performance section of the specification gives the 4 and the 13 edges. Each set is replayed alone, sets that may share a fill of one line are replayed together until the fill is given, and all sets are joined on the error flags and on one monotone order of lookups against the failed-fill ends. Only quads that look a line up while the fill's last beat may or may not have passed may take either error flag. The long-stream test also shows that the replay rejects the stream with one error flag flipped and with its first fill removed, and ``dv/model/tests/test_cache_replay.py`` gives it a short stream for each of its two rules on reads and victims that it must reject.
 
 Descriptors, registers, invalidation and reset
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1764,7 +1764,7 @@ Every known failing, waived or partial check is listed here with its reason. The
    * - Descriptor read order
      - Texture reads go ahead of sampler reads on AR, so a sampler read's wait is bounded only because every read slot belongs to a quad in the request queue.
    * - Cache replay
-     - The specification does not say that passes read in request order, so the replay bounds a pass's read by its own fills only and can accept a way reused before its holder read. It takes four ways per set from the architecture, because the Cache placement section states neither the ways nor a victim rule. Sets of a pass are replayed apart, so the bound one group of sets gives the others is the least over that group's outcomes. A refetch that another victim choice would avoid is no error.
+     - The specification does not say that passes read in request order, so the replay bounds a pass's read by its own fills only and can accept a way reused before its holder read. It takes the four ways per set of the Cache placement section but accepts any free way as the victim, not only the way after the rotating pointer, because it keeps no pointers. Sets of a pass are replayed apart, so the bound one group of sets gives the others is the least over that group's outcomes. A refetch that another victim choice would avoid is no error.
    * - ``test_cube_fill_error_per_copy``
      - A quad that would raise the victim outcomes of its burst past 64, or whose miss could wait for a fill of its own burst, is left out and counted, to bound the run time. The last ``make test`` left out 7 of 96 quads for the first reason and none for the second.
    * - ``cpt_aniso`` testbench

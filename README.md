@@ -170,7 +170,7 @@ Each line is a failing or missing check, a missed figure or a weakness, with its
 - Request order is proved at four pending entries with bounded links, because no queue invariants are written.
 - `make formal-long` is not run as a whole, because it takes hours, and it fails on `cpt_tag_link:alloc` and `alloc_bmc`, whose proofs do not close.
 - The cache replay can accept a way reused before its holder read, because the specification does not order reads.
-- The replay and placement model take four ways from the architecture, because the specification gives none.
+- The cache replay accepts any free way as a victim, not only the way after the rotating pointer, because it keeps no pointers.
 - `test_cube_fill_error_per_copy` leaves out quads with over 64 victim outcomes (7 of 96), to bound its run time.
 - Descriptor read counts are exact only up to 64 indices, because the model picks one allowed victim rule.
 - Merging onto a failed descriptor read is not modelled, so tests accept any leading run of error responses.
