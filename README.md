@@ -170,6 +170,8 @@ Each line is a failing or missing check, a missed figure or a weakness, with its
 - Request order is proved at four pending entries with bounded links, because no queue invariants are written.
 - `make formal-long` is not run as a whole, because it takes hours, and it fails on `cpt_tag_link:alloc` and `alloc_bmc`, whose proofs do not close.
 - The cache replay can accept a way reused before its holder read, because the specification does not order reads.
+- No test streams hitting quads whose probe counts differ from quad to quad, so the later-of rule of the specification's Performance section is argued from the design, not measured.
+- No test replaces a descriptor entry while its read is in flight, so the second read of an index that the specification allows then is not exercised.
 - The cache replay accepts any free way as a victim, not only the way after the rotating pointer, because it keeps no pointers.
 - `test_cube_fill_error_per_copy` leaves out quads with over 64 victim outcomes (7 of 96), to bound its run time.
 - Descriptor read counts are exact only up to 64 indices, because the model picks one allowed victim rule.
