@@ -18,7 +18,7 @@ RULE_NEAREST = 0
 RULE_CEILING = 1
 
 ONE = (0, 256)
-SETUP_LIMIT = (63, 255)
+SETUP_LIMIT = (63, 4095)
 Z_MAX = (1 << 17) - 1
 
 
@@ -158,15 +158,15 @@ def signed_sum(first, second, subtract):
         a, b = second, first
     sign, e_a, m_a = a
     shift = e_a - b[1]
-    b_value = b[2] >> shift if shift < 8 else 0
+    b_value = b[2] >> shift if shift < 12 else 0
     total = m_a + b_value if sign == b[0] else m_a - b_value
     if total == 0:
         return None
-    if total >= 256:
+    if total >= 4096:
         if e_a + 1 > 63:
             return (sign,) + SETUP_LIMIT
         return (sign, e_a + 1, total >> 1)
-    k = 7 - (total.bit_length() - 1)
+    k = 11 - (total.bit_length() - 1)
     if e_a - k < -126:
         return None
     return (sign, e_a - k, total << k)
@@ -178,8 +178,8 @@ def radius_of(p, q):
     if length is None:
         return None
     e_a, value = length
-    shift = 15 if value >= (1 << 15) else 14
-    return (e_a - 14 + shift, value >> (shift - 8))
+    shift = 19 if value >= (1 << 19) else 18
+    return (e_a - 18 + shift, value >> (shift - 8))
 
 
 def radius_log2(radius):

@@ -15,7 +15,7 @@ LOD_MAX = 8191
 
 LOG2_TABLE = tuple(math.floor(256 * math.log2(1 + i / 256) + 0.5) for i in range(256))
 
-SETUP_SATURATED = (63, 255)
+SETUP_SATURATED = (63, 4095)
 
 
 def setup_value(bits, size):
@@ -30,10 +30,10 @@ def setup_value(bits, size):
     e = width - 1 + exponent
     if e >= 64:
         return SETUP_SATURATED
-    if width >= 8:
-        m = product >> (width - 8)
+    if width >= 12:
+        m = product >> (width - 12)
     else:
-        m = product << (8 - width)
+        m = product << (12 - width)
     return (e, m)
 
 
@@ -46,7 +46,7 @@ def vector_length(p, q):
     else:
         major, minor = q, p
     e_major, m_major = major
-    if minor is None or e_major - minor[0] >= 8:
+    if minor is None or e_major - minor[0] >= 12:
         b = 0
     else:
         b = minor[1] >> (e_major - minor[0])
@@ -62,15 +62,15 @@ def length_value(length):
     if length is None:
         return 0.0
     e_major, mantissa = length
-    return math.ldexp(mantissa, e_major - 14)
+    return math.ldexp(mantissa, e_major - 18)
 
 
 def length_log2(length):
     """s.8 log2 of a non-zero length from vector_length."""
     e_major, mantissa = length
-    p = 15 if mantissa >= (1 << 15) else 14
+    p = 19 if mantissa >= (1 << 19) else 18
     f = (mantissa >> (p - 8)) & 255
-    return (e_major - 14 + p) * 256 + LOG2_TABLE[f]
+    return (e_major - 18 + p) * 256 + LOG2_TABLE[f]
 
 
 def raw_lod(dudx, dvdx, dudy, dvdy, width, height):

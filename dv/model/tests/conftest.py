@@ -7,6 +7,7 @@ sys.path.insert(0, str(Path(__file__).resolve().parents[2]))
 sys.path.insert(0, str(Path(__file__).resolve().parent))
 
 EWA_TABLE = []
+FIGURES = []
 
 
 @pytest.fixture
@@ -14,7 +15,14 @@ def ewa_table():
     return EWA_TABLE
 
 
+@pytest.fixture
+def figures():
+    return FIGURES
+
+
 def pytest_terminal_summary(terminalreporter):
+    for line in dict.fromkeys(FIGURES):
+        terminalreporter.write_line(line)
     if not EWA_TABLE:
         return
     terminalreporter.write_line("mean absolute error against the float EWA reference (full scale 1.0)")

@@ -1,3 +1,4 @@
+import functools
 import hashlib
 import math
 import random
@@ -16,10 +17,24 @@ from model.fp import (
     f16_to_s8,
     f16_value,
     f32_bits,
+    f32_value,
     fp32_sub,
     fp32_sub_reference,
 )
-from model.lod import LOG2_TABLE, length_log2, length_value, setup_value, vector_length
+from model.lod import LOG2_TABLE, length_log2, length_value, raw_lod, setup_value, vector_length
+
+from fp32_parts import (
+    LENGTH_HIGH,
+    LENGTH_LOW,
+    NAMED_VECTOR,
+    RATIO_KINDS,
+    SATURATION,
+    derivative_pair,
+    exact_part,
+    float_part,
+    larger_derivative,
+    level_size,
+)
 
 
 def seeded(name):
@@ -136,53 +151,149 @@ def test_log2_table_against_high_precision():
         assert LOG2_TABLE[index] == int((exact + Decimal("0.5")).to_integral_value(rounding="ROUND_FLOOR"))
 
 
+LENGTH_STATED = 0.012
+
+
+def model_length(p_bits, q_bits, p_size, q_size):
+    return length_value(vector_length(setup_value(p_bits, p_size), setup_value(q_bits, q_size)))
+
+
+def length_cases():
+    yield NAMED_VECTOR
+    for kind in RATIO_KINDS:
+        rng = seeded(f"length_fp32_{kind}")
+        for _ in range(12000):
+            width, height = level_size(rng), level_size(rng)
+            yield derivative_pair(rng, kind, width, height) + (width, height)
+
+
+@functools.lru_cache(maxsize=None)
 def worst_length_error():
-    worst = 0.0
-    for major in range(128, 256):
-        for minor in range(0, major + 1):
-            length = vector_length((0, major), (0, minor) if minor else None)
-            approximation = length_value(length) * 128
-            true = math.hypot(major, minor)
-            worst = max(worst, abs(approximation - true) / true)
-    return worst
+    """Lowest and highest relative error of the length of LOD step 3 against the true length of the fp32 parts."""
+    low = high = 0.0
+    count = 0
+    for p_bits, q_bits, p_size, q_size in length_cases():
+        p, q = float_part(p_bits, p_size), float_part(q_bits, q_size)
+        if p == 0 and q == 0:
+            continue
+        # hypot of the exact parts is the true length to within an ulp
+        error = model_length(p_bits, q_bits, p_size, q_size) / math.hypot(p, q) - 1
+        low, high = min(low, error), max(high, error)
+        count += 1
+    return low, high, count
 
 
-@pytest.mark.xfail(strict=True, reason="the two-part linear length overshoots by 1.2133% at b = 5a/32, above the 1.2% the specification states")
-def test_length_within_stated_bound():
-    assert worst_length_error() <= 0.012
+def record_length_figures(figures):
+    low, high, count = worst_length_error()
+    figures.append(f"length of LOD step 3 against the true length of fp32 parts: worst {100 * low:+.4f}% "
+                   f"and {100 * high:+.4f}% over {count} vectors")
+    return low, high
 
 
-def test_length_within_formula_bound():
-    assert worst_length_error() <= 0.012134
+@pytest.mark.xfail(strict=True, reason="the coefficients of the two-part linear length overshoot by +1.2133% at "
+                                       "b = 5a/32, above the 1.2% of the requirement")
+def test_length_within_stated_bound(figures):
+    low, high = record_length_figures(figures)
+    assert -LENGTH_STATED <= low and high <= LENGTH_STATED, (low, high)
+
+
+def test_length_within_formula_bound(figures):
+    low, high = record_length_figures(figures)
+    assert LENGTH_LOW <= low and high <= LENGTH_HIGH, (low, high)
+
+
+def test_named_vector_length():
+    # ax = 8451523 / 2^10 gives (3, 2063) and bx = 12813431 / 2^12 gives (1, 3128), b = 3128 >> 2 = 782 and
+    # 8b >= 3 mA, so L = 109 * 2063 + 70 * 782 = 279607 and f = (279607 >> 10) & 255 = 17
+    du, dv, width, height = NAMED_VECTOR
+    assert setup_value(du, width) == (3, 2063) and setup_value(dv, height) == (1, 3128)
+    assert vector_length(setup_value(du, width), setup_value(dv, height)) == (3, 279607)
+    assert raw_lod(du, dv, 0, 0, width, height) == 3 * 256 + 24
+    true = math.hypot(float_part(du, width), float_part(dv, height))
+    assert abs(true - 8.6195) < 1e-4
+    assert LENGTH_LOW <= model_length(*NAMED_VECTOR) / true - 1 <= LENGTH_HIGH
+
+
+def test_saturated_parts():
+    rng = seeded("length_saturated_parts")
+    for _ in range(2000):
+        size = level_size(rng)
+        bits = (rng.randint(127 + 64 - (size - 1).bit_length() - 1, 254) << 23) | rng.getrandbits(23)
+        bits |= rng.getrandbits(1) << 31
+        part = exact_part(bits, size)
+        expected = (63, 4095) if part >= SATURATION else reference_setup_value(part)
+        assert setup_value(bits, size) == expected, (hex(bits), size)
+    for bits in (0x7F800000, 0xFF800000):
+        for size in (1, 3, 16384):
+            assert setup_value(bits, size) == (63, 4095)
+    # a saturated part is the larger one, here with b = 4095 >> 2 below the 3/8 ratio
+    assert vector_length((63, 4095), (61, 4095)) == (63, 128 * 4095 + 20 * 1023)
+    assert vector_length((63, 4095), None) == (63, 128 * 4095)
+
+
+def reference_setup_value(part):
+    """Step 2 of the LOD section from the exact part below 2^64."""
+    exponent = part.numerator.bit_length() - part.denominator.bit_length()
+    if Fraction(2) ** exponent > part:
+        exponent -= 1
+    mantissa = math.floor(part * Fraction(2) ** (11 - exponent))
+    assert 2048 <= mantissa <= 4095 and exponent <= 63
+    return exponent, mantissa
+
+
+def test_setup_value_of_random_parts():
+    rng = seeded("setup_value_random")
+    for _ in range(20000):
+        size = level_size(rng)
+        bits = larger_derivative(rng, size, 64) | (rng.getrandbits(1) << 31)
+        assert setup_value(bits, size) == reference_setup_value(exact_part(bits, size)), (hex(bits), size)
 
 
 def test_length_of_random_vectors():
     rng = seeded("length_random")
     for _ in range(5000):
-        a = rng.uniform(1e-3, 1e3)
-        b = rng.uniform(0, 1e3)
-        p = setup_value(f32_bits(a), 1)
-        q = setup_value(f32_bits(b), 1)
-        quantised = math.hypot(p[1] * 2.0 ** (p[0] - 7), q[1] * 2.0 ** (q[0] - 7))
-        # quantisation truncates b by up to 8 bits of the major exponent
-        assert abs(length_value(vector_length(p, q)) - quantised) <= 0.0125 * quantised + 2.0 ** (max(p[0], q[0]) - 7)
+        a = f32_bits(rng.uniform(1e-3, 1e3))
+        b = f32_bits(rng.uniform(0, 1e3))
+        true = math.hypot(f32_value(a), f32_value(b))
+        approximation = length_value(vector_length(setup_value(a, 1), setup_value(b, 1)))
+        assert LENGTH_LOW <= approximation / true - 1 <= LENGTH_HIGH, (f32_value(a), f32_value(b), approximation, true)
 
 
 def test_setup_value_edges():
     assert setup_value(0x00000000, 100) is None
     assert setup_value(0x00000001, 100) is None
     assert setup_value(0x7FC00000, 100) is None
-    assert setup_value(0x7F800000, 1) == (63, 255)
-    assert setup_value(f32_bits(2.0 ** 63), 2) == (63, 255)
-    assert setup_value(f32_bits(2.0 ** 63), 1) == (63, 128)
-    assert setup_value(f32_bits(1.0 / 256), 256) == (0, 128)
-    assert setup_value(f32_bits(0.75), 3) == (1, 144)
+    assert setup_value(0x7F800000, 1) == (63, 4095)
+    assert setup_value(f32_bits(2.0 ** 63), 2) == (63, 4095)
+    assert setup_value(f32_bits(2.0 ** 63), 1) == (63, 2048)
+    # (2 - 2^-23) * 2^63 is the largest part below 2^64
+    assert setup_value(0x5F7FFFFF, 1) == (63, 4095)
+    assert setup_value(f32_bits(1.0 / 256), 256) == (0, 2048)
+    assert setup_value(f32_bits(0.75), 3) == (1, 2304)
+    # the smallest normal derivative
+    assert setup_value(0x00800000, 1) == (-126, 2048)
+    assert setup_value(0x00800000, 3) == (-125, 3072)
+    assert setup_value(0x00800000, 16384) == (-112, 2048)
+    # twelve bits are kept and the rest truncated
+    assert setup_value(0x3F801000, 1) == (0, 2049)
+    assert setup_value(0x3F800FFF, 1) == (0, 2048)
+    assert setup_value(0x3F800FFF, 5) == (2, 2561)
+    assert setup_value(0xBFFFFFFF, 1) == (0, 4095)
 
 
 def test_log2_of_unit_and_powers():
-    assert length_log2(vector_length((0, 128), None)) == 0
-    assert length_log2(vector_length((5, 128), None)) == 5 * 256
-    assert length_log2(vector_length((-3, 128), None)) == -3 * 256
+    assert length_log2(vector_length((0, 2048), None)) == 0
+    assert length_log2(vector_length((5, 2048), None)) == 5 * 256
+    assert length_log2(vector_length((-3, 2048), None)) == -3 * 256
+    # L = 128 * 4095 = 524160 stays below 2^19, so f = (L >> 10) & 255 = 255
+    assert length_log2(vector_length((0, 4095), None)) == LOG2_TABLE[255]
+    # L = 524160 + 20 * 100 reaches 2^19, so p = 19 and f = (526160 >> 11) & 255 = 0
+    assert vector_length((0, 4095), (0, 100)) == (0, 526160)
+    assert length_log2((0, 526160)) == 256
+    # the smaller part is aligned over 12 bits, so eA - eB = 11 keeps b = 4095 >> 11 = 1
+    assert vector_length((0, 2048), (-11, 4095)) == (0, 128 * 2048 + 20)
+    assert vector_length((0, 2048), (-12, 4095)) == (0, 128 * 2048)
+    assert length_value((0, 128 * 2048)) == 1.0
 
 
 # filter exactness

@@ -81,37 +81,37 @@ MISSES = {
     ("high quality", "bilinear", 16, "clamp to edge"):
         "mean absolute error 0.0199, 0.0219, 0.0233, 0.0011 (R, G, B, A), green and blue above the 0.02 bound",
     ("high quality", "gaussian", 16, "clamp to edge"):
-        "mean absolute error 0.0197, 0.0213, 0.0228, 0.0013 (R, G, B, A), green and blue above the 0.02 bound",
+        "mean absolute error 0.0197, 0.0213, 0.0229, 0.0013 (R, G, B, A), green and blue above the 0.02 bound",
     ("high quality", "bilinear", 8, "repeat"):
-        "mean absolute error 0.0198, 0.0214, 0.0225, 0.0011 (R, G, B, A), green and blue above the 0.02 bound",
+        "mean absolute error 0.0199, 0.0214, 0.0226, 0.0011 (R, G, B, A), green and blue above the 0.02 bound",
     ("high quality", "gaussian", 8, "repeat"):
-        "mean absolute error 0.0197, 0.0208, 0.0221, 0.0012 (R, G, B, A), green and blue above the 0.02 bound",
+        "mean absolute error 0.0197, 0.0208, 0.0222, 0.0012 (R, G, B, A), green and blue above the 0.02 bound",
     ("high quality", "bilinear", 8, "mirror"):
-        "mean absolute error 0.0198, 0.0214, 0.0226, 0.0011 (R, G, B, A), green and blue above the 0.02 bound",
+        "mean absolute error 0.0198, 0.0214, 0.0226, 0.0012 (R, G, B, A), green and blue above the 0.02 bound",
     ("high quality", "gaussian", 8, "mirror"):
         "mean absolute error 0.0198, 0.0209, 0.0223, 0.0013 (R, G, B, A), green and blue above the 0.02 bound",
     ("high quality", "bilinear", 8, "clamp to edge"):
         "mean absolute error 0.0226, 0.0249, 0.0263, 0.0012 (R, G, B, A), red, green and blue above the 0.02 bound",
     ("high quality", "gaussian", 8, "clamp to edge"):
-        "mean absolute error 0.0226, 0.0245, 0.0261, 0.0014 (R, G, B, A), red, green and blue above the 0.02 bound",
+        "mean absolute error 0.0226, 0.0246, 0.0261, 0.0014 (R, G, B, A), red, green and blue above the 0.02 bound",
     ("high quality", "bilinear", 4, "repeat"):
         "mean absolute error 0.0237, 0.0249, 0.0264, 0.0015 (R, G, B, A), red, green and blue above the 0.02 bound",
     ("high quality", "gaussian", 4, "repeat"):
-        "mean absolute error 0.0236, 0.0244, 0.0261, 0.0016 (R, G, B, A), red, green and blue above the 0.02 bound",
+        "mean absolute error 0.0237, 0.0244, 0.0261, 0.0016 (R, G, B, A), red, green and blue above the 0.02 bound",
     ("high quality", "bilinear", 4, "mirror"):
-        "mean absolute error 0.0234, 0.0248, 0.0264, 0.0015 (R, G, B, A), red, green and blue above the 0.02 bound",
+        "mean absolute error 0.0235, 0.0248, 0.0264, 0.0015 (R, G, B, A), red, green and blue above the 0.02 bound",
     ("high quality", "gaussian", 4, "mirror"):
-        "mean absolute error 0.0235, 0.0244, 0.0262, 0.0016 (R, G, B, A), red, green and blue above the 0.02 bound",
+        "mean absolute error 0.0236, 0.0244, 0.0262, 0.0016 (R, G, B, A), red, green and blue above the 0.02 bound",
     ("high quality", "bilinear", 4, "clamp to edge"):
-        "mean absolute error 0.0266, 0.0288, 0.0305, 0.0015 (R, G, B, A), red, green and blue above the 0.02 bound",
+        "mean absolute error 0.0266, 0.0289, 0.0306, 0.0015 (R, G, B, A), red, green and blue above the 0.02 bound",
     ("high quality", "gaussian", 4, "clamp to edge"):
         "mean absolute error 0.0267, 0.0286, 0.0304, 0.0016 (R, G, B, A), red, green and blue above the 0.02 bound",
     ("high efficiency", "gaussian", 4, "clamp to edge"):
-        "mean absolute error 0.0264, 0.0284, 0.0300, 0.0015 (R, G, B, A), blue above the 0.03 bound (rounded to 4 places)",
+        "mean absolute error 0.0264, 0.0284, 0.0301, 0.0015 (R, G, B, A), blue above the 0.03 bound",
     ("custom ceiling", "bilinear", 4, "clamp to edge"):
         "mean absolute error 0.0270, 0.0293, 0.0310, 0.0016 (R, G, B, A), blue above the 0.03 bound",
     ("custom ceiling", "gaussian", 4, "clamp to edge"):
-        "mean absolute error 0.0272, 0.0291, 0.0310, 0.0017 (R, G, B, A), blue above the 0.03 bound",
+        "mean absolute error 0.0273, 0.0291, 0.0310, 0.0017 (R, G, B, A), blue above the 0.03 bound",
 }
 
 

@@ -27,7 +27,7 @@ PLACES = ("inside", "edge", "edge far along", "corner")
 
 # modes and places that missed their bound, with the measured figure
 MISSES = {
-    ("high quality", "bilinear", "corner"): "mean absolute error 0.0183, 0.0204, 0.0207, 0.0003 (R, G, B, A), green and blue above the 0.02 bound",
+    ("high quality", "bilinear", "corner"): "mean absolute error 0.0182, 0.0204, 0.0207, 0.0003 (R, G, B, A), green and blue above the 0.02 bound",
 }
 
 

@@ -1,6 +1,7 @@
 import hashlib
 import math
 import random
+from fractions import Fraction
 
 import pytest
 
@@ -13,11 +14,27 @@ from model.feline import (
     WT,
     float_setup,
     feline_setup,
+    radius_of,
+    signed_part,
     signed_sum,
     single_probe,
     step_component,
 )
 from model.fp import f32_bits, f32_value
+
+from fp32_parts import (
+    FLUSH,
+    LENGTH_HIGH,
+    LENGTH_LOW,
+    NAMED_VECTOR,
+    RATIO_KINDS,
+    derivative_pair,
+    exact_part,
+    float_part,
+    level_size,
+    nearest_f32,
+    signed_exact_part,
+)
 
 HIGH_QUALITY = 0x9264A4F8
 HIGH_EFFICIENCY = 0x95C534F8
@@ -230,15 +247,113 @@ def test_magnification_and_degenerate_derivatives():
 
 def test_signed_sum():
     assert signed_sum(None, None, False) is None
-    assert signed_sum((0, 3, 200), None, True) == (0, 3, 200)
-    assert signed_sum(None, (0, 3, 200), True) == (1, 3, 200)
-    assert signed_sum((0, 3, 200), (0, 3, 200), True) is None
-    assert signed_sum((0, 3, 200), (0, 3, 200), False) == (0, 4, 200)
-    assert signed_sum((0, 3, 200), (1, 1, 128), False) == (0, 3, 168)
-    assert signed_sum((1, 0, 130), (0, 0, 129), False) == (1, -7, 128)
-    assert signed_sum((0, 63, 255), (0, 63, 255), False) == (0, 63, 255)
-    assert signed_sum((0, 3, 200), (0, -5, 255), False) == (0, 3, 200)
-    assert signed_sum((0, -126, 129), (1, -126, 128), False) is None
+    assert signed_sum((0, 3, 3200), None, True) == (0, 3, 3200)
+    assert signed_sum(None, (0, 3, 3200), True) == (1, 3, 3200)
+    assert signed_sum((0, 3, 3200), (0, 3, 3200), True) is None
+    # carry at s >= 4096
+    assert signed_sum((0, 3, 3200), (0, 3, 3200), False) == (0, 4, 3200)
+    assert signed_sum((1, 62, 4095), (1, 62, 4095), False) == (1, 63, 4095)
+    assert signed_sum((0, 63, 4095), (0, 63, 4095), False) == (0, 63, 4095)
+    assert signed_sum((0, 63, 2048), (0, 63, 2048), False) == (0, 63, 4095)
+    # 12.5 - 2 = 10.5
+    assert signed_sum((0, 3, 3200), (1, 1, 2048), False) == (0, 3, 2688)
+    # s = 1 is normalised by k = 11
+    assert signed_sum((1, 0, 2050), (0, 0, 2049), False) == (1, -11, 2048)
+    assert signed_sum((0, -115, 2049), (1, -115, 2048), False) == (0, -126, 2048)
+    assert signed_sum((0, -126, 2049), (1, -126, 2048), False) is None
+    # the smaller operand is aligned over 12 bits
+    assert signed_sum((0, 3, 3200), (0, -8, 4095), False) == (0, 3, 3201)
+    assert signed_sum((0, 3, 3200), (0, -9, 4095), False) == (0, 3, 3200)
+    assert signed_sum((0, 3, 3200), (0, -8, 4095), True) == (0, 3, 3199)
+
+
+def diagonal_value(part):
+    if part is None:
+        return Fraction(0)
+    sign, exponent, mantissa = part
+    value = mantissa * Fraction(2) ** (exponent - 11)
+    return -value if sign else value
+
+
+def test_diagonal_parts_within_stated_error(figures):
+    """Setup step 2: a diagonal part differs from the exact signed sum by less than 5 * 2^-11 of the larger part."""
+    worst = Fraction(0)
+    flushed = 0
+    for kind in RATIO_KINDS:
+        rng = seeded(f"diagonal_{kind}")
+        for _ in range(3000):
+            size = level_size(rng)
+            # parts below 2^63, so a sum never saturates
+            first, second = derivative_pair(rng, kind, size, size, top=63)
+            larger = max(exact_part(first, size), exact_part(second, size))
+            for subtract in (False, True):
+                exact = signed_exact_part(first, size) + (-1 if subtract else 1) * signed_exact_part(second, size)
+                result = signed_sum(signed_part(first, size), signed_part(second, size), subtract)
+                if larger == 0:
+                    assert result is None
+                    continue
+                if result is None and FLUSH > abs(exact) > 0:
+                    flushed += 1
+                    continue
+                error = abs(diagonal_value(result) - exact) / larger
+                assert error < Fraction(5, 2048), (hex(first), hex(second), size, subtract, float(error * 2048))
+                worst = max(worst, error)
+    figures.append(f"diagonal parts of Setup step 2: worst error {float(worst * 2048):.3f} * 2^-11 of the larger part "
+                   f"({flushed} flushed sums left out)")
+
+
+def test_radii_against_true_length(figures):
+    """Radii of the x, y and same-sign s vectors within the length bound of LOD step 3 and the truncation of the radius.
+
+    The length bound holds for any two 12-bit parts, so for the s vector it also
+    takes the error of its diagonal parts.
+    """
+    radius_low = (1 + LENGTH_LOW) * (1 - 1 / 256)
+    # a same-sign diagonal part is within 5 * 2^-11 of the exact sum, which is at least the larger part
+    diagonal = 5 / 2048
+    bounds = {"x": (radius_low, 1 + LENGTH_HIGH), "y": (radius_low, 1 + LENGTH_HIGH),
+              "s": (radius_low * (1 - diagonal), (1 + LENGTH_HIGH) * (1 + diagonal))}
+    worst = {name: [1.0, 1.0] for name in bounds}
+
+    def check(name, radius, u, v, derivatives):
+        true = math.hypot(u, v)
+        if true == 0:
+            assert radius is None
+            return
+        ratio = radius[1] * 2.0 ** (radius[0] - 8) / true
+        low, high = bounds[name]
+        assert low <= ratio <= high, (name, [hex(d) for d in derivatives], radius, ratio - 1)
+        worst[name] = [min(worst[name][0], ratio), max(worst[name][1], ratio)]
+
+    cases = [(NAMED_VECTOR[:2] + NAMED_VECTOR[:2], NAMED_VECTOR[2:])]
+    for kind in RATIO_KINDS:
+        rng = seeded(f"radii_{kind}")
+        for _ in range(2000):
+            width, height = level_size(rng), level_size(rng)
+            dudx, dvdx = derivative_pair(rng, kind, width, height, top=63)
+            if rng.random() < 0.5:
+                dudy, dvdy = derivative_pair(rng, rng.choice(RATIO_KINDS), width, height, top=63)
+            else:
+                # y close to a multiple of x, so that the s vector has two comparable terms in each part
+                scale = rng.uniform(0.05, 1.0)
+                dudy = nearest_f32(f32_value(dudx & 0x7FFFFFFF) * scale * rng.uniform(0.9, 1.0))
+                dvdy = nearest_f32(f32_value(dvdx & 0x7FFFFFFF) * scale * rng.uniform(0.9, 1.0))
+            # derivatives of equal sign, so that s sums parts of equal sign
+            dudy = dudy & 0x7FFFFFFF | dudx & 0x80000000
+            dvdy = dvdy & 0x7FFFFFFF | dvdx & 0x80000000
+            cases.append(((dudx, dvdx, dudy, dvdy), (width, height)))
+
+    for derivatives, (width, height) in cases:
+        dudx, dvdx, dudy, dvdy = derivatives
+        ax, bx = signed_part(dudx, width), signed_part(dvdx, height)
+        ay, by = signed_part(dudy, width), signed_part(dvdy, height)
+        parts = [float_part(d, size) for d, size in zip(derivatives, (width, height, width, height))]
+        check("x", radius_of(ax, bx), parts[0], parts[1], derivatives)
+        check("y", radius_of(ay, by), parts[2], parts[3], derivatives)
+        check("s", radius_of(signed_sum(ax, ay, False), signed_sum(bx, by, False)), parts[0] + parts[2], parts[1] + parts[3], derivatives)
+    for name, (low, high) in worst.items():
+        figures.append(f"radius of the {name} vector of Setup step 3 against the true length: worst {100 * (low - 1):+.4f}% "
+                       f"and {100 * (high - 1):+.4f}% over {len(cases)} lanes")
 
 
 def test_step_component():
@@ -259,7 +374,7 @@ def test_step_component():
 # independent float form of Simple Feline
 
 def test_counts_against_float_feline():
-    """The 8-bit setup gives the probe count of the double-precision equations except near a rounding threshold."""
+    """The fixed-point setup gives the probe count of the double-precision equations except near a rounding threshold."""
     rng = seeded("feline_float_counts")
     disagreements = 0
     trials = 0
