@@ -10,80 +10,88 @@ module cpt_aniso_diag (
     sum_mant
 );
 
-  localparam SETUP_W = 8;
-  localparam SUM_W = 9;
-  localparam [SETUP_W-1:0] EXP_SAT = 8'd191;
-  localparam [SETUP_W-1:0] EXP_LOW = 8'd2;
-  localparam [SETUP_W-1:0] MAX_GAP = 8'd8;
+  localparam EXP_W = 8;
+  localparam MANT_W = 12;
+  localparam SUM_W = MANT_W + 1;
+  localparam GAP_W = 4;
+  localparam SHIFT_W = 4;
+  localparam NORM_W = 16;
+  localparam [EXP_W-1:0] EXP_SAT = 8'd191;
+  localparam [EXP_W-1:0] EXP_LOW = 8'd2;
+  localparam [EXP_W-1:0] MAX_GAP = 8'd12;
+  localparam [MANT_W-1:0] MANT_SAT = 12'd4095;
 
   // setup exponents are biased by 128 and 0 marks a zero part
   input first_sign;
-  input [SETUP_W-1:0] first_exp;
-  input [SETUP_W-1:0] first_mant;
+  input [EXP_W-1:0] first_exp;
+  input [MANT_W-1:0] first_mant;
   input second_sign;
-  input [SETUP_W-1:0] second_exp;
-  input [SETUP_W-1:0] second_mant;
+  input [EXP_W-1:0] second_exp;
+  input [MANT_W-1:0] second_mant;
   input subtract;
-  output reg [SETUP_W-1:0] sum_exp;
-  output reg [SETUP_W-1:0] sum_mant;
+  output reg [EXP_W-1:0] sum_exp;
+  output reg [MANT_W-1:0] sum_mant;
 
   wire first_zero = (first_exp == 8'd0);
   wire second_zero = (second_exp == 8'd0);
 
   // order by magnitude, the first operand wins a tie
   wire first_larger = {first_exp, first_mant} >= {second_exp, second_mant};
-  wire [SETUP_W-1:0] big_exp = first_larger ? first_exp : second_exp;
-  wire [SETUP_W-1:0] big_mant = first_larger ? first_mant : second_mant;
-  wire [SETUP_W-1:0] small_exp = first_larger ? second_exp : first_exp;
-  wire [SETUP_W-1:0] small_mant = first_larger ? second_mant : first_mant;
-  wire [SETUP_W-1:0] exp_gap = big_exp - small_exp;
-  wire [SETUP_W-1:0] small_b = (exp_gap >= MAX_GAP) ? 8'd0 : small_mant >> exp_gap[2:0];
+  wire [EXP_W-1:0] big_exp = first_larger ? first_exp : second_exp;
+  wire [MANT_W-1:0] big_mant = first_larger ? first_mant : second_mant;
+  wire [EXP_W-1:0] small_exp = first_larger ? second_exp : first_exp;
+  wire [MANT_W-1:0] small_mant = first_larger ? second_mant : first_mant;
+  wire [EXP_W-1:0] exp_gap = big_exp - small_exp;
+  wire [MANT_W-1:0] small_b = (exp_gap >= MAX_GAP) ? {MANT_W{1'b0}} :
+      small_mant >> exp_gap[GAP_W-1:0];
   wire opposite = first_sign ^ second_sign ^ subtract;
   wire [SUM_W-1:0] sum = opposite ? {1'b0, big_mant} - {1'b0, small_b} :
       {1'b0, big_mant} + {1'b0, small_b};
 
-  // renormalise below 256
-  reg [2:0] shift;
-  integer bit_index;
+  // normalise below 2^12 in steps of 8, 4, 2 and 1
+  wire [NORM_W-1:0] norm_0 = {sum[MANT_W-1:0], {(NORM_W - MANT_W) {1'b0}}};
+  wire [SHIFT_W-1:0] shift;
 
-  always @(*) begin
-    shift = 3'd7;
-    for (bit_index = 0; bit_index < SETUP_W; bit_index = bit_index + 1) begin
-      if (sum[bit_index]) begin
-        shift = 3'd7 - bit_index[2:0];
-      end
-    end
-  end
+  assign shift[3] = (norm_0[NORM_W-1-:8] == 8'd0);
+  wire [NORM_W-1:0] norm_1 = shift[3] ? {norm_0[NORM_W-9:0], 8'd0} : norm_0;
+  assign shift[2] = (norm_1[NORM_W-1-:4] == 4'd0);
+  wire [NORM_W-1:0] norm_2 = shift[2] ? {norm_1[NORM_W-5:0], 4'd0} : norm_1;
+  assign shift[1] = (norm_2[NORM_W-1-:2] == 2'd0);
+  wire [NORM_W-1:0] norm_3 = shift[1] ? {norm_2[NORM_W-3:0], 2'd0} : norm_2;
+  assign shift[0] = !norm_3[NORM_W-1];
+  // verilator lint_off UNUSEDSIGNAL
+  wire [NORM_W-1:0] norm_4 = shift[0] ? {norm_3[NORM_W-2:0], 1'b0} : norm_3;
+  // verilator lint_on UNUSEDSIGNAL
 
-  wire [SETUP_W:0] low_exp = {1'b0, big_exp} - {6'b0, shift};
+  wire [EXP_W:0] low_exp = {1'b0, big_exp} - {5'b0, shift};
 
   always @(*) begin
     if (first_zero && second_zero) begin
       sum_exp  = 8'd0;
-      sum_mant = 8'd0;
+      sum_mant = 12'd0;
     end else if (second_zero) begin
       sum_exp  = first_exp;
       sum_mant = first_mant;
     end else if (first_zero) begin
       sum_exp  = second_exp;
       sum_mant = second_mant;
-    end else if (sum == 9'd0) begin
+    end else if (sum == {SUM_W{1'b0}}) begin
       sum_exp  = 8'd0;
-      sum_mant = 8'd0;
+      sum_mant = 12'd0;
     end else if (sum[SUM_W-1]) begin
       if (big_exp >= EXP_SAT) begin
         sum_exp  = EXP_SAT;
-        sum_mant = 8'hff;
+        sum_mant = MANT_SAT;
       end else begin
         sum_exp  = big_exp + 8'd1;
         sum_mant = sum[SUM_W-1:1];
       end
-    end else if (low_exp[SETUP_W] || (low_exp[SETUP_W-1:0] < EXP_LOW)) begin
+    end else if (low_exp[EXP_W] || (low_exp[EXP_W-1:0] < EXP_LOW)) begin
       sum_exp  = 8'd0;
-      sum_mant = 8'd0;
+      sum_mant = 12'd0;
     end else begin
-      sum_exp  = low_exp[SETUP_W-1:0];
-      sum_mant = sum[SETUP_W-1:0] << shift;
+      sum_exp  = low_exp[EXP_W-1:0];
+      sum_mant = norm_4[NORM_W-1-:MANT_W];
     end
   end
 

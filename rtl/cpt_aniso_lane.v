@@ -54,8 +54,11 @@ module cpt_aniso_lane (
   localparam MANT_W = 24;
   localparam SIZE_W = 15;
   localparam SIZE_LOG_W = 4;
+  localparam [SIZE_LOG_W-1:0] SIZE_TOP = SIZE_W - 1;
   localparam PROD_W = MANT_W + SIZE_W;
-  localparam SETUP_W = 8;
+  localparam EXP_W = 8;
+  localparam SETUP_MANT_W = 12;
+  localparam WIDE_W = 24;
   localparam RADIUS_W = 9;
   localparam VECTORS = 4;
   localparam FACTOR_IN_W = 10;
@@ -76,9 +79,9 @@ module cpt_aniso_lane (
   localparam PARTS = 4;
 
   // setup and radius exponents are held with a bias of 128, and 0 marks a zero value
-  localparam [SETUP_W-1:0] SETUP_EXP_BIAS = 8'd128;
-  localparam [SETUP_W-1:0] SETUP_EXP_SAT = 8'd191;
-  localparam [SETUP_W-1:0] SETUP_MANT_SAT = 8'd255;
+  localparam [EXP_W-1:0] SETUP_EXP_BIAS = 8'd128;
+  localparam [EXP_W-1:0] SETUP_EXP_SAT = 8'd191;
+  localparam [WIDE_W-1:0] SETUP_WIDE_SAT = {WIDE_W{1'b1}};
   localparam [RADIUS_W-1:0] RADIUS_ONE = 9'd256;
   localparam [LOG_W-1:0] LOG_LOW = -18'sd8192;
   localparam [LOG_W-1:0] LOG_HIGH = 18'sd8191;
@@ -223,38 +226,48 @@ module cpt_aniso_lane (
     end
   end
 
-  // s2: texel-space products reduced to setup precision
-  // the product's leading one sits at bit 23 + log2(size) or one above
+  // s2: texel-space products reduced to setup precision, with their wide mantissas
+  // the size is normalised beside the derivative select, so the product's leading one sits at
+  // bit 37 or 38 and no shift follows the multiply
+  reg [SIZE_W-1:0] size_norm_s2[0:PARTS-1];
   reg [PROD_W-1:0] prod_s2[0:PARTS-1];
-  reg [PROD_W-17:0] setup_shift_s2[0:PARTS-1];
-  reg [8:0] setup_top_s2[0:PARTS-1];
+  reg setup_high_s2[0:PARTS-1];
   reg [9:0] setup_exp_s2[0:PARTS-1];
-  reg [SETUP_W-1:0] setup_e_s2[0:PARTS-1];
-  reg [SETUP_W-1:0] setup_m_s2[0:PARTS-1];
-  reg [SETUP_W-1:0] setup_e_s2_q[0:PARTS-1];
-  reg [SETUP_W-1:0] setup_m_s2_q[0:PARTS-1];
+  reg [9:0] setup_exp_high_s2[0:PARTS-1];
+  reg setup_sat_s2[0:PARTS-1];
+  reg [EXP_W-1:0] setup_e_s2[0:PARTS-1];
+  reg [WIDE_W-1:0] setup_w_s2[0:PARTS-1];
+  reg [EXP_W-1:0] setup_e_s2_q[0:PARTS-1];
+  reg [WIDE_W-1:0] setup_w_s2_q[0:PARTS-1];
   reg setup_sign_s2_q[0:PARTS-1];
   reg [SIZE_LOG_W-1:0] size_log[0:PARTS-1];
 
   always @(*) begin
     for (part = 0; part < PARTS; part = part + 1) begin
       size_log[part] = (part % 2 == 0) ? width_log_s1 : height_log_s1;
-      prod_s2[part] = {{SIZE_W{1'b0}}, 1'b1, frac_s2[part]} *
-          {{MANT_W{1'b0}}, ((part % 2 == 0) ? width_s1 : height_s1)};
-      setup_shift_s2[part] = prod_s2[part][PROD_W-1:16] >> size_log[part];
-      setup_top_s2[part] = setup_shift_s2[part][8:0];
-      setup_exp_s2[part] = {2'b0, exp_s2[part]} + {6'b0, size_log[part]} +
-          {9'b0, setup_top_s2[part][8]} + 10'd1;
+      size_norm_s2[part] = ((part % 2 == 0) ? width_s1 : height_s1) << (SIZE_TOP - size_log[part]);
+      prod_s2[part] = {{SIZE_W{1'b0}}, 1'b1, frac_s2[part]} * {{MANT_W{1'b0}}, size_norm_s2[part]};
+      setup_high_s2[part] = prod_s2[part][PROD_W-1];
+
+      // both exponents and their saturation tests are formed before the product is known
+      setup_exp_s2[part] = {2'b0, exp_s2[part]} + {6'b0, size_log[part]} + 10'd1;
+      setup_exp_high_s2[part] = {2'b0, exp_s2[part]} + {6'b0, size_log[part]} + 10'd2;
+      setup_sat_s2[part] = inf_s2[part] || (setup_high_s2[part] ?
+          (setup_exp_high_s2[part] > {2'b0, SETUP_EXP_SAT}) :
+          (setup_exp_s2[part] > {2'b0, SETUP_EXP_SAT}));
+
       if (zero_s2[part]) begin
         setup_e_s2[part] = 8'd0;
-        setup_m_s2[part] = 8'd0;
-      end else if (inf_s2[part] || (setup_exp_s2[part] > {2'b0, SETUP_EXP_SAT})) begin
+        setup_w_s2[part] = {WIDE_W{1'b0}};
+      end else if (setup_sat_s2[part]) begin
         setup_e_s2[part] = SETUP_EXP_SAT;
-        setup_m_s2[part] = SETUP_MANT_SAT;
+        setup_w_s2[part] = SETUP_WIDE_SAT;
+      end else if (setup_high_s2[part]) begin
+        setup_e_s2[part] = setup_exp_high_s2[part][EXP_W-1:0];
+        setup_w_s2[part] = prod_s2[part][PROD_W-1-:WIDE_W];
       end else begin
-        setup_e_s2[part] = setup_exp_s2[part][SETUP_W-1:0];
-        setup_m_s2[part] = setup_top_s2[part][8] ? setup_top_s2[part][8:1] :
-            setup_top_s2[part][7:0];
+        setup_e_s2[part] = setup_exp_s2[part][EXP_W-1:0];
+        setup_w_s2[part] = prod_s2[part][PROD_W-2-:WIDE_W];
       end
     end
   end
@@ -263,7 +276,7 @@ module cpt_aniso_lane (
     if (stage_load[1]) begin
       for (part = 0; part < PARTS; part = part + 1) begin
         setup_e_s2_q[part] <= setup_e_s2[part];
-        setup_m_s2_q[part] <= setup_m_s2[part];
+        setup_w_s2_q[part] <= setup_w_s2[part];
         setup_sign_s2_q[part] <= sign_s2[part];
       end
     end
@@ -323,22 +336,29 @@ module cpt_aniso_lane (
     end
   end
 
+  // s3: setup mantissas, the top bits of the wide ones
+  wire [SETUP_MANT_W-1:0] setup_m_s3[0:PARTS-1];
+
   // s3: lengths of the x and y vectors
-  wire [SETUP_W-1:0] radius_exp_s3[0:1];
+  wire [EXP_W-1:0] radius_exp_s3[0:1];
   wire [RADIUS_W-1:0] radius_mant_s3[0:1];
 
   // s3: diagonal parts us, vs, ud, vd
-  wire [SETUP_W-1:0] diag_e_s3[0:PARTS-1];
-  wire [SETUP_W-1:0] diag_m_s3[0:PARTS-1];
+  wire [EXP_W-1:0] diag_e_s3[0:PARTS-1];
+  wire [SETUP_MANT_W-1:0] diag_m_s3[0:PARTS-1];
 
   genvar gvec;
   generate
+    for (gvec = 0; gvec < PARTS; gvec = gvec + 1) begin : g_part
+      assign setup_m_s3[gvec] = setup_w_s2_q[gvec][WIDE_W-1-:SETUP_MANT_W];
+    end
+
     for (gvec = 0; gvec < 2; gvec = gvec + 1) begin : g_xy
       cpt_aniso_length u_length (
           .first_exp  (setup_e_s2_q[2*gvec]),
-          .first_mant (setup_m_s2_q[2*gvec]),
+          .first_mant (setup_m_s3[2*gvec]),
           .second_exp (setup_e_s2_q[2*gvec+1]),
-          .second_mant(setup_m_s2_q[2*gvec+1]),
+          .second_mant(setup_m_s3[2*gvec+1]),
           .radius_exp (radius_exp_s3[gvec]),
           .radius_mant(radius_mant_s3[gvec])
       );
@@ -349,10 +369,10 @@ module cpt_aniso_lane (
       cpt_aniso_diag u_diag (
           .first_sign(setup_sign_s2_q[gvec%2]),
           .first_exp(setup_e_s2_q[gvec%2]),
-          .first_mant(setup_m_s2_q[gvec%2]),
+          .first_mant(setup_m_s3[gvec%2]),
           .second_sign(setup_sign_s2_q[gvec%2+2]),
           .second_exp(setup_e_s2_q[gvec%2+2]),
-          .second_mant(setup_m_s2_q[gvec%2+2]),
+          .second_mant(setup_m_s3[gvec%2+2]),
           .subtract(gvec >= 2),
           .sum_exp(diag_e_s3[gvec]),
           .sum_mant(diag_m_s3[gvec])
@@ -360,10 +380,10 @@ module cpt_aniso_lane (
     end
   endgenerate
 
-  reg [SETUP_W-1:0] radius_exp_s3_q[0:1];
+  reg [EXP_W-1:0] radius_exp_s3_q[0:1];
   reg [RADIUS_W-1:0] radius_mant_s3_q[0:1];
-  reg [SETUP_W-1:0] diag_e_s3_q[0:PARTS-1];
-  reg [SETUP_W-1:0] diag_m_s3_q[0:PARTS-1];
+  reg [EXP_W-1:0] diag_e_s3_q[0:PARTS-1];
+  reg [SETUP_MANT_W-1:0] diag_m_s3_q[0:PARTS-1];
   integer vec;
 
   always @(posedge clk) begin
@@ -380,7 +400,7 @@ module cpt_aniso_lane (
   end
 
   // s4: lengths of the diagonals
-  wire [ SETUP_W-1:0] radius_exp_s4 [0:1];
+  wire [EXP_W-1:0] radius_exp_s4[0:1];
   wire [RADIUS_W-1:0] radius_mant_s4[0:1];
 
   generate
@@ -399,20 +419,20 @@ module cpt_aniso_lane (
   // s4: major vector, x on a tie, then raised to one texel and scaled by lengthFactor
   wire x_major_s4 = {radius_exp_s3_q[0], radius_mant_s3_q[0]} >=
       {radius_exp_s3_q[1], radius_mant_s3_q[1]};
-  wire [SETUP_W-1:0] major_exp_s4 = x_major_s4 ? radius_exp_s3_q[0] : radius_exp_s3_q[1];
+  wire [EXP_W-1:0] major_exp_s4 = x_major_s4 ? radius_exp_s3_q[0] : radius_exp_s3_q[1];
   wire [RADIUS_W-1:0] major_mant_s4 = x_major_s4 ? radius_mant_s3_q[0] : radius_mant_s3_q[1];
   wire major_small_s4 = {major_exp_s4, major_mant_s4} < {SETUP_EXP_BIAS, RADIUS_ONE};
-  wire [SETUP_W-1:0] major_one_exp_s4 = major_small_s4 ? SETUP_EXP_BIAS : major_exp_s4;
+  wire [EXP_W-1:0] major_one_exp_s4 = major_small_s4 ? SETUP_EXP_BIAS : major_exp_s4;
   wire [RADIUS_W-1:0] major_one_mant_s4 = major_small_s4 ? RADIUS_ONE : major_mant_s4;
 
-  reg [VECTORS*SETUP_W-1:0] radius_exp_s4_q;
+  reg [VECTORS*EXP_W-1:0] radius_exp_s4_q;
   reg [VECTORS*RADIUS_W-1:0] radius_mant_s4_q;
-  reg [SETUP_W-1:0] major_exp_s4_q;
+  reg [EXP_W-1:0] major_exp_s4_q;
   // the leading one is implied
   // verilator lint_off UNUSEDSIGNAL
   reg [RADIUS_W-1:0] major_mant_s4_q;
   // verilator lint_on UNUSEDSIGNAL
-  reg [SETUP_W-1:0] major_one_exp_s4_q;
+  reg [EXP_W-1:0] major_one_exp_s4_q;
   reg [SCALED_W-1:0] scaled_major_s4_q;
   reg [COMP_W-1:0] comp_u_s4_q;
   reg [COMP_W-1:0] comp_v_s4_q;
