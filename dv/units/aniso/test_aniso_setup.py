@@ -18,7 +18,7 @@ from model.descriptors import (
     TYPE_CUBE,
 )
 from model.feline import RULE_CEILING, feline_setup, single_probe
-from model.fp import f32_bits, f32_is_subnormal
+from model.fp import f32_bits, f32_is_subnormal, f32_value
 from model.lod import final_lod, raw_lod, select_level
 from model.texel import layer_index
 from units.include_params import P, field
@@ -500,6 +500,178 @@ def f16_of_integer(value):
     return ((exponent + 15) << 10) | ((value << (10 - exponent)) & 0x3FF)
 
 
+# directed setup cases, each lane given as fp32 (du/dx, dv/dx, du/dy, dv/dy)
+
+
+def exact(mantissa, exponent, size=1):
+    """fp32 bits of mantissa * 2^exponent / size, which must be exact in fp32."""
+    value = math.ldexp(mantissa, exponent) / size
+    bits = f32(value)
+    assert f32_value(bits) == value, f"{mantissa} * 2^{exponent} / {size} is not exact in fp32"
+    return bits
+
+
+def texel_lane(size, x, y):
+    """Derivatives of a lane whose x and y vectors are given in texels, each rounded to fp32."""
+    return tuple(f32(value / size) for value in (x[0], x[1], y[0], y[1]))
+
+
+def wide_part_lane(size, first, second, cross):
+    """A lane with x = (first, cross) and y = (second, -cross), so that s = (ax + ay, 0) and the diagonal part us
+    alone sets the length of s, which is then the shortest of the four vectors when cross is near 2 |first|.
+
+    ``first`` and ``second`` are (wide mantissa, exponent, negative) of parts in texels, the value being
+    mantissa * 2^(exponent - 23)."""
+    def bits(part):
+        mantissa, exponent, negative = part
+        return exact(mantissa, exponent - 23, size) | (SIGN if negative else 0)
+
+    cross_bits = exact(*cross, size)
+    return (bits(first), cross_bits, bits(second), cross_bits ^ SIGN)
+
+
+def lane_roles(lane):
+    """The lane, then x and y swapped, y negated and u and v swapped, so every diagonal meets its parts as a sum and
+    as a difference and in both operand orders."""
+    dudx, dvdx, dudy, dvdy = lane
+    return [lane, (dudy, dvdy, dudx, dvdx), (dudx, dvdx, dudy ^ SIGN, dvdy ^ SIGN), (dvdx, dudx, dvdy, dudy)]
+
+
+def part_exponent(bits, size):
+    """floor(log2(|d| * size)) of a normal fp32 derivative, for checking that a stimulus sits where it is meant to."""
+    exponent = ((bits >> 23) & 0xFF) - 127
+    mantissa = (1 << 23) | (bits & 0x7FFFFF)
+    product = mantissa * size
+    return product.bit_length() - 1 + exponent - 23
+
+
+ALL_ONES = (1 << 24) - 1
+HIDDEN = 1 << 23
+
+
+def directed_setup_cases():
+    """(name, size, four lanes) of the directed setup cases."""
+    size = 256
+    cases = []
+
+    # the 8.62-texel x vector alone, against a perpendicular y and against a short y
+    length_case = (0x3D00F5C3, 0x3C438477)
+    cases.append(("x vector 0x3D00F5C3 0x3C438477", size, [
+        length_case + (0, 0), (0, 0) + length_case,
+        length_case + (length_case[1] ^ SIGN, length_case[0]),
+        length_case + (f32(0.75 / size), f32(-0.5 / size)),
+    ]))
+
+    # thin parallelograms whose diagonal d nearly cancels
+    cases.append(("thin x (128, 1.25) y (120.06, 0)", size, lane_roles(texel_lane(size, (128, 1.25), (120.06, 0)))))
+    cases.append(("thin x (128.0624, 128.0624) y (120, 120)", size,
+                  lane_roles(texel_lane(size, (128.0624, 128.0624), (120, 120)))))
+
+    # alignment gaps of the lengths of x and y: 11 (b = 1) and 12 (b = 0)
+    for gap in (11, 12):
+        major = exact(4095, gap - 11, size)
+        minor = exact(4095, -11, size)
+        cases.append((f"length gap {gap}", size, [
+            (major, minor, f32(3 / size), f32(5 / size)),
+            (minor, major, f32(-3 / size), f32(5 / size)),
+            (f32(3 / size), f32(5 / size), major, minor | SIGN),
+            (major | SIGN, minor, minor, major),
+        ]))
+
+    # alignment gaps of the diagonal parts, the larger part at exponent 3
+    cross = (3, 3)
+    for gap in (11, 12, 23, 24):
+        # a sum that carries once the smaller part reaches the wide mantissa, and a difference that borrows
+        carry = wide_part_lane(size, (ALL_ONES, 3, False), (3 << 22, 3 - gap, False), cross)
+        borrow = wide_part_lane(size, (HIDDEN, 3, False), (3 << 22, 3 - gap, True), cross)
+        odd = wide_part_lane(size, (HIDDEN + 0x5A5A5A, 3, True), (0xC0FFEE, 3 - gap, True), cross)
+        assert part_exponent(carry[0], size) - part_exponent(carry[2], size) == gap
+        assert part_exponent(borrow[0], size) - part_exponent(borrow[2], size) == gap
+        cases.append((f"diagonal gap {gap}", size, [carry, borrow, odd, lane_roles(borrow)[1]]))
+
+    # diagonal parts at gaps 0 to 2 that cancel down by a few bits, so s stays within 16 of the sides
+    cases.append(("diagonal cancellation", size, [
+        wide_part_lane(size, (HIDDEN + 0x700007, 3, False), (HIDDEN + 0x400003, 3, True), (3, -2)),
+        wide_part_lane(size, (HIDDEN + 0x0F0F0F, 4, False), (ALL_ONES, 3, True), (3, 2)),
+        wide_part_lane(size, (HIDDEN, 4, False), (ALL_ONES - 1, 2, True), (3, 3)),
+        wide_part_lane(size, (HIDDEN + 1, 3, True), (HIDDEN, 3, False), (1, 1)),
+    ]))
+
+    # saturated and infinite parts, and an exponent-63 sum that carries past the top
+    top = exact(3, 62, size)
+    top_ones = exact(ALL_ONES, 63 - 23, size)
+    infinity = 0x7F800000
+    largest = 0x7F7FFFFF
+    cases.append(("saturated and infinite parts", 16384, [
+        (infinity, f32(2.0), f32(-1.5), infinity | SIGN),
+        (largest, largest, largest | SIGN, largest),
+        (infinity, 0, infinity, 0),
+        (largest, f32(1e-3), f32(-5e-3), largest | SIGN),
+    ]))
+    cases.append(("exponent 63 sums", size, [
+        (top, top, top, top | SIGN),
+        (top_ones, top, exact(3 << 22, 63 - 23 - 23, size), top | SIGN),
+        (top_ones, top_ones, exact(3 << 22, 63 - 24 - 23, size), top_ones | SIGN),
+        (infinity, top, exact(3 << 22, 63 - 23 - 23, size) | SIGN, top),
+    ]))
+
+    # one zero part in each of the four positions, as +0, -0, a subnormal and a NaN
+    base = texel_lane(size, (10, 3.3), (-9.1, 2.7))
+    for zero_name, zero in (("+0", 0), ("-0", SIGN), ("subnormal", 0x00012345), ("NaN", 0x7FC00000)):
+        lanes = []
+        for position in range(4):
+            lane = list(base)
+            lane[position] = zero
+            lanes.append(tuple(lane))
+        cases.append((f"zero part {zero_name} in each position", size, lanes))
+        cases.append((f"zero part {zero_name} in each position, y negated", size,
+                      [lane_roles(lane)[2] for lane in lanes]))
+
+    # diagonal parts near 2^-126: at the floor, one below it and one above it, on a 256 x 256 and a 1 x 1 texture
+    floor = []
+    for exponent in (-103, -104, -102):
+        first = exact(HIDDEN + 1, exponent - 23, size)
+        second = exact(HIDDEN, exponent - 23, size) | SIGN
+        floor.append((first, first, second, second ^ SIGN))
+    floor.append((exact(HIDDEN + 0x10, -118 - 23, size), exact(1, -118, size), exact(HIDDEN, -118 - 23, size) | SIGN,
+                  exact(1, -118, size)))
+    cases.append(("diagonal parts near 2^-126", size, floor))
+    cases.append(("parts at 2^-126", 1, [
+        (0x00800000, 0x00800001, 0x80800000, 0x00800000),
+        (0x00800001, 0x00800000, 0x80800000, 0x80800001),
+        (0x00FFFFFF, 0x00800000, 0x00800000, 0x80FFFFFF),
+        (0x00800000, 0, 0x80800000, 0x00800000),
+    ]))
+    return cases
+
+
+DIRECTED_SAMPLERS = (
+    (FILTER_ANISOTROPIC, 0), (FILTER_ANISOTROPIC, 1), (FILTER_ANISOTROPIC, 2), (FILTER_TRILINEAR, 0),
+)
+
+
+def directed_quads(rng):
+    """Each directed case as 2D quads and cube quads under the anisotropic presets and trilinear filtering."""
+    quads = []
+    for name, size, lanes in directed_setup_cases():
+        for kind in (TYPE_2D, TYPE_CUBE):
+            texture = Texture(kind=kind, width=size, height=size, levels=size.bit_length(),
+                              layers=6 if kind == TYPE_CUBE else 1)
+            for filter_mode, parameter_set in DIRECTED_SAMPLERS:
+                sampler = Sampler(filter=filter_mode, max_probes=16, parameter_set=parameter_set)
+                quad = random_quad(rng, len(quads) % 256, texture, sampler, "texel")
+                quad.lod_explicit, quad.lod = False, 0
+                for lane, derivatives in enumerate(lanes):
+                    if kind == TYPE_CUBE:
+                        quad.cube[lane].update(zip(("dsdx", "dtdx", "dsdy", "dtdy"), derivatives))
+                    else:
+                        for k, vector in enumerate(("dudx", "dvdx", "dudy", "dvdy")):
+                            quad.vectors[vector][lane] = derivatives[k]
+                quad.name = name
+                quads.append(quad)
+    return quads
+
+
 # bench
 
 
@@ -835,3 +1007,29 @@ async def test_cube_faces(dut):
     await bench.run(quads, issue_rate=0.85)
     bench.report()
     assert bench.classes["cube"] == 4 * len(quads)
+
+
+@cocotb.test(timeout_time=2000, timeout_unit="ms")
+async def test_directed_setup_cases(dut):
+    """Directed setup cases: the 8.62-texel x vector, thin parallelograms whose diagonal nearly cancels, alignment gaps
+    11, 12, 23 and 24, saturated and infinite parts, a zero part in each position of sums and differences and parts
+    near 2^-126, each in 2D and cube quads under the presets and trilinear filtering."""
+    bench = Bench(dut, "aniso directed setup", PRESETS)
+    await bench.start()
+    rng = seeded("aniso directed setup quads")
+    quads = directed_quads(rng)
+    await bench.run(quads, issue_rate=1.0)
+    for quad in quads:
+        if quad.name.startswith("thin") and quad.texture.kind == TYPE_2D and quad.sampler.filter == FILTER_ANISOTROPIC \
+                and quad.sampler.parameter_set == 0:
+            lane = feline_setup(*(quad.vectors[name][0] for name in ("dudx", "dvdx", "dudy", "dvdy")),
+                                quad.texture.width, quad.texture.height, 16, PRESETS[0])
+            x = (f32_value(quad.vectors["dudx"][0]) * 256, f32_value(quad.vectors["dvdx"][0]) * 256)
+            y = (f32_value(quad.vectors["dudy"][0]) * 256, f32_value(quad.vectors["dvdy"][0]) * 256)
+            true_minor = min(math.hypot(*x), math.hypot(*y), math.hypot(x[0] + y[0], x[1] + y[1]),
+                             math.hypot(x[0] - y[0], x[1] - y[1]))
+            minor = math.ldexp(lane.minor[1], lane.minor[0] - 8)
+            dut._log.info("%s: model minor radius %.5f texels, true minor %.5f, %+.3f%%", quad.name, minor, true_minor,
+                          100 * (minor / true_minor - 1))
+    bench.report()
+    assert bench.checked == len(quads)
