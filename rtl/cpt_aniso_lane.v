@@ -369,10 +369,10 @@ module cpt_aniso_lane (
       cpt_aniso_diag u_diag (
           .first_sign(setup_sign_s2_q[gvec%2]),
           .first_exp(setup_e_s2_q[gvec%2]),
-          .first_mant(setup_m_s3[gvec%2]),
+          .first_wide(setup_w_s2_q[gvec%2]),
           .second_sign(setup_sign_s2_q[gvec%2+2]),
           .second_exp(setup_e_s2_q[gvec%2+2]),
-          .second_mant(setup_m_s3[gvec%2+2]),
+          .second_wide(setup_w_s2_q[gvec%2+2]),
           .subtract(gvec >= 2),
           .sum_exp(diag_e_s3[gvec]),
           .sum_mant(diag_m_s3[gvec])
