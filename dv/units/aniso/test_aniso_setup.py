@@ -567,6 +567,12 @@ def directed_setup_cases():
     cases.append(("thin x (128.0624, 128.0624) y (120, 120)", size,
                   lane_roles(texel_lane(size, (128.0624, 128.0624), (120, 120)))))
 
+    # lengths at the largest error of the approximation and at a radius 1.5% below the true length
+    cases.append(("x (64, 10) and x (94.06, 94.06)", size, [
+        texel_lane(size, (64, 10), (0, 0)), texel_lane(size, (0, 0), (10, -64)),
+        texel_lane(size, (94.06, 94.06), (-94.06, 94.06)), texel_lane(size, (94.06, -94.06), (0, 0)),
+    ]))
+
     # alignment gaps of the lengths of x and y: 11 (b = 1) and 12 (b = 0)
     for gap in (11, 12):
         major = exact(4095, gap - 11, size)
@@ -607,6 +613,14 @@ def directed_setup_cases():
         (largest, largest, largest | SIGN, largest),
         (infinity, 0, infinity, 0),
         (largest, f32(1e-3), f32(-5e-3), largest | SIGN),
+    ]))
+    # a saturated operand against a smaller part, two saturated operands that cancel, and two unsaturated parts
+    # whose sum carries past exponent 63
+    cases.append(("saturated diagonal operands", size, [
+        (exact(1, 62), 0, exact(1, 55), 0),
+        (exact(1, 62), 0, exact(1, 58), 0),
+        (exact(3, 54), 0, exact(3, 54), 0),
+        (0, exact(1, 62), 0, exact(1, 58) | SIGN),
     ]))
     cases.append(("exponent 63 sums", size, [
         (top, top, top, top | SIGN),
@@ -1011,9 +1025,10 @@ async def test_cube_faces(dut):
 
 @cocotb.test(timeout_time=2000, timeout_unit="ms")
 async def test_directed_setup_cases(dut):
-    """Directed setup cases: the 8.62-texel x vector, thin parallelograms whose diagonal nearly cancels, alignment gaps
-    11, 12, 23 and 24, saturated and infinite parts, a zero part in each position of sums and differences and parts
-    near 2^-126, each in 2D and cube quads under the presets and trilinear filtering."""
+    """Directed setup cases: the 8.62-texel x vector, the x vectors (64, 10) and (94.06, 94.06), thin parallelograms
+    whose diagonal nearly cancels, alignment gaps 11, 12, 23 and 24, saturated and infinite parts and saturated
+    diagonal operands, a zero part in each position of sums and differences and parts near 2^-126, each in 2D and
+    cube quads under the presets and trilinear filtering."""
     bench = Bench(dut, "aniso directed setup", PRESETS)
     await bench.start()
     rng = seeded("aniso directed setup quads")
