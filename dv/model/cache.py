@@ -5,7 +5,7 @@ from dataclasses import dataclass, field
 from .formats import element_size
 from .memory import LINE_BYTES
 
-# ways of a tag bank set, from the architecture (the specification does not state them)
+# ways of a tag bank set
 WAYS = 4
 
 
@@ -213,8 +213,8 @@ class Residency:
         A failed fill leaves its way behind, matched by no lookup, until a
         later fill replaces it. A miss in a set whose ways are all taken may
         replace that way or any line that no pass of the burst filled and
-        that its own pass does not look up, because the specification leaves
-        the victim free, so each choice is an outcome. A line that an earlier
+        that its own pass does not look up. The sets' rotating pointers are
+        not kept, so each of these choices is an outcome. A line that an earlier
         pass looked up may be held still or released, so it is a choice too,
         but the miss is then sure to find a free way only when a dead way or
         a line that no pass of the burst looked up is left. Otherwise it may
@@ -329,13 +329,14 @@ class ResidencyChoices:
     """Texel cache contents as every state that the specification allows, kept set by set.
 
     The specification fixes which copy a lookup names and that a held line is
-    never evicted, but not which unheld way a miss in a full set replaces,
-    because that depends on when earlier passes release their lines. A test
-    therefore adds the quads of a phase (``add``), lets the block drain so that
-    no line is held, and closes the phase with the line addresses that the
-    block fetched (``close``). The phase is replayed from every allowed state
-    with every allowed victim (any copy of the set that the same pass does not
-    look up), and only the outcomes whose fetches equal the observed ones are
+    never evicted. Which way a miss in a full set replaces depends on when
+    earlier passes release their lines, and the sets' rotating pointers are
+    not kept here. A test therefore adds the quads of a phase (``add``), lets
+    the block drain so that no line is held, and closes the phase with the
+    line addresses that the block fetched (``close``). The phase is replayed
+    from every allowed state with every victim that a held line allows (any
+    copy of the set that the same pass does not look up, whatever the
+    pointer), and only the outcomes whose fetches equal the observed ones are
     kept. Sets that share a fetched line address in a phase are replayed
     together, because a fetch names only the address. Between phases only the
     possible contents of each set are kept, not how the sets were correlated,

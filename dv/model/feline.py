@@ -12,7 +12,7 @@ from .fp import (
     fp32_round_fraction,
     saturate,
 )
-from .lod import LOD_MAX, LOD_MIN, LOG2_TABLE, setup_value, vector_length
+from .lod import LOD_MAX, LOD_MIN, LOG2_TABLE, vector_length, wide_setup_value
 
 RULE_NEAREST = 0
 RULE_CEILING = 1
@@ -137,44 +137,45 @@ def float_setup(dudx, dvdx, dudy, dvdy, width, height, max_probes, parameters):
 
 
 def signed_part(bits, size):
-    """Setup value of |fp32| * size with the sign of the derivative, or None."""
-    value = setup_value(bits, size)
+    """(sign, e, m, w) of |fp32| * size with the sign of the derivative and the wide mantissa, or None."""
+    value = wide_setup_value(bits, size)
     if value is None:
         return None
-    return (f32_sign(bits),) + value
+    e, w = value
+    return (f32_sign(bits), e, w >> 12, w)
 
 
 def signed_sum(first, second, subtract):
-    """Diagonal part: signed sum of two setup values at setup precision."""
+    """Diagonal part (sign, e, m) of two parts, summed from their wide mantissas."""
     if second is not None and subtract:
         second = (second[0] ^ 1,) + second[1:]
     if first is None:
-        return second
+        return None if second is None else second[:3]
     if second is None:
-        return first
-    if first[1:] >= second[1:]:
+        return first[:3]
+    if (first[1], first[3]) >= (second[1], second[3]):
         a, b = first, second
     else:
         a, b = second, first
-    sign, e_a, m_a = a
+    sign, e_a, _, w_a = a
     shift = e_a - b[1]
-    b_value = b[2] >> shift if shift < 12 else 0
-    total = m_a + b_value if sign == b[0] else m_a - b_value
+    b_value = b[3] >> shift if shift < 24 else 0
+    total = w_a + b_value if sign == b[0] else w_a - b_value
     if total == 0:
         return None
-    if total >= 4096:
+    if total >= 1 << 24:
         if e_a + 1 > 63:
             return (sign,) + SETUP_LIMIT
-        return (sign, e_a + 1, total >> 1)
-    k = 11 - (total.bit_length() - 1)
+        return (sign, e_a + 1, total >> 13)
+    k = 23 - (total.bit_length() - 1)
     if e_a - k < -126:
         return None
-    return (sign, e_a - k, total << k)
+    return (sign, e_a - k, (total << k) >> 12)
 
 
 def radius_of(p, q):
-    """Radius (E, R) of a vector of two signed setup values, or None for a zero vector."""
-    length = vector_length(None if p is None else p[1:], None if q is None else q[1:])
+    """Radius (E, R) of a vector of two parts or diagonal parts, or None for a zero vector."""
+    length = vector_length(None if p is None else p[1:3], None if q is None else q[1:3])
     if length is None:
         return None
     e_a, value = length

@@ -16,25 +16,34 @@ LOD_MAX = 8191
 LOG2_TABLE = tuple(math.floor(256 * math.log2(1 + i / 256) + 0.5) for i in range(256))
 
 SETUP_SATURATED = (63, 4095)
+WIDE_SATURATED = (63, (1 << 24) - 1)
 
 
-def setup_value(bits, size):
-    """Setup-precision (e, m) of |fp32| * size, or None for zero."""
+def wide_setup_value(bits, size):
+    """(e, w) of |fp32| * size with the 24-bit wide mantissa w, or None for zero."""
     if f32_is_zero(bits) or f32_is_subnormal(bits) or f32_is_nan(bits):
         return None
     if f32_is_inf(bits):
-        return SETUP_SATURATED
+        return WIDE_SATURATED
     mantissa, exponent = f32_mant_exp(bits)
     product = mantissa * size
     width = product.bit_length()
     e = width - 1 + exponent
     if e >= 64:
-        return SETUP_SATURATED
-    if width >= 12:
-        m = product >> (width - 12)
+        return WIDE_SATURATED
+    if width >= 24:
+        w = product >> (width - 24)
     else:
-        m = product << (12 - width)
-    return (e, m)
+        w = product << (24 - width)
+    return (e, w)
+
+
+def setup_value(bits, size):
+    """Setup-precision (e, m) of |fp32| * size, or None for zero."""
+    wide = wide_setup_value(bits, size)
+    if wide is None:
+        return None
+    return (wide[0], wide[1] >> 12)
 
 
 def vector_length(p, q):

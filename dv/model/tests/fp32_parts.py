@@ -5,6 +5,12 @@ from fractions import Fraction
 LENGTH_LOW = -0.012
 LENGTH_HIGH = 0.012134
 
+# Setup step 3 widens the bound of s and d by this much per unit of the largest part over the true length
+DIAGONAL_WIDENING = 2.0 ** -20
+
+# and a radius may lie up to 2^-8 of itself below the length
+RADIUS_SLACK = 2.0 ** -8
+
 # derivative bits and level sizes of an 8.62-texel vector
 NAMED_VECTOR = (0x3D00F5C3, 0x3C438477, 256, 256)
 
@@ -12,6 +18,12 @@ SATURATION = Fraction(2) ** 64
 FLUSH = Fraction(2) ** -125
 
 RATIO_KINDS = ("zero", "tiny", "uniform", "near 5/32", "near 3/8", "near 1", "equal")
+
+
+def diagonal_length_bounds(largest, true):
+    """Relative bounds on the length of an s or d vector of Setup step 3."""
+    widening = DIAGONAL_WIDENING * largest / true
+    return LENGTH_LOW - widening, LENGTH_HIGH + widening
 
 
 def nearest_f32(value):

@@ -21,16 +21,21 @@ from model.feline import (
     step_component,
 )
 from model.fp import f32_bits, f32_value
+from model.lod import length_value, vector_length
 
 from fp32_parts import (
     FLUSH,
     LENGTH_HIGH,
     LENGTH_LOW,
     NAMED_VECTOR,
+    RADIUS_SLACK,
     RATIO_KINDS,
+    SATURATION,
     derivative_pair,
+    diagonal_length_bounds,
     exact_part,
     float_part,
+    larger_derivative,
     level_size,
     nearest_f32,
     signed_exact_part,
@@ -245,26 +250,65 @@ def test_magnification_and_degenerate_derivatives():
 
 # setup arithmetic
 
+def wide_part(sign, exponent, wide):
+    """A part of Setup step 1 from its sign bit, exponent and wide mantissa."""
+    return (sign, exponent, wide >> 12, wide)
+
+
+def test_wide_parts():
+    """Setup step 1: each part carries its sign bit and w = floor(s * 2^(23 - e)), or 2^24 - 1 when it saturates."""
+    rng = seeded("wide_parts")
+    for _ in range(20000):
+        size = level_size(rng)
+        bits = larger_derivative(rng, size, 64) | (rng.getrandbits(1) << 31)
+        part = exact_part(bits, size)
+        exponent = part.numerator.bit_length() - part.denominator.bit_length()
+        if Fraction(2) ** exponent > part:
+            exponent -= 1
+        wide = math.floor(part * Fraction(2) ** (23 - exponent))
+        assert 1 << 23 <= wide < 1 << 24
+        assert signed_part(bits, size) == (bits >> 31, exponent, wide >> 12, wide), (hex(bits), size)
+    for bits in (0x7F800000, 0xFF800000, f32_bits(2.0 ** 63)):
+        assert signed_part(bits, 2) == (bits >> 31, 63, 4095, (1 << 24) - 1)
+    # (2 - 2^-23) * 2^63 is the largest part below 2^64
+    assert signed_part(0x5F7FFFFF, 1) == (0, 63, 4095, (1 << 24) - 1)
+    # 3 * (2^23 + 4095) = 0x1802FFD in units of 2^-23, so w = 0x1802FFD >> 1
+    assert signed_part(0xBF800FFF, 3) == (1, 1, 3073, 0xC017FE)
+    for bits in (0x00000000, 0x80000000, 0x00000001, 0x7FC00000):
+        assert signed_part(bits, 5) is None
+
+
 def test_signed_sum():
+    twelve_and_a_half = wide_part(0, 3, 0xC80000)
+    saturated = wide_part(0, 63, (1 << 24) - 1)
     assert signed_sum(None, None, False) is None
-    assert signed_sum((0, 3, 3200), None, True) == (0, 3, 3200)
-    assert signed_sum(None, (0, 3, 3200), True) == (1, 3, 3200)
-    assert signed_sum((0, 3, 3200), (0, 3, 3200), True) is None
-    # carry at s >= 4096
-    assert signed_sum((0, 3, 3200), (0, 3, 3200), False) == (0, 4, 3200)
-    assert signed_sum((1, 62, 4095), (1, 62, 4095), False) == (1, 63, 4095)
-    assert signed_sum((0, 63, 4095), (0, 63, 4095), False) == (0, 63, 4095)
-    assert signed_sum((0, 63, 2048), (0, 63, 2048), False) == (0, 63, 4095)
-    # 12.5 - 2 = 10.5
-    assert signed_sum((0, 3, 3200), (1, 1, 2048), False) == (0, 3, 2688)
-    # s = 1 is normalised by k = 11
-    assert signed_sum((1, 0, 2050), (0, 0, 2049), False) == (1, -11, 2048)
-    assert signed_sum((0, -115, 2049), (1, -115, 2048), False) == (0, -126, 2048)
-    assert signed_sum((0, -126, 2049), (1, -126, 2048), False) is None
-    # the smaller operand is aligned over 12 bits
-    assert signed_sum((0, 3, 3200), (0, -8, 4095), False) == (0, 3, 3201)
-    assert signed_sum((0, 3, 3200), (0, -9, 4095), False) == (0, 3, 3200)
-    assert signed_sum((0, 3, 3200), (0, -8, 4095), True) == (0, 3, 3199)
+    assert signed_sum(wide_part(0, 3, 0xC80FFF), None, True) == (0, 3, 3200)
+    assert signed_sum(None, wide_part(0, 3, 0xC80FFF), True) == (1, 3, 3200)
+    assert signed_sum(twelve_and_a_half, twelve_and_a_half, True) is None
+    assert signed_sum(wide_part(1, 2, 0x900000), wide_part(0, 2, 0x900000), False) is None
+    # 12.5 - 2 = 10.5: b = 0x800000 >> 2 and s = 0xA80000 needs no shift
+    assert signed_sum(twelve_and_a_half, wide_part(1, 1, 0x800000), False) == (0, 3, 2688)
+    # the carry keeps the low bits of both operands: 0xFFFFFF + 0x800001 = 0x1800000, >> 13 gives 3072
+    assert signed_sum(wide_part(0, 3, 0xFFFFFF), wide_part(0, 3, 0x800001), False) == (0, 4, 3072)
+    # 32 - 31.9921875: s = 0x800000 - (0xFFF000 >> 1) = 2^11, so k = 12
+    assert signed_sum(wide_part(0, 5, 0x800000), wide_part(0, 4, 0xFFF000), True) == (0, -7, 2048)
+    # operands equal in their top 12 bits: s = 0xFFF and k = 12
+    assert signed_sum(wide_part(0, 0, 0x800FFF), wide_part(1, 0, 0x800000), False) == (0, -12, 4095)
+    # ordered by (e, w), so the second operand is A and gives the sign: s = 1 and k = 23
+    assert signed_sum(wide_part(0, 2, 0x900001), wide_part(1, 2, 0x900002), False) == (1, -21, 2048)
+    # the smaller operand is aligned over 24 bits: a gap of 23 keeps b = 1, one of 24 gives b = 0
+    assert signed_sum(twelve_and_a_half, wide_part(0, -20, 0xFFFFFF), True) == (0, 3, 3199)
+    assert signed_sum(twelve_and_a_half, wide_part(0, -21, 0xFFFFFF), True) == (0, 3, 3200)
+    # s = 1 with k = 23 reaches exponent -126 from eA = -103, and becomes zero from eA = -104
+    assert signed_sum(wide_part(0, -103, 0x800001), wide_part(1, -103, 0x800000), False) == (0, -126, 2048)
+    assert signed_sum(wide_part(0, -104, 0x800001), wide_part(1, -104, 0x800000), False) is None
+    # carry into exponent 63, and past it
+    assert signed_sum(wide_part(1, 62, 0xFFFFFF), wide_part(1, 62, 0xFFFFFF), False) == (1, 63, 4095)
+    assert signed_sum(wide_part(0, 63, 0x800000), wide_part(0, 63, 0x800000), False) == (0, 63, 4095)
+    # saturated operands: s = 2^24 - 1 - 2^23 gives k = 1 and (2^24 - 2) >> 12 = 4095
+    assert signed_sum(saturated, None, False) == (0, 63, 4095)
+    assert signed_sum(saturated, saturated, True) is None
+    assert signed_sum(saturated, wide_part(0, 63, 0x800000), True) == (0, 62, 4095)
 
 
 def diagonal_value(part):
@@ -276,15 +320,16 @@ def diagonal_value(part):
 
 
 def test_diagonal_parts_within_stated_error(figures):
-    """Setup step 2: a diagonal part differs from the exact signed sum by less than 5 * 2^-11 of the larger part."""
+    """Setup step 2: a diagonal part differs from the exact signed sum S by less than 2^-11 |S| plus 2^-21 of the
+    larger part, unless the sum saturates or becomes zero by its exponent."""
     worst = Fraction(0)
-    flushed = 0
+    flushed = saturated = 0
     for kind in RATIO_KINDS:
         rng = seeded(f"diagonal_{kind}")
         for _ in range(3000):
             size = level_size(rng)
-            # parts below 2^63, so a sum never saturates
-            first, second = derivative_pair(rng, kind, size, size, top=63)
+            # parts below 2^64, so no operand saturates
+            first, second = derivative_pair(rng, kind, size, size)
             larger = max(exact_part(first, size), exact_part(second, size))
             for subtract in (False, True):
                 exact = signed_exact_part(first, size) + (-1 if subtract else 1) * signed_exact_part(second, size)
@@ -292,37 +337,81 @@ def test_diagonal_parts_within_stated_error(figures):
                 if larger == 0:
                     assert result is None
                     continue
+                if abs(exact) >= SATURATION:
+                    # outside the stated error, checked for the rule's outcome instead
+                    assert result == (int(exact < 0), 63, 4095), (hex(first), hex(second), size, subtract, result)
+                    saturated += 1
+                    continue
                 if result is None and FLUSH > abs(exact) > 0:
                     flushed += 1
                     continue
-                error = abs(diagonal_value(result) - exact) / larger
-                assert error < Fraction(5, 2048), (hex(first), hex(second), size, subtract, float(error * 2048))
-                worst = max(worst, error)
-    figures.append(f"diagonal parts of Setup step 2: worst error {float(worst * 2048):.3f} * 2^-11 of the larger part "
-                   f"({flushed} flushed sums left out)")
+                bound = abs(exact) / 2048 + larger / 2 ** 21
+                error = abs(diagonal_value(result) - exact)
+                assert error < bound, (hex(first), hex(second), size, subtract, float(error / bound))
+                worst = max(worst, error / bound)
+    figures.append(f"diagonal parts of Setup step 2: worst error {float(worst):.4f} of the stated bound "
+                   f"({saturated} saturated and {flushed} flushed sums checked apart)")
+
+
+def test_saturated_diagonal_parts():
+    """Sums outside the stated error of Setup step 2 give the outcome of its rules, and the lane one probe."""
+    size = 256
+    # ax = 2^70 saturates and ay = 2^63 does not
+    ax, ay = signed_part(f32_bits(2.0 ** 62), size), signed_part(f32_bits(2.0 ** 55), size)
+    assert ax == (0, 63, 4095, (1 << 24) - 1) and ay == (0, 63, 2048, 1 << 23)
+    assert signed_sum(ax, ay, False) == (0, 63, 4095)
+    assert signed_sum(ax, ay, True) == (0, 62, 4095)
+    # radii (63, 511) of x and s, (63, 256) of y and (62, 511) of d, so Z = (511 * 513 * 2) >> 8 = 2047, three
+    # probes before step 12, and Lm = 62 * 256 + 255 saturates the LOD
+    lane = feline_setup(f32_bits(2.0 ** 62), 0, f32_bits(2.0 ** 55), 0, size, size, 16, NEAREST_UNIT)
+    assert lane.major == (63, 511) and lane.minor == (62, 511)
+    assert lane.ratio == 2047 and lane.i_probes == 3 and not lane.widened and lane.lod_raw == 8191
+    lane = single_probe(lane, lane.lod_raw, size, size)
+    assert lane.probes == 1 and lane.weights == [256] and lane.step_u == 0 and lane.step_v == 0
+
+    # ay = 2^66 saturates too, so ud = 0 and the zero d vector raises the minor radius to ONE
+    ay = signed_part(f32_bits(2.0 ** 58), size)
+    assert ay == ax
+    assert signed_sum(ax, ay, False) == (0, 63, 4095) and signed_sum(ax, ay, True) is None
+    lane = feline_setup(f32_bits(2.0 ** 62), 0, f32_bits(2.0 ** 58), 0, size, size, 16, NEAREST_UNIT)
+    assert lane.major == (63, 511) and lane.minor == ONE
+    assert lane.ratio == (1 << 17) - 1 and lane.i_probes == 16 and lane.widened and lane.lod_raw == 8191
+    assert single_probe(lane, lane.lod_raw, size, size).probes == 1
+
+    # x = y = (1.5 * 2^63, 0) texels: us carries past the top exponent, a third short of the true 3 * 2^63
+    part = signed_part(f32_bits(1.5 * 2.0 ** 55), size)
+    assert part == (0, 63, 3072, 0xC00000)
+    us, ud = signed_sum(part, part, False), signed_sum(part, part, True)
+    assert us == (0, 63, 4095) and ud is None
+    assert length_value(vector_length(us[1:3], None)) / (3 * 2.0 ** 63) - 1 < -0.33
+    lane = feline_setup(f32_bits(1.5 * 2.0 ** 55), 0, f32_bits(1.5 * 2.0 ** 55), 0, size, size, 16, NEAREST_UNIT)
+    assert lane.major == (63, 384) and lane.minor == ONE and lane.lod_raw == 8191
+    assert single_probe(lane, lane.lod_raw, size, size).probes == 1
 
 
 def test_radii_against_true_length(figures):
-    """Radii of the x, y and same-sign s vectors within the length bound of LOD step 3 and the truncation of the radius.
+    """Radii of the x, y, s and d vectors of Setup step 3 against the true length.
 
-    The length bound holds for any two 12-bit parts, so for the s vector it also
-    takes the error of its diagonal parts.
+    x and y meet the length bound of LOD step 3, s and d that bound widened by
+    2^-20 times the largest part over the true length, and every radius may lie
+    a further 2^-8 of itself below its length.
     """
-    radius_low = (1 + LENGTH_LOW) * (1 - 1 / 256)
-    # a same-sign diagonal part is within 5 * 2^-11 of the exact sum, which is at least the larger part
-    diagonal = 5 / 2048
-    bounds = {"x": (radius_low, 1 + LENGTH_HIGH), "y": (radius_low, 1 + LENGTH_HIGH),
-              "s": (radius_low * (1 - diagonal), (1 + LENGTH_HIGH) * (1 + diagonal))}
-    worst = {name: [1.0, 1.0] for name in bounds}
+    worst = {name: [1.0, 1.0] for name in ("x", "y", "s", "d")}
+    flushed = []
 
-    def check(name, radius, u, v, derivatives):
+    def check(name, p, q, u, v, largest, derivatives):
+        radius = radius_of(p, q)
         true = math.hypot(u, v)
         if true == 0:
             assert radius is None
             return
+        if (p is None and u != 0) or (q is None and v != 0):
+            # a diagonal part that becomes zero by its exponent, outside the bound (test_flushed_diagonal_length)
+            flushed.append(name)
+            return
+        low, high = (LENGTH_LOW, LENGTH_HIGH) if name in ("x", "y") else diagonal_length_bounds(largest, true)
         ratio = radius[1] * 2.0 ** (radius[0] - 8) / true
-        low, high = bounds[name]
-        assert low <= ratio <= high, (name, [hex(d) for d in derivatives], radius, ratio - 1)
+        assert (1 + low) / (1 + RADIUS_SLACK) <= ratio <= 1 + high, (name, [hex(d) for d in derivatives], radius, ratio - 1)
         worst[name] = [min(worst[name][0], ratio), max(worst[name][1], ratio)]
 
     cases = [(NAMED_VECTOR[:2] + NAMED_VECTOR[:2], NAMED_VECTOR[2:])]
@@ -334,11 +423,11 @@ def test_radii_against_true_length(figures):
             if rng.random() < 0.5:
                 dudy, dvdy = derivative_pair(rng, rng.choice(RATIO_KINDS), width, height, top=63)
             else:
-                # y close to a multiple of x, so that the s vector has two comparable terms in each part
+                # y close to a multiple of x, so that the s and d vectors have two comparable terms in each part
                 scale = rng.uniform(0.05, 1.0)
                 dudy = nearest_f32(f32_value(dudx & 0x7FFFFFFF) * scale * rng.uniform(0.9, 1.0))
                 dvdy = nearest_f32(f32_value(dvdx & 0x7FFFFFFF) * scale * rng.uniform(0.9, 1.0))
-            # derivatives of equal sign, so that s sums parts of equal sign
+            # derivatives of equal sign, so that s sums parts of equal sign and d subtracts them
             dudy = dudy & 0x7FFFFFFF | dudx & 0x80000000
             dvdy = dvdy & 0x7FFFFFFF | dvdx & 0x80000000
             cases.append(((dudx, dvdx, dudy, dvdy), (width, height)))
@@ -348,12 +437,133 @@ def test_radii_against_true_length(figures):
         ax, bx = signed_part(dudx, width), signed_part(dvdx, height)
         ay, by = signed_part(dudy, width), signed_part(dvdy, height)
         parts = [float_part(d, size) for d, size in zip(derivatives, (width, height, width, height))]
-        check("x", radius_of(ax, bx), parts[0], parts[1], derivatives)
-        check("y", radius_of(ay, by), parts[2], parts[3], derivatives)
-        check("s", radius_of(signed_sum(ax, ay, False), signed_sum(bx, by, False)), parts[0] + parts[2], parts[1] + parts[3], derivatives)
+        largest = max(parts)
+        check("x", ax, bx, parts[0], parts[1], largest, derivatives)
+        check("y", ay, by, parts[2], parts[3], largest, derivatives)
+        check("s", signed_sum(ax, ay, False), signed_sum(bx, by, False), parts[0] + parts[2], parts[1] + parts[3],
+              largest, derivatives)
+        check("d", signed_sum(ax, ay, True), signed_sum(bx, by, True), parts[0] - parts[2], parts[1] - parts[3],
+              largest, derivatives)
     for name, (low, high) in worst.items():
+        left_out = flushed.count(name)
         figures.append(f"radius of the {name} vector of Setup step 3 against the true length: worst {100 * (low - 1):+.4f}% "
-                       f"and {100 * (high - 1):+.4f}% over {len(cases)} lanes")
+                       f"and {100 * (high - 1):+.4f}% over {len(cases) - left_out} lanes"
+                       + (f" ({left_out} with a flushed diagonal part left out)" if left_out else ""))
+
+
+def diagonal_lengths(derivatives, width, height):
+    """(name, length, true length, largest part) of the s and d vectors of a lane, from the exact fp32 parts."""
+    sizes = (width, height, width, height)
+    ax, bx, ay, by = (signed_part(d, size) for d, size in zip(derivatives, sizes))
+    exact = [signed_exact_part(d, size) for d, size in zip(derivatives, sizes)]
+    largest = float(max(abs(value) for value in exact))
+    for name, subtract in (("s", False), ("d", True)):
+        u, v = signed_sum(ax, ay, subtract), signed_sum(bx, by, subtract)
+        true_u = exact[0] - exact[2] if subtract else exact[0] + exact[2]
+        true_v = exact[1] - exact[3] if subtract else exact[1] + exact[3]
+        length = length_value(vector_length(None if u is None else u[1:3], None if v is None else v[1:3]))
+        yield name, length, math.hypot(float(true_u), float(true_v)), largest
+
+
+def test_thin_parallelograms(figures):
+    """Lengths of s and d within the widened bound of Setup step 3 where x and y are nearly parallel or antiparallel,
+    with the short diagonal at least one texel and the largest part up to 500 times its length."""
+    rng = seeded("thin_parallelograms")
+    worst = {"s": [0.0, 0.0], "d": [0.0, 0.0]}
+    highest_ratio = 0.0
+    beyond = 0
+    count = 4000
+    for _ in range(count):
+        width, height = level_size(rng), level_size(rng)
+        ratio = 2.0 ** rng.uniform(1, math.log2(499))
+        short = 2.0 ** rng.uniform(0, 30)
+        angle = rng.uniform(0, 2 * math.pi)
+        scale = ratio * short / max(abs(math.cos(angle)), abs(math.sin(angle)))
+        x = (scale * math.cos(angle), scale * math.sin(angle))
+        turn = rng.uniform(0, 2 * math.pi)
+        y = (x[0] - short * math.cos(turn), x[1] - short * math.sin(turn))
+        if rng.random() < 0.5:
+            # antiparallel, so the short diagonal is s
+            y = (-y[0], -y[1])
+        derivatives = (nearest_f32(x[0] / width), nearest_f32(x[1] / height),
+                       nearest_f32(y[0] / width), nearest_f32(y[1] / height))
+        lengths = list(diagonal_lengths(derivatives, width, height))
+        short_true = min(true for _, _, true, _ in lengths)
+        assert short_true >= 1 - 2.0 ** -10
+        highest_ratio = max(highest_ratio, lengths[0][3] / short_true)
+        for name, length, true, largest in lengths:
+            low, high = diagonal_length_bounds(largest, true)
+            error = length / true - 1
+            assert low <= error <= high, (name, [hex(d) for d in derivatives], width, height, error, low, high)
+            if not LENGTH_LOW <= error <= LENGTH_HIGH:
+                beyond += 1
+            worst[name] = [min(worst[name][0], error), max(worst[name][1], error)]
+    for name, (low, high) in worst.items():
+        figures.append(f"length of the {name} vector of thin parallelograms against the true length: worst {100 * low:+.4f}% "
+                       f"and {100 * high:+.4f}% over {count} lanes, largest part up to {highest_ratio:.1f} times the short "
+                       f"diagonal, {beyond} lengths past the unwidened bound")
+
+
+def test_diagonal_length_cases():
+    size = 256
+    # x = (128, 1.25), y = (120.06, 0): ay = 15736504 * 2^-17, so ud has s = 2^23 - (15736504 >> 1) = 520356,
+    # k = 5 and m = (520356 << 5) >> 12 = 4065, which is 7.939453125 texels, and vd = 1.25 is (0, 2560)
+    derivatives = [f32_bits(value / size) for value in (128.0, 1.25, 120.06, 0.0)]
+    ax, bx, ay, by = (signed_part(d, size) for d in derivatives)
+    assert ay == (0, 6, 15736504 >> 12, 15736504)
+    ud, vd = signed_sum(ax, ay, True), signed_sum(bx, by, True)
+    assert ud == (0, 2, 4065) and vd == (0, 0, 2560)
+    assert diagonal_value(ud) == Fraction(7939453125, 10 ** 9)
+    # b = 2560 >> 2 = 640 and 8b < 3 * 4065, so L = 128 * 4065 + 20 * 640 = 533120 and p = 19: 260 * 2^-5 = 8.125
+    assert vector_length(ud[1:3], vd[1:3]) == (2, 533120)
+    assert radius_of(ud, vd) == (3, 260)
+    lane = feline_setup(*derivatives, size, size, 16, NEAREST_UNIT)
+    assert lane.minor == (3, 260)
+    for name, length, true, largest in diagonal_lengths(derivatives, size, size):
+        low, high = diagonal_length_bounds(largest, true)
+        assert low <= length / true - 1 <= high, (name, length / true - 1)
+
+    # x = (128.0624, 128.0624), y = (120, 120): ax = 8392697 * 2^-16, so s = 8392697 - (15728640 >> 1) = 528377,
+    # k = 4 and m = 2063 in both parts of d, and L = 179 * 2063 = 369277 with p = 18 gives the radius 360 * 2^-5
+    derivatives = [f32_bits(value / size) for value in (128.0624, 128.0624, 120.0, 120.0)]
+    ax, bx, ay, by = (signed_part(d, size) for d in derivatives)
+    assert ax == (0, 7, 8392697 >> 12, 8392697)
+    ud, vd = signed_sum(ax, ay, True), signed_sum(bx, by, True)
+    assert ud == vd == (0, 3, 2063)
+    assert vector_length(ud[1:3], vd[1:3]) == (3, 369277)
+    assert radius_of(ud, vd) == (3, 360)
+    assert feline_setup(*derivatives, size, size, 16, NEAREST_UNIT).minor == (3, 360)
+    for name, length, true, largest in diagonal_lengths(derivatives, size, size):
+        low, high = diagonal_length_bounds(largest, true)
+        assert low <= length / true - 1 <= high, (name, length / true - 1)
+
+    # parts (64, 10), here the d vector of x = (192, 10), y = (128, 0): b = 2560 >> 3 = 320 and 8b < 3 * 2048, so
+    # L = 128 * 2048 + 20 * 320 = 268544 and the length 65.5625 is 1.2133% above sqrt(4196), the listed miss
+    derivatives = [f32_bits(value / size) for value in (192.0, 10.0, 128.0, 0.0)]
+    ax, bx, ay, by = (signed_part(d, size) for d in derivatives)
+    ud, vd = signed_sum(ax, ay, True), signed_sum(bx, by, True)
+    assert ud == (0, 6, 2048) and vd == (0, 3, 2560)
+    assert vector_length(ud[1:3], vd[1:3]) == (6, 268544)
+    error = 65.5625 / math.sqrt(4196) - 1
+    assert 0.012 < error < LENGTH_HIGH
+    assert abs(error - 0.012133) < 5e-7
+    lengths = {name: (length, true) for name, length, true, _ in diagonal_lengths(derivatives, size, size)}
+    assert lengths["d"] == (65.5625, math.sqrt(4196))
+
+
+@pytest.mark.xfail(strict=True, reason="Setup step 3 states the bound of the s and d lengths without the exception that "
+                                       "step 2 makes for a diagonal part that becomes zero by its exponent, and such a "
+                                       "part leaves a d vector of 3 * 2^-128 texels, 5.3 times below the larger part, "
+                                       "with no length")
+def test_flushed_diagonal_length():
+    # ax = 2^-124 and ay = 13 * 2^-128: b = (13 << 20) >> 1, s = 2^23 - b = 3 << 19, k = 3 and eA - k = -127
+    derivatives = (0x01800000, 0, 0x01500000, 0)
+    assert signed_sum(signed_part(derivatives[0], 1), signed_part(derivatives[2], 1), True) is None
+    lengths = {name: (length, true, largest) for name, length, true, largest in diagonal_lengths(derivatives, 1, 1)}
+    length, true, largest = lengths["d"]
+    assert true == 3 * 2.0 ** -128 and largest == 2.0 ** -124
+    low, high = diagonal_length_bounds(largest, true)
+    assert low <= length / true - 1 <= high, length
 
 
 def test_step_component():
