@@ -486,7 +486,7 @@ Setup
 
 1. The parts ax, bx, ay and by are formed and reduced to setup values (e, m) as in steps 1 and 2 of the LOD section. Each non-zero part also carries the sign bit of its fp32 derivative and a wide mantissa w = floor(s * 2^(23 - e)), with 2^23 <= w < 2^24, or w = 2^24 - 1 for a saturated part, so m = w >> 12.
 2. The diagonal parts are us = ax + ay, vs = bx + by, ud = ax - ay and vd = bx - by, each a signed sum of two parts, formed from their wide mantissas and reduced to a setup value. For a difference the sign of the second operand is inverted first. When both operands are zero the result is zero, and when one is zero the result is the other. Otherwise A is the operand with the larger (e, w) (the first operand on a tie) and B the other, b = wB >> (eA - eB) when eA - eB < 24 and b = 0 otherwise, and s = wA + b when the signs are equal and s = wA - b when they differ. The result is zero when s = 0. When s >= 2^24 it is (eA + 1, s >> 13), or (63, 4095) when eA + 1 > 63. Otherwise it is (eA - k, (s << k) >> 12) with k = 23 - floor(log2 s), or zero when eA - k < -126. The result has the sign of A. Unless an operand or the result saturates, or the result becomes zero by its exponent, a diagonal part differs from the exact signed sum S of its two parts of step 1 by less than 2^-11 |S| plus 2^-21 of the larger part.
-3. The vectors x = (ax, bx), y = (ay, by), s = (us, vs) and d = (ud, vd) get their lengths (eA, L) by step 3 of the LOD section, with the signs ignored. A non-zero length becomes the radius (eA - 18 + p, L >> (p - 8)), where p = 19 when L >= 2^19 and 18 otherwise. A zero vector has no radius and compares below every radius. The lengths of x and y meet the bound of step 3 of the LOD section. The lengths of s and d, when no part and no diagonal part is saturated, meet it widened by 2^-20 times the ratio of the largest of ax, bx, ay and by to the true length of the vector. A radius keeps the 9-bit setup precision, so it lies up to 2^-8 of itself further below the length.
+3. The vectors x = (ax, bx), y = (ay, by), s = (us, vs) and d = (ud, vd) get their lengths (eA, L) by step 3 of the LOD section, with the signs ignored. A non-zero length becomes the radius (eA - 18 + p, L >> (p - 8)), where p = 19 when L >= 2^19 and 18 otherwise. A zero vector has no radius and compares below every radius. The lengths of x and y meet the bound of step 3 of the LOD section. The lengths of s and d, when no part and no diagonal part is saturated and no diagonal part becomes zero by its exponent, meet it widened by 2^-20 times the ratio of the largest of ax, bx, ay and by to the true length of the vector. A diagonal part becomes zero by its exponent only below 2^-126 texels, so its vector is either shorter than ONE, which gives the minor radius ONE in step 5 as a zero vector does, or at least ONE long, and then the lost part is far inside the bound. A radius keeps the 9-bit setup precision, so it lies up to 2^-8 of itself further below the length.
 4. The major vector is x when its radius is at least that of y, and y otherwise. Its components (cu, cv) are the fp32 derivatives (du/dx, dv/dx) or (du/dy, dv/dy) of the lane as used by the LOD section. M0 is the larger of its radius and ONE.
 5. The minor radius m is the smallest of the radii of x, y, s and d, raised to ONE when it is smaller or when any of the four vectors is zero.
 6. lengthFactor is applied. With Q = R(M0) * lf and t = floor(log2 Q), MLF = (E(M0) + t - 16, Q >> (t - 8)). The major radius M is MLF when MLF > m and m otherwise.
