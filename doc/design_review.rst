@@ -326,7 +326,7 @@ Also checked and found sound: reads of other rows of a bank in the cycle its sta
 Length precision of the setup
 -----------------------------
 
-This review covers the reduction of the texel-space parts to 12-bit mantissas for the lengths of the LOD and the Feline setup, and the diagonal sums formed from 24-bit mantissas of the parts. The 8-bit parts that it replaces were truncated twice before the coefficients of the length approximation were applied, and erred down to -1.9% against the true length of the fp32 parts. A reviewer with no part in the change read the requirements, the plan and the change and worked cases through it with scripts of its own. The change was amended after the first round (L rows) and the amended change was reviewed again by another reviewer (W rows).
+This review covers the reduction of the texel-space parts to 12-bit mantissas for the lengths of the LOD and the Feline setup, and the diagonal sums formed from 24-bit mantissas of the parts. The 8-bit parts that it replaces were truncated twice before the coefficients of the length approximation were applied, and erred down to -1.9% against the true length of the fp32 parts. A reviewer with no part in the change read the requirements, the plan and the change and worked cases through it with scripts of its own. The change was amended after the first round and reviewed again by another reviewer. The case of a flushed diagonal part came from the model's own tests of the stated bounds, and a third reviewer then worked the final text (the last four rows) with scripts of its own, about 500,000 cases with no counterexample to a stated bound.
 
 .. list-table::
    :header-rows: 1
@@ -350,7 +350,7 @@ This review covers the reduction of the texel-space parts to 12-bit mantissas fo
      - ``test_arithmetic.test_length_within_stated_bound`` (strict expected failure)
    * - Truncation can move a length across the branch switch at 8b = 3 mA in either direction (P = 8.0035, Q = 3.0 texels lowers L by 0.226%), so a split of the bound into the approximation and a truncation share is false.
      - minor
-     - The specification states only the joint bound, -1.2% to +1.2134% for unsaturated parts (-1.1638% to +1.2133% over every 12-bit input).
+     - The specification states only the joint bound, -1.2% to +1.2134% for unsaturated parts (-1.1638% to +1.2133% for real parts reduced to 12 bits, and down to -1.1224% over exact 12-bit inputs).
      - ``test_arithmetic.test_length_within_formula_bound`` (model, fp32 vectors over the whole exponent range, with the switch cases)
    * - A zero operand of a diagonal sum, and the ordering of a zero against a non-zero part.
      - none
@@ -364,5 +364,25 @@ This review covers the reduction of the texel-space parts to 12-bit mantissas fo
      - minor
      - The bounds of the specification exclude saturated operands and results. A part of 2^63 texels or more gives a lane whose LOD saturates.
      - ``test_feline.test_signed_sum`` (model, the saturating carry); the saturated-part cases of the ``aniso`` unit testbench against the model
+   * - A diagonal part that becomes zero by its exponent is outside the widened bound of s and d: x = (2^-124, 0), y = (13 * 2^-128, 0) leave ud = 0 and a d vector with no length against a true 3 * 2^-128 texels.
+     - minor
+     - The bound of Setup step 3 excludes such a part and says why no result changes: it lies below 2^-126 texels, so its vector is either shorter than ONE, which gives the minor radius ONE as a zero vector does, or at least ONE long, where the lost part is far inside the bound.
+     - ``test_feline.test_flushed_diagonal_length`` (model)
+   * - The widening of the s and d bound by "2^-20 times the ratio" had no unit. ax = ay = 0, bx = 2^20 and by = 2^20 - 1.0625 texels give a d length 5.88% long, inside the bound read as a fraction (95.3%) and outside it read as percentage points.
+     - moderate
+     - Setup step 3 widens each limit by the fraction 2^-20 G / T, with T the true length and G the largest part.
+     - ``test_feline.test_radii_against_true_length`` (model)
+   * - "Setup precision" named both the 12-bit parts and the 9-bit radii, and the text said that the parts carry 12-bit mantissas while Setup step 1 also carries a 24-bit one.
+     - minor
+     - LOD step 2 reduces to a setup value with a 12-bit mantissa, a radius keeps a 9-bit mantissa, and the introduction names the 24-bit mantissas of the diagonal sums.
+     - Document check against the specification
+   * - The exception for a diagonal part that becomes zero by its exponent gave no reason why a vector below ONE stays below ONE.
+     - minor
+     - Setup step 3 states that such a part is below 2^-126 texels exactly and that a diagonal part below one texel is never formed above one texel. The reviewer found no counterexample in 19,253 vectors shorter than ONE and 12,292 longer ones.
+     - ``test_feline.test_flushed_diagonal_length`` and ``test_feline.test_radii_against_true_length`` (model)
+   * - The joint bound of LOD step 3 did not say what a NaN part is, and its true length is then undefined.
+     - minor
+     - The bound takes a NaN part as zero, as step 2 reduces it.
+     - Document check against the specification
 
 Also checked and found sound: m = w >> 12 equals the 12-bit part of LOD step 2 for every size (240,000 random parts); L stays in [2^18, 2^20) and R in 256 to 511; the p switch at L = 2^19; alignment gaps of 11 and 12 for lengths and of 23 and 24 for diagonal sums; exact cancellation, the first-operand tie and a one-zero operand; the smallest exponents; the (13, 0) and (12, 5) footprint; the diagonal part bound over 60,000 random and near-cancelling pairs; the widened bound of s and d. The timing of the wider stage 3 and the unchanged latency were argued by the reviewers, not computed, and are measured by ``make synth`` and ``make pnr``.

@@ -448,8 +448,8 @@ Level of detail
 For point, bilinear and trilinear filtering the LOD is the log2 of the longer derivative vector in texels. With ``W`` and ``H`` the level 0 size:
 
 1. The texel-space magnitudes are ax = \|du/dx\| * W, bx = \|dv/dx\| * H for the x vector and ay = \|du/dy\| * W, by = \|dv/dy\| * H for the y vector, each the exact product.
-2. Each magnitude s is reduced to setup precision (e, m). It is zero when the fp32 input is zero, subnormal or NaN. It is (63, 4095) when the input is infinite or s >= 2^64. Otherwise e = floor(log2 s) and m = floor(s * 2^(11 - e)), so 2048 <= m <= 4095.
-3. For a vector with parts P and Q the length is zero when both are zero. Otherwise A is the larger part (by e, then m) and B the smaller, b = mB >> (eA - eB) when B is not zero and eA - eB < 12 and b = 0 otherwise, and L = 128 mA + 20 b when 8b < 3 mA, else L = 109 mA + 70 b. The length is L * 2^(eA - 18). This is the two-part linear approximation of Section 3.2 of "Feline: Fast Elliptical Lines for Anisotropic Texture Mapping" (a + 5b/32 below b = 3a/8, else 109a/128 + 35b/64). The approximation alone lies within -1.116% and +1.2134% of the true length. With the truncations of steps 2 and 3, the length of two parts P and Q of step 1, neither of them saturated, lies within -1.2% and +1.2134% of sqrt(P^2 + Q^2).
+2. Each magnitude s is reduced to a setup value (e, m) with a 12-bit mantissa. It is zero when the fp32 input is zero, subnormal or NaN. It is (63, 4095) when the input is infinite or s >= 2^64. Otherwise e = floor(log2 s) and m = floor(s * 2^(11 - e)), so 2048 <= m <= 4095.
+3. For a vector with parts P and Q the length is zero when both are zero. Otherwise A is the larger part (by e, then m) and B the smaller, b = mB >> (eA - eB) when B is not zero and eA - eB < 12 and b = 0 otherwise, and L = 128 mA + 20 b when 8b < 3 mA, else L = 109 mA + 70 b. The length is L * 2^(eA - 18). This is the two-part linear approximation of Section 3.2 of "Feline: Fast Elliptical Lines for Anisotropic Texture Mapping" (a + 5b/32 below b = 3a/8, else 109a/128 + 35b/64). The approximation alone lies within -1.116% and +1.2134% of the true length. With the truncations of steps 2 and 3, the length of two parts P and Q of step 1, neither of them saturated and a NaN part taken as zero, lies within -1.2% and +1.2134% of sqrt(P^2 + Q^2).
 4. The log2 of a non-zero length is (eA - 18 + p) * 256 + LOG2[f] in s.8, where p = 19 when L >= 2^19 and 18 otherwise, f = (L >> (p - 8)) & 255, and LOG2[i] = floor(256 * log2(1 + i / 256) + 0.5).
 5. lod_raw is the larger log2 of the two vectors. A zero vector counts as minus infinity, and lod_raw is -8192 when both are zero. lod_raw is saturated to [-8192, 8191].
 6. ``req_lod`` is converted to s.8 by truncation toward zero and saturated to [-8192, 8191]. NaN converts to 0 and infinities saturate. The sampler bias is sign-extended.
@@ -461,7 +461,7 @@ For point, bilinear and trilinear filtering the LOD is the log2 of the longer de
 Anisotropic filtering
 ~~~~~~~~~~~~~~~~~~~~~
 
-An anisotropic lane is filtered by Simple Feline as Sections 3.1 to 3.3 of "Feline: Fast Elliptical Lines for Anisotropic Texture Mapping" describe it. The lane gets N trilinear probes (1 <= N <= maxProbes) on a line along the major axis of its footprint, spaced by a stepping vector and weighted by a Gaussian weight table. The parts of the setup carry 12-bit mantissas and the radii 9-bit ones, and only the centre and the step are fp32. Every value below is an integer unless stated. A right shift truncates toward minus infinity, and ``round(x)`` means floor(x + 1/2).
+An anisotropic lane is filtered by Simple Feline as Sections 3.1 to 3.3 of "Feline: Fast Elliptical Lines for Anisotropic Texture Mapping" describe it. The lane gets N trilinear probes (1 <= N <= maxProbes) on a line along the major axis of its footprint, spaced by a stepping vector and weighted by a Gaussian weight table. The parts of the setup carry 12-bit mantissas (24-bit ones for the diagonal sums) and the radii 9-bit ones, and only the centre and the step are fp32. Every value below is an integer unless stated. A right shift truncates toward minus infinity, and ``round(x)`` means floor(x + 1/2).
 
 A radius is a pair (E, R) with 256 <= R <= 511 and the value R * 2^(E - 8). E(X) and R(X) are the fields of a radius X, and radii are compared by E and then by R. ONE is (0, 256), one texel. The log2 of a radius in s.8 is 256 E + LOG2[R - 256], with LOG2 as in the LOD section. The parameter set named by the sampler gives lf (lengthFactor), bf (blurFactor) and af (aliasFactor), each an integer from 1 to 1023 whose value is that integer / 256, and the rule bit. P is maxProbes (sampler field plus one). For a factor f, t_f = floor(log2 f), M_f = floor(f * 2^(8 - t_f)) and log_f = 256 (t_f - 8) + LOG2[M_f - 256].
 
@@ -486,7 +486,7 @@ Setup
 
 1. The parts ax, bx, ay and by are formed and reduced to setup values (e, m) as in steps 1 and 2 of the LOD section. Each non-zero part also carries the sign bit of its fp32 derivative and a wide mantissa w = floor(s * 2^(23 - e)), with 2^23 <= w < 2^24, or w = 2^24 - 1 for a saturated part, so m = w >> 12.
 2. The diagonal parts are us = ax + ay, vs = bx + by, ud = ax - ay and vd = bx - by, each a signed sum of two parts, formed from their wide mantissas and reduced to a setup value. For a difference the sign of the second operand is inverted first. When both operands are zero the result is zero, and when one is zero the result is the other. Otherwise A is the operand with the larger (e, w) (the first operand on a tie) and B the other, b = wB >> (eA - eB) when eA - eB < 24 and b = 0 otherwise, and s = wA + b when the signs are equal and s = wA - b when they differ. The result is zero when s = 0. When s >= 2^24 it is (eA + 1, s >> 13), or (63, 4095) when eA + 1 > 63. Otherwise it is (eA - k, (s << k) >> 12) with k = 23 - floor(log2 s), or zero when eA - k < -126. The result has the sign of A. Unless an operand or the result saturates, or the result becomes zero by its exponent, a diagonal part differs from the exact signed sum S of its two parts of step 1 by less than 2^-11 |S| plus 2^-21 of the larger part.
-3. The vectors x = (ax, bx), y = (ay, by), s = (us, vs) and d = (ud, vd) get their lengths (eA, L) by step 3 of the LOD section, with the signs ignored. A non-zero length becomes the radius (eA - 18 + p, L >> (p - 8)), where p = 19 when L >= 2^19 and 18 otherwise. A zero vector has no radius and compares below every radius. The lengths of x and y meet the bound of step 3 of the LOD section. The lengths of s and d, when no part and no diagonal part is saturated and no diagonal part becomes zero by its exponent, meet it widened by 2^-20 times the ratio of the largest of ax, bx, ay and by to the true length of the vector. A diagonal part becomes zero by its exponent only below 2^-126 texels, so its vector is either shorter than ONE, which gives the minor radius ONE in step 5 as a zero vector does, or at least ONE long, and then the lost part is far inside the bound. A radius keeps the 9-bit setup precision, so it lies up to 2^-8 of itself further below the length.
+3. The vectors x = (ax, bx), y = (ay, by), s = (us, vs) and d = (ud, vd) get their lengths (eA, L) by step 3 of the LOD section, with the signs ignored. A non-zero length becomes the radius (eA - 18 + p, L >> (p - 8)), where p = 19 when L >= 2^19 and 18 otherwise. A zero vector has no radius and compares below every radius. The lengths of x and y meet the bound of step 3 of the LOD section. The lengths of s and d, when no part and no diagonal part is saturated and no diagonal part becomes zero by its exponent, meet it with each limit widened by the fraction 2^-20 G / T, where T is the true length of the vector and G the largest of ax, bx, ay and by. A diagonal part becomes zero by its exponent only when its exact value is below 2^-126 texels, and a diagonal part whose exact value is below one texel is never formed above one texel. A vector shorter than ONE therefore gives the minor radius ONE in step 5, as a zero vector does, and in a longer vector the lost part is far inside the bound. A radius keeps a 9-bit mantissa, so it lies up to 2^-8 of itself further below the length.
 4. The major vector is x when its radius is at least that of y, and y otherwise. Its components (cu, cv) are the fp32 derivatives (du/dx, dv/dx) or (du/dy, dv/dy) of the lane as used by the LOD section. M0 is the larger of its radius and ONE.
 5. The minor radius m is the smallest of the radii of x, y, s and d, raised to ONE when it is smaller or when any of the four vectors is zero.
 6. lengthFactor is applied. With Q = R(M0) * lf and t = floor(log2 Q), MLF = (E(M0) + t - 16, Q >> (t - 8)). The major radius M is MLF when MLF > m and m otherwise.
