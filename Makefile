@@ -94,7 +94,8 @@ synth-unit:
 # the queue widths are PD_W of cpt_rec.vh and PQ_W of cpt_addr and must follow them
 PNR_RUNS ?= cpt_rst_sync cpt_req cpt_axi cpt_ret cpt_desc cpt_probe \
   cpt_filt/cpt_filt_term:EXP_W=8,MANT_W=23,KEEP_SUBNORMAL=0,LOW_W=17 cpt_cube/cpt_cube_cross \
-  cpt_cube/cpt_fifo_ram:DEPTH=32,WIDTH=916 cpt_aniso/cpt_aniso_centre cpt_aniso/cpt_aniso_delay:WIDTH=1024 \
+  cpt_cube/cpt_fifo_ram:DEPTH=32,WIDTH=916 cpt_aniso/cpt_aniso_centre cpt_aniso/cpt_aniso_lane \
+  cpt_aniso/cpt_aniso_delay:WIDTH=1024 \
   cpt_data/cpt_fifo_sliced:DEPTH=192,WIDTH=1149,SLICES=3 cpt_data/cpt_data_bank \
   cpt_addr/cpt_addr_probe_fold cpt_addr/cpt_fifo_sliced:DEPTH=8,WIDTH=2049,SLICES=3 \
   cpt_tag/cpt_tag_bank cpt_fmt/cpt_fmt_texel
