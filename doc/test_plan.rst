@@ -694,9 +694,9 @@ Model tests
    * - File in ``dv/model/tests``
      - Checks
    * - ``test_arithmetic.py``
-     - fp32 subtract against an exact reference, fp16 rounding, LOD field saturation, unorm and sRGB tables, log2 table, the length approximation against its bound, constant colours, the 40-bit memory wrap
+     - fp32 subtract against an exact reference, fp16 rounding, LOD field saturation, unorm and sRGB tables, log2 table, the 12-bit setup values and the length of LOD step 3 (table below), constant colours, the 40-bit memory wrap
    * - ``test_feline.py``
-     - constant tables against the specification, weight rows summing to one, clamps, ceiling rule, the (13,0) and (12,5) case, probe counts and step lengths against the double-precision Feline equations
+     - constant tables against the specification, weight rows summing to one, clamps, ceiling rule, the (13,0) and (12,5) case, the parts, diagonal parts and radii of the Feline setup (table below), probe counts and step lengths against the double-precision Feline equations
    * - ``test_probe.py``
      - probe offsets and positions against the exact rational form, the Gaussian table, axis weights summing to one
    * - ``test_formats.py``
@@ -713,6 +713,51 @@ Model tests
      - held indices, the 65th index, failed reads, invalidate and reset
    * - ``test_ewa.py``, ``test_ewa_cube.py``
      - the float EWA references and the mean error of the model against them
+
+The tests of the setup values, lengths and radii are listed below with the figures printed by the last ``make test-model``. The true length is taken from the exact fp32 parts, and a random sweep draws the ratio of the smaller part to the larger from seven kinds (zero, tiny, uniform, near 5/32, near 3/8, near 1 and equal) with the larger part anywhere from the smallest normal derivative to 2^64 texels and level sizes from 1 to 16384.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Checks
+     - Figure of the last run
+   * - ``test_arithmetic.test_length_within_formula_bound``
+     - the length of LOD step 3 against the true length of 84,001 random vectors, within -1.2% and +1.2134%
+     - -1.1635% and +1.2129%
+   * - ``test_arithmetic.test_length_within_stated_bound``
+     - the same lengths against the 1.2% of the requirement (strict expected failure, Limits of the checks)
+     - +1.2129% above +1.2%
+   * - ``test_arithmetic.test_setup_value_of_random_parts``, ``test_setup_value_edges``, ``test_saturated_parts``
+     - the setup value (e, m) of LOD step 2 against an exact-fraction reference for 20,000 random parts and 2,000 parts near and above 2^64, and at zero, subnormal, NaN, infinite and smallest normal inputs and the 12-bit truncation
+     - exact
+   * - ``test_arithmetic.test_named_vector_length``, ``test_length_of_random_vectors``, ``test_log2_of_unit_and_powers``
+     - the 8.62-texel vector step by step (L = 279607, lod_raw 792), 5,000 vectors of parts up to 1000 within the length bound, the log2 of LOD step 4 at powers of two, at the p switch of L = 2^19 and at alignment gaps of 11 and 12
+     - exact
+   * - ``test_feline.test_wide_parts``
+     - the sign bit and wide mantissa w of Setup step 1 against the exact part for 20,000 random parts, w = 2^24 - 1 for infinite parts and parts of 2^64 or more, and no part for zero, subnormal and NaN inputs
+     - exact
+   * - ``test_feline.test_signed_sum``
+     - hand-worked diagonal parts of Setup step 2: carry into the next exponent, cancellation, alignment gaps of 23 and 24, the -126 exponent limit, saturated operands and results
+     - exact
+   * - ``test_feline.test_diagonal_parts_within_stated_error``
+     - 42,000 sums and differences of random part pairs within 2^-11 of the exact sum plus 2^-21 of the larger part, saturated sums at (63, 4095), every sum that becomes zero by its exponent below 2^-126 texels, and the vector of each such sum (with a random other part) shorter than ONE with the minor radius ONE or within the widened bound of Setup step 3
+     - worst 0.9930 of the bound, 37 saturated sums, 31 sums zero by their exponent (21 vectors shorter than ONE, 10 within the bound)
+   * - ``test_feline.test_saturated_diagonal_parts``
+     - diagonal parts and lanes with a saturated operand or result: the stated outcome, the minor radius ONE from a zero d vector, and one probe at the saturated LOD
+     - exact
+   * - ``test_feline.test_radii_against_true_length``
+     - the radii of x, y, s and d for 14,001 random lanes, x and y within the length bound and s and d within the widened bound, each with a further 2^-8 below, and a vector with a diagonal part zero by its exponent shorter than ONE with the minor radius ONE or within the bound
+     - x -1.5204% and +1.2087%, y -1.5133% and +1.2084%, s -1.5044% and +1.2087%, d -1.5044% and +1.2080% (13,998 lanes, 3 with a d part zero by its exponent, all shorter than ONE)
+   * - ``test_feline.test_thin_parallelograms``
+     - the s and d lengths of 4,000 nearly parallel or antiparallel x and y, short diagonal at least one texel, within the widened bound
+     - s -1.1235% and +1.2108%, d -1.1423% and +1.2102%, largest part up to 498.8 times the short diagonal, no length past the unwidened bound
+   * - ``test_feline.test_diagonal_length_cases``
+     - three hand-worked lanes: a ud of 7.939453125 texels from cancellation (radius (3, 260)), equal d parts of 2063 (radius (3, 360)), and parts (64, 10) at +1.2133%
+     - exact
+   * - ``test_feline.test_flushed_diagonal_length``
+     - x = (2^-124, 0) and y = (13 * 2^-128, 0) at size 1, where ud becomes zero by its exponent, the d vector has no length and the minor radius is ONE, the same u parts with equal v parts, where the zero d vector alone gives ONE against radii of (2, 320), and with v parts 5 and 3, where d = (3 * 2^-128, 2) loses its u part and gives the minor radius (1, 256) within the bound
+     - exact
 
 Unit testbenches
 ----------------
@@ -911,32 +956,32 @@ The queue testbench (``dv/units/fifo``) holds ``cpt_fifo_ram`` at 16 x 265 and 1
 Anisotropic error against the EWA reference
 -------------------------------------------
 
-The float EWA reference (``dv/model/ewa.py``) filters with the Gaussian exp(-2 d^2) over the footprint ellipse, with both radii at least one texel, from the single level in which the minor radius is 1.5 to 3 texels, as the mip-mapped EWA of "Feline: Fast Elliptical Lines for Anisotropic Texture Mapping" (Section 4) does. It addresses texels by the wrap mode of the sampler. The model is compared with it on 64x64 RGBA8 checkerboard, curved-line, brick and text textures with box-filtered mip chains, at 128 footprints per texture (12 angles, anisotropy ratios 1 to 16, minor radii of 1 and 2.5 texels, and the (13,0) and (12,5) footprint), for every parameter set and probe filter at maxProbes 16, 8 and 4 under repeat, mirror and clamp-to-edge wrapping. The bound on the mean absolute error of every channel is 0.02 of full scale for the high-quality preset and 0.03 for the high-efficiency preset and custom sets. The table gives the blue channel, the largest of the four in every case, as measured by ``make test`` (``dv/model/tests/test_ewa.py``), which prints all four. Each maxProbes column gives repeat, mirror and clamp to edge in that order. Custom sets are named by lengthFactor, blurFactor, aliasFactor and probe count rule. Figures in bold miss their bound and are strict expected failures of the test.
+The float EWA reference (``dv/model/ewa.py``) filters with the Gaussian exp(-2 d^2) over the footprint ellipse, with both radii at least one texel, from the single level in which the minor radius is 1.5 to 3 texels, as the mip-mapped EWA of "Feline: Fast Elliptical Lines for Anisotropic Texture Mapping" (Section 4) does. It addresses texels by the wrap mode of the sampler. The model is compared with it on 64x64 RGBA8 checkerboard, curved-line, brick and text textures with box-filtered mip chains, at 128 footprints per texture (12 angles, anisotropy ratios 1 to 16, minor radii of 1 and 2.5 texels, and the (13,0) and (12,5) footprint), for every parameter set and probe filter at maxProbes 16, 8 and 4 under repeat, mirror and clamp-to-edge wrapping. The bound on the mean absolute error of every channel is 0.02 of full scale for the high-quality preset and 0.03 for the high-efficiency preset and custom sets. The table gives the blue channel, the largest of the four in every case, as measured by ``make test-model`` (``dv/model/tests/test_ewa.py``), which prints all four. Each maxProbes column gives repeat, mirror and clamp to edge in that order. Custom sets are named by lengthFactor, blurFactor, aliasFactor and probe count rule. Figures in bold miss their bound and are strict expected failures of the test.
 
 ========================  ============  =====  ============================  ================================  ================================
 Parameter set             Probe filter  Bound  maxProbes 16                  maxProbes 8                       maxProbes 4
 ========================  ============  =====  ============================  ================================  ================================
-high quality              bilinear      0.02   **0.0201** 0.0200 **0.0233**  **0.0225** **0.0226** **0.0263**  **0.0264** **0.0264** **0.0305**
-high quality              Gaussian      0.02   0.0195 0.0194 **0.0228**      **0.0221** **0.0223** **0.0261**  **0.0261** **0.0262** **0.0304**
+high quality              bilinear      0.02   **0.0201** 0.0200 **0.0233**  **0.0226** **0.0226** **0.0263**  **0.0264** **0.0264** **0.0306**
+high quality              Gaussian      0.02   0.0195 0.0195 **0.0229**      **0.0222** **0.0223** **0.0261**  **0.0261** **0.0262** **0.0304**
 high efficiency           bilinear      0.03   0.0189 0.0188 0.0221          0.0212 0.0213 0.0250              0.0255 0.0258 0.0300
-high efficiency           Gaussian      0.03   0.0192 0.0192 0.0226          0.0213 0.0216 0.0253              0.0255 0.0258 **0.0300**
-1.0, 1.0, 1.0, nearest    bilinear      0.03   0.0153 0.0155 0.0186          0.0193 0.0198 0.0234              0.0243 0.0245 0.0288
+high efficiency           Gaussian      0.03   0.0193 0.0193 0.0226          0.0213 0.0216 0.0253              0.0255 0.0258 **0.0301**
+1.0, 1.0, 1.0, nearest    bilinear      0.03   0.0153 0.0155 0.0186          0.0193 0.0198 0.0235              0.0243 0.0245 0.0288
 1.0, 1.0, 1.0, nearest    Gaussian      0.03   0.0149 0.0152 0.0183          0.0190 0.0194 0.0232              0.0243 0.0245 0.0289
 1.0, 1.25, 1.25, ceiling  bilinear      0.03   0.0194 0.0193 0.0228          0.0224 0.0224 0.0262              0.0269 0.0269 **0.0310**
-1.0, 1.25, 1.25, ceiling  Gaussian      0.03   0.0197 0.0197 0.0232          0.0224 0.0226 0.0265              0.0266 0.0268 **0.0310**
+1.0, 1.25, 1.25, ceiling  Gaussian      0.03   0.0197 0.0197 0.0232          0.0225 0.0227 0.0265              0.0267 0.0269 **0.0310**
 ========================  ============  =====  ============================  ================================  ================================
 
-The high-efficiency Gaussian figure of 0.0300 at maxProbes 4 under clamp to edge is above 0.03 before rounding to four places. The misses come from the algorithm, not from the precision of the arithmetic. Feline evaluated in double precision (``float_setup`` with exact probe positions and weights and a float trilinear filter) gives 0.0202 with bilinear and 0.0195 with Gaussian probes for the high-quality preset (``test_ewa.test_double_precision_feline_against_ewa``, a strict expected failure with bilinear probes).
+Two figures that round to their bound are within it: high efficiency with bilinear probes at maxProbes 4 under clamp to edge (0.02999 before rounding) and high quality with bilinear probes at maxProbes 16 under mirror (0.01998). The misses come from the algorithm, not from the precision of the arithmetic. Feline evaluated in double precision (``float_setup`` with exact probe positions and weights and a float trilinear filter) gives 0.0202 with bilinear and 0.0195 with Gaussian probes for the high-quality preset (``test_ewa.test_double_precision_feline_against_ewa``, a strict expected failure with bilinear probes).
 
-Cube maps are compared with a float EWA reference of the cube (``ewa_cube_sample`` in ``dv/model/ewa.py``) built from the same equations. The pixel's ellipse lies in the plane of the face that its direction selects, with the face-space derivatives of the projection, and every texel of every face of the chosen level is weighted at its central projection onto that plane by the Gaussian of its position in the ellipse times its projected area (its area on its own face over A^3, with A the major component of its direction on the pixel's face). Inside a face this is the 2D reference. The cube maps are made from the same four patterns, each face turned and shifted so that the seams differ, at 64 texels per face with box-filtered chains. Each place has 160 footprints (four angles, anisotropy ratios 1 to 16, minor radii of 1 and 2.5 texels, random faces): inside faces, within three texels of an edge at an along-edge position between 0.3 and 0.7, the same past 0.75 of the half face from the face centre, and within three texels of a corner. Every footprint is folded by the projective fold of the specification, and custom sets are measured on 2D textures only. The figures (R, G, B, A) are measured by ``make test`` (``dv/model/tests/test_ewa_cube.py``).
+Cube maps are compared with a float EWA reference of the cube (``ewa_cube_sample`` in ``dv/model/ewa.py``) built from the same equations. The pixel's ellipse lies in the plane of the face that its direction selects, with the face-space derivatives of the projection, and every texel of every face of the chosen level is weighted at its central projection onto that plane by the Gaussian of its position in the ellipse times its projected area (its area on its own face over A^3, with A the major component of its direction on the pixel's face). Inside a face this is the 2D reference. The cube maps are made from the same four patterns, each face turned and shifted so that the seams differ, at 64 texels per face with box-filtered chains. Each place has 160 footprints (four angles, anisotropy ratios 1 to 16, minor radii of 1 and 2.5 texels, random faces): inside faces, within three texels of an edge at an along-edge position between 0.3 and 0.7, the same past 0.75 of the half face from the face centre, and within three texels of a corner. Every footprint is folded by the projective fold of the specification, and custom sets are measured on 2D textures only. The figures (R, G, B, A) are measured by ``make test-model`` (``dv/model/tests/test_ewa_cube.py``).
 
 ===============  ============  =====  ===========================  ===========================  ===========================  ===================================
 Parameter set    Probe filter  Bound  Inside                       Edge                         Edge, far along              Corner
 ===============  ============  =====  ===========================  ===========================  ===========================  ===================================
-high quality     bilinear      0.02   0.0171 0.0187 0.0192 0.0007  0.0170 0.0185 0.0194 0.0009  0.0169 0.0176 0.0188 0.0009  0.0183 **0.0204** **0.0207** 0.0003
-high quality     Gaussian      0.02   0.0158 0.0174 0.0180 0.0007  0.0152 0.0165 0.0171 0.0008  0.0172 0.0178 0.0192 0.0010  0.0170 0.0190 0.0194 0.0003
-high efficiency  bilinear      0.03   0.0168 0.0181 0.0186 0.0006  0.0172 0.0187 0.0194 0.0008  0.0160 0.0169 0.0177 0.0007  0.0207 0.0235 0.0237 0.0003
-high efficiency  Gaussian      0.03   0.0163 0.0176 0.0183 0.0007  0.0159 0.0171 0.0177 0.0008  0.0170 0.0180 0.0189 0.0008  0.0200 0.0228 0.0230 0.0003
+high quality     bilinear      0.02   0.0170 0.0186 0.0191 0.0007  0.0171 0.0185 0.0194 0.0009  0.0169 0.0176 0.0188 0.0009  0.0182 **0.0204** **0.0207** 0.0003
+high quality     Gaussian      0.02   0.0159 0.0175 0.0180 0.0007  0.0153 0.0166 0.0172 0.0008  0.0173 0.0179 0.0192 0.0010  0.0170 0.0190 0.0194 0.0003
+high efficiency  bilinear      0.03   0.0167 0.0181 0.0186 0.0006  0.0172 0.0187 0.0194 0.0008  0.0160 0.0169 0.0177 0.0007  0.0207 0.0235 0.0237 0.0003
+high efficiency  Gaussian      0.03   0.0164 0.0176 0.0184 0.0007  0.0159 0.0171 0.0177 0.0008  0.0171 0.0180 0.0189 0.0008  0.0200 0.0228 0.0230 0.0003
 ===============  ============  =====  ===========================  ===========================  ===========================  ===================================
 
 The high-quality corner miss with bilinear probes is a strict expected failure, and its cause is not traced. The point of the design review's fold case (8 texels past edge s1 of +X on a 256-texel level, 0.9 of the half face along the edge), which the reference places at depth 7.53 and along-edge position 0.847 (``test_d2_projection_figures``), is folded within 1/64 texel of its projection on both axes (``test_d2_projective_fold_against_projection``).

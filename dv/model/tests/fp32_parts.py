@@ -15,7 +15,8 @@ RADIUS_SLACK = 2.0 ** -8
 NAMED_VECTOR = (0x3D00F5C3, 0x3C438477, 256, 256)
 
 SATURATION = Fraction(2) ** 64
-FLUSH = Fraction(2) ** -125
+# a diagonal part becomes zero by its exponent only below this many texels
+FLUSH = Fraction(2) ** -126
 
 RATIO_KINDS = ("zero", "tiny", "uniform", "near 5/32", "near 3/8", "near 1", "equal")
 

@@ -319,13 +319,40 @@ def diagonal_value(part):
     return -value if sign else value
 
 
+def flushed_vector_outcome(rng, first, second, size, subtract):
+    """Setup step 3 for a vector whose u part is the flushed diagonal part of first and second and whose v part is
+    formed from a random pair: shorter than ONE with the lane's minor radius ONE, or within the widened bound."""
+    other_first, other_second = derivative_pair(rng, rng.choice(RATIO_KINDS), size, size, top=63)
+    derivatives = (first, other_first, second, other_second)
+    sign = -1 if subtract else 1
+    true_u = signed_exact_part(first, size) + sign * signed_exact_part(second, size)
+    true_v = signed_exact_part(other_first, size) + sign * signed_exact_part(other_second, size)
+    true = math.hypot(float(true_u), float(true_v))
+    if true < 1:
+        lane = feline_setup(*derivatives, size, size, 16, NEAREST_UNIT)
+        assert lane.minor == ONE, ([hex(d) for d in derivatives], size, subtract, lane.minor)
+        return "short"
+    u = signed_sum(signed_part(first, size), signed_part(second, size), subtract)
+    v = signed_sum(signed_part(other_first, size), signed_part(other_second, size), subtract)
+    assert u is None and v is not None
+    length = length_value(vector_length(None, v[1:3]))
+    largest = float(max(exact_part(d, size) for d in derivatives))
+    low, high = diagonal_length_bounds(largest, true)
+    assert low <= length / true - 1 <= high, ([hex(d) for d in derivatives], size, subtract, length / true - 1)
+    return "long"
+
+
 def test_diagonal_parts_within_stated_error(figures):
     """Setup step 2: a diagonal part differs from the exact signed sum S by less than 2^-11 |S| plus 2^-21 of the
-    larger part, unless the sum saturates or becomes zero by its exponent."""
+    larger part, unless the sum saturates or becomes zero by its exponent. A sum becomes zero by its exponent only
+    below 2^-126 texels, and its vector then meets the claim of Setup step 3."""
     worst = Fraction(0)
-    flushed = saturated = 0
+    saturated = 0
+    flushed = {"short": 0, "long": 0}
     for kind in RATIO_KINDS:
         rng = seeded(f"diagonal_{kind}")
+        # the other part of each flushed vector comes from a stream of its own, so the sweep keeps its cases
+        partner_rng = seeded(f"diagonal_flushed_partner_{kind}")
         for _ in range(3000):
             size = level_size(rng)
             # parts below 2^64, so no operand saturates
@@ -342,15 +369,20 @@ def test_diagonal_parts_within_stated_error(figures):
                     assert result == (int(exact < 0), 63, 4095), (hex(first), hex(second), size, subtract, result)
                     saturated += 1
                     continue
-                if result is None and FLUSH > abs(exact) > 0:
-                    flushed += 1
+                if result is None and exact != 0:
+                    assert abs(exact) < FLUSH, (hex(first), hex(second), size, subtract, float(exact))
+                    flushed[flushed_vector_outcome(partner_rng, first, second, size, subtract)] += 1
                     continue
                 bound = abs(exact) / 2048 + larger / 2 ** 21
                 error = abs(diagonal_value(result) - exact)
                 assert error < bound, (hex(first), hex(second), size, subtract, float(error / bound))
                 worst = max(worst, error / bound)
-    figures.append(f"diagonal parts of Setup step 2: worst error {float(worst):.4f} of the stated bound "
-                   f"({saturated} saturated and {flushed} flushed sums checked apart)")
+    # both outcomes of Setup step 3 must be reached, or the flushed check has not run
+    assert flushed["short"] and flushed["long"], flushed
+    figures.append(f"diagonal parts of Setup step 2: worst error {float(worst):.4f} of the stated bound, "
+                   f"{saturated} saturated sums checked for their outcome, {sum(flushed.values())} sums flushed below "
+                   f"2^-126 texels, whose vectors are {flushed['short']} shorter than ONE with the minor radius ONE "
+                   f"and {flushed['long']} within the widened length bound")
 
 
 def test_saturated_diagonal_parts():
@@ -397,18 +429,28 @@ def test_radii_against_true_length(figures):
     a further 2^-8 of itself below its length.
     """
     worst = {name: [1.0, 1.0] for name in ("x", "y", "s", "d")}
-    flushed = []
+    flushed_short = []
+    flushed_long = []
 
-    def check(name, p, q, u, v, largest, derivatives):
+    def check(name, p, q, u, v, largest, derivatives, width, height):
         radius = radius_of(p, q)
         true = math.hypot(u, v)
         if true == 0:
             assert radius is None
             return
         if (p is None and u != 0) or (q is None and v != 0):
-            # a diagonal part that becomes zero by its exponent, outside the bound (test_flushed_diagonal_length)
-            flushed.append(name)
-            return
+            # a diagonal part that became zero by its exponent, below 2^-126 texels
+            assert name in ("s", "d")
+            exact = [signed_exact_part(d, size) for d, size in zip(derivatives, (width, height, width, height))]
+            sign = -1 if name == "d" else 1
+            for part, value in ((p, exact[0] + sign * exact[2]), (q, exact[1] + sign * exact[3])):
+                assert part is not None or abs(value) < FLUSH, (name, [hex(d) for d in derivatives], float(value))
+            if true < 1:
+                lane = feline_setup(*derivatives, width, height, 16, NEAREST_UNIT)
+                assert lane.minor == ONE, (name, [hex(d) for d in derivatives], lane.minor)
+                flushed_short.append(name)
+                return
+            flushed_long.append(name)
         low, high = (LENGTH_LOW, LENGTH_HIGH) if name in ("x", "y") else diagonal_length_bounds(largest, true)
         ratio = radius[1] * 2.0 ** (radius[0] - 8) / true
         assert (1 + low) / (1 + RADIUS_SLACK) <= ratio <= 1 + high, (name, [hex(d) for d in derivatives], radius, ratio - 1)
@@ -438,17 +480,18 @@ def test_radii_against_true_length(figures):
         ay, by = signed_part(dudy, width), signed_part(dvdy, height)
         parts = [float_part(d, size) for d, size in zip(derivatives, (width, height, width, height))]
         largest = max(parts)
-        check("x", ax, bx, parts[0], parts[1], largest, derivatives)
-        check("y", ay, by, parts[2], parts[3], largest, derivatives)
+        check("x", ax, bx, parts[0], parts[1], largest, derivatives, width, height)
+        check("y", ay, by, parts[2], parts[3], largest, derivatives, width, height)
         check("s", signed_sum(ax, ay, False), signed_sum(bx, by, False), parts[0] + parts[2], parts[1] + parts[3],
-              largest, derivatives)
+              largest, derivatives, width, height)
         check("d", signed_sum(ax, ay, True), signed_sum(bx, by, True), parts[0] - parts[2], parts[1] - parts[3],
-              largest, derivatives)
+              largest, derivatives, width, height)
     for name, (low, high) in worst.items():
-        left_out = flushed.count(name)
+        short, long = flushed_short.count(name), flushed_long.count(name)
         figures.append(f"radius of the {name} vector of Setup step 3 against the true length: worst {100 * (low - 1):+.4f}% "
-                       f"and {100 * (high - 1):+.4f}% over {len(cases) - left_out} lanes"
-                       + (f" ({left_out} with a flushed diagonal part left out)" if left_out else ""))
+                       f"and {100 * (high - 1):+.4f}% over {len(cases) - short} lanes"
+                       + (f" ({short + long} with a flushed diagonal part, {short} of them shorter than ONE with the "
+                          f"minor radius ONE and left out of the figures, {long} within the bound)" if short + long else ""))
 
 
 def diagonal_lengths(derivatives, width, height):
@@ -551,19 +594,42 @@ def test_diagonal_length_cases():
     assert lengths["d"] == (65.5625, math.sqrt(4196))
 
 
-@pytest.mark.xfail(strict=True, reason="Setup step 3 states the bound of the s and d lengths without the exception that "
-                                       "step 2 makes for a diagonal part that becomes zero by its exponent, and such a "
-                                       "part leaves a d vector of 3 * 2^-128 texels, 5.3 times below the larger part, "
-                                       "with no length")
 def test_flushed_diagonal_length():
-    # ax = 2^-124 and ay = 13 * 2^-128: b = (13 << 20) >> 1, s = 2^23 - b = 3 << 19, k = 3 and eA - k = -127
+    """Setup step 3: a vector with a diagonal part that becomes zero by its exponent is shorter than ONE and gives
+    the minor radius ONE, or is at least ONE long and meets the bound."""
+    # ax = 2^-124 and ay = 13 * 2^-128: b = 0xD00000 >> 1, s = 2^23 - b = 3 << 19, k = 3 and eA - k = -127
     derivatives = (0x01800000, 0, 0x01500000, 0)
-    assert signed_sum(signed_part(derivatives[0], 1), signed_part(derivatives[2], 1), True) is None
+    ax, ay = signed_part(derivatives[0], 1), signed_part(derivatives[2], 1)
+    assert ax == (0, -124, 2048, 0x800000) and ay == (0, -125, 3328, 0xD00000)
+    assert signed_sum(ax, ay, True) is None
+    assert radius_of(signed_sum(ax, ay, True), None) is None
     lengths = {name: (length, true, largest) for name, length, true, largest in diagonal_lengths(derivatives, 1, 1)}
     length, true, largest = lengths["d"]
-    assert true == 3 * 2.0 ** -128 and largest == 2.0 ** -124
+    assert length == 0.0 and true == 3 * 2.0 ** -128 and largest == 2.0 ** -124
+    assert true < FLUSH
+    # the zero d vector raises the minor radius to ONE, as the radii of x, y and s below ONE do too
+    lane = feline_setup(*derivatives, 1, 1, 16, NEAREST_UNIT)
+    assert lane.minor == ONE and lane.major == ONE and lane.ratio == 1024 and lane.i_probes == 1
+
+    # with v parts 5 and 5 the d vector is zero and alone gives the minor radius ONE, against x and y of (2, 320)
+    derivatives = (0x01800000, f32_bits(5.0), 0x01500000, f32_bits(5.0))
+    bx, by = signed_part(derivatives[1], 1), signed_part(derivatives[3], 1)
+    assert signed_sum(bx, by, True) is None and radius_of(ax, bx) == radius_of(ay, by) == (2, 320)
+    lane = feline_setup(*derivatives, 1, 1, 16, NEAREST_UNIT)
+    assert lane.minor == ONE and lane.major == (2, 320)
+
+    # the same u parts with v parts 5 and 3: d = (3 * 2^-128, 2) loses its u part, and vd = 5 - 3 gives (1, 2048),
+    # L = 128 * 2048 and the radius (1, 256), two texels, which is the smallest of x = 5, y = 3 and s = 8
+    derivatives = (0x01800000, f32_bits(5.0), 0x01500000, f32_bits(3.0))
+    bx, by = signed_part(derivatives[1], 1), signed_part(derivatives[3], 1)
+    assert signed_sum(ax, ay, True) is None and signed_sum(bx, by, True) == (0, 1, 2048)
+    assert radius_of(None, signed_sum(bx, by, True)) == (1, 256)
+    lengths = {name: (length, true, largest) for name, length, true, largest in diagonal_lengths(derivatives, 1, 1)}
+    length, true, largest = lengths["d"]
+    assert length == 2.0 and true == math.hypot(3 * 2.0 ** -128, 2.0) and largest == 5.0
     low, high = diagonal_length_bounds(largest, true)
-    assert low <= length / true - 1 <= high, length
+    assert low <= length / true - 1 <= high
+    assert feline_setup(*derivatives, 1, 1, 16, NEAREST_UNIT).minor == (1, 256)
 
 
 def test_step_component():
