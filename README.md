@@ -70,9 +70,9 @@ Targets are those of the specification. Targets of latency, time and error are m
 | 16 and 32 quads with new descriptors after an invalidate | one memory latency plus issue | 244 cycles (16), 446 cycles (32, missed) | `make test` |
 | Textures 5, 69, 133, 197 alternated, and 64 then a 65th | 32, 1 | 32, 1.000, no descriptor read after warm-up | `make test` |
 | Reads outstanding on AR | 96 fills, 32 descriptor reads | 96, 32 | `make test` |
-| Mean error against the float EWA reference, 2D, maxProbes 16 | 0.02 (high quality), 0.03 (others) | high quality 0.0194 to 0.0233, others at most 0.0232 | `make test` |
-| The same, maxProbes 8 and 4 | 0.02, 0.03 | high quality 0.0221 to 0.0305, high efficiency at most 0.0300, custom at most 0.0310 | `make test` |
-| The same on cube maps, 64-texel faces, maxProbes 16 | 0.02, 0.03 | high quality 0.0171 to 0.0207, high efficiency at most 0.0237 | `make test` |
+| Mean error against the float EWA reference, 2D, maxProbes 16 | 0.02 (high quality), 0.03 (others) | high quality 0.0195 to 0.0233, others at most 0.0232 | `make test` |
+| The same, maxProbes 8 and 4 | 0.02, 0.03 | high quality 0.0222 to 0.0306, high efficiency at most 0.0301, custom at most 0.0310 | `make test` |
+| The same on cube maps, 64-texel faces, maxProbes 16 | 0.02, 0.03 | high quality 0.0172 to 0.0207, high efficiency at most 0.0237 | `make test` |
 | Line and branch coverage of the shipped RTL | 90% of lines and branches, every cover point | 99.8% of lines (2,551 of 2,557), 99.9% of branches (2,894 of 2,897), every unit at 96.6% or more, 77 of 77 cover points, at the CI lengths, in the 8-core CI run below | `make coverage` |
 | Mutants | every row killed, proved equivalent or waived (at most two) | 65 rows in force: 54 killed, 9 proved equivalent, 2 waived | `make mutants` |
 | CI run from a clean clone, 2 cores | 120 minutes | 2,628 s (44 minutes), passed on 2105f94 with no other job of the project running. Steps: lint 41 s, elab 31 s, formal 591 s, test 792 s, coverage 1 s, mutants 1,157 s | `env HOME= taskset -c 0,1 .ci/run` |
@@ -122,8 +122,9 @@ Each line is a failing or missing check, a missed figure or a weakness, with its
 
 - Cube EWA error, high quality, bilinear probes, misses 0.02 at corners (0.0207), for a reason not yet traced (`test_ewa_cube`, expected failure).
 - 2D EWA error, high quality, misses 0.02 at maxProbes 16 under repeat (0.0201) and clamp to edge (0.0233) and at maxProbes 8 and 4, because Feline itself misses (0.0202 in double precision).
-- 2D EWA error at maxProbes 4 under clamp to edge misses 0.03 for high efficiency, Gaussian probes (0.0300), and a custom ceiling-rule set (0.0310), for the same reason.
-- The length approximation errs by up to 1.213%, above the stated 1.2%, because of the coefficients the specification takes from Feline (`test_length_within_stated_bound`, expected failure).
+- 2D EWA error at maxProbes 4 under clamp to edge misses 0.03 for high efficiency, Gaussian probes (0.0301), and a custom ceiling-rule set (0.0310), for the same reason.
+- The length of the LOD and the Feline setup errs by up to +1.2129% against the true length of the fp32 parts (-1.1635% at the low end, on random fp32 vectors of every exponent), above the required 1.2%, because the coefficients that the specification takes from Feline alone reach +1.2134% (`test_length_within_stated_bound`, expected failure).
+- A Feline radius lies up to 1.52% below the true length of its vector (x -1.5204%, thin parallelograms -1.33% in the minor radius), because radii keep the 9-bit mantissas of the setup and so lose up to 2^-8 more than the length.
 - 32 quads with new descriptors take 446 cycles, not 304, because the look-ahead reaches 16 quads and 16 read slots per kind, as specified.
 - After cancellation an R32F result can differ from the rounded exact sum in its last bit, because the specified formula decides.
 - The R32F lanes of `cpt_filt` have no enable, because no operand gating is built, so they spend power on fp16 quads.
