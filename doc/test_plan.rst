@@ -1795,7 +1795,7 @@ Every known failing, waived or partial check is listed here with its reason. The
    * - Check
      - Limit
    * - Length approximation
-     - ``test_arithmetic.test_length_within_stated_bound`` is a strict expected failure, because the two-part length approximation overshoots by 1.2133% at b = 5a/32, above the stated 1.2%, with the coefficients that the specification takes from Feline.
+     - ``test_arithmetic.test_length_within_stated_bound`` is a strict expected failure. Against the true length of random fp32 parts of every exponent the length lies within -1.1635% and +1.2129%, above the required 1.2%, because the coefficients that the specification takes from Feline alone overshoot by 1.2133% at b = 5a/32.
    * - 2D EWA error
      - The high-quality preset misses 0.02 except at maxProbes 16 with Gaussian probes under repeat and mirror and with bilinear probes under mirror. At maxProbes 4 under clamp to edge the high-efficiency preset with Gaussian probes and the custom ceiling-rule set miss 0.03. Feline itself misses in double precision, and each miss is a strict expected failure.
    * - Cube EWA error
