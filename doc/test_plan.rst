@@ -95,6 +95,12 @@ Filtering, coordinates and formats
    * - ``test_edges.test_lod_edge_values``
      - explicit derivatives and LOD fields at zero, subnormal, NaN, infinite and saturating values
      -
+   * - ``test_length.test_length_near_three_eighths``
+     - one quad with du/dx = 0x3D00F5C3 and dv/dx = 0x3C438477 in every lane (8.0600 and 3.0550 texels, a part ratio near 3/8, 8.6195 texels long) and zero d/dy, at (0.5, 0.5) of a 256x256 RGBA8 unorm texture with 9 levels, black (0, 0, 0, 255) even and white odd levels, trilinear with bilinear probes, repeat, no bias, LOD limits 0 and 4095
+     - grey from 0x3B00 to 0x3B50 (224/256 to 234/256) and alpha one in every lane, which is LOD 790 to 800, the LOG2 step of 0.988 and 1.012134 times the exact length. Prints ``resp_data`` of lane 0 and the length error that the LOD read back implies (0x3B40, LOD 792 and -1.024% to -0.662% in the last ``make test-top``)
+   * - ``test_length.test_length_random``, ``test_length_anisotropic_random``
+     - 600 trilinear quads with one or two fp32 derivative vectors per lane from 2^-31 to 2^31 texels, and 300 anisotropic quads with maxProbes 1 and unit factors, whose one widened probe takes the LOD of the major radius. Part ratios are zero, from 2^-40 to 2^-14, from 2^-13 to 2^-10, one, near 3/8 and uniform, with both signs, on 256x256, 1000x24 and 40x3000 textures whose levels are black and white in turn with alpha 21 k at level k, under sampler biases and ``req_lod`` that bring the LOD inside a level
+     - each lane's LOD, read from the grey and the blended alpha, within the LOG2 step of 0.988 and 1.012134 times the exact length of its longer vector, and every octave from -31 (1 for anisotropic lanes) to 31 reached. Prints the lanes outside the bound, the largest distance between alpha and the LOD read back, and the length error that the LOD of the shortest and of the longest lane implies (in the last ``make test-top``, none outside, distances 1.32 and 1.27, and -1.407% and -1.519% for the shortest lanes and +1.445% and +1.403% for the longest at the far ends of their intervals)
    * - ``test_edges.test_large_textures``
      - an 8192x4 texture with 14 levels and a 3x5000 texture, random quads over many repeats
      -
@@ -877,6 +883,8 @@ The checker's cover point is a fill write of a copy beside a read of another row
      - explicit LODs at and one step either side of the 1x1 level
    * - ``test_cube_faces``
      - cube quads on every face, records from directions and from raw face operands
+   * - ``test_directed_setup_cases``
+     - 24 directed cases, each as a 2D and a cube quad under the two presets, unit factors and trilinear filtering (192 quads back to back): the vector (0x3D00F5C3, 0x3C438477) as x alone, as y alone and as x against a perpendicular and a short y, the x vectors (64, 10) and (94.06, 94.06), two thin parallelograms whose diagonal d nearly cancels, alignment gaps 11 and 12 of the lengths and 11, 12, 23 and 24 of the diagonal parts, diagonal parts that cancel at gaps 0 to 2, saturated and infinite parts, saturated diagonal operands, sums at exponent 63, a zero part (+0, -0, subnormal, NaN) in each position of sums and differences, and parts near 2^-126. It prints the model's minor radius of the two thin cases against the true minor radius (+1.085% and -1.333% in the last ``make test-units``)
    * - ``test_reset_under_traffic``
      - seven resets of one to three cycles with quads in flight, at delay RAM rows before and after the pointer wraps, each followed by a quad in the first cycle after it. The quads in flight leave no record, and every later record carries its own quad's fields
 
@@ -951,7 +959,7 @@ Verilator models an asynchronous clear as an edge on the reset. The reset synchr
 Test lengths
 ------------
 
-The longest random tests run at a CI length in ``make test`` and at twice that in ``make test-long`` (``CPT_TEST_LENGTH=long``, outside CI). Coverage and the cover points are taken at the CI lengths. A value of ``CPT_TEST_LENGTH`` other than ``ci`` or ``long`` fails the test.
+The longest random tests run at a CI length in ``make test`` and at the longer length of the table in ``make test-long`` (``CPT_TEST_LENGTH=long``, outside CI). Coverage and the cover points are taken at the CI lengths. A value of ``CPT_TEST_LENGTH`` other than ``ci`` or ``long`` fails the test.
 
 .. list-table::
    :header-rows: 1
@@ -962,6 +970,9 @@ The longest random tests run at a CI length in ``make test`` and at twice that i
    * - ``test_cache.test_long_random_stream_with_evictions``
      - 500 quads
      - 1,000 quads
+   * - ``test_length.test_length_random``, ``test_length_anisotropic_random``
+     - 600 and 300 quads
+     - 6,000 and 3,000 quads
    * - ``test_aniso.test_random_aniso_traffic_gaussian``
      - 150 quads
      - 300 quads
@@ -1767,6 +1778,8 @@ Every known failing, waived or partial check is listed here with its reason. The
      - The specification does not say that passes read in request order, so the replay bounds a pass's read by its own fills only and can accept a way reused before its holder read. It takes the four ways per set of the Cache placement section but accepts any free way as the victim, not only the way after the rotating pointer, because it keeps no pointers. Sets of a pass are replayed apart, so the bound one group of sets gives the others is the least over that group's outcomes. A refetch that another victim choice would avoid is no error.
    * - ``test_cube_fill_error_per_copy``
      - A quad that would raise the victim outcomes of its burst past 64, or whose miss could wait for a fill of its own burst, is left out and counted, to bound the run time. The last ``make test`` left out 7 of 96 quads for the first reason and none for the second.
+   * - ``test_length`` case
+     - The case texture repeats its grey every two levels, so in ``test_length.test_length_near_three_eighths`` an LOD off by about two levels gives a grey inside the expected range. Only the comparison with the model sees such an error there. The random tests read the level from the alpha code and do not share this limit.
    * - ``cpt_aniso`` testbench
      - An error quad is checked only for order, slot and flag, because the specification gives it no other field.
    * - ``cpt_data`` testbench

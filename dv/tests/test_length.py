@@ -31,7 +31,19 @@ LOD_MAX = 8191
 # read-back window inside a level, away from the mirrored reading of the other parity
 FRACTION_MARGIN = 16
 
+# the case texture is index 0, and the random tests use level-coded textures from index 1
+CASE_TEXTURE = 0
 TEXTURE_SIZES = ((256, 256), (1000, 24), (40, 3000))
+
+# alpha of level k is 21 k, so the blended alpha gives the level that the two-level ramp leaves open.
+# Two readings of one ramp colour lie at least 2 * FRACTION_MARGIN apart, well outside the tolerance.
+LEVEL_CODE_STEP = 21
+LEVEL_CODE_TOLERANCE = 8
+
+# white level 3 over black level 4 at blends 22 to 32
+CASE_COLOUR_LOW = 0x3B00
+CASE_COLOUR_HIGH = 0x3B50
+
 SAMPLER_BIASES = (0, -4096, 4095, -1000, 2345)
 
 RATIO_KINDS = ("zero", "tiny", "shift_limit", "equal", "three_eighths", "uniform")
@@ -40,6 +52,11 @@ LANE_MODES = ("x", "y", "both")
 
 def parity_levels(level, layer, width, height):
     return np.full((height, width), BLACK if level % 2 == 0 else WHITE, dtype=np.uint32)
+
+
+def level_coded(level, layer, width, height):
+    grey = 0 if level % 2 == 0 else 255
+    return np.full((height, width), textures.rgba(grey, grey, grey, LEVEL_CODE_STEP * level), dtype=np.uint32)
 
 
 def f32_bits(value):
@@ -126,13 +143,14 @@ class LaneExpectation:
     low: int
     high: int
     kind: str = ""
+    coded: bool = False
 
     @property
     def length(self):
         return math.sqrt(self.square)
 
 
-def expect_lane(square, offset, levels, kind=""):
+def expect_lane(square, offset, levels, kind="", coded=False):
     """LOD window of a lane whose longest vector has the exact square ``square``.
 
     The window is the LOG2 step of the two ends of the bound, which is exact because the LOG2
@@ -142,7 +160,7 @@ def expect_lane(square, offset, levels, kind=""):
     """
     low = saturate(log2_step(LENGTH_LOW ** 2 * square)) + offset
     high = saturate(log2_step(LENGTH_HIGH ** 2 * square)) + offset
-    return LaneExpectation(square, offset, levels, saturate(low), saturate(high), kind)
+    return LaneExpectation(square, offset, levels, saturate(low), saturate(high), kind, coded)
 
 
 def readable(expectation):
@@ -153,10 +171,22 @@ def readable(expectation):
     return (expectation.low & 255) >= FRACTION_MARGIN and (expectation.high & 255) <= 256 - FRACTION_MARGIN
 
 
+def coded_lod(alpha):
+    """Approximate LOD in s.8 from the blended level code, or None."""
+    value = f16_exact(alpha)
+    if value is None:
+        return None
+    return float(value) * 255 * 256 / LEVEL_CODE_STEP
+
+
 def decode_lod(channels, expectation):
-    """LOD read back from the two-level ramp, the reading nearest the window, or an error text."""
+    """LOD read back from the two-level ramp and a text on failure.
+
+    The ramp gives the blend fraction but repeats every two levels. On a level-coded texture the reading is the one
+    that the alpha code names, and it must lie within LEVEL_CODE_TOLERANCE of it. On the case texture, whose alpha is
+    one, it is the reading nearest the window, so there an error of about two levels reads as correct."""
     red, green, blue, alpha = channels
-    if alpha != HALF_ONE or red != green or red != blue:
+    if red != green or red != blue or (not expectation.coded and alpha != HALF_ONE):
         return None, "colour is not on the level ramp"
     value = f16_exact(red)
     if value is None or value * 256 != int(value * 256) or not 0 <= value <= 1:
@@ -167,8 +197,16 @@ def decode_lod(channels, expectation):
         fraction = step if level % 2 == 0 else 256 - step
         if fraction < 256:
             readings.append(256 * level + fraction)
-    centre = (expectation.low + expectation.high) / 2
-    return min(readings, key=lambda lod: abs(lod - centre)), ""
+    if not expectation.coded:
+        centre = (expectation.low + expectation.high) / 2
+        return min(readings, key=lambda lod: abs(lod - centre)), ""
+    code = coded_lod(alpha)
+    if code is None or not readings:
+        return None, "alpha is not a level code"
+    reading = min(readings, key=lambda lod: abs(lod - code))
+    if abs(reading - code) > LEVEL_CODE_TOLERANCE:
+        return None, f"alpha names LOD {code:.1f}, no ramp reading within {LEVEL_CODE_TOLERANCE}"
+    return reading, ""
 
 
 class LengthCheck:
@@ -179,6 +217,7 @@ class LengthCheck:
         self.lanes = 0
         self.shortest = None
         self.longest = None
+        self.code_error = 0.0
 
     def add(self, request, lanes):
         self.expected[id(request)] = lanes
@@ -194,6 +233,8 @@ class LengthCheck:
         if missing:
             self.failures.append(f"{missing} requests with a length expectation got no response")
         self.tb.log.info("length check: %d lanes, %d outside the bound", self.lanes, len(self.failures))
+        if any(lanes[0].coded for lanes in self.expected.values()):
+            self.tb.log.info("largest distance between the level code and the LOD read back %.2f", self.code_error)
         if self.shortest is not None:
             self.tb.log.info("implied length error of the shortest lane %+.3f%% to %+.3f%%, of the longest lane %+.3f%% to %+.3f%%",
                              100 * self.shortest[0], 100 * self.shortest[1], 100 * self.longest[0], 100 * self.longest[1])
@@ -209,6 +250,8 @@ class LengthCheck:
         if lod is None:
             self.failures.append(f"{where}: {problem}, seen {response.lanes[lane]}")
             return
+        if expectation.coded:
+            self.code_error = max(self.code_error, abs(coded_lod(response.lanes[lane][3]) - lod))
         low, high = lengths_of_log2(lod - expectation.offset)
         error_low = float(low) / expectation.length - 1
         error_high = float(high) / expectation.length - 1
@@ -245,8 +288,9 @@ async def start(dut, seed_name):
     tb = CptTb(dut, seed_name, latency=60)
     await tb.start()
     await tb.apb_write(REG_PARAM + 8, PARAM_NEAREST_UNIT)
+    tb.add_texture(CASE_TEXTURE, 256, 256, parity_levels)
     for index, (width, height) in enumerate(TEXTURE_SIZES):
-        tb.add_texture(index, width, height, parity_levels)
+        tb.add_texture(CASE_TEXTURE + 1 + index, width, height, level_coded)
     for index, bias in enumerate(SAMPLER_BIASES):
         tb.add_sampler(index, filter=FILTER_TRILINEAR, wrap_u=WRAP_REPEAT, wrap_v=WRAP_REPEAT, lod_bias=bias, min_lod=0,
                        max_lod=0xFFF)
@@ -345,7 +389,7 @@ def random_lane(rng, width, height, levels, offset, centre, anisotropic):
         shortest = min(squares)
         if longest < 4 or longest < 4 * max(shortest, 1):
             return None
-    expectation = expect_lane(longest, offset, levels, f"{mode} {first[2]}")
+    expectation = expect_lane(longest, offset, levels, f"{mode} {first[2]}", coded=True)
     if not readable(expectation):
         return None
     return x_vector, y_vector, expectation, (mode, first[2])
@@ -391,7 +435,7 @@ def random_request(rng, anisotropic, coverage):
         dudy=tuple(lane[1][0] for lane in lanes),
         dvdy=tuple(lane[1][1] for lane in lanes),
         lod=lod_bits,
-        tex=tex,
+        tex=CASE_TEXTURE + 1 + tex,
         smp=sampler + (len(SAMPLER_BIASES) if anisotropic else 0),
     )
     return request, [lane[2] for lane in lanes]
@@ -419,20 +463,29 @@ async def test_length_near_three_eighths(dut):
     zero = f32_bits(0.0)
     du, dv = 0x3D00F5C3, 0x3C438477
     request = Request(u=(half,) * 4, v=(half,) * 4, deriv_explicit=True, dudx=(du,) * 4, dvdx=(dv,) * 4,
-                      dudy=(zero,) * 4, dvdy=(zero,) * 4, lod=0, lod_explicit=False, tex=0, smp=0)
+                      dudy=(zero,) * 4, dvdy=(zero,) * 4, lod=0, lod_explicit=False, tex=CASE_TEXTURE, smp=0)
     expectation = expect_lane(exact_square(du, dv, 256, 256), 0, 9, "case")
     # level 3, blend 22 to 32, worked out apart from log2_step from the bound ends 8.5162 and 8.7242 texels
     assert (expectation.low, expectation.high) == (790, 800), f"window {expectation.low} to {expectation.high}"
+    colours = (f16_bits((256 - (expectation.high & 255)) / 256), f16_bits((256 - (expectation.low & 255)) / 256))
+    assert colours == (CASE_COLOUR_LOW, CASE_COLOUR_HIGH), f"colours {colours[0]:#06x} to {colours[1]:#06x}"
     check = LengthCheck(tb)
     tb.send(request)
     check.add(request, [expectation] * 4)
     await tb.drain()
     await tb.cycles(4)
+    wrong = []
     for done in tb.scoreboard.completed:
         tb.log.info("resp_data lane 0 %s", "_".join(f"{h:04x}" for h in reversed(done.response.lanes[0])))
+        for lane, (red, green, blue, alpha) in enumerate(done.response.lanes):
+            if not (CASE_COLOUR_LOW <= red <= CASE_COLOUR_HIGH and red == green == blue and alpha == HALF_ONE):
+                wrong.append(f"lane {lane} rgba {red:04x} {green:04x} {blue:04x} {alpha:04x}")
     check.run()
     tb.check()
     check.assert_clean()
+    assert len(tb.scoreboard.completed) == 1, f"{len(tb.scoreboard.completed)} responses"
+    assert not wrong, (f"grey outside {CASE_COLOUR_LOW:#06x} to {CASE_COLOUR_HIGH:#06x} with alpha one: "
+                       f"{', '.join(wrong)}")
 
 
 @cocotb.test(timeout_time=20, timeout_unit="ms")
