@@ -40,7 +40,7 @@ CI calls `.ci/run`. It installs the pinned Python packages of `dv/requirements.t
 | `make formal` | the proofs of `formal/` not listed in `formal/long.txt` | yes |
 | `make mutants` | each row of `dv/mutants.tsv` on a copy of the RTL | yes |
 | `make coverage` | `make test`, then line, branch and cover-point counts | as `make coverage-report` |
-| `make test-long`, `make formal-long` | the long random tests at twice their CI lengths, the proofs of `formal/long.txt` | no |
+| `make test-long`, `make formal-long` | the long random tests at their long lengths, the proofs of `formal/long.txt` | no |
 | `make model` | the Murphi models of the texel cache protocol | no |
 | `make synth`, `make synth-unit UNIT=<unit>` | synthesis for ASAP7, timed at both corners | no |
 | `make pnr` | layout, one run per entry of `PNR_RUNS` | no |
@@ -174,6 +174,7 @@ Each line is a failing or missing check, a missed figure or a weakness, with its
 - No test streams hitting quads whose probe counts differ from quad to quad, so the later-of rule of the specification's Performance section is argued from the design, not measured.
 - No test replaces a descriptor entry while its read is in flight, so the second read of an index that the specification allows then is not exercised.
 - The cache replay and the residency model accept any free way as a victim, not only the way after the rotating pointer, because they keep no pointers.
+- `test_length_near_three_eighths` reads its LOD through levels that alternate black and white, so on its own it cannot tell an LOD two levels off, which only its model comparison sees.
 - `test_cube_fill_error_per_copy` leaves out quads with over 64 victim outcomes (7 of 96), to bound its run time.
 - Descriptor read counts are exact only up to 64 indices, because the model picks one allowed victim rule.
 - Merging onto a failed descriptor read is not modelled, so tests accept any leading run of error responses.
