@@ -17,10 +17,11 @@ module cpt_aniso_diag (
   localparam GAP_W = 5;
   localparam SHIFT_W = 5;
   localparam NORM_W = 32;
-  localparam [EXP_W-1:0] EXP_SAT = 8'd191;
-  localparam [EXP_W-1:0] EXP_LOW = 8'd2;
-  localparam [EXP_W-1:0] MAX_GAP = 8'd24;
-  localparam [MANT_W-1:0] MANT_SAT = 12'd4095;
+  localparam [EXP_W-1:0] EXP_SAT = 191;
+  localparam [EXP_W-1:0] EXP_LOW = 2;
+  localparam [EXP_W-1:0] EXP_ONE = 1;
+  localparam [EXP_W-1:0] MAX_GAP = WIDE_W;
+  localparam [MANT_W-1:0] MANT_SAT = {MANT_W{1'b1}};
 
   // setup exponents are biased by 128 and 0 marks a zero part
   input first_sign;
@@ -33,8 +34,8 @@ module cpt_aniso_diag (
   output reg [EXP_W-1:0] sum_exp;
   output reg [MANT_W-1:0] sum_mant;
 
-  wire first_zero = (first_exp == 8'd0);
-  wire second_zero = (second_exp == 8'd0);
+  wire first_zero = (first_exp == {EXP_W{1'b0}});
+  wire second_zero = (second_exp == {EXP_W{1'b0}});
 
   // order by magnitude, the first operand wins a tie
   wire first_larger = {first_exp, first_wide} >= {second_exp, second_wide};
@@ -49,7 +50,7 @@ module cpt_aniso_diag (
   wire [SUM_W-1:0] sum = opposite ? {1'b0, big_wide} - {1'b0, small_b} :
       {1'b0, big_wide} + {1'b0, small_b};
 
-  // normalise below 2^24 in steps of 16, 8, 4, 2 and 1
+  // leading one to the top in steps of 16, 8, 4, 2 and 1
   wire [NORM_W-1:0] norm_0 = {sum[WIDE_W-1:0], {(NORM_W - WIDE_W) {1'b0}}};
   wire [SHIFT_W-1:0] shift;
 
@@ -66,12 +67,12 @@ module cpt_aniso_diag (
   wire [NORM_W-1:0] norm_5 = shift[0] ? {norm_4[NORM_W-2:0], 1'b0} : norm_4;
   // verilator lint_on UNUSEDSIGNAL
 
-  wire [EXP_W:0] low_exp = {1'b0, big_exp} - {4'b0, shift};
+  wire [EXP_W:0] low_exp = {1'b0, big_exp} - {{(EXP_W + 1 - SHIFT_W) {1'b0}}, shift};
 
   always @(*) begin
     if (first_zero && second_zero) begin
-      sum_exp  = 8'd0;
-      sum_mant = 12'd0;
+      sum_exp  = {EXP_W{1'b0}};
+      sum_mant = {MANT_W{1'b0}};
     end else if (second_zero) begin
       sum_exp  = first_exp;
       sum_mant = first_wide[WIDE_W-1-:MANT_W];
@@ -79,19 +80,19 @@ module cpt_aniso_diag (
       sum_exp  = second_exp;
       sum_mant = second_wide[WIDE_W-1-:MANT_W];
     end else if (sum == {SUM_W{1'b0}}) begin
-      sum_exp  = 8'd0;
-      sum_mant = 12'd0;
+      sum_exp  = {EXP_W{1'b0}};
+      sum_mant = {MANT_W{1'b0}};
     end else if (sum[SUM_W-1]) begin
       if (big_exp >= EXP_SAT) begin
         sum_exp  = EXP_SAT;
         sum_mant = MANT_SAT;
       end else begin
-        sum_exp  = big_exp + 8'd1;
+        sum_exp  = big_exp + EXP_ONE;
         sum_mant = sum[SUM_W-1-:MANT_W];
       end
     end else if (low_exp[EXP_W] || (low_exp[EXP_W-1:0] < EXP_LOW)) begin
-      sum_exp  = 8'd0;
-      sum_mant = 12'd0;
+      sum_exp  = {EXP_W{1'b0}};
+      sum_mant = {MANT_W{1'b0}};
     end else begin
       sum_exp  = low_exp[EXP_W-1:0];
       sum_mant = norm_5[NORM_W-1-:MANT_W];

@@ -57,6 +57,8 @@ module cpt_aniso_lane (
   localparam [SIZE_LOG_W-1:0] SIZE_TOP = SIZE_W - 1;
   localparam PROD_W = MANT_W + SIZE_W;
   localparam EXP_W = 8;
+  localparam SETUP_EXP_W = EXP_W + 2;
+  localparam SETUP_PAD_W = SETUP_EXP_W - EXP_W;
   localparam SETUP_MANT_W = 12;
   localparam WIDE_W = 24;
   localparam RADIUS_W = 9;
@@ -81,6 +83,7 @@ module cpt_aniso_lane (
   // setup and radius exponents are held with a bias of 128, and 0 marks a zero value
   localparam [EXP_W-1:0] SETUP_EXP_BIAS = 8'd128;
   localparam [EXP_W-1:0] SETUP_EXP_SAT = 8'd191;
+  localparam [SETUP_EXP_W-1:0] SETUP_EXP_LIMIT = {{SETUP_PAD_W{1'b0}}, SETUP_EXP_SAT};
   localparam [WIDE_W-1:0] SETUP_WIDE_SAT = {WIDE_W{1'b1}};
   localparam [RADIUS_W-1:0] RADIUS_ONE = 9'd256;
   localparam [LOG_W-1:0] LOG_LOW = -18'sd8192;
@@ -88,6 +91,11 @@ module cpt_aniso_lane (
   localparam [LOD_SUM_W-1:0] LOD_LOW = -16'sd8192;
   localparam [LOD_SUM_W-1:0] LOD_HIGH = 16'sd8191;
   localparam [COUNT_W-1:0] ONE_PROBE = 1;
+
+  // fp32 to setup exponent, one more when the product has its leading one in the top bit
+  localparam [EXP_W-1:0] FP32_EXP_BIAS = 127;
+  localparam [SETUP_EXP_W-1:0] REBIAS = {{SETUP_PAD_W{1'b0}}, SETUP_EXP_BIAS - FP32_EXP_BIAS};
+  localparam [SETUP_EXP_W-1:0] REBIAS_HIGH = REBIAS + 1;
 
   input clk;
   input [STAGES-1:0] stage_load;
@@ -226,14 +234,13 @@ module cpt_aniso_lane (
     end
   end
 
-  // s2: texel-space products reduced to setup precision, with their wide mantissas
-  // the size is normalised beside the derivative select, so the product's leading one sits at
-  // bit 37 or 38 and no shift follows the multiply
+  // s2: texel-space products at setup precision, with their wide mantissas
+  // sizes are normalised beside the derivative select, so no shift follows the multiply
   reg [SIZE_W-1:0] size_norm_s2[0:PARTS-1];
   reg [PROD_W-1:0] prod_s2[0:PARTS-1];
   reg setup_high_s2[0:PARTS-1];
-  reg [9:0] setup_exp_s2[0:PARTS-1];
-  reg [9:0] setup_exp_high_s2[0:PARTS-1];
+  reg [SETUP_EXP_W-1:0] setup_exp_s2[0:PARTS-1];
+  reg [SETUP_EXP_W-1:0] setup_exp_high_s2[0:PARTS-1];
   reg setup_sat_s2[0:PARTS-1];
   reg [EXP_W-1:0] setup_e_s2[0:PARTS-1];
   reg [WIDE_W-1:0] setup_w_s2[0:PARTS-1];
@@ -250,14 +257,15 @@ module cpt_aniso_lane (
       setup_high_s2[part] = prod_s2[part][PROD_W-1];
 
       // both exponents and their saturation tests are formed before the product is known
-      setup_exp_s2[part] = {2'b0, exp_s2[part]} + {6'b0, size_log[part]} + 10'd1;
-      setup_exp_high_s2[part] = {2'b0, exp_s2[part]} + {6'b0, size_log[part]} + 10'd2;
+      setup_exp_s2[part] = {{SETUP_PAD_W{1'b0}}, exp_s2[part]} +
+          {{(SETUP_EXP_W - SIZE_LOG_W) {1'b0}}, size_log[part]} + REBIAS;
+      setup_exp_high_s2[part] = {{SETUP_PAD_W{1'b0}}, exp_s2[part]} +
+          {{(SETUP_EXP_W - SIZE_LOG_W) {1'b0}}, size_log[part]} + REBIAS_HIGH;
       setup_sat_s2[part] = inf_s2[part] || (setup_high_s2[part] ?
-          (setup_exp_high_s2[part] > {2'b0, SETUP_EXP_SAT}) :
-          (setup_exp_s2[part] > {2'b0, SETUP_EXP_SAT}));
+          (setup_exp_high_s2[part] > SETUP_EXP_LIMIT) : (setup_exp_s2[part] > SETUP_EXP_LIMIT));
 
       if (zero_s2[part]) begin
-        setup_e_s2[part] = 8'd0;
+        setup_e_s2[part] = {EXP_W{1'b0}};
         setup_w_s2[part] = {WIDE_W{1'b0}};
       end else if (setup_sat_s2[part]) begin
         setup_e_s2[part] = SETUP_EXP_SAT;
@@ -364,7 +372,7 @@ module cpt_aniso_lane (
       );
     end
 
-    // part index: 0 us, 1 vs, 2 ud, 3 vd; the u parts pair ax with ay, the v parts bx with by
+    // sums then differences, ax with ay and bx with by
     for (gvec = 0; gvec < PARTS; gvec = gvec + 1) begin : g_diag
       cpt_aniso_diag u_diag (
           .first_sign(setup_sign_s2_q[gvec%2]),
