@@ -37,7 +37,7 @@ Technology mapping uses the flow's area script (one mapping pass) rather than it
 
 A unit keeps the netlist of its last run while a hash of its sources, the include files, ``syn/config.mk`` and the constraints is unchanged, and the report names the units that were reused. The sources of a unit are the files of ``rtl/cpt_top.f`` that a text scan of module instantiations finds under it. ``SYN_REUSE_FROM`` names another build directory whose netlists of the same hash are copied. The report reader fails on a missing report, a missing section or a line that it cannot parse.
 
-The block figures come from one ``make synth`` build of this revision. Eleven of its unit netlists were reused from an earlier run in the same build folder with the same reuse key, and ``cpt_aniso`` and ``cpt_axi`` were synthesized in it. The figures are unplaced and before any buffer tree or hold repair, so nets of high fanout are buffered only by the mapper.
+The block figures come from one ``make synth`` build of this revision. Every unit was synthesized in it, and no netlist was reused. It took 52.1 minutes with three units at a time. The figures are unplaced and before any buffer tree or hold repair, so nets of high fanout are buffered only by the mapper.
 
 .. list-table::
    :header-rows: 1
@@ -48,7 +48,7 @@ The block figures come from one ``make synth`` build of this revision. Eleven of
      - Make target
    * - Cells of the whole block
      - none
-     - 3,597,913 (the top's own logic maps to one cell)
+     - 3,639,842 (the top's own logic maps to one cell)
      - ``make synth``
    * - RAM macros
      - none
@@ -94,10 +94,10 @@ The units of the same build:
      - +641 ps
      - registered face to a stage 1 product
    * - ``cpt_aniso``
-     - 350,186
+     - 392,115
      - 23
-     - +494 ps
-     - one carry-save remainder step of a centre divider
+     - +329 ps
+     - a setup exponent of stage 2 of a lane to the exponent of a diagonal part in stage 3
    * - ``cpt_probe``
      - 67,413
      - 32
@@ -217,7 +217,7 @@ The block is far past 40,000 cells, so it is laid out unit by unit, and ``PNR_RU
    * - ``cpt_cube``
      - a stage 1 cross-product block, and the cube queue (all 20 macros)
    * - ``cpt_aniso``
-     - one of the eight centre dividers, which holds the unit's worst path, and the delay RAM (``cpt_aniso_delay``, all 23 macros)
+     - one of the eight centre dividers, one of the four setup lanes (``cpt_aniso_lane``, with its length and diagonal blocks), which holds the unit's worst path, and the delay RAM (``cpt_aniso_delay``, all 23 macros)
    * - ``cpt_data``
      - the pending queue (36 of its 292 macros), and one of its 16 data banks (``cpt_data_bank``, 16 macros), the module that all 16 instantiate with their tag bank and parity on tied ports
    * - ``cpt_addr``
@@ -227,7 +227,7 @@ The block is far past 40,000 cells, so it is laid out unit by unit, and ``PNR_RU
    * - ``cpt_fmt``
      - one texel decoder
 
-A part's ports get the block's port budgets, which is more than its neighbours inside the unit take. ``cpt_rst_sync`` has a fixed 20 x 20 um die, because a core sized by utilization for two flops leaves no room between the tap cells. The worst synthesis path of ``cpt_aniso`` lies inside a centre divider. Those of ``cpt_filt``, ``cpt_cube`` and ``cpt_fmt`` start outside their part (at the unit's input or a stage register) and end in it, so the part's run holds the end of each with a port budget for its start. The worst path of ``cpt_data`` lies inside the pending queue, whose runs fail. Those of ``cpt_addr`` (stage 4 to stage 5 of a lane) and ``cpt_tag`` (the input buffer to the fill wait register of ``cpt_tag_fill``) are in no run, because no part smaller than the unit holds them. The macros of ``cpt_desc``, the pending queue, the pass queue and the delay RAM are in runs that fail (Runs that fail), those of ``cpt_probe`` in a run that has not finished, and the other 15 data banks are instances of the one laid out.
+A part's ports get the block's port budgets, which is more than its neighbours inside the unit take. ``cpt_rst_sync`` has a fixed 20 x 20 um die, because a core sized by utilization for two flops leaves no room between the tap cells. The worst synthesis path of ``cpt_aniso`` lies inside a setup lane, in the diagonal sums. Those of ``cpt_filt``, ``cpt_cube`` and ``cpt_fmt`` start outside their part (at the unit's input or a stage register) and end in it, so the part's run holds the end of each with a port budget for its start. The worst path of ``cpt_data`` lies inside the pending queue, whose runs fail. Those of ``cpt_addr`` (stage 4 to stage 5 of a lane) and ``cpt_tag`` (the input buffer to the fill wait register of ``cpt_tag_fill``) are in no run, because no part smaller than the unit holds them. The macros of ``cpt_desc``, the pending queue, the pass queue and the delay RAM are in runs that fail (Runs that fail), those of ``cpt_probe`` in a run that has not finished, and the other 15 data banks are instances of the one laid out.
 
 One of the twelve fine-difference subtracters of ``cpt_req`` also passes alone (``make pnr PNR_RUNS=cpt_req/cpt_fp32_sub``, measured on an earlier revision): 2,621 cells on 673 um2, setup +103.8 ps and +1,006.2 ps, hold +64.6 ps and +41.2 ps at WC and BC, no asynchronous reset pin, 0 DRC, 27.0 min and 2.0 GB.
 
@@ -360,6 +360,17 @@ The table has one row for each entry of ``PNR_RUNS``.
      - 0 (every net routed)
      - 18.3 min, 5.7 GB
      - ``make pnr PNR_RUNS=cpt_aniso/cpt_aniso_centre``
+   * - ``cpt_aniso/cpt_aniso_lane``
+     - pass
+     - 57,749
+     - 0
+     - 15,865 um2
+     - +81.6 ps, +966.9 ps
+     - +44.9 ps, +29.2 ps
+     - none: no asynchronous reset pin
+     - 0 (every net routed)
+     - 72.1 min, 14.3 GB
+     - ``make pnr PNR_RUNS=cpt_aniso/cpt_aniso_lane``
    * - ``cpt_aniso/cpt_aniso_delay``
      - failed in two attempts: global routing congestion, then macro placement (see Runs that fail)
      -
@@ -438,7 +449,7 @@ The table has one row for each entry of ``PNR_RUNS``.
      - 44.1 min, 6.9 GB
      - ``make pnr PNR_RUNS=cpt_fmt/cpt_fmt_texel``
 
-Cells are the placed standard cells less fillers, tap cells and decaps, so they include the buffers of layout. The flow time is the sum of the wall-clock times of the steps, which depend on the other load of the machine, so it is only a rough guide to the flow itself. The ``cpt_aniso/cpt_aniso_centre`` run used ``NUM_CORES=8``. The parts of ``cpt_filt``, ``cpt_cube/cpt_cube_cross``, ``cpt_aniso/cpt_aniso_centre``, ``cpt_addr/cpt_addr_probe_fold`` and ``cpt_fmt`` have no asynchronous reset pin in their RTL. The worst setup path of ``cpt_axi`` runs from the APB address input to a parameter register.
+Cells are the placed standard cells less fillers, tap cells and decaps, so they include the buffers of layout. The flow time is the sum of the wall-clock times of the steps, which depend on the other load of the machine, so it is only a rough guide to the flow itself. The ``cpt_aniso/cpt_aniso_centre`` run used ``NUM_CORES=8`` and the ``cpt_aniso/cpt_aniso_lane`` run ``NUM_CORES=4``. The lane run was made from a text of ``cpt_aniso_lane``, ``cpt_aniso_length`` and ``cpt_aniso_diag`` whose widths were then written as names. ``make synth-unit UNIT=cpt_aniso/cpt_aniso_lane`` on this revision gives the netlist that the run placed, line for line apart from the source attributes (57,831 cells, +200.0 ps setup at WC before placement). The parts of ``cpt_filt``, ``cpt_cube/cpt_cube_cross``, ``cpt_aniso/cpt_aniso_centre``, ``cpt_aniso/cpt_aniso_lane``, ``cpt_addr/cpt_addr_probe_fold`` and ``cpt_fmt`` have no asynchronous reset pin in their RTL. The worst setup path of ``cpt_axi`` runs from the APB address input to a parameter register.
 
 Runs that fail
 ~~~~~~~~~~~~~~
@@ -519,7 +530,7 @@ The whole netlist cannot be simulated on this machine, so each unit's synthesize
 
 ``make gl-reset GL_UNIT=<unit>`` starts from unknown state, asserts ``rst_n`` with every other input idle and checks the valid and ready outputs of the block (``req_ready``, ``resp_valid``, ``m_axi_arvalid``, ``m_axi_rready`` and ``s_apb_pready``) at every edge against the Reset section of the specification. They must be low in reset, ``req_ready``, ``m_axi_rready`` and ``s_apb_pready`` must be high from edge 3 to edge 40, and ``s_apb_pslverr`` must be known while ``s_apb_pready`` is high. The testbench also checks that the valid, ready, credit, invalidate, error and register outputs of every unit instance have no unknown bit at any edge from the assertion of reset on, so an unknown handshake between units is reported at the unit that drives it, whether that unit is RTL or netlist. It does not check data outputs, state inside a unit that reaches none of those outputs within 40 idle cycles, or unknown values that appear only with traffic, which ``make gl-test`` covers in part. Without ``GL_UNIT`` it builds the whole linked netlist. The testbench passes on the RTL in Icarus. It simulates 87.5 ns.
 
-The runs take their netlists from the ``make synth`` build of Synthesis, on this revision. Peak memory is the largest resident set of the run, which for the large units is the Icarus compile, and most of each wall time is the compile. Up to four runs shared the machine.
+The ``cpt_aniso`` runs take its netlist from the ``make synth`` build of Synthesis. The runs of the other units took theirs from an earlier ``make synth`` build of the same unit sources, whose cell counts are those of Synthesis. Peak memory is the largest resident set of the run, which for the large units is the Icarus compile, and most of each wall time is the compile. Up to four runs shared the machine.
 
 .. list-table::
    :header-rows: 1
@@ -557,9 +568,9 @@ The runs take their netlists from the ``make synth`` build of Synthesis, on this
      - pass, 0.7 min, 2.4 GB
      - pass, 0.9 min, 2.4 GB
    * - ``cpt_aniso``
-     - 350,186
-     - pass, 2.8 min, 3.8 GB
-     - pass, 3.0 min, 3.8 GB
+     - 392,115
+     - pass, 4.7 min, 4.2 GB
+     - pass, 5.4 min, 4.2 GB
    * - ``cpt_addr``
      - 402,134
      - pass, 3.0 min, 4.5 GB
@@ -581,4 +592,4 @@ The runs take their netlists from the ``make synth`` build of Synthesis, on this
      - pass, 6.2 min, 12.6 GB
      - pass, 7.6 min, 12.6 GB (run alone)
 
-The whole linked netlist (3,597,913 cells) is not simulated. The Icarus builds of the ``cpt_filt``, ``cpt_tag`` and ``cpt_cube`` netlists take about 11 kB of memory per cell (12.6 GB at the peak for ``cpt_filt``), so the whole netlist would need about 40 GB, against 23 GB on this machine.
+The whole linked netlist (3,639,842 cells) is not simulated. The Icarus builds of the ``cpt_filt``, ``cpt_tag`` and ``cpt_cube`` netlists take about 11 kB of memory per cell (12.6 GB at the peak for ``cpt_filt``), so the whole netlist would need about 40 GB, against 23 GB on this machine.

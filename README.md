@@ -77,7 +77,7 @@ Targets are those of the specification. Targets of latency, time and error are m
 | Mutants | every row killed, proved equivalent or waived (at most two) | 65 rows in force: 54 killed, 9 proved equivalent, 2 waived | `make mutants` |
 | CI run from a clean clone, 2 cores | 120 minutes | 2,628 s (44 minutes), passed on 2105f94 with no other job of the project running. Steps: lint 41 s, elab 31 s, formal 591 s, test 792 s, coverage 1 s, mutants 1,157 s | `env HOME= taskset -c 0,1 .ci/run` |
 | CI run from a clean clone, 8 cores | about 30 minutes (aim) | 1,053 s (18 minutes), passed on b38ad42 with no other job of the project running. Steps: test 447 s, lint, elab and formal beside it 682 s, coverage 1 s, mutants 359 s | `env HOME= .ci/run` |
-| Synthesis, cells of the whole block | none | 3,597,913 | `make synth` |
+| Synthesis, cells of the whole block | none | 3,639,842 | `make synth` |
 | Synthesis, RAM macros | none | 460 | `make synth` |
 | Synthesis, worst setup slack at WC | 0 ps | +110.9 ps, `cpt_addr` stage 4 to stage 5 | `make synth` |
 | Synthesis, worst hold slack at BC | 0 ps | -2.0 ps before hold repair, the delay RAM write register to its macro | `make synth` |
@@ -92,6 +92,7 @@ Targets are those of the specification. Targets of latency, time and error are m
 | Layout `cpt_cube`, a cross-product block | pass | pass, +192.0 ps, +35.5 ps | `make pnr PNR_RUNS=cpt_cube/cpt_cube_cross` |
 | Layout `cpt_cube`, cube queue | pass | pass, +679.9 ps, +15.7 ps | `make pnr PNR_RUNS=cpt_cube/cpt_fifo_ram:DEPTH=32,WIDTH=916` |
 | Layout `cpt_aniso`, one of 8 centre dividers | pass | pass, +222.8 ps, +38.6 ps | `make pnr PNR_RUNS=cpt_aniso/cpt_aniso_centre` |
+| Layout `cpt_aniso`, one of 4 setup lanes | pass | pass, +81.6 ps, +29.2 ps | `make pnr PNR_RUNS=cpt_aniso/cpt_aniso_lane` |
 | Layout `cpt_aniso`, delay RAM | pass | failed in two attempts, global routing congestion, then macro placement | `make pnr PNR_RUNS=cpt_aniso/cpt_aniso_delay:WIDTH=1024` |
 | Layout `cpt_data`, pending queue | pass | failed in two attempts, hold buffer limit at clock tree synthesis | `make pnr PNR_RUNS=cpt_data/cpt_fifo_sliced:DEPTH=192,WIDTH=1149,SLICES=3` |
 | Layout `cpt_data`, one of 16 data banks | pass | pass, +345.2 ps, +15.0 ps | `make pnr PNR_RUNS=cpt_data/cpt_data_bank` |
