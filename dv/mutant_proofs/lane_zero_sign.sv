@@ -231,9 +231,9 @@ module lane_zero_sign (
           zero_sign_only(gold.comp_s1_q[part], gate.comp_s1_q[part]);
       wire same_setup =
           gold.setup_e_s2_q[part] == gate.setup_e_s2_q[part] &&
-          gold.setup_m_s2_q[part] == gate.setup_m_s2_q[part] &&
+          gold.setup_w_s2_q[part] == gate.setup_w_s2_q[part] &&
           (gold.setup_sign_s2_q[part] == gate.setup_sign_s2_q[part] ||
-           (gold.setup_e_s2_q[part] == 8'd0 && gold.setup_m_s2_q[part] == 8'd0));
+           (gold.setup_e_s2_q[part] == 8'd0 && gold.setup_w_s2_q[part] == 24'd0));
       wire same_major_parts =
           zero_sign_only(gold.comp_q[2][part], gate.comp_q[2][part]) &&
           zero_sign_only(gold.comp_q[3][part], gate.comp_q[3][part]);

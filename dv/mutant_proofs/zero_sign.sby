@@ -1,4 +1,4 @@
-# the sign of an exact zero fine difference in the mutated cpt_req, the request queue of cpt_desc and cpt_aniso_lane, each proved in its own task, with the register and wiring between them read in the RTL
+# the sign of an exact zero fine difference in the mutated cpt_req, the request queue of cpt_desc and cpt_aniso_lane (with its 24-bit wide setup mantissas), each proved in its own task, the probe count unit of the lane, whose inputs are proved equal, giving one free value to both copies. Read in the RTL: the record register of cpt_desc and the wiring between the three, and that in cpt_aniso the derivative words reach only the lanes
 [tasks]
 req
 queue
