@@ -569,8 +569,8 @@ The ``cpt_aniso`` runs take its netlist from the ``make synth`` build of Synthes
      - pass, 0.9 min, 2.4 GB
    * - ``cpt_aniso``
      - 392,115
-     - pass, 4.7 min, 4.2 GB
-     - pass, 5.4 min, 4.2 GB
+     - pass, 3.7 min, 4.2 GB
+     - pass, 4.0 min, 4.2 GB
    * - ``cpt_addr``
      - 402,134
      - pass, 3.0 min, 4.5 GB

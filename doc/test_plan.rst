@@ -1370,21 +1370,21 @@ Mutants
    * - Result
      - Rows
    * - killed
-     - 54
+     - 57
    * - proved equivalent
-     - 9 (m02, m16, m22, m28, m48, m50, m56, m66, m72)
+     - 10 (m02, m16, m22, m28, m48, m50, m56, m66, m72, m90)
    * - waived
      - 2 (m21, m57)
    * - survived
      - 0
    * - in force
-     - 65 (33 control, 32 data)
+     - 69 (35 control, 34 data)
    * - removed, refused by the synthesis read
-     - 8 (m05, m19, m20, m30, m59, m64, m65, m71)
+     - 10 (m05, m19, m20, m30, m59, m64, m65, m71, m88, m91)
    * - removed, line gone
-     - 12 (m03, m08, m11, m12, m15, m24, m25, m31, m32, m35, m58, m77)
+     - 13 (m03, m08, m11, m12, m15, m17, m24, m25, m31, m32, m35, m58, m77)
 
-The check is a top-level test (``top:test_cache.test_descriptor_miss_back_to_back``, several joined by ``|``), unit tests (``unit:tag.test_hit_miss_fill``, or ``unit:tag`` for the whole testbench), an ``eqy`` proof of a unit or of a proof top in ``dv/mutant_proofs`` (``eqy:cpt_req``), an ``eqy`` proof cut at every flop and RAM instance for the named outputs (``eqy:cpt_desc/qd_data``), or a SymbiYosys miter of ``dv/mutant_proofs`` whose every task must pass (``sby:filt_single_window``). Rows of a unit with a testbench of its own use it, except proof rows and m53, m57, m74 and m80, which run a top-level test (m53 and m74 survive their unit testbench, m57 both).
+The check is a top-level test (``top:test_cache.test_descriptor_miss_back_to_back``, several joined by ``|``), unit tests (``unit:tag.test_hit_miss_fill``, or ``unit:tag`` for the whole testbench), an ``eqy`` proof of a unit or of a proof top in ``dv/mutant_proofs`` (``eqy:cpt_req``), an ``eqy`` proof cut at every flop and RAM instance for the named outputs (``eqy:cpt_desc/qd_data``), or a SymbiYosys miter of ``dv/mutant_proofs`` whose every task must pass (``sby:filt_single_window``). Rows of a unit with a testbench of its own use it, except proof rows and m53, m57, m74, m80, m92 and m93, which run a top-level test (m53 and m74 survive their unit testbench, m57 both, and m92 and m93 were drawn with the top-level test of the LOD controls).
 
 ``make mutants`` first runs every row's test on the unmutated design, or takes it from the test step of the same run when every named case passed there and the results are newer than every file under ``rtl/`` and ``dv/`` (the table and ``dv/mutant_proofs`` aside). A test that fails unmutated fails the step. Each row then runs on its own copy of ``rtl/``, side by side (``MUTANT_ARGS="--jobs N"`` limits them), proofs first, then top-level rows by the size of the mutated module's C++, then unit rows. ``read_slang`` elaborates the mutated unit, and a refused mutant does not build. A row is killed when its test fails through the scoreboard, a bound assertion or the cycle watchdog, and a build error, a missing result or a guard is no kill. A test's guard is four times its unmutated time and at least 600 s, a mutated top-level model's build guard four times the unmutated build and at least an hour, a unit model's an hour, and a proof's 5,400 s. A row that reaches a guard fails the run. The run also fails when a result differs from its status, a row has no result, a row in force is undecided, more than two rows are waived or fewer than 30 are in force. Mutant builds use ``-fno-inline`` and ``-fno-dfg`` and the compiler cache of the unmutated build, so a mutant recompiles little more than its own module, at Verilator's default C++ optimization because ``-O0`` simulates about eight times slower. ``MUTANT_ARGS=--update`` writes results into the status column, and ``scripts/mutants.py prove --ids m22`` runs one row's proof (``--miter NAME`` a named miter).
 
@@ -1392,7 +1392,9 @@ A proof directory holds the original sources and the mutated ones renamed ``gate
 
 A row leaves the table only when its line is gone or it does not build, and later draws only add rows. ``make mutants-refresh`` follows a moved line whose old text occurs once, marks rows whose line is gone as removed (ids are never reused), draws a replacement of the same unit and kind for each, and draws one control and one data row for every unit changed since the table was last committed. ``make mutants-draw MUTANT_UNITS=tag MUTANT_COUNT=2`` adds rows. Generated constant tables are not drawn from. m81 carries the count fault of m07 and m77, whose lines are gone, onto ``ram_count_next`` of ``cpt_fifo_ram``.
 
-The status column of each proved row names its proof. Two rest on steps read in the RTL. m28 (the sign of an exact zero difference in the ``cpt_req`` subtracter) is proved in three tasks of ``sby:zero_sign``: ``req`` shows every output of ``cpt_req`` the same except the sign of an exact-zero derivative word, ``queue`` that the request queue of ``cpt_desc`` carries such words only as written, and ``lane`` that ``cpt_aniso_lane`` gives the same level, fraction, layer, probe count, weight row and steps for either sign. The links between them are read: ``cpt_desc`` loads the head record whole into ``qd_data``, ``cpt_aniso`` passes derivatives unchanged to its lanes, and cube derivatives come from ``cpt_cube``, not the subtracters. m66 (the reset value of ``fill_cols_q`` in ``cpt_data_bank``, so every column macro writes a stale row during and just after reset) is proved in nine tasks of ``sby:fill_columns_reset`` with a shared monitor of the cells of a picked line. ``data`` proves every output of ``cpt_data`` the same given that the head pass is as ``cpt_tag`` writes it, and ``tag0`` to ``tag7`` prove for ``cpt_tag`` at full size that a pass naming the picked line finds it pending or fully written. That every head pass was written by ``cpt_tag`` since reset rests on the queue order, proved only at depths 4 and 6, the level-group assumptions are asserted by ``a_entries_consistent``, ``a_groups_consistent``, ``a_pass_consistent`` and ``a_levels_in_groups``, and two beats per read is an assumption on the memory. Without the head assumption a depth-6 check fails at step 1.
+The status column of each proved row names its proof. Three rest on steps read in the RTL. m28 (the sign of an exact zero difference in the ``cpt_req`` subtracter) is proved in three tasks of ``sby:zero_sign``: ``req`` shows every output of ``cpt_req`` the same except the sign of an exact-zero derivative word, ``queue`` that the request queue of ``cpt_desc`` carries such words only as written, and ``lane`` that ``cpt_aniso_lane`` gives the same level, fraction, layer, probe count, weight row and steps for either sign. The links between them are read: ``cpt_desc`` loads the head record whole into ``qd_data``, ``cpt_aniso`` passes derivatives unchanged to its lanes, and cube derivatives come from ``cpt_cube``, not the subtracters. m66 (the reset value of ``fill_cols_q`` in ``cpt_data_bank``, so every column macro writes a stale row during and just after reset) is proved in nine tasks of ``sby:fill_columns_reset`` with a shared monitor of the cells of a picked line. ``data`` proves every output of ``cpt_data`` the same given that the head pass is as ``cpt_tag`` writes it, and ``tag0`` to ``tag7`` prove for ``cpt_tag`` at full size that a pass naming the picked line finds it pending or fully written. That every head pass was written by ``cpt_tag`` since reset rests on the queue order, proved only at depths 4 and 6, the level-group assumptions are asserted by ``a_entries_consistent``, ``a_groups_consistent``, ``a_pass_consistent`` and ``a_levels_in_groups``, and two beats per read is an assumption on the memory. Without the head assumption a depth-6 check fails at step 1.
+
+m90 (the centre dividers of ``cpt_aniso`` loaded for every quad and idle cycle, not only for cube quads) is proved by ``sby:aniso_centre_load``, in four tasks of one lane each. The real ``cpt_aniso`` beside the mutated copy gives the same ``qa_valid`` and ``cube_pop`` in every cycle and, while ``qa_valid`` is high, the same U and V fields of the lane and the same slot, error, reference and context fields of the quad. That ``centre_load`` drives only the dividers, so the other lane fields of ``qa_data`` cannot differ, and that ``cpt_probe`` reads ``qa_data`` only while ``qa_valid`` is high, are read in the RTL.
 
 m21 (the probe offset of a finished lane in ``cpt_probe``) is waived. It survives ``test_aniso.test_lane_counts_differ`` and ``test_masked_lanes.test_finished_lanes_fetch_nothing``, because a finished lane contributes nothing and reads no memory. The miter ``masked_lane`` proves that ``cpt_probe`` changes only the positions of a masked lane, but no proof follows them through ``cpt_addr``, the queues, ``cpt_tag`` and ``cpt_data`` to ``cpt_fmt``, which clears them. m57 (the width of the zeros above an 8-byte element in ``cpt_data``) is waived. It survives ``test_cache.test_cold_footprints_across_tile_corners`` and elaborates to the same logic by the width rules of the language, but no ``eqy`` proof of ``cpt_data`` (whole or cut to ``tx_data``) and no Yosys equivalence check finishes. The status column gives the attempts.
 
@@ -1852,6 +1854,6 @@ Every known failing, waived or partial check is listed here with its reason. The
    * - Mutant baseline
      - A test's unmutated result is taken from the test step when the results are newer than the sources, a check by file time only, so a result of other build options newer than the sources would be accepted.
    * - Mutant proofs
-     - m21 and m57 are waived (Mutants). The proofs of m28 and m66 rest on steps read in the RTL. A proof whose record matches is not rerun, so a tool rebuilt under the same version line goes unnoticed.
+     - m21 and m57 are waived (Mutants). The proofs of m28, m66 and m90 rest on steps read in the RTL. A proof whose record matches is not rerun, so a tool rebuilt under the same version line goes unnoticed.
    * - Murphi models
      - The cycle model is cut down to run within five minutes, so a fill error at the fill write stage is checked only in simulation. The cache protocol chapter says what the models leave out.

@@ -74,7 +74,7 @@ Targets are those of the specification. Targets of latency, time and error are m
 | The same, maxProbes 8 and 4 | 0.02, 0.03 | high quality 0.0222 to 0.0306, high efficiency at most 0.0301, custom at most 0.0310 | `make test` |
 | The same on cube maps, 64-texel faces, maxProbes 16 | 0.02, 0.03 | high quality 0.0172 to 0.0207, high efficiency at most 0.0237 | `make test` |
 | Line and branch coverage of the shipped RTL | 90% of lines and branches, every cover point | 99.8% of lines (2,551 of 2,557), 99.9% of branches (2,894 of 2,897), every unit at 96.6% or more, 77 of 77 cover points, at the CI lengths, in the 8-core CI run below | `make coverage` |
-| Mutants | every row killed, proved equivalent or waived (at most two) | 65 rows in force: 54 killed, 9 proved equivalent, 2 waived | `make mutants` |
+| Mutants | every row killed, proved equivalent or waived (at most two) | 69 rows in force: 57 killed, 10 proved equivalent, 2 waived | `make mutants` |
 | CI run from a clean clone, 2 cores | 120 minutes | 2,628 s (44 minutes), passed on 2105f94 with no other job of the project running. Steps: lint 41 s, elab 31 s, formal 591 s, test 792 s, coverage 1 s, mutants 1,157 s | `env HOME= taskset -c 0,1 .ci/run` |
 | CI run from a clean clone, 8 cores | about 30 minutes (aim) | 1,053 s (18 minutes), passed on b38ad42 with no other job of the project running. Steps: test 447 s, lint, elab and formal beside it 682 s, coverage 1 s, mutants 359 s | `env HOME= .ci/run` |
 | Synthesis, cells of the whole block | none | 3,639,842 | `make synth` |
@@ -158,7 +158,7 @@ Each line is a failing or missing check, a missed figure or a weakness, with its
 - `make test-long` writes into the results of `make test`, so a later `make coverage-report` reports the long lengths.
 - Mutant m21 is waived, because no proof follows a masked lane from `cpt_probe` to `cpt_fmt`.
 - Mutant m57 is waived, because no equivalence check of `cpt_data` finishes.
-- The proofs of m28 and m66 rest on steps read in the RTL, because no proof of those steps is written.
+- The proofs of m28, m66 and m90 rest on steps read in the RTL, because no proof of those steps is written.
 - A mutant proof whose record matches is not rerun, so a tool rebuilt under the same version goes unnoticed.
 - That the R32F window cannot overflow is asserted by a checker, not proved, because no proof harness holds a lane's weight sum.
 - Fill and descriptor-slot proofs run at four trackers and four read slots, because larger sizes do not close.
