@@ -51,7 +51,7 @@ Verilator 5.052 (with `verilator_coverage`), slang, Yosys 0.69 with `yosys-smtbm
 
 ## Measured results
 
-Targets are those of the specification. Targets of latency, time and error are maxima, and the others minima. The test plan names the test behind each figure of `make test`, and the implementation chapter gives the method and the full figures of every synthesis, layout and gate-level run. Layout is done unit by unit, because the block is far past 40,000 cells, and `PNR_RUNS` has a whole-unit run for six units and part runs for the other seven. A layout run passes when every net is routed with no DRC violation and no setup, hold, recovery or removal slack is negative at WC or BC. A layout line gives the worst setup and hold slack of the two corners, and a gate-level line the results of `make gl-reset` and `make gl-test`. Commits after the CI runs' revisions change documents, the layout script and one testbench helper only (the five affected test modules pass after it).
+Targets are those of the specification. Targets of latency, time and error are maxima, and the others minima. The test plan names the test behind each figure of `make test`, and the implementation chapter gives the method and the full figures of every synthesis, layout and gate-level run. Layout is done unit by unit, because the block is far past 40,000 cells, and `PNR_RUNS` has a whole-unit run for six units and part runs for the other seven. A layout run passes when every net is routed with no DRC violation and no setup, hold, recovery or removal slack is negative at WC or BC. A layout line gives the worst setup and hold slack of the two corners, and a gate-level line the results of `make gl-reset` and `make gl-test`. The 8-core CI run is of this revision's code, and commits after it change documents only. The 2-core run is of an earlier revision, before the 12-bit length setup, its tests and mutant rows.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
@@ -73,10 +73,10 @@ Targets are those of the specification. Targets of latency, time and error are m
 | Mean error against the float EWA reference, 2D, maxProbes 16 | 0.02 (high quality), 0.03 (others) | high quality 0.0195 to 0.0233, others at most 0.0232 | `make test` |
 | The same, maxProbes 8 and 4 | 0.02, 0.03 | high quality 0.0222 to 0.0306, high efficiency at most 0.0301, custom at most 0.0310 | `make test` |
 | The same on cube maps, 64-texel faces, maxProbes 16 | 0.02, 0.03 | high quality 0.0172 to 0.0207, high efficiency at most 0.0237 | `make test` |
-| Line and branch coverage of the shipped RTL | 90% of lines and branches, every cover point | 99.8% of lines (2,551 of 2,557), 99.9% of branches (2,894 of 2,897), every unit at 96.6% or more, 77 of 77 cover points, at the CI lengths, in the 8-core CI run below | `make coverage` |
+| Line and branch coverage of the shipped RTL | 90% of lines and branches, every cover point | 99.8% of lines (2,559 of 2,563), 100.0% of branches (2,906 of 2,906), every unit at 96.6% or more, 77 of 77 cover points, at the CI lengths, in the 8-core CI run below | `make coverage` |
 | Mutants | every row killed, proved equivalent or waived (at most two) | 69 rows in force: 57 killed, 10 proved equivalent, 2 waived | `make mutants` |
 | CI run from a clean clone, 2 cores | 120 minutes | 2,628 s (44 minutes), passed on 2105f94 with no other job of the project running. Steps: lint 41 s, elab 31 s, formal 591 s, test 792 s, coverage 1 s, mutants 1,157 s | `env HOME= taskset -c 0,1 .ci/run` |
-| CI run from a clean clone, 8 cores | about 30 minutes (aim) | 1,053 s (18 minutes), passed on b38ad42 with no other job of the project running. Steps: test 447 s, lint, elab and formal beside it 682 s, coverage 1 s, mutants 359 s | `env HOME= .ci/run` |
+| CI run from a clean clone, 8 cores | about 30 minutes (aim) | 1,808 s (30 minutes), passed on e2ecbc2 with no other job of the project running. Steps: test 767 s, lint, elab and formal beside it 1,122 s, coverage 2 s, mutants 662 s | `env HOME= .ci/run` |
 | Synthesis, cells of the whole block | none | 3,639,842 | `make synth` |
 | Synthesis, RAM macros | none | 460 | `make synth` |
 | Synthesis, worst setup slack at WC | 0 ps | +110.9 ps, `cpt_addr` stage 4 to stage 5 | `make synth` |
@@ -111,7 +111,7 @@ Version 1.0 is released when every condition below holds on one revision. The la
 |---|---|
 | Every feature of the specification built and tested at the top level | met: the test plan's table of features names top-level tests for each, and the EWA error is measured on the model that every top-level test matches bit for bit |
 | No data corruption or hang among the known issues | met: no known issue is one, and progress with misses is checked by a cycle guard, not proved |
-| A clean-clone `.ci/run` passes | met, on 2 and 8 cores (Measured results) |
+| A clean-clone `.ci/run` passes | met, on 8 cores on the code of this revision and on 2 cores on an earlier one (Measured results) |
 | `make synth`, and `make gl-reset` and `make gl-test` per unit, on the netlists of this revision | met |
 | `make pnr` with every run of `PNR_RUNS` made, or listed as missed after two attempts | not met: `cpt_probe` whole has not finished |
 
