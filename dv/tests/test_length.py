@@ -1,5 +1,4 @@
 import math
-import struct
 from dataclasses import dataclass
 from fractions import Fraction
 
@@ -11,6 +10,7 @@ from cpt_tb import CptTb
 from lengths import by_length
 from model import REG_PARAM, Request
 from model.descriptors import FILTER_ANISOTROPIC, FILTER_TRILINEAR
+from model.fp import f16_from_float, f16_is_inf, f16_is_nan, f16_units, f32_bits
 from model.texel import WRAP_REPEAT
 
 BLACK = textures.rgba(0, 0, 0)
@@ -59,10 +59,6 @@ def level_coded(level, layer, width, height):
     return np.full((height, width), textures.rgba(grey, grey, grey, LEVEL_CODE_STEP * level), dtype=np.uint32)
 
 
-def f32_bits(value):
-    return struct.unpack("<I", struct.pack("<f", value))[0]
-
-
 def f32_exact(bits):
     """Exact value of a finite fp32, subnormals read as zero."""
     exponent = (bits >> 23) & 0xFF
@@ -73,20 +69,11 @@ def f32_exact(bits):
     return -magnitude if bits >> 31 else magnitude
 
 
-def f16_bits(value):
-    return int(np.array([value], dtype=np.float16).view(np.uint16)[0])
-
-
 def f16_exact(bits):
     """Exact value of a finite fp16, or None for NaN and infinities."""
-    exponent = (bits >> 10) & 0x1F
-    if exponent == 0x1F:
+    if f16_is_nan(bits) or f16_is_inf(bits):
         return None
-    if exponent == 0:
-        magnitude = Fraction(bits & 0x3FF, 1 << 24)
-    else:
-        magnitude = Fraction(0x400 | (bits & 0x3FF)) * Fraction(2) ** (exponent - 25)
-    return -magnitude if bits >> 15 else magnitude
+    return Fraction(f16_units(bits), 1 << 24)
 
 
 def saturate(value):
@@ -336,9 +323,9 @@ def random_offset(rng, wanted):
     sampler = rng.choice(choices)
     rest = wanted - SAMPLER_BIASES[sampler]
     if abs(rest) < 256 and rng.random() < 0.3:
-        lod_bits = f16_bits(rng.choice((0.0, -0.0)))
+        lod_bits = f16_from_float(rng.choice((0.0, -0.0)))
     else:
-        lod_bits = f16_bits(rest / 256 + rng.uniform(-0.02, 0.02))
+        lod_bits = f16_from_float(rest / 256 + rng.uniform(-0.02, 0.02))
     return sampler, lod_bits, SAMPLER_BIASES[sampler] + request_lod_s8(lod_bits)
 
 
@@ -467,7 +454,7 @@ async def test_length_near_three_eighths(dut):
     expectation = expect_lane(exact_square(du, dv, 256, 256), 0, 9, "case")
     # level 3, blend 22 to 32, worked out apart from log2_step from the bound ends 8.5162 and 8.7242 texels
     assert (expectation.low, expectation.high) == (790, 800), f"window {expectation.low} to {expectation.high}"
-    colours = (f16_bits((256 - (expectation.high & 255)) / 256), f16_bits((256 - (expectation.low & 255)) / 256))
+    colours = (f16_from_float((256 - (expectation.high & 255)) / 256), f16_from_float((256 - (expectation.low & 255)) / 256))
     assert colours == (CASE_COLOUR_LOW, CASE_COLOUR_HIGH), f"colours {colours[0]:#06x} to {colours[1]:#06x}"
     check = LengthCheck(tb)
     tb.send(request)
