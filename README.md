@@ -51,7 +51,7 @@ Verilator 5.052 (with `verilator_coverage`), slang, Yosys 0.69 with `yosys-smtbm
 
 ## Measured results
 
-Targets are those of the specification. Targets of latency, time and error are maxima, and the others minima. The test plan names the test behind each figure of `make test`, and the implementation chapter gives the method and the full figures of every synthesis, layout and gate-level run. Layout is done unit by unit, because the block is far past 40,000 cells, and `PNR_RUNS` has a whole-unit run for six units and part runs for the other seven. A layout run passes when every net is routed with no DRC violation and no setup, hold, recovery or removal slack is negative at WC or BC. A layout line gives the worst setup and hold slack of the two corners, and a gate-level line the results of `make gl-reset` and `make gl-test`. The 8-core CI run is of this revision's code, and commits after it change documents only. The 2-core run is of an earlier revision, before the 12-bit length setup, its tests and mutant rows.
+Targets are those of the specification. Targets of latency, time and error are maxima, and the others minima. The test plan names the test behind each figure of `make test`, and the implementation chapter gives the method and the full figures of every synthesis, layout and gate-level run. Layout is done unit by unit, because the block is far past 40,000 cells, and `PNR_RUNS` has a whole-unit run for six units and part runs for the other seven. A layout run passes when every net is routed with no DRC violation and no setup, hold, recovery or removal slack is negative at WC or BC. A layout line gives the worst setup and hold slack of the two corners, and a gate-level line the results of `make gl-reset` and `make gl-test`. The 8-core CI run is of this revision's RTL, and commits after it change documents and the fp helpers that `test_length` takes from the model (the module passes after it). The 2-core run is of an earlier revision, before the 12-bit length setup, its tests and mutant rows.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
