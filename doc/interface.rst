@@ -302,7 +302,7 @@ Registers
 
 Each parameter set is one register: lengthFactor in bits 9:0, blurFactor in bits 19:10 and aliasFactor in bits 29:20, each unsigned with 8 fraction bits, and the probe-count rule in bit 31 (0 rounds to nearest with widening as in Section 3.1 of "Feline: Fast Elliptical Lines for Anisotropic Texture Mapping", 1 is the ceiling form of Section 3.3). Bit 30 is reserved and reads as zero. PARAM0 resets to the high-quality preset of that paper (0x9264A4F8: 248, 297, 294, ceiling rule), PARAM1 to its high-efficiency preset (0x95C534F8: 248, 333, 348, ceiling rule), and PARAM2 and PARAM3 to 0x10040100 (all factors 1.0, round-to-nearest rule).
 
-An access is refused with PSLVERR when its address is unmapped (including an address whose bits 1:0 are not zero), when it writes a read-only register, when a write has strobes other than 4'b1111, or when a PARAM write has a zero lengthFactor, blurFactor or aliasFactor. Bits of INVALIDATE above bit 2 are ignored. An error event in the same cycle as a write-one-to-clear of its ERROR bit leaves the bit set. In STATUS, a quad holds a slot from the edge at which its request transfers until the edge at which its response transfers.
+An access is refused with PSLVERR when its address is unmapped (including an address whose bits 1:0 are not zero), when it writes a read-only register, when a write has strobes other than 4'b1111, or when a PARAM write has a zero lengthFactor, blurFactor or aliasFactor. Bits of INVALIDATE above bit 2 are ignored. An error event in the same cycle as a write-one-to-clear of its ERROR bit leaves the bit set.
 
 Each table base and each parameter set is a single 32-bit register, so the block never uses a half-written base or set. A table base must be 256-byte aligned. Changing a base does not invalidate the descriptor caches: software writes the base and then invalidates.
 
