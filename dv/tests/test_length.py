@@ -10,7 +10,7 @@ from cpt_tb import CptTb
 from lengths import by_length
 from model import REG_PARAM, Request
 from model.descriptors import FILTER_ANISOTROPIC, FILTER_TRILINEAR
-from model.fp import f16_from_float, f16_is_inf, f16_is_nan, f16_units, f32_bits
+from model.fp import f16_from_float, f16_is_inf, f16_is_nan, f16_units, f32_bits, f32_fraction, f32_is_inf, f32_is_nan
 from model.texel import WRAP_REPEAT
 
 BLACK = textures.rgba(0, 0, 0)
@@ -57,16 +57,6 @@ def parity_levels(level, layer, width, height):
 def level_coded(level, layer, width, height):
     grey = 0 if level % 2 == 0 else 255
     return np.full((height, width), textures.rgba(grey, grey, grey, LEVEL_CODE_STEP * level), dtype=np.uint32)
-
-
-def f32_exact(bits):
-    """Exact value of a finite fp32, subnormals read as zero."""
-    exponent = (bits >> 23) & 0xFF
-    if exponent == 0:
-        return Fraction(0)
-    assert exponent != 0xFF, f"{bits:#010x} is not finite"
-    magnitude = Fraction((1 << 23) | (bits & 0x7FFFFF)) * Fraction(2) ** (exponent - 150)
-    return -magnitude if bits >> 31 else magnitude
 
 
 def f16_exact(bits):
@@ -119,7 +109,10 @@ def lengths_of_log2(value):
 
 
 def exact_square(du_bits, dv_bits, width, height):
-    return (f32_exact(du_bits) * width) ** 2 + (f32_exact(dv_bits) * height) ** 2
+    """Exact squared length of a finite fp32 derivative pair in texels, subnormals read as zero."""
+    for bits in (du_bits, dv_bits):
+        assert not (f32_is_nan(bits) or f32_is_inf(bits)), f"{bits:#010x} is not finite"
+    return (f32_fraction(du_bits) * width) ** 2 + (f32_fraction(dv_bits) * height) ** 2
 
 
 @dataclass
